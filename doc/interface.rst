@@ -1,0 +1,732 @@
+Bushbuck-INA interface specification
+====================================
+
+Bushbuck-INA reduces aggregation frames that arrive on four ingress ports into
+1,024 slots and sends the results on four egress ports. Workers of one job send
+their contributions for one chunk of a tensor, and when every member of the job
+has contributed, the engine sends one result frame to the job's multicast group.
+Up to 64 jobs run at once, each with its own slot range, group, element type and
+operation, and software can create, change or tear down one job while the others
+run.
+
+Everything here is seen at the block's ports and registers. The reference model
+and the tests are written from this document alone. Where two requests can meet
+on one resource, the outcome is given, or the order is stated to be free.
+
+Parameters
+----------
+
+The sizes are Verilog parameters of ``bbk_top``. The reduced layout build changes
+``PORTS``, ``SLOTS`` and ``LANES`` and nothing else.
+
+=========== ========== =====================================================
+Parameter   Full size  Meaning
+=========== ========== =====================================================
+``PORTS``   4          ingress and egress port pairs
+``JOBS``    64         job table entries, selected directly by the job tag
+``SLOTS``   1024       aggregation slots, each with two result copies
+``MEMBERS`` 64         members of one job (6-bit rank, 64-bit bitmap)
+``LANES``   64         32-bit lanes of one accumulator line
+``BANKS``   4          accumulator banks
+=========== ========== =====================================================
+
+A slot round holds at most 512 elements (``ELEMENTS``). This limit and the
+header layout do not change with the parameters.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, at 575 MHz, and one synchronous active-high
+reset, ``rst``. There is no other clock domain.
+
+While ``rst`` is high, every ready and valid output is low (``s_axis_tready``,
+``m_axis_tvalid``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
+``s_axil_bvalid``, ``s_axil_rvalid``), so no port accepts or offers a transfer,
+and ``irq`` is low. Reset returns every register and every control state to its
+reset value. It empties every buffer and queue, marks every job free and every
+slot invalid, and clears every counter. A frame that was partly received or
+partly sent when reset rose is lost, and the first beat accepted on an ingress
+port after reset starts a new frame. The upstream source must not continue a
+frame across reset.
+
+The first cycle with ``rst`` low is cycle 0 of the time base (see Groups). In
+that cycle ``s_axis_tready`` is high on every port, and ``s_axil_awready``,
+``s_axil_wready`` and ``s_axil_arready`` are high, so a frame beat or a register
+access can be accepted in the first cycle after reset.
+
+Ports
+-----
+
+Port ``p`` of a flattened bus occupies the slice ``[p*W +: W]`` of the signal,
+where ``W`` is the width of one port's field.
+
+=================== ====== ========= ==============================================
+Signal              Dir    Width     Meaning
+=================== ====== ========= ==============================================
+``clk``             in     1         clock
+``rst``             in     1         synchronous reset, active high
+``s_axis_tdata``    in     1024 x P  ingress frame data, byte 0 of a beat in [7:0]
+``s_axis_tkeep``    in     128 x P   ingress byte enables
+``s_axis_tlast``    in     P         last beat of a frame
+``s_axis_tuser``    in     32 x P    ingress side band (see below)
+``s_axis_tvalid``   in     P         ingress beat valid
+``s_axis_tready``   out    P         ingress beat accepted
+``m_axis_tdata``    out    1024 x P  egress frame data
+``m_axis_tkeep``    out    128 x P   egress byte enables
+``m_axis_tlast``    out    P         last beat of a frame
+``m_axis_tuser``    out    32 x P    egress side band (see below)
+``m_axis_tvalid``   out    P         egress beat valid
+``m_axis_tready``   in     P         egress beat accepted by the switch
+``s_axil_awaddr``   in     16        register write address (byte address)
+``s_axil_awvalid``  in     1
+``s_axil_awready``  out    1
+``s_axil_wdata``    in     32
+``s_axil_wstrb``    in     4
+``s_axil_wvalid``   in     1
+``s_axil_wready``   out    1
+``s_axil_bresp``    out    2         OKAY (0) or SLVERR (2)
+``s_axil_bvalid``   out    1
+``s_axil_bready``   in     1
+``s_axil_araddr``   in     16        register read address (byte address)
+``s_axil_arvalid``  in     1
+``s_axil_arready``  out    1
+``s_axil_rdata``    out    32
+``s_axil_rresp``    out    2         OKAY (0) or SLVERR (2)
+``s_axil_rvalid``   out    1
+``s_axil_rready``   in     1
+``irq``             out    1         level interrupt
+=================== ====== ========= ==============================================
+
+AXI4-Stream rules
+~~~~~~~~~~~~~~~~~
+
+A beat moves when ``tvalid`` and ``tready`` are both high. Once ``m_axis_tvalid``
+is high it stays high, and ``tdata``, ``tkeep``, ``tlast`` and ``tuser`` stay
+stable, until the beat is accepted. The block expects the same of its ingress
+sources. ``s_axis_tready`` can be low at any time and does not wait for
+``tvalid``.
+
+Every beat of a frame except the last has ``tkeep`` all ones. The last beat has
+``tkeep`` set on a contiguous run of bytes starting at byte 0 (1 to 128 bytes).
+Frames carry no frame check sequence. Egress frames obey the same rules.
+
+Ingress ``tuser`` bits [7:0] carry the switch port on which the frame arrived.
+The block copies it into the reply addressing (see Egress frames) and ignores
+bits [31:8], which carry the multicast group on the switch's own buses.
+
+Egress ``tuser`` tells the switch where to send the frame:
+
+========= ===============================================================
+Bits      Meaning
+========= ===============================================================
+[7:0]     destination switch port of a unicast frame, zero for multicast
+[23:8]    multicast group of a multicast frame, zero for unicast
+[24]      multicast: 1 replicates the frame to the group in [23:8]
+[31:25]   zero
+========= ===============================================================
+
+``s_axis_tready`` falls only while the port's payload buffer or its descriptor
+queue is full. The block never drops a frame for lack of space. Egress ports
+obey ``m_axis_tready`` and may hold a frame for as long as it is low.
+
+AXI4-Lite rules
+~~~~~~~~~~~~~~~
+
+The address and data channels of a write are independent and may arrive in
+either order. The write takes effect in the cycle after both have been accepted,
+and its response follows. One write and one read are outstanding at most, so a
+new address is not accepted until the previous response has been taken.
+Registers are 32 bits on 4-byte aligned addresses, and the two low address bits
+are ignored. A write updates only the bytes whose ``wstrb`` bit is set, except
+that a command register (``CMD``, ``TIMEOUT_POP``) acts on any write and takes
+its fields from ``wdata`` whatever the strobes.
+
+An access to an unmapped address gets SLVERR, a read of it returns zero, and a
+write to it has no effect. A write to a read-only register is ignored and gets
+OKAY. A read accepted in the same cycle as a write to the same register returns
+the value before the write.
+
+Frames
+------
+
+Every frame that the block receives or sends has these headers, in this order,
+with all multi-byte header fields big-endian:
+
+- Ethernet II: destination MAC, source MAC, and EtherType.
+- An optional 802.1Q tag (EtherType 0x8100, then a 16-bit TCI) ahead of the
+  EtherType.
+- IPv4 (EtherType 0x0800) with IHL 5, no options and no fragmentation, or IPv6
+  (EtherType 0x86DD) with no extension headers.
+- UDP to the configured destination port (``UDP_PORT``).
+- The 24-byte aggregation header.
+
+The payload therefore starts at one of four byte offsets:
+
+============= ======= ======
+Encapsulation Offset  Bytes
+============= ======= ======
+IPv4          66      14 + 20 + 8 + 24
+802.1Q, IPv4  70      18 + 20 + 8 + 24
+IPv6          86      14 + 40 + 8 + 24
+802.1Q, IPv6  90      18 + 40 + 8 + 24
+============= ======= ======
+
+Aggregation header
+~~~~~~~~~~~~~~~~~~
+
+Offsets are from the first byte of the aggregation header.
+
+====== ====== =============== =====================================================
+Offset Bytes  Field           Meaning
+====== ====== =============== =====================================================
+0      1      version         1, any other value is a header error
+1      1      flags           see below
+2      2      job tag         selects job table entry directly, 0 to ``JOBS``-1
+4      2      epoch           the job's configuration epoch
+6      1      rank            the sender's rank in the group, 0 to 63
+7      1      type, op        element type in [7:4], operation in [3:0]
+8      4      sequence        chunk sequence number
+12     2      count           elements in the payload, 1 to 512 (0 in a NACK)
+14     1      reason          NACK reason, zero in other frames
+15     9      reserved        sent as zero, ignored on receive
+====== ====== =============== =====================================================
+
+======= =========== ==============================================================
+Flag    Name        Meaning
+======= =========== ==============================================================
+bit 0   ``RESULT``  a result (from an engine to its group or a child switch)
+bit 1   ``NACK``    a negative acknowledgement, no payload
+bit 2   ``ERROR``   the result was poisoned by an uncorrectable memory error
+bit 3   ``SAT``     exact mode saturated in some conversion or add of this round
+bit 4   ``REPLAY``  a result sent again to one requester
+bit 5   ``PARTIAL`` a partial result sent up to a parent switch
+bits 7:6            zero
+======= =========== ==============================================================
+
+======= ========== ========================================================
+Code    Type       Element
+======= ========== ========================================================
+0       FP32       IEEE 754 binary32, 4 bytes
+1       BF16       bfloat16, 2 bytes
+2       FP16       IEEE 754 binary16, 2 bytes
+3       INT32      two's complement, 4 bytes
+4       FIX32      exact-mode 32-bit fixed point, 4 bytes (between switches)
+======= ========== ========================================================
+
+======= ========= =========================================================
+Code    Operation Reduction
+======= ========= =========================================================
+0       SUM       sum with FP32 accumulation (INT32: modulo 2^32)
+1       MIN       minimum
+2       MAX       maximum
+3       EXACT     exact fixed-point sum (floating-point inputs)
+======= ========= =========================================================
+
+====== ============== ======================================================
+Code   NACK reason    Meaning
+====== ============== ======================================================
+1      STALE_EPOCH    the epoch is older than the job's; the NACK carries the
+                      current epoch
+2      NO_JOB         no live job has this tag
+3      RESULT_LOST    the slot no longer holds the requested round
+====== ============== ======================================================
+
+Elements are packed from the first payload byte in element order, each in
+little-endian byte order, as they sit in the worker's memory. Element ``i`` of a
+frame with ``E``-byte elements occupies payload bytes ``E*i`` to ``E*i+E-1``.
+
+Ingress checks
+~~~~~~~~~~~~~~
+
+A frame is accepted for the decision table only if all of these hold:
+
+- the tkeep rules above;
+- the frame has no more beats than its headers and ``count`` elements need;
+- EtherType (after an optional 802.1Q tag) is 0x0800 or 0x86DD, and the frame
+  holds the whole header;
+- IPv4: version 4, IHL 5, More Fragments clear, fragment offset zero, protocol
+  17. IPv6: version 6, next header 17;
+- the IPv4 header checksum is correct;
+- the UDP destination port equals ``UDP_PORT``;
+- IPv4 total length, or IPv6 payload length, UDP length, ``count`` times the
+  element size, and the frame's byte count from ``tlast`` and ``tkeep`` all
+  agree (a NACK has ``count`` 0 and no payload);
+- version is 1, the type code is 0 to 4, the operation code is 0 to 3, ``count``
+  is 1 to 512 (0 exactly when ``NACK`` is set), and rank is below 64;
+- the UDP checksum is correct. An IPv4 frame may carry checksum zero, which
+  means none was computed. An IPv6 frame must carry one.
+
+Destination MAC and IP addresses are not checked, because the switch has already
+steered the frame to the engine. The source addresses and ports are kept for
+replies. A frame that fails a check is dropped and counted once per port under
+the first failing reason in this order:
+
+====== ============== =========================================================
+Code   Reason         Check
+====== ============== =========================================================
+1      ``DISABLED``   ``CTRL.ENABLE`` is zero
+2      ``TKEEP``      tkeep rule broken
+3      ``OVERSIZE``   more beats than headers and ``count`` elements need
+4      ``ETH``        EtherType not IPv4 or IPv6, or the frame ends in the header
+5      ``IP``         IP version, IHL, fragmentation or protocol
+6      ``IP_CSUM``    IPv4 header checksum
+7      ``UDP_PORT``   UDP destination port
+8      ``LENGTH``     lengths disagree
+9      ``HEADER``     aggregation header field out of range
+10     ``UDP_CSUM``   UDP checksum
+====== ============== =========================================================
+
+An oversize frame is taken in at full rate to its ``tlast`` and never blocks its
+port. A frame whose header cannot be parsed for ``count`` (an Ethernet or IP
+drop) is measured against the largest frame, 17 beats.
+
+Jobs and slots
+--------------
+
+A job table entry holds the job's state (free, live or tearing down), its
+members, its slot range, its format and its addressing, as listed under
+Registers. The job tag of a frame selects the entry directly. A tag of ``JOBS``
+or above never matches a live job.
+
+A job owns the slots ``base`` to ``base + range - 1``. A frame of the current
+epoch with sequence ``s`` uses slot ``base + (s mod range)``. A frame of the
+job's previous epoch uses the previous epoch's base and range, so that a quota
+change does not strand a held result. A frame of any older epoch uses the
+current mapping.
+
+Epochs (16 bits) and sequences (32 bits) are compared as serial numbers: ``a``
+is newer than ``b`` when ``(a - b) mod 2^n`` is between 1 and ``2^(n-1) - 1``.
+
+Slot rounds and the two copies
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each slot has two result copies. It holds the job tag of its owner, an
+accumulating round and a held round:
+
+- The accumulating round has an epoch, a sequence, the bitmap of ranks seen so
+  far, their count, its copy and whether it is open.
+- The held round has an epoch, a sequence, a copy, a state (none, done or
+  partial-sent) and a result-ready bit.
+
+A slot is invalid after reset and after it is released. An invalid slot is free
+and behaves as if both rounds were empty.
+
+A round starts in the copy that does not hold the held round. When its count
+reaches the number of members, the round completes: it becomes the held round,
+and the older held round is freed, because every member has now contributed to
+the newer round and so has received the older result. The held round's
+result-ready bit is set once every line of the round has been written, and a
+result frame or partial is sent then (see Egress frames).
+
+Decision table
+~~~~~~~~~~~~~~
+
+Every frame that passes the ingress checks is decided by the first row that it
+matches. "Held round matches" means the slot's job tag is the frame's, and the
+held round's epoch and sequence are the frame's. "Counted" names the per-job
+counter that the decision increments (see Counters). A frame with a tag of
+``JOBS`` or above is counted nowhere but in ``NACKS_SENT`` of no job, which the
+block does not keep.
+
+==== =============================================== =============================================== ============
+Row  Frame                                           Action                                          Counted
+==== =============================================== =============================================== ============
+1    ``NACK`` set                                    On a live inner-node job whose held round has   ``DROPS``
+                                                     that sequence in partial-sent: store the NACK's (or
+                                                     epoch as the parent epoch and resend the        ``REPLAYS``)
+                                                     partial up with it. Otherwise drop. Never
+                                                     answered.
+2    ``RESULT`` set                                  On a live inner-node job whose held round (same ``FRAMES``
+                                                     job tag) has that sequence, is partial-sent and (or
+                                                     result-ready, and whose element count matches:  ``DROPS``)
+                                                     overwrite the held copy with the frame, the
+                                                     state becomes done, and the result goes down to
+                                                     the job's group. Otherwise drop. Never answered,
+                                                     and its epoch is not compared.
+3    no live job (free, tearing down, tag too large) NACK ``NO_JOB``                                 ``NACKS``
+4    epoch newer than the job's                      drop                                            ``DROPS``
+5    held round matches, result-ready                replay the held copy to the sender, or on an    ``REPLAYS``
+                                                     inner node in partial-sent resend the partial
+                                                     up
+6    held round matches, not result-ready            duplicate, drop                                 ``DUPLICATES``
+7    epoch older than the job's                      NACK ``RESULT_LOST`` if the slot's held round   ``NACKS``
+                                                     belongs to this job and its sequence is newer
+                                                     than the frame's, otherwise NACK
+                                                     ``STALE_EPOCH`` with the current epoch
+8    rank not a member, or type, operation or count  drop                                            ``DROPS``
+     not the job's
+9    accumulating round of this job, epoch and       duplicate, drop                                 ``DUPLICATES``
+     sequence, rank already seen
+10   the same, new rank                              accumulate, and complete the round when the     ``FRAMES``
+                                                     count reaches the number of members
+11   accumulating round of this job and epoch still  drop                                            ``DROPS``
+     open with another sequence, or a sequence not
+     newer than the newest round of this job and
+     epoch in the slot
+12   anything else                                   start a new round in the free copy with this    ``FRAMES``
+                                                     frame as its first member
+==== =============================================== =============================================== ============
+
+Notes on the table:
+
+- The type check of row 8 accepts a frame whose type is the job's input type, or
+  ``FIX32`` when the job's operation is ``EXACT``. A result frame (row 2) is
+  converted according to its own type.
+- Row 12 covers an invalid slot, a slot of another job or of an older epoch, an
+  idle slot, and the next round of a slot whose accumulating round has
+  completed. The new round takes the slot for this job, and an older round of
+  another job or epoch in it is abandoned.
+- A member may send chunk ``s + range`` only after it has received the result of
+  chunk ``s``. After an epoch change a member first resolves every chunk of the
+  old epoch (by a replay or a NACK) before it sends in the new epoch. After the
+  sequence wraps, a member receives every outstanding result before it sends
+  sequence 0. The block relies on these rules and does not check them.
+- A ``STALE_EPOCH`` NACK tells the member to send the chunk again in the carried
+  epoch. A ``RESULT_LOST`` NACK tells it that the result is gone and the step
+  must be restarted by the application.
+- The decision for a frame uses the job table entry as it was at one instant
+  while the frame was decided. A commit of the same job in the same cycle is
+  either wholly seen or wholly not seen, and which one is free.
+
+Timeouts
+~~~~~~~~
+
+Time is counted in units of 4,096 cycles. An open accumulating round whose age
+exceeds its job's ``TIMEOUT`` units is reported once: the job's ``TIMEOUTS``
+counter increments, an entry (job, slot) is pushed into the timeout event queue,
+and ``INT_STATUS.TIMEOUT`` is set. A ``TIMEOUT`` of zero disables aging for the
+job. The block checks each slot at least once every ``SLOTS`` cycles in which
+admission leaves the slot tracker idle, so the report can come later than the
+timeout under full load. The event queue holds 16 entries; an event that finds it
+full is counted in ``TIMEOUT_LOST`` instead. The round stays open.
+
+Groups and arithmetic
+---------------------
+
+The result of a round is fixed by what is seen at the ingress ports, so that the
+model can predict every bit.
+
+Admission order
+~~~~~~~~~~~~~~~
+
+Frames are decided in the order in which their ``tlast`` beats were accepted.
+Frames whose ``tlast`` was accepted in the same cycle are decided in ascending
+port order.
+
+Groups
+~~~~~~
+
+Cycles are counted from cycle 0 (the first cycle after reset) and cut into
+windows of five cycles, so window ``w`` holds cycles ``5w`` to ``5w + 4``. A
+group is a set of contributions to one slot round, taken in admission order:
+
+- A frame that starts a round (row 12) or overwrites a copy (row 2) opens a new
+  group.
+- A frame that accumulates (row 10) joins the round's newest group if that group
+  was opened in the same window and holds no frame from the same port.
+  Otherwise it opens a new group.
+
+A group's value is the sum of its members in a fixed shape,
+``((port 0 + port 1) + (port 2 + port 3))``, where an absent member passes its
+partner through unchanged. A single member is its own value, and two members are
+one add, whichever ports they use. For ``MIN`` and ``MAX`` the shape applies
+with the minimum or maximum instead of the sum, and the result does not depend on
+it.
+
+Each element of a round is the first group's value, then each later group added
+in admission order, with one rounding per add. The same holds for every line of
+the slot, and lines do not interact.
+
+Arithmetic
+~~~~~~~~~~
+
+- FP32 add rounds to nearest even, keeps subnormal inputs and results, overflows
+  to infinity, and returns the canonical quiet NaN 0x7FC00000 for any NaN
+  result. ``x + (-x)`` is +0, and ``(-0) + (-0)`` is -0.
+- FP32 minimum and maximum follow IEEE 754-2019 ``minimum`` and ``maximum``: a
+  NaN operand gives 0x7FC00000, and -0 is below +0. They are order-free.
+- BF16 and FP16 inputs widen to FP32 exactly. Any NaN input becomes 0x7FC00000.
+- ``INT32`` sum is two's complement modulo 2^32, and ``INT32`` minimum and
+  maximum are signed. They are order-free.
+- Results convert to the job's output type: FP32 unchanged, BF16 and FP16 by
+  round to nearest even with overflow to infinity, subnormals kept, and the
+  canonical NaN (0x7FC0 for BF16, 0x7E00 for FP16). ``INT32`` results stay
+  ``INT32``.
+
+Exact mode
+~~~~~~~~~~
+
+A job with operation ``EXACT`` takes FP32, BF16 or FP16 inputs and an 8-bit
+signed ``SCALE``. Each element ``x`` converts to the integer nearest to
+``x * 2^SCALE`` (ties to even), saturated to the 26-bit signed range -2^25 to
+2^25 - 1. An infinity saturates to the end of the range on its side, and a NaN
+converts to zero. A saturation sets the round's ``SAT`` flag.
+
+Sixty-four terms in this range fit 32 bits, so the sum is an integer add and
+does not depend on order or grouping. An add whose signed result overflows 32
+bits, which can only happen when partials of a tree hold more than 64 leaf terms,
+saturates to the end of the range and sets ``SAT``. ``SAT`` is sticky for the
+round and every frame that carries the round carries it.
+
+A ``FIX32`` element is already fixed point and is not converted. Partials sent
+up to a parent always carry ``FIX32``. Result frames carry the job's output
+type: ``FIX32`` when the job's members are switches, or FP32, BF16 or FP16 for
+leaf workers, converted from the fixed value ``v`` to ``v * 2^-SCALE`` rounded
+once to nearest even.
+
+Poisoned rounds
+~~~~~~~~~~~~~~~
+
+Each accumulator word is protected by SECDED. A single-bit error is corrected
+and counted in ``ECC_CORRECTED``. An uncorrectable error in a line that a round
+adds to poisons the round. Its frames carry ``ERROR``, the event is counted in
+``ECC_UNCORRECTABLE``, and ``INT_STATUS.ECC_UNCORRECTABLE`` is set. The data of a
+poisoned round is unspecified. An error in a line that a round's first group
+overwrites has no effect.
+
+Egress frames
+-------------
+
+The block builds five kinds of frame. Every frame uses the engine's own source
+MAC and IP address (``MAC``, ``IPV4`` or ``IPV6``), ``UDP_PORT`` as UDP source
+port, an IPv4 identification of zero with Don't Fragment set, and correct IPv4
+and UDP checksums.
+
+============ =========================== ================================ =================== ==================
+Kind         When                        Destination                      Header fields       Payload
+============ =========================== ================================ =================== ==================
+result       a root round's lines are    the job's group template,        ``RESULT``, rank 0  the round in the
+             written, or an inner node's multicast to ``GROUP``                               output type
+             overwrite is written
+partial      an inner node's round is    the job's parent template,       ``PARTIAL``, parent the round (FIX32
+             written                     unicast to ``PARENT_PORT``       tag, parent epoch,  in exact mode,
+                                                                          parent rank         else output type)
+replay       row 5 on a done round       the requester                    ``RESULT``,         the held round
+                                                                          ``REPLAY``, the
+                                                                          request's rank
+resend-up    row 1 or row 5 on a         the job's parent template        as a partial        the held round
+             partial-sent round
+NACK         rows 3 and 7                the requester                    ``NACK``, reason,   none
+                                                                          request's rank and
+                                                                          sequence, count 0
+============ =========================== ================================ =================== ==================
+
+A result, partial, replay or resend-up carries the job tag, epoch and sequence of
+the round (for a partial and a resend-up, the parent's tag and the job's parent
+epoch), the job's output type (``FIX32`` for a partial in exact mode), the job's
+operation, the job's element count, and the round's ``ERROR`` and ``SAT`` flags.
+A NACK carries the request's tag, type, operation and sequence, and the job's
+current epoch for ``STALE_EPOCH`` or the request's epoch otherwise.
+
+The group and parent templates give the destination MAC, IP address and UDP
+port, the IP version, the optional 802.1Q TCI, the DSCP and the TTL or hop
+limit. A reply goes back to the requester's source MAC, IP address and UDP port,
+in the requester's encapsulation (IP version and 802.1Q TCI), out of the egress
+port with the index of the ingress port on which the request arrived, with
+``tuser`` [7:0] set to the request's ingress ``tuser`` [7:0]. Results and
+partials leave on the job's ``OUT_PORT``.
+
+A slot has at most one result or partial waiting to be sent. A replay, resend-up
+or NACK waits in a pool of 32 reply descriptors. A reply that finds the pool
+full is dropped and counted in ``REPLY_DROPS``. Before a waiting result, replay
+or resend-up is built, the block checks that the slot still holds that round of
+that job and that it is result-ready. A descriptor that fails the check is
+discarded and counted in the job's ``DISCARDS``.
+
+The order of frames on one egress port is free. Jobs share each port by deficit
+round robin with the job's ``QUANTUM`` in bytes.
+
+Reconfiguration
+---------------
+
+Software edits the shadow entry and then writes ``CMD``. ``CMD_STATUS.BUSY`` is
+set until the command has been decided, which takes at most 64 cycles. A write
+of ``CMD`` while it is busy gets SLVERR and has no effect.
+
+========== ==========================================================================
+Command    Action
+========== ==========================================================================
+CREATE     The job must be free. Its range must overlap no slot owned by another job.
+           The shadow entry becomes the job's entry, its previous-epoch mapping is
+           set equal to the new one, and its counters are cleared.
+MODIFY     The job must be live and the shadow epoch newer than its epoch. The range
+           check is the same. The old base and range become the previous-epoch
+           mapping. Slots that leave the job stay owned by it, and replayable, until
+           ``max(TIMEOUT, 1)`` time units after the commit, and are then released.
+           A MODIFY that changes the range while released slots are still pending
+           is refused with ``PENDING``.
+TEARDOWN   The job must be live. It is dead for admission at once, so later frames
+           get a ``NO_JOB`` NACK. Its admitted work drains, its waiting results and
+           replies are discarded, its slots (and any pending ones) become invalid and
+           free, and the job becomes free. ``INT_STATUS.TEARDOWN_DONE`` is set then.
+           Every slot is free within 4,096 cycles of the command.
+LOAD       Copies the job's active entry into the shadow entry.
+========== ==========================================================================
+
+A job owns its slot range while it is live or tearing down, and its pending
+slots until they are released. A commit writes the whole entry in one cycle, so
+a frame decision never sees a mix of old and new fields. Commits never stall
+ingress, admission, the accumulator or egress, and the other jobs' results are
+unaffected.
+
+============ ========= ====================================================
+Result code  Name      Meaning
+============ ========= ====================================================
+0            OK        done
+1            EXISTS    CREATE of a job that is not free
+2            NO_JOB    MODIFY or TEARDOWN of a job that is not live
+3            OVERLAP   the range overlaps a slot owned by another job
+4            CONFIG    the entry is invalid (see below)
+5            EPOCH     MODIFY whose epoch is not newer
+6            PENDING   MODIFY of the range while released slots are pending
+7            BAD_CMD   unknown opcode or job index of ``JOBS`` or above
+============ ========= ====================================================
+
+An entry is invalid when its range is zero, ``base + range`` exceeds ``SLOTS``,
+the member bitmap is empty, the count is 0 or above 512, the type or operation
+code is unknown, the operation is ``EXACT`` with an ``INT32`` or ``FIX32``
+input, the output type does not suit the operation (``INT32`` in and out go
+together, ``FIX32`` out only with ``EXACT``), or ``OUT_PORT`` is ``PORTS`` or
+above.
+
+Registers
+---------
+
+Register offsets are byte addresses. Fields not listed read as zero.
+
+Global
+~~~~~~
+
+====== ================ ==== ========= ==================================================
+Offset Name             Type Reset     Fields
+====== ================ ==== ========= ==================================================
+0x0000 ``ID``           RO   0x42424B31
+0x0004 ``PARAMS``       RO             [3:0] PORTS, [7:4] BANKS, [15:8] LANES, [27:16] SLOTS
+0x0008 ``CTRL``         RW   0         [0] ENABLE
+0x000C ``UDP_PORT``     RW   0         [15:0] UDP destination port of aggregation frames
+0x0010 ``MAC_LO``       RW   0         engine MAC [31:0]
+0x0014 ``MAC_HI``       RW   0         [15:0] engine MAC [47:32]
+0x0018 ``IPV4``         RW   0         engine IPv4 address
+0x0020 ``IPV6_0``       RW   0         engine IPv6 address [127:96]
+0x0024 ``IPV6_1``       RW   0         [95:64]
+0x0028 ``IPV6_2``       RW   0         [63:32]
+0x002C ``IPV6_3``       RW   0         [31:0]
+0x0030 ``INT_STATUS``   W1C  0         interrupt causes, see below
+0x0034 ``INT_ENABLE``   RW   0         same bits as ``INT_STATUS``
+0x0040 ``CMD``          WO             [2:0] opcode (1 CREATE, 2 MODIFY, 3 TEARDOWN,
+                                       4 LOAD), [21:16] job
+0x0044 ``CMD_STATUS``   RO   0         [31] BUSY, [21:16] job, [2:0] result code
+0x0048 ``JOB_LIVE_LO``  RO   0         bit j: job j is live, jobs 0 to 31
+0x004C ``JOB_LIVE_HI``  RO   0         jobs 32 to 63
+0x0050 ``JOB_DOWN_LO``  RO   0         bit j: job j is tearing down, jobs 0 to 31
+0x0054 ``JOB_DOWN_HI``  RO   0         jobs 32 to 63
+0x0060 ``ECC_CORRECTED`` RO  0         count of corrected single-bit errors
+0x0064 ``ECC_UNCORRECTABLE`` RO 0      count of uncorrectable errors
+0x0068 ``REPLY_DROPS``  RO   0         replies dropped for a full pool
+0x006C ``TIMEOUT_EVENT`` RO  0         [31] VALID, [21:16] job, [10:0] slot of the oldest
+                                       event
+0x0070 ``TIMEOUT_POP``  WO             removes the oldest event
+0x0074 ``TIMEOUT_LOST`` RO   0         events lost to a full queue
+====== ================ ==== ========= ==================================================
+
+``irq`` is high while any bit of ``INT_STATUS & INT_ENABLE`` is set. A cause bit
+is set by its event and cleared by writing 1 to it. An event in the same cycle
+as the clearing write leaves the bit set.
+
+===== ====================== ==============================================
+Bit   Name                   Set when
+===== ====================== ==============================================
+0     ``TIMEOUT``            a timeout event is reported
+1     ``ECC_CORRECTED``      a single-bit error is corrected
+2     ``ECC_UNCORRECTABLE``  an uncorrectable error poisons a round
+3     ``TEARDOWN_DONE``      a teardown has freed its last slot
+4     ``CMD_DONE``           a command has been decided
+5     ``REPLY_DROP``         a reply is dropped for a full pool
+===== ====================== ==============================================
+
+Shadow job entry
+~~~~~~~~~~~~~~~~
+
+The shadow entry is one set of registers. ``LOAD`` fills it from a job, and
+``CREATE`` and ``MODIFY`` copy it into a job.
+
+====== ================= ============================================================
+Offset Name              Fields
+====== ================= ============================================================
+0x0080 ``SH_MEMBERS_LO`` member bitmap [31:0], bit r for rank r
+0x0084 ``SH_MEMBERS_HI`` member bitmap [63:32]
+0x0088 ``SH_SLOTS``      [10:0] BASE, [26:16] RANGE (1 to ``SLOTS``)
+0x008C ``SH_FORMAT``     [3:0] IN_TYPE, [7:4] OP, [11:8] OUT_TYPE, [25:16] COUNT,
+                         [29:28] OUT_PORT, [31] INNER (0 root, 1 inner node)
+0x0090 ``SH_EPOCH``      [15:0] EPOCH, [31:16] PARENT_EPOCH
+0x0094 ``SH_TIMING``     [7:0] SCALE (signed), [31:16] TIMEOUT (units of 4,096
+                         cycles)
+0x0098 ``SH_PARENT``     [15:0] PARENT_TAG, [21:16] PARENT_RANK, [31:24] PARENT_PORT
+                         (switch port, egress ``tuser`` [7:0] of partials)
+0x009C ``SH_GROUP``      [15:0] GROUP (multicast group), [31:16] QUANTUM (bytes)
+0x00A0 ``SH_ENCAP``      [0] IPV6, [1] VLAN, [7:2] DSCP, [15:8] TTL, [31:16] VLAN TCI
+0x00A4 ``SH_GRP_MAC_LO`` group destination MAC [31:0]
+0x00A8 ``SH_GRP_MAC_HI`` [15:0] group destination MAC [47:32]
+0x00AC ``SH_GRP_IP_0``   group destination IP [127:96] (IPv6)
+0x00B0 ``SH_GRP_IP_1``   [95:64]
+0x00B4 ``SH_GRP_IP_2``   [63:32]
+0x00B8 ``SH_GRP_IP_3``   [31:0], the IPv4 address for IPv4
+0x00BC ``SH_GRP_UDP``    [15:0] group destination UDP port
+0x00C0 ``SH_PAR_MAC_LO`` parent destination MAC [31:0]
+0x00C4 ``SH_PAR_MAC_HI`` [15:0] parent destination MAC [47:32]
+0x00C8 ``SH_PAR_IP_0``   parent destination IP [127:96]
+0x00CC ``SH_PAR_IP_1``   [95:64]
+0x00D0 ``SH_PAR_IP_2``   [63:32]
+0x00D4 ``SH_PAR_IP_3``   [31:0], the IPv4 address for IPv4
+0x00D8 ``SH_PAR_UDP``    [15:0] parent destination UDP port
+====== ================= ============================================================
+
+All shadow registers are read-write and reset to zero. The encapsulation in
+``SH_ENCAP`` applies to results and partials. On an inner node the parent's
+result frames reach it as members of the parent's group.
+
+Counters
+~~~~~~~~
+
+Counters are 32 bits, wrap at 2^32, clear at reset, and are read-only. A counter
+read while its events still occur returns a value between the counts at the read
+address acceptance and at the read data. A job's counters also clear when the
+job is created.
+
+Per-port drop counters are at ``0x0400 + 0x40 * port + 4 * reason`` for the
+reason codes 1 to 10 of Ingress checks.
+
+Per-job counters are at ``0x1000 + 0x40 * job + 4 * kind``:
+
+===== ================= =====================================================
+Kind  Name              Counts
+===== ================= =====================================================
+0     ``FRAMES``        contributions admitted (rows 10 and 12) and result
+                        frames overwritten (row 2)
+1     ``DUPLICATES``    rows 6 and 9
+2     ``DROPS``         rows 1, 2, 4, 8 and 11 when the frame is dropped
+3     ``REPLAYS``       replays and resend-ups decided (rows 1 and 5)
+4     ``NACKS``         NACKs decided (rows 3 and 7), for tags below ``JOBS``
+5     ``TIMEOUTS``      timeout events
+6     ``RESULTS``       results and partials sent
+7     ``DISCARDS``      waiting descriptors discarded by the build-start check or
+                        a teardown
+===== ================= =====================================================
+
+Performance
+-----------
+
+These are the block's targets at 575 MHz.
+
+- Throughput: all four ports carry 400 Gb/s of BF16 contributions of 512
+  elements to 16-member groups, with random port-to-slot arrival that includes
+  all four ports hitting one line, with no frame dropped and a per-port ingress
+  buffer peak under 4 KB.
+- Latency: at most 64 cycles from the acceptance of the last contribution's
+  ``tlast`` to the first beat of its result on ``m_axis``, without egress
+  backpressure.
+- Admission: one frame a cycle over all ports. Shorter frames beyond that rate
+  are held off by ``s_axis_tready``.
+- Reconfiguration: commits on other jobs add no ingress stall cycles and leave
+  running jobs bit-exact. A torn-down job's slots are all free within 4,096
+  cycles.
