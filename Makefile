@@ -1,0 +1,196 @@
+# TOOLS
+PYTHON ?= $(if $(wildcard .venv/bin/python),$(abspath .venv/bin/python),/tmp/bbk-venv/bin/python)
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+RUMUR ?= rumur
+CC ?= cc
+FLOW_HOME ?= /opt/orfs/flow
+
+SEED ?= 1
+JOBS ?= $(shell nproc)
+TIMEOUT ?= 900
+MODEL_TIMEOUT ?= 300
+
+# Units whose mutant rows run in CI. A unit joins once its own tests pass.
+MUTANT_UNITS ?=
+
+SHELL := /bin/bash
+.SUFFIXES:
+.DELETE_ON_ERROR:
+
+# DESIGN INVENTORY
+UNITS := $(foreach dir,$(wildcard rtl/*/),$(if $(wildcard $(dir)$(notdir $(dir:/=)).f),$(notdir $(dir:/=))))
+TB_UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
+TOP_TESTS := $(shell [ -f dv/top/tests.list ] && awk '!/^[ \t]*(\#|$$)/ {print $$1}' dv/top/tests.list)
+HAVE_TOP := $(and $(wildcard rtl/bbk_top.v),$(wildcard rtl/bbk_sim.f))
+
+# Prints the source files of a file list, following nested -f lines.
+FLIST_FILES = awk 'function scan(name, text, part) { \
+  while ((getline text < name) > 0) { sub(/\/\/.*/, "", text); split(text, part, " "); \
+    if (part[1] == "-f" || part[1] == "-F") scan(part[2]); \
+    else if (part[1] != "" && part[1] !~ /^[+-]/) print part[1] } \
+  close(name) } { scan($$0) }'
+
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall +incdir+rtl rtl/lint.vlt
+SLANG_LINT := $(SLANG) -q --std 1364-2005 -Weverything -Werror +incdir+rtl
+
+.PHONY: all ci lint test elab mutants model synth pnr clean
+all: ci
+
+# CI
+ci:
+	@failed=; \
+	for target in lint test elab mutants; do \
+	  echo "=== make $$target"; \
+	  $(MAKE) --no-print-directory $$target || failed="$$failed $$target"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "ci: FAILED:$$failed"; exit 1; fi; \
+	echo "ci: lint, test, elab and mutants passed"
+
+# LINT
+ifneq ($(HAVE_TOP),)
+LINT_RUNS := lint-sim $(if $(wildcard rtl/bbk_syn.f),lint-syn)
+else
+LINT_RUNS := $(addprefix lint-unit-,$(UNITS))
+endif
+
+lint:
+	@if [ -z "$(strip $(LINT_RUNS))" ]; then echo "lint: FAILED, no rtl/bbk_sim.f with bbk_top and no unit file list"; exit 1; fi
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(LINT_RUNS) && echo "lint: passed ($(LINT_RUNS))"
+
+lint-sim lint-syn: lint-%:
+	@mkdir -p build/lint
+	@$(VERILATOR_LINT) -f rtl/bbk_$*.f --top-module bbk_top > build/lint/$*.verilator.log 2>&1 \
+	  || { cat build/lint/$*.verilator.log; echo "lint-$*: FAILED in Verilator"; exit 1; }
+	@$(SLANG_LINT) -f rtl/bbk_$*.f --top bbk_top > build/lint/$*.slang.log 2>&1 \
+	  || { cat build/lint/$*.slang.log; echo "lint-$*: FAILED in slang"; exit 1; }
+	@echo "lint-$*: clean"
+
+# Before bbk_top exists every module of a unit is linted as a top of its own.
+lint-unit-%:
+	@mkdir -p build/lint
+	@modules=$$(echo rtl/$*/$*.f | $(FLIST_FILES) | grep '^rtl/$*/.*\.v$$' | xargs -n1 basename | sed 's/\.v$$//'); \
+	[ -n "$$modules" ] || { echo "lint-unit-$*: FAILED, no modules in rtl/$*/$*.f"; exit 1; }; \
+	for module in $$modules; do \
+	  $(VERILATOR_LINT) -f rtl/$*/$*.f --top-module $$module > build/lint/$*.$$module.log 2>&1 \
+	    || { cat build/lint/$*.$$module.log; echo "lint-unit-$*: FAILED in Verilator, top $$module"; exit 1; }; \
+	done
+	@$(SLANG_LINT) -f rtl/$*/$*.f > build/lint/$*.slang.log 2>&1 \
+	  || { cat build/lint/$*.slang.log; echo "lint-unit-$*: FAILED in slang"; exit 1; }
+	@echo "lint-unit-$*: clean"
+
+# TESTS
+# Every run leaves build/<kind>/<name>.result holding PASS or FAIL with the reason
+# (check, build or timeout). The mutant runner reads the same file. Under test the
+# runs exit 0 and the summary below decides.
+TEST_RUNS := $(addprefix unit-,$(TB_UNITS)) $(addprefix top-,$(TOP_TESTS))
+RESULT_FILES := $(patsubst unit-%,build/unit/%.result,$(patsubst top-%,build/top/%.result,$(TEST_RUNS)))
+
+test:
+	@[ -f dv/top/tests.list ] || echo "test: dv/top/tests.list does not exist yet, so only unit tests run"
+	@rm -f $(RESULT_FILES)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_RUNS) SUMMARY_ONLY=1
+	@passed=0; failed=0; \
+	for run in $(TEST_RUNS); do \
+	  result=build/$${run%%-*}/$${run#*-}.result; \
+	  if [ -f $$result ] && grep -q '^PASS' $$result; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); [ -f $$result ] || echo "$$run: FAIL (did not run)"; fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+unit-%:
+	@out=build/unit/$*; rm -f $$out.result; mkdir -p $$out; \
+	if [ -f dv/unit/$*/gen.py ] && ! $(PYTHON) dv/unit/$*/gen.py $$out $(SEED) > $$out.gen.log 2>&1; then \
+	  result="FAIL build (gen.py, see $$out.gen.log)"; \
+	elif ! $(VERILATOR) --binary --assert --timing -Wall +incdir+rtl rtl/lint.vlt -f dv/unit/$*/tb.f \
+	    --top-module tb_$* -Mdir $$out > $$out.build.log 2>&1; then \
+	  result="FAIL build (see $$out.build.log)"; \
+	else \
+	  timeout $(TIMEOUT) $$out/Vtb_$* +verilator+seed+$(SEED) +verilator+rand+reset+2 +outdir=$$out \
+	    > $$out.log 2>&1 < /dev/null; status=$$?; \
+	  counts=$$(grep -oE '[0-9]+ passed, [0-9]+ failed' $$out.log | tail -n1); \
+	  if [ $$status -eq 124 ]; then result="FAIL timeout ($(TIMEOUT) s, see $$out.log)"; \
+	  elif [ $$status -ne 0 ]; then result="FAIL check (exit $$status, see $$out.log)"; \
+	  elif [ -z "$$counts" ]; then result="FAIL check (no summary line, see $$out.log)"; \
+	  elif [[ "$$counts" =~ ^0\ passed || ! "$$counts" =~ \ 0\ failed$$ ]]; then result="FAIL check ($$counts, see $$out.log)"; \
+	  else result="PASS ($$counts)"; fi; \
+	fi; \
+	echo "$$result" > $$out.result; echo "unit-$*: $$result"; [[ "$$result" == PASS* || -n "$(SUMMARY_ONLY)" ]]
+
+top-%:
+	@out=build/top/$*; rm -f $$out.result; mkdir -p $$out; \
+	line=$$(awk '$$1 == "$*"' dv/top/tests.list 2>/dev/null | head -n1); \
+	if [ -z "$$line" ]; then result="FAIL build (no test $* in dv/top/tests.list)"; \
+	else \
+	  set -- $$line; seed=$$2; shift 2; \
+	  timeout $(TIMEOUT) $(PYTHON) dv/top/run.py $* $$seed $$out "$$@" \
+	    > $$out.log 2>&1 < /dev/null; status=$$?; \
+	  if [ $$status -eq 124 ]; then result="FAIL timeout ($(TIMEOUT) s, see $$out.log)"; \
+	  elif [ $$status -ne 0 ]; then result="FAIL check (exit $$status, see $$out.log)"; \
+	  else result="PASS"; fi; \
+	fi; \
+	echo "$$result" > $$out.result; echo "top-$*: $$result"; [[ "$$result" == PASS* || -n "$(SUMMARY_ONLY)" ]]
+
+# ELABORATION
+ifneq ($(HAVE_TOP),)
+ELAB_RUNS := elab-top
+else
+ELAB_RUNS := $(addprefix elab-unit-,$(UNITS))
+endif
+
+elab:
+	@if [ -z "$(strip $(ELAB_RUNS))" ]; then echo "elab: FAILED, no rtl/bbk_sim.f with bbk_top and no unit file list"; exit 1; fi
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(ELAB_RUNS) && echo "elab: passed ($(ELAB_RUNS))"
+
+elab-top:
+	@mkdir -p build/elab
+	@$(YOSYS) -q -l build/elab/top.log -p 'read_slang +incdir+rtl -f rtl/bbk_sim.f --top bbk_top; script syn/elab.ys' > /dev/null 2>&1 \
+	  || { grep -E '^(ERROR|Warning)' build/elab/top.log | awk '!seen[$$0]++'; echo "elab-top: FAILED (see build/elab/top.log)"; exit 1; }
+	@echo "elab-top: clean"
+
+elab-unit-%:
+	@mkdir -p build/elab
+	@$(YOSYS) -q -l build/elab/$*.log -p 'read_slang +incdir+rtl -f rtl/$*/$*.f; script syn/elab.ys' > /dev/null 2>&1 \
+	  || { grep -E '^(ERROR|Warning)' build/elab/$*.log | awk '!seen[$$0]++'; echo "elab-unit-$*: FAILED (see build/elab/$*.log)"; exit 1; }
+	@echo "elab-unit-$*: clean"
+
+# MUTANTS
+mutants:
+	@PYTHON=$(PYTHON) TIMEOUT=$(TIMEOUT) JOBS=$(JOBS) dv/mutants/run.sh $(MUTANT_UNITS)
+
+# MURPHI MODELS
+MODELS := $(basename $(notdir $(wildcard dv/model/*.m)))
+
+model:
+	@[ -n "$(MODELS)" ] || { echo "model: FAILED, no Murphi model in dv/model"; exit 1; }
+	@mkdir -p build/model; failed=; \
+	for model in $(MODELS); do \
+	  log=build/model/$$model.log; \
+	  if ! $(RUMUR) --output build/model/$$model.c dv/model/$$model.m > $$log 2>&1; then result="FAIL (rumur)"; \
+	  elif ! $(CC) -O2 -mcx16 -o build/model/$$model build/model/$$model.c -lpthread >> $$log 2>&1; then result="FAIL (cc)"; \
+	  else \
+	    timeout $(MODEL_TIMEOUT) build/model/$$model >> $$log 2>&1 < /dev/null; status=$$?; \
+	    if [ $$status -eq 124 ]; then result="FAIL (timeout after $(MODEL_TIMEOUT) s)"; \
+	    elif [ $$status -ne 0 ]; then result="FAIL (exit $$status)"; \
+	    else result=PASS; fi; \
+	  fi; \
+	  echo "model $$model: $$result (see $$log)"; [ "$$result" = PASS ] || failed="$$failed $$model"; \
+	done; \
+	[ -z "$$failed" ] || { echo "model: FAILED:$$failed"; exit 1; }
+
+# SYNTHESIS AND LAYOUT
+ORFS = $(MAKE) -C $(FLOW_HOME) --no-print-directory TMPDIR=/tmp
+
+synth:
+	@[ -f rtl/bbk_syn.f ] || { echo "synth: FAILED, rtl/bbk_syn.f does not exist"; exit 1; }
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/synth synth
+	@cat build/synth/reports/asap7/bbk_top/base/synth_stat.txt
+
+pnr:
+	@[ -f rtl/bbk_syn.f ] || { echo "pnr: FAILED, rtl/bbk_syn.f does not exist"; exit 1; }
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(CURDIR)/build/pnr
+
+clean:
+	rm -rf build

@@ -1,0 +1,3 @@
+`verilator_config
+
+// Every waiver below names the rule, the file and the reason.
