@@ -477,8 +477,8 @@ once to nearest even.
 Poisoned rounds
 ~~~~~~~~~~~~~~~
 
-Each accumulator word is protected by SECDED. A single-bit error is corrected
-and counted in ``ECC_CORRECTED``. An uncorrectable error in a line that a round
+Each accumulator word is protected by SECDED. A single-bit error is corrected,
+and each line read with one is counted in ``ECC_CORRECTED``. An uncorrectable error in a line that a round
 adds to poisons the round. Its frames carry ``ERROR``, the event is counted in
 ``ECC_UNCORRECTABLE``, and ``INT_STATUS.ECC_UNCORRECTABLE`` is set. The data of a
 poisoned round is unspecified. An error in a line that a round's first group
@@ -556,8 +556,8 @@ MODIFY     The job must be live and the shadow epoch newer than its epoch. The r
            A MODIFY that changes the range while released slots are still pending
            is refused with ``PENDING``.
 TEARDOWN   The job must be live. It is dead for admission at once, so later frames
-           get a ``NO_JOB`` NACK. Its admitted work drains, its waiting results and
-           replies are discarded, its slots (and any pending ones) become invalid and
+           get a ``NO_JOB`` NACK. Its admitted work drains, its waiting results,
+           partials, replays and resend-ups are discarded (NACKs are still sent), its slots (and any pending ones) become invalid and
            free, and the job becomes free. ``INT_STATUS.TEARDOWN_DONE`` is set then.
            Every slot is free within 4,096 cycles of the command.
 LOAD       Copies the job's active entry into the shadow entry.
@@ -620,8 +620,8 @@ Offset Name             Type Reset     Fields
 0x004C ``JOB_LIVE_HI``  RO   0         jobs 32 to 63
 0x0050 ``JOB_DOWN_LO``  RO   0         bit j: job j is tearing down, jobs 0 to 31
 0x0054 ``JOB_DOWN_HI``  RO   0         jobs 32 to 63
-0x0060 ``ECC_CORRECTED`` RO  0         count of corrected single-bit errors
-0x0064 ``ECC_UNCORRECTABLE`` RO 0      count of uncorrectable errors
+0x0060 ``ECC_CORRECTED`` RO  0         line reads with a corrected single-bit error
+0x0064 ``ECC_UNCORRECTABLE`` RO 0      line reads with an uncorrectable error
 0x0068 ``REPLY_DROPS``  RO   0         replies dropped for a full pool
 0x006C ``TIMEOUT_EVENT`` RO  0         [31] VALID, [21:16] job, [10:0] slot of the oldest
                                        event
@@ -694,7 +694,10 @@ address acceptance and at the read data. A job's counters also clear when the
 job is created.
 
 Per-port drop counters are at ``0x0400 + 0x40 * port + 4 * reason`` for the
-reason codes 1 to 10 of Ingress checks.
+reason codes 1 to 10 of Ingress checks. The register at
+``0x0400 + 0x40 * port + 0x3C`` (``PAYLOAD_PEAK``) holds the highest occupancy of
+the port's payload buffer in beats of 128 bytes since reset or since it was last
+written, and any write clears it.
 
 Per-job counters are at ``0x1000 + 0x40 * job + 4 * kind``:
 

@@ -1,0 +1,2 @@
+rtl/common/bbk_timebase.v
+rtl/common/bbk_fifo.v
