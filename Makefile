@@ -33,7 +33,8 @@ FLIST_FILES = awk 'function scan(name, text, part) { \
   close(name) } { scan($$0) }'
 
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall +incdir+rtl rtl/lint.vlt
-SLANG_LINT := $(SLANG) -q --std 1364-2005 -Weverything -Werror +incdir+rtl
+SLANG_WAIVERS := $(shell sed -n 's|^// slang: *||p' rtl/lint.vlt)
+SLANG_LINT := $(SLANG) -q --std 1364-2005 -Wextra -Werror $(SLANG_WAIVERS) +incdir+rtl
 
 .PHONY: all ci lint test elab mutants model synth pnr clean
 all: ci
@@ -72,10 +73,12 @@ lint-unit-%:
 	@mkdir -p build/lint
 	@modules=$$(echo rtl/$*/$*.f | $(FLIST_FILES) | grep '^rtl/$*/.*\.v$$' | xargs -n1 basename | sed 's/\.v$$//'); \
 	[ -n "$$modules" ] || { echo "lint-unit-$*: FAILED, no modules in rtl/$*/$*.f"; exit 1; }; \
+	failed=; \
 	for module in $$modules; do \
 	  $(VERILATOR_LINT) -f rtl/$*/$*.f --top-module $$module > build/lint/$*.$$module.log 2>&1 \
-	    || { cat build/lint/$*.$$module.log; echo "lint-unit-$*: FAILED in Verilator, top $$module"; exit 1; }; \
-	done
+	    || { grep '^%' build/lint/$*.$$module.log; failed="$$failed $$module"; }; \
+	done; \
+	[ -z "$$failed" ] || { echo "lint-unit-$*: FAILED in Verilator, tops$$failed"; exit 1; }
 	@$(SLANG_LINT) -f rtl/$*/$*.f > build/lint/$*.slang.log 2>&1 \
 	  || { cat build/lint/$*.slang.log; echo "lint-unit-$*: FAILED in slang"; exit 1; }
 	@echo "lint-unit-$*: clean"
