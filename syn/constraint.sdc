@@ -1,0 +1,26 @@
+current_design bbk_top
+
+# CLOCK
+# 575 MHz switch core clock, times in picoseconds
+set clock_period 1739
+create_clock -name core_clock -period $clock_period [get_ports clk]
+
+# PORT DELAYS
+# Each port is assumed to connect to a register of the switch core. The maximum
+# delays leave 60 % of the cycle inside the block, and the minimum delays stand
+# for the shortest outside path and the receiving register's hold time.
+set input_max [expr {0.20 * $clock_period}]
+set input_min 40
+set output_max [expr {0.20 * $clock_period}]
+set output_min 15
+
+set_input_delay -clock core_clock -max $input_max [all_inputs -no_clocks]
+set_input_delay -clock core_clock -min $input_min [all_inputs -no_clocks]
+set_output_delay -clock core_clock -max $output_max [all_outputs]
+set_output_delay -clock core_clock -min $output_min [all_outputs]
+
+# RESET
+# The synchronous reset is one unbuffered net until placement repairs it, so it
+# is untimed through synthesis and floorplan. The flow's post-floorplan hook
+# removes this exception, and reset is timed like any data input from then on.
+set_false_path -from [get_ports rst]
