@@ -1,0 +1,794 @@
+import os
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "unit", "lanes"))
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import lane_ref  # noqa: E402
+import frames as fr  # noqa: E402
+import regmap as rm  # noqa: E402
+
+# DROP REASONS
+DISABLED = 1
+TKEEP = 2
+OVERSIZE = 3
+ETH = 4
+IP = 5
+IP_CSUM = 6
+UDP_PORT = 7
+LENGTH = 8
+HEADER = 9
+UDP_CSUM = 10
+
+ELEMENTS = 512
+WINDOW = 5
+UNIT_CYCLES = 4096
+
+# A round's result-ready bit is set some cycles after completion. A frame that
+# meets the held round inside this many cycles may see it set or not, so both
+# outcomes are allowed.
+READY_WINDOW = 64
+
+JOB_FREE = 0
+JOB_LIVE = 1
+JOB_DOWN = 2
+
+HELD_NONE = 0
+HELD_DONE = 1
+HELD_PARTIAL_SENT = 2
+
+FLOAT_TYPES = (fr.TYPE_FP32, fr.TYPE_BF16, fr.TYPE_FP16)
+
+
+def serial_newer(a, b, bits):
+    diff = (a - b) % (1 << bits)
+    return 1 <= diff <= (1 << (bits - 1)) - 1
+
+
+def popcount(value):
+    return bin(value).count("1")
+
+
+# INGRESS CHECKS
+
+
+def check_frame(beats, enable, udp_port):
+    """Drop reason of a frame given as [(data, keep)], or 0 with its fields.
+
+    Returns (reason, fields, frame_bytes).
+    """
+    if not enable:
+        return DISABLED, None, None
+
+    full = (1 << fr.BEAT_BYTES) - 1
+    keep_ok = all(keep == full for _, keep in beats[:-1])
+    last_keep = beats[-1][1]
+    if last_keep == 0 or (last_keep & (last_keep + 1)) != 0:
+        keep_ok = False
+    data = b"".join(beat for beat, _ in beats[:-1])
+    if keep_ok:
+        data += beats[-1][0][:last_keep.bit_length()]
+    else:
+        data += beats[-1][0]
+    if not keep_ok:
+        return TKEEP, None, None
+
+    # header walk
+    offsets = fr.header_offsets(data)
+    eth_bad = offsets is None or len(data) < offsets[2] + fr.AGG_BYTES
+    ip_bad = False
+    if not eth_bad:
+        ip, udp, agg, ipv6, _ = offsets
+        if ipv6:
+            ip_bad = (data[ip] >> 4) != 6 or data[ip + 6] != 17
+        else:
+            flags_frag = (data[ip + 6] << 8) | data[ip + 7]
+            ip_bad = (data[ip] >> 4) != 4 or (data[ip] & 0xF) != 5 or (flags_frag & 0x2000) != 0 \
+                or (flags_frag & 0x1FFF) != 0 or data[ip + 9] != 17
+
+    fields = None
+    if not eth_bad:
+        fields = fr.parse_agg(data)
+    if eth_bad or ip_bad or fields["type"] not in fr.ELEMENT_BYTES or fields["count"] > ELEMENTS:
+        need = fr.MAX_BEATS
+    else:
+        size = fr.ELEMENT_BYTES[fields["type"]]
+        need = -(-(offsets[2] + fr.AGG_BYTES + fields["count"] * size) // fr.BEAT_BYTES)
+    if len(beats) > need:
+        return OVERSIZE, None, None
+    if eth_bad:
+        return ETH, None, None
+    if ip_bad:
+        return IP, None, None
+
+    ip, udp, agg, ipv6, vlan = offsets
+    if not ipv6 and fr.ones_sum(data[ip:ip + 20]) != 0xFFFF:
+        return IP_CSUM, None, None
+    if ((data[udp + 2] << 8) | data[udp + 3]) != udp_port:
+        return UDP_PORT, None, None
+
+    size = fr.ELEMENT_BYTES.get(fields["type"], 4)
+    body = fr.AGG_BYTES + fields["count"] * size
+    udp_length = (data[udp + 4] << 8) | data[udp + 5]
+    ip_length = (data[ip + 4] << 8 | data[ip + 5]) if ipv6 else (data[ip + 2] << 8 | data[ip + 3])
+    lengths_ok = udp_length == 8 + body and len(data) == agg + body
+    lengths_ok = lengths_ok and ip_length == (8 + body if ipv6 else 28 + body)
+    if not lengths_ok:
+        return LENGTH, None, None
+
+    nack = bool(fields["flags"] & fr.FLAG_NACK)
+    header_ok = fields["version"] == fr.VERSION and fields["type"] <= 4 and fields["op"] <= 3 \
+        and fields["rank"] < 64 and (fields["count"] == 0 if nack else 1 <= fields["count"] <= ELEMENTS)
+    if not header_ok:
+        return HEADER, None, None
+
+    checksum = (data[udp + 6] << 8) | data[udp + 7]
+    if checksum == 0 and not ipv6:
+        pass
+    else:
+        if checksum == 0:
+            return UDP_CSUM, None, None
+        if ipv6:
+            pseudo = data[ip + 8:ip + 40] + (udp_length).to_bytes(4, "big") + b"\x00\x00\x00\x11"
+        else:
+            pseudo = data[ip + 12:ip + 20] + b"\x00\x11" + udp_length.to_bytes(2, "big")
+        if fr.ones_sum(pseudo + data[udp:udp + udp_length]) != 0xFFFF:
+            return UDP_CSUM, None, None
+
+    # reply addressing
+    fields["src_mac"] = int.from_bytes(data[6:12], "big")
+    if ipv6:
+        fields["src_ip"] = int.from_bytes(data[ip + 8:ip + 24], "big")
+    else:
+        fields["src_ip"] = int.from_bytes(data[ip + 12:ip + 16], "big")
+    fields["src_port"] = (data[udp] << 8) | data[udp + 1]
+    fields["payload"] = data[agg + fr.AGG_BYTES:]
+    return 0, fields, data
+
+
+# JOB ENTRIES
+
+
+def decode_entry(shadow):
+    def reg(name):
+        return shadow[name]
+
+    members = reg("SH_MEMBERS_HI") << 32 | reg("SH_MEMBERS_LO")
+    fmt = reg("SH_FORMAT")
+    timing = reg("SH_TIMING")
+    parent = reg("SH_PARENT")
+    encap = reg("SH_ENCAP")
+    scale = timing & 0xFF
+    return {
+        "members": members,
+        "base": reg("SH_SLOTS") & 0x7FF,
+        "range": (reg("SH_SLOTS") >> 16) & 0x7FF,
+        "in_type": fmt & 0xF,
+        "op": (fmt >> 4) & 0xF,
+        "out_type": (fmt >> 8) & 0xF,
+        "count": (fmt >> 16) & 0x3FF,
+        "out_port": (fmt >> 28) & 0x3,
+        "inner": (fmt >> 31) & 1,
+        "epoch": reg("SH_EPOCH") & 0xFFFF,
+        "parent_epoch": reg("SH_EPOCH") >> 16,
+        "scale": scale - 256 if scale & 0x80 else scale,
+        "timeout": timing >> 16,
+        "parent_tag": parent & 0xFFFF,
+        "parent_rank": (parent >> 16) & 0x3F,
+        "parent_port": (parent >> 24) & 0xFF,
+        "group": reg("SH_GROUP") & 0xFFFF,
+        "quantum": reg("SH_GROUP") >> 16,
+        "ipv6": encap & 1,
+        "vlan": (encap >> 1) & 1,
+        "dscp": (encap >> 2) & 0x3F,
+        "ttl": (encap >> 8) & 0xFF,
+        "tci": encap >> 16,
+        "grp_mac": (reg("SH_GRP_MAC_HI") & 0xFFFF) << 32 | reg("SH_GRP_MAC_LO"),
+        "grp_ip": reg("SH_GRP_IP_0") << 96 | reg("SH_GRP_IP_1") << 64 | reg("SH_GRP_IP_2") << 32 | reg("SH_GRP_IP_3"),
+        "grp_udp": reg("SH_GRP_UDP") & 0xFFFF,
+        "par_mac": (reg("SH_PAR_MAC_HI") & 0xFFFF) << 32 | reg("SH_PAR_MAC_LO"),
+        "par_ip": reg("SH_PAR_IP_0") << 96 | reg("SH_PAR_IP_1") << 64 | reg("SH_PAR_IP_2") << 32 | reg("SH_PAR_IP_3"),
+        "par_udp": reg("SH_PAR_UDP") & 0xFFFF,
+        "shadow": dict(shadow),
+    }
+
+
+def entry_valid(entry, slots, ports):
+    if entry["range"] == 0 or entry["base"] + entry["range"] > slots:
+        return False
+    if entry["members"] == 0 or entry["count"] == 0 or entry["count"] > ELEMENTS:
+        return False
+    if entry["in_type"] > 4 or entry["out_type"] > 4 or entry["op"] > 3:
+        return False
+    if entry["op"] == fr.OP_EXACT and entry["in_type"] in (fr.TYPE_INT32, fr.TYPE_FIX32):
+        return False
+    if (entry["in_type"] == fr.TYPE_INT32) != (entry["out_type"] == fr.TYPE_INT32):
+        return False
+    if entry["out_type"] == fr.TYPE_FIX32 and entry["op"] != fr.OP_EXACT:
+        return False
+    return entry["out_port"] < ports
+
+
+def alu_mode(entry):
+    op = entry["op"]
+    if op == fr.OP_EXACT:
+        return lane_ref.ALU_XADD
+    integer = entry["in_type"] == fr.TYPE_INT32
+    if op == fr.OP_SUM:
+        return lane_ref.ALU_IADD if integer else lane_ref.ALU_FADD
+    if op == fr.OP_MIN:
+        return lane_ref.ALU_IMIN if integer else lane_ref.ALU_FMIN
+    return lane_ref.ALU_IMAX if integer else lane_ref.ALU_FMAX
+
+
+# ARITHMETIC
+
+
+def convert_in(elem_type, exact, scale, raw):
+    """Element to accumulation value, (value, sat).
+
+    In exact mode a NaN converts to zero without SAT, because the
+    specification names only saturation as the cause of SAT.
+    """
+    if exact and elem_type in FLOAT_TYPES:
+        wide = lane_ref._widen(elem_type, raw)
+        if lane_ref._is_nan32(wide):
+            return 0, 0
+    return lane_ref.cvt_in(elem_type, exact, scale, raw)
+
+
+def combine(mode, a, b):
+    return lane_ref.alu(mode, a, b)
+
+
+def group_value(mode, members, count):
+    """Tree ((p0 + p1) + (p2 + p3)) per element; returns (values, sat)."""
+    sat = 0
+
+    def pair(x, y):
+        nonlocal sat
+        if x is None:
+            return y
+        if y is None:
+            return x
+        out = []
+        for a, b in zip(x, y):
+            value, flag = combine(mode, a, b)
+            sat |= flag
+            out.append(value)
+        return out
+
+    ports = [members.get(port) for port in range(4)]
+    return pair(pair(ports[0], ports[1]), pair(ports[2], ports[3])), sat
+
+
+def round_value(mode, groups, count):
+    total = None
+    sat = 0
+    for group in groups:
+        value, flag = group_value(mode, group["members"], count)
+        sat |= flag
+        if total is None:
+            total = value
+        else:
+            merged = []
+            for a, b in zip(total, value):
+                out, flag = combine(mode, a, b)
+                sat |= flag
+                merged.append(out)
+            total = merged
+    return total, sat
+
+
+def convert_out(entry, values, out_type):
+    exact = entry["op"] == fr.OP_EXACT
+    if out_type == fr.TYPE_FIX32 or out_type == fr.TYPE_INT32:
+        return list(values)
+    return [lane_ref.cvt_out(out_type, exact, entry["scale"], value) for value in values]
+
+
+# MODEL
+
+
+class Model:
+    def __init__(self, ports=4, jobs=64, slots=1024, lanes=64, banks=4):
+        self.ports = ports
+        self.jobs = jobs
+        self.slots = slots
+        self.lanes = lanes
+        self.banks = banks
+        self.reset()
+
+    def reset(self):
+        self.regs = {name: 0 for name in rm.GLOBAL_REGS}
+        self.regs["ID"] = rm.ID_VALUE
+        self.regs["PARAMS"] = (self.ports & 0xF) | (self.banks & 0xF) << 4 | (self.lanes & 0xFF) << 8 \
+            | (self.slots & 0xFFF) << 16
+        self.table = [{"state": JOB_FREE, "entry": None, "prev": None, "pending": {}}
+                      for _ in range(self.jobs)]
+        self.slot = [None] * self.slots
+        self.counters = [[[0, 0] for _ in rm.COUNTER_KINDS] for _ in range(self.jobs)]
+        self.drops = [[0] * 11 for _ in range(self.ports)]
+        self.egress = []
+        self.cmd_results = []
+        self.notes = []
+
+    # COUNTERS
+
+    def count(self, job, kind, low=1, high=None):
+        if job >= self.jobs:
+            return
+        cell = self.counters[job][rm.COUNTER_KINDS.index(kind)]
+        cell[0] += low
+        cell[1] += low if high is None else high
+
+    # REGISTERS
+
+    def _shadow(self):
+        return {name: self.regs[name] for name in rm.SHADOW_NAMES}
+
+    def read_range(self, addr):
+        """(low, high, resp) of a read; counters may be ranges."""
+        addr &= 0xFFFC
+        for name, offset in rm.GLOBAL_REGS.items():
+            if offset == addr:
+                if name in ("CMD", "TIMEOUT_POP"):
+                    return 0, 0, 0
+                if name.startswith("JOB_"):
+                    value = self._job_bits(name)
+                    return value, value, 0
+                value = self.regs[name]
+                return value, value, 0
+        if rm.DROP_BASE <= addr < rm.DROP_BASE + rm.DROP_PORT_STRIDE * self.ports:
+            port = (addr - rm.DROP_BASE) // rm.DROP_PORT_STRIDE
+            field = (addr - rm.DROP_BASE) % rm.DROP_PORT_STRIDE
+            if 4 <= field <= 40:
+                value = self.drops[port][field // 4] & 0xFFFFFFFF
+                return value, value, 0
+            if field == rm.PAYLOAD_PEAK:
+                return 0, 0xFFFFFFFF, 0
+        if rm.JOB_COUNTER_BASE <= addr < rm.JOB_COUNTER_BASE + rm.JOB_COUNTER_STRIDE * self.jobs:
+            job = (addr - rm.JOB_COUNTER_BASE) // rm.JOB_COUNTER_STRIDE
+            kind = (addr - rm.JOB_COUNTER_BASE) % rm.JOB_COUNTER_STRIDE // 4
+            if kind < len(rm.COUNTER_KINDS):
+                low, high = self.counters[job][kind]
+                return low & 0xFFFFFFFF, high & 0xFFFFFFFF, 0
+        return 0, 0, 2
+
+    def _job_bits(self, name):
+        state = JOB_LIVE if "LIVE" in name else JOB_DOWN
+        first = 32 if name.endswith("HI") else 0
+        value = 0
+        for job in range(first, min(first + 32, self.jobs)):
+            if self.table[job]["state"] == state:
+                value |= 1 << (job - first)
+        return value
+
+    def write(self, cycle, addr, data, strb):
+        addr &= 0xFFFC
+        mask = 0
+        for byte in range(4):
+            if strb >> byte & 1:
+                mask |= 0xFF << (8 * byte)
+        name = None
+        for key, offset in rm.GLOBAL_REGS.items():
+            if offset == addr:
+                name = key
+        if name is None:
+            if rm.DROP_BASE <= addr < rm.DROP_BASE + rm.DROP_PORT_STRIDE * self.ports \
+                    and (addr - rm.DROP_BASE) % rm.DROP_PORT_STRIDE in range(4, 44, 4):
+                return 0
+            if rm.DROP_BASE <= addr < rm.DROP_BASE + rm.DROP_PORT_STRIDE * self.ports \
+                    and (addr - rm.DROP_BASE) % rm.DROP_PORT_STRIDE == rm.PAYLOAD_PEAK:
+                return 0
+            if rm.JOB_COUNTER_BASE <= addr < rm.JOB_COUNTER_BASE + rm.JOB_COUNTER_STRIDE * self.jobs \
+                    and (addr - rm.JOB_COUNTER_BASE) % rm.JOB_COUNTER_STRIDE < 4 * len(rm.COUNTER_KINDS):
+                return 0
+            return 2
+        if name == "CMD":
+            self.command(cycle, data)
+            return 0
+        if name == "TIMEOUT_POP":
+            return 0
+        if name == "INT_STATUS":
+            self.regs[name] &= ~(data & mask) & 0xFFFFFFFF
+            return 0
+        if name in ("ID", "PARAMS", "CMD_STATUS", "ECC_CORRECTED", "ECC_UNCORRECTABLE", "REPLY_DROPS",
+                    "TIMEOUT_EVENT", "TIMEOUT_LOST") or name.startswith("JOB_"):
+            return 0
+        self.regs[name] = (self.regs[name] & ~mask | data & mask) & 0xFFFFFFFF
+        return 0
+
+    def irq(self):
+        return int((self.regs["INT_STATUS"] & self.regs["INT_ENABLE"]) != 0)
+
+    # COMMANDS
+
+    def _owned(self, exclude):
+        owned = set()
+        for job, row in enumerate(self.table):
+            if job == exclude:
+                continue
+            if row["state"] != JOB_FREE:
+                entry = row["entry"]
+                owned.update(range(entry["base"], entry["base"] + entry["range"]))
+            owned.update(row["pending"].keys())
+        return owned
+
+    def _release_pending(self, cycle):
+        for job, row in enumerate(self.table):
+            for slot, due in list(row["pending"].items()):
+                if cycle >= due:
+                    del row["pending"][slot]
+                    if self.slot[slot] is not None and self.slot[slot]["job"] == job:
+                        self.slot[slot] = None
+
+    def command(self, cycle, data):
+        opcode = data & 0x7
+        job = (data >> 16) & 0x3F
+        result = self._decide(cycle, opcode, job)
+        self.regs["CMD_STATUS"] = (job << 16) | result
+        self.regs["INT_STATUS"] |= rm.INT_CMD_DONE
+        self.cmd_results.append((cycle, opcode, job, result))
+
+    def _decide(self, cycle, opcode, job):
+        if opcode not in (rm.CMD_CREATE, rm.CMD_MODIFY, rm.CMD_TEARDOWN, rm.CMD_LOAD) or job >= self.jobs:
+            return rm.RES_BAD_CMD
+        row = self.table[job]
+        if opcode == rm.CMD_LOAD:
+            if row["entry"] is not None:
+                for name, value in row["entry"]["shadow"].items():
+                    self.regs[name] = value
+                self.regs["SH_EPOCH"] = row["entry"]["epoch"] | row["entry"]["parent_epoch"] << 16
+            return rm.RES_OK
+        if opcode == rm.CMD_TEARDOWN:
+            if row["state"] != JOB_LIVE:
+                return rm.RES_NO_JOB
+            for slot in range(self.slots):
+                if self.slot[slot] is not None and self.slot[slot]["job"] == job:
+                    self.slot[slot] = None
+            row["pending"] = {}
+            row["state"] = JOB_FREE
+            self.regs["INT_STATUS"] |= rm.INT_TEARDOWN_DONE
+            return rm.RES_OK
+        entry = decode_entry(self._shadow())
+        if opcode == rm.CMD_CREATE:
+            if row["state"] != JOB_FREE:
+                return rm.RES_EXISTS
+            if not entry_valid(entry, self.slots, self.ports):
+                return rm.RES_CONFIG
+            if self._owned(job) & set(range(entry["base"], entry["base"] + entry["range"])):
+                return rm.RES_OVERLAP
+            row.update(state=JOB_LIVE, entry=entry, prev=(entry["base"], entry["range"]))
+            for kind in range(len(rm.COUNTER_KINDS)):
+                self.counters[job][kind] = [0, 0]
+            return rm.RES_OK
+        # modify
+        if row["state"] != JOB_LIVE:
+            return rm.RES_NO_JOB
+        if not entry_valid(entry, self.slots, self.ports):
+            return rm.RES_CONFIG
+        old = row["entry"]
+        if not serial_newer(entry["epoch"], old["epoch"], 16):
+            return rm.RES_EPOCH
+        self._release_pending(cycle)
+        changed = (entry["base"], entry["range"]) != (old["base"], old["range"])
+        if changed and row["pending"]:
+            return rm.RES_PENDING
+        if self._owned(job) & set(range(entry["base"], entry["base"] + entry["range"])):
+            return rm.RES_OVERLAP
+        new_slots = set(range(entry["base"], entry["base"] + entry["range"]))
+        due = cycle + UNIT_CYCLES * max(entry["timeout"], 1)
+        for slot in range(old["base"], old["base"] + old["range"]):
+            if slot not in new_slots:
+                row["pending"][slot] = due
+        entry["prev_epoch"] = old["epoch"]
+        row.update(entry=entry, prev=(old["base"], old["range"]))
+        return rm.RES_OK
+
+    # DECISIONS
+
+    def _slot_of(self, row, fields):
+        entry = row["entry"]
+        epoch = fields["epoch"]
+        base, size = entry["base"], entry["range"]
+        if "prev_epoch" in entry and epoch == entry["prev_epoch"] and epoch != entry["epoch"]:
+            base, size = row["prev"]
+        return base + fields["seq"] % size
+
+    def frame(self, cycle, port, tuser, beats):
+        """Decide one frame whose tlast was accepted in cycle."""
+        self._release_pending(cycle)
+        reason, fields, data = check_frame(beats, self.regs["CTRL"] & 1, self.regs["UDP_PORT"] & 0xFFFF)
+        if reason:
+            self.drops[port][reason] += 1
+            return ("drop", reason)
+        fields["port"] = port
+        fields["tuser"] = tuser & 0xFF
+        fields["cycle"] = cycle
+        return self._decide_frame(cycle, fields)
+
+    def _held_matches(self, state, fields):
+        return state is not None and state["job"] == fields["job"] and state["held"] is not None \
+            and state["held"]["epoch"] == fields["epoch"] and state["held"]["seq"] == fields["seq"]
+
+    def _decide_frame(self, cycle, fields):
+        job = fields["job"]
+        flags = fields["flags"]
+        row = self.table[job] if job < self.jobs else None
+        live = row is not None and row["state"] == JOB_LIVE
+        entry = row["entry"] if live else None
+
+        # row 1
+        if flags & fr.FLAG_NACK:
+            if live and entry["inner"]:
+                state = self.slot[self._slot_of(row, {"epoch": entry["epoch"], "seq": fields["seq"]})]
+                if state is not None and state["job"] == job and state["held"] is not None \
+                        and state["held"]["seq"] == fields["seq"] and state["held"]["state"] == HELD_PARTIAL_SENT:
+                    entry["parent_epoch"] = fields["epoch"]
+                    self.count(job, "REPLAYS")
+                    self._send_partial(state, entry, cycle, kind="resend-up")
+                    return ("row", 1)
+            self.count(job, "DROPS")
+            return ("row", 1)
+
+        # row 2
+        if flags & fr.FLAG_RESULT:
+            if live and entry["inner"]:
+                slot = self._slot_of(row, {"epoch": entry["epoch"], "seq": fields["seq"]})
+                state = self.slot[slot]
+                if state is not None and state["job"] == job and state["held"] is not None \
+                        and state["held"]["seq"] == fields["seq"] \
+                        and state["held"]["state"] == HELD_PARTIAL_SENT \
+                        and fields["count"] == entry["count"]:
+                    self._overwrite(state, entry, fields, cycle)
+                    self.count(job, "FRAMES")
+                    return ("row", 2)
+            self.count(job, "DROPS")
+            return ("row", 2)
+
+        # row 3
+        if not live:
+            self.count(job, "NACKS")
+            self._send_nack(fields, fr.NACK_NO_JOB, fields["epoch"])
+            return ("row", 3)
+
+        # row 4
+        if serial_newer(fields["epoch"], entry["epoch"], 16):
+            self.count(job, "DROPS")
+            return ("row", 4)
+
+        slot = self._slot_of(row, fields)
+        state = self.slot[slot]
+
+        # rows 5 and 6
+        if self._held_matches(state, fields):
+            held = state["held"]
+            if cycle > held["ready"] + READY_WINDOW:
+                self._replay(state, entry, fields, optional=False)
+                self.count(job, "REPLAYS")
+                return ("row", 5)
+            if cycle <= held["ready"]:
+                self.count(job, "DUPLICATES")
+                return ("row", 6)
+            self._replay(state, entry, fields, optional=True)
+            self.count(job, "REPLAYS", 0, 1)
+            self.count(job, "DUPLICATES", 0, 1)
+            self.notes.append(f"cycle {cycle}: frame meets a round completed at {held['ready']}, replay optional")
+            return ("row", 5)
+
+        # row 7
+        if fields["epoch"] != entry["epoch"]:
+            self.count(job, "NACKS")
+            if state is not None and state["job"] == job and state["held"] is not None \
+                    and serial_newer(state["held"]["seq"], fields["seq"], 32):
+                self._send_nack(fields, fr.NACK_RESULT_LOST, fields["epoch"])
+            else:
+                self._send_nack(fields, fr.NACK_STALE_EPOCH, entry["epoch"])
+            return ("row", 7)
+
+        # row 8
+        type_ok = fields["type"] == entry["in_type"] or (
+            entry["op"] == fr.OP_EXACT and fields["type"] == fr.TYPE_FIX32)
+        if not (entry["members"] >> fields["rank"] & 1) or not type_ok or fields["op"] != entry["op"] \
+                or fields["count"] != entry["count"]:
+            self.count(job, "DROPS")
+            return ("row", 8)
+
+        acc = state["acc"] if state is not None and state["job"] == job else None
+        if acc is not None and acc["open"] and acc["epoch"] == fields["epoch"] and acc["seq"] == fields["seq"]:
+            # row 9
+            if acc["bitmap"] >> fields["rank"] & 1:
+                self.count(job, "DUPLICATES")
+                return ("row", 9)
+            # row 10
+            self._accumulate(state, entry, fields, cycle, start=False)
+            self.count(job, "FRAMES")
+            return ("row", 10)
+
+        # row 11
+        if acc is not None and acc["open"] and acc["epoch"] == fields["epoch"]:
+            self.count(job, "DROPS")
+            return ("row", 11)
+        if state is not None and state["job"] == job:
+            newest = None
+            if acc is not None and acc["epoch"] == fields["epoch"]:
+                newest = acc["seq"]
+            held = state["held"]
+            if held is not None and held["epoch"] == fields["epoch"]:
+                if newest is None or serial_newer(held["seq"], newest, 32):
+                    newest = held["seq"]
+            if newest is not None and not serial_newer(fields["seq"], newest, 32):
+                self.count(job, "DROPS")
+                return ("row", 11)
+
+        # row 12
+        if state is None or state["job"] != job:
+            state = {"job": job, "acc": None, "held": None}
+            self.slot[slot] = state
+        state["slot"] = slot
+        self._accumulate(state, entry, fields, cycle, start=True)
+        self.count(job, "FRAMES")
+        return ("row", 12)
+
+    # ACCUMULATION
+
+    def _elements(self, entry, fields):
+        exact = entry["op"] == fr.OP_EXACT
+        raw = fr.unpack_elements(fields["type"], fields["payload"], fields["count"])
+        values = []
+        sat = 0
+        for element in raw:
+            value, flag = convert_in(fields["type"], exact, entry["scale"], element)
+            values.append(value)
+            sat |= flag
+        return values, sat
+
+    def _accumulate(self, state, entry, fields, cycle, start):
+        values, sat = self._elements(entry, fields)
+        window = cycle // WINDOW
+        port = fields["port"]
+        if start:
+            state["acc"] = {"open": True, "epoch": fields["epoch"], "seq": fields["seq"], "bitmap": 0,
+                            "count": 0, "groups": [], "sat": 0, "trigger": cycle}
+        acc = state["acc"]
+        acc["bitmap"] |= 1 << fields["rank"]
+        acc["count"] += 1
+        acc["sat"] |= sat
+        acc["trigger"] = cycle
+        groups = acc["groups"]
+        if groups and groups[-1]["window"] == window and port not in groups[-1]["members"]:
+            groups[-1]["members"][port] = values
+        else:
+            groups.append({"window": window, "members": {port: values}})
+        if acc["count"] == popcount(entry["members"]):
+            self._complete(state, entry, cycle)
+
+    def _complete(self, state, entry, cycle):
+        acc = state["acc"]
+        value, sat = round_value(alu_mode(entry), acc["groups"], entry["count"])
+        acc["open"] = False
+        state["held"] = {"epoch": acc["epoch"], "seq": acc["seq"], "values": value,
+                         "sat": acc["sat"] | sat, "error": 0, "ready": cycle,
+                         "state": HELD_PARTIAL_SENT if entry["inner"] else HELD_DONE}
+        if entry["inner"]:
+            self._send_partial(state, entry, cycle, kind="partial")
+        else:
+            self._send_result(state, entry, cycle)
+        self.count(state["job"], "RESULTS")
+
+    def _overwrite(self, state, entry, fields, cycle):
+        values, sat = self._elements(entry, fields)
+        held = state["held"]
+        held["values"] = values
+        held["sat"] = sat | (1 if fields["flags"] & fr.FLAG_SAT else 0)
+        held["error"] = 1 if fields["flags"] & fr.FLAG_ERROR else 0
+        held["state"] = HELD_DONE
+        held["ready"] = cycle
+        self._send_result(state, entry, cycle)
+        self.count(state["job"], "RESULTS")
+
+    # EGRESS
+
+    def _source(self, ipv6):
+        if ipv6:
+            return (self.regs["IPV6_0"] << 96 | self.regs["IPV6_1"] << 64 | self.regs["IPV6_2"] << 32
+                    | self.regs["IPV6_3"])
+        return self.regs["IPV4"]
+
+    def _mac(self):
+        return (self.regs["MAC_HI"] & 0xFFFF) << 32 | self.regs["MAC_LO"]
+
+    def _flags(self, held):
+        return (fr.FLAG_SAT if held["sat"] else 0) | (fr.FLAG_ERROR if held["error"] else 0)
+
+    def _payload(self, entry, held, out_type):
+        out = convert_out(entry, held["values"], out_type)
+        return fr.pack_elements(out_type, out)
+
+    def _template_frame(self, entry, dst_mac, dst_ip, dst_udp, body):
+        return fr.build(dst_mac, self._mac(), entry["tci"] if entry["vlan"] else None, entry["ipv6"],
+                        self._source(entry["ipv6"]), dst_ip, self.regs["UDP_PORT"] & 0xFFFF, dst_udp, body,
+                        dscp=entry["dscp"], ttl=entry["ttl"])
+
+    def _reply_frame(self, fields, body):
+        return fr.build(fields["src_mac"], self._mac(), fields["vlan"], fields["ipv6"],
+                        self._source(fields["ipv6"]), fields["src_ip"], self.regs["UDP_PORT"] & 0xFFFF,
+                        fields["src_port"], body)
+
+    def _emit(self, kind, port, tuser, frame, trigger=None, optional=False):
+        self.egress.append({"kind": kind, "port": port, "tuser": tuser, "bytes": frame,
+                            "trigger": trigger, "optional": optional})
+
+    def _send_result(self, state, entry, cycle):
+        held = state["held"]
+        header = fr.agg_header(fr.FLAG_RESULT | self._flags(held), state["job"], held["epoch"], 0,
+                               entry["out_type"], entry["op"], held["seq"], entry["count"])
+        frame = self._template_frame(entry, entry["grp_mac"], entry["grp_ip"], entry["grp_udp"],
+                                     header + self._payload(entry, held, entry["out_type"]))
+        self._emit("result", entry["out_port"], 1 << 24 | entry["group"] << 8, frame, trigger=cycle)
+
+    def _send_partial(self, state, entry, cycle, kind):
+        held = state["held"]
+        out_type = fr.TYPE_FIX32 if entry["op"] == fr.OP_EXACT else entry["out_type"]
+        header = fr.agg_header(fr.FLAG_PARTIAL | self._flags(held), entry["parent_tag"], entry["parent_epoch"],
+                               entry["parent_rank"], out_type, entry["op"], held["seq"], entry["count"])
+        frame = self._template_frame(entry, entry["par_mac"], entry["par_ip"], entry["par_udp"],
+                                     header + self._payload(entry, held, out_type))
+        self._emit(kind, entry["out_port"], entry["parent_port"], frame,
+                   trigger=cycle if kind == "partial" else None)
+
+    def _replay(self, state, entry, fields, optional):
+        held = state["held"]
+        if held["state"] == HELD_PARTIAL_SENT:
+            if optional:
+                self.notes.append("optional resend-up is not modelled, expect none")
+            self._send_partial(state, entry, fields["cycle"], kind="resend-up")
+            return
+        header = fr.agg_header(fr.FLAG_RESULT | fr.FLAG_REPLAY | self._flags(held), state["job"],
+                               held["epoch"], fields["rank"], entry["out_type"], entry["op"], held["seq"],
+                               entry["count"])
+        frame = self._reply_frame(fields, header + self._payload(entry, held, entry["out_type"]))
+        self._emit("replay", fields["port"], fields["tuser"], frame, optional=optional)
+
+    def _send_nack(self, fields, reason, epoch):
+        header = fr.agg_header(fr.FLAG_NACK, fields["job"], epoch, fields["rank"], fields["type"], fields["op"],
+                               fields["seq"], 0, reason)
+        self._emit("nack", fields["port"], fields["tuser"], self._reply_frame(fields, header))
+
+
+# NORMALIZED COMPARISON
+
+
+def compare_key(port, tuser, frame):
+    """Content key of an egress frame for multiset comparison.
+
+    The specification gives no DSCP, TTL or IPv6 flow label for replies and
+    NACKs, so those bytes and the IPv4 header checksum that covers them are
+    masked in frames carrying REPLAY or NACK. tshark checks the checksum.
+    """
+    data = bytearray(frame)
+    fields = fr.parse_agg(bytes(data))
+    if fields is not None and fields["flags"] & (fr.FLAG_REPLAY | fr.FLAG_NACK):
+        ip = fr.header_offsets(data)[0]
+        if fields["ipv6"]:
+            data[ip] &= 0xF0
+            data[ip + 1] = 0
+            data[ip + 2] = 0
+            data[ip + 3] = 0
+            data[ip + 7] = 0
+        else:
+            data[ip + 1] = 0
+            data[ip + 8] = 0
+            data[ip + 10] = 0
+            data[ip + 11] = 0
+    return (port, tuser, bytes(data))
+
+
+def describe(frame):
+    fields = fr.parse_agg(frame)
+    if fields is None:
+        return f"unparsed frame of {len(frame)} bytes"
+    return (f"flags 0x{fields['flags']:02x} job {fields['job']} epoch {fields['epoch']} rank {fields['rank']} "
+            f"type {fields['type']} op {fields['op']} seq {fields['seq']} count {fields['count']} "
+            f"reason {fields['reason']} bytes {len(frame)}")
