@@ -1,0 +1,213 @@
+// Active job entries and addressing templates with snapshot read ports.
+module bbk_job_table #(
+    parameter PORTS = 4,
+    parameter JOBS  = 64
+) (
+    clk,
+    rst,
+    trk_rd_en,
+    trk_rd_job,
+    trk_rd_entry,
+    egr_rd_en,
+    egr_rd_job,
+    egr_rd_entry,
+    egr_rd_tpl,
+    cfg_rd_en,
+    cfg_rd_job,
+    cfg_rd_entry,
+    cfg_rd_tpl,
+    commit_valid,
+    commit_job,
+    commit_entry,
+    commit_tpl,
+    state_valid,
+    state_job,
+    state_value,
+    pe_valid,
+    pe_job,
+    pe_epoch,
+    job_live,
+    job_down,
+    job_timeout,
+    job_quantum
+);
+
+  `include "bbk_defs.vh"
+
+  // The state and parent epoch have writers of their own, so they live in
+  // flops and every other field lives in RAM. Each read port has its own RAM
+  // copy, because six 340-bit and five 416-bit 64-way read muxes cost more
+  // than the flops they would read.
+  localparam READERS = PORTS + 2;
+  localparam CFG = 0;
+  localparam EGR = 1;
+  localparam TRK = PORTS + 1;
+  localparam UPPER_LSB = J_PARENT_EPOCH + EPOCH_W;
+  localparam UPPER_W = JOB_ENTRY_W - UPPER_LSB;
+  localparam LOWER_W = J_PARENT_EPOCH - J_MEMBERS;
+  localparam STORED_W = UPPER_W + LOWER_W;
+  localparam WORD_W = STORED_W + TPL_W;
+
+  input wire clk;
+  input wire rst;
+  input wire trk_rd_en;
+  input wire [JOB_W-1:0] trk_rd_job;
+  output wire [JOB_ENTRY_W-1:0] trk_rd_entry;
+  input wire [PORTS-1:0] egr_rd_en;
+  input wire [PORTS*JOB_W-1:0] egr_rd_job;
+  output wire [PORTS*JOB_ENTRY_W-1:0] egr_rd_entry;
+  output wire [PORTS*TPL_W-1:0] egr_rd_tpl;
+  input wire cfg_rd_en;
+  input wire [JOB_W-1:0] cfg_rd_job;
+  output wire [JOB_ENTRY_W-1:0] cfg_rd_entry;
+  output wire [TPL_W-1:0] cfg_rd_tpl;
+  input wire commit_valid;
+  input wire [JOB_W-1:0] commit_job;
+  input wire [JOB_ENTRY_W-1:0] commit_entry;
+  input wire [TPL_W-1:0] commit_tpl;
+  input wire state_valid;
+  input wire [JOB_W-1:0] state_job;
+  input wire [1:0] state_value;
+  input wire pe_valid;
+  input wire [JOB_W-1:0] pe_job;
+  input wire [EPOCH_W-1:0] pe_epoch;
+  output wire [JOBS-1:0] job_live;
+  output wire [JOBS-1:0] job_down;
+  output wire [JOBS*TIMEOUT_W-1:0] job_timeout;
+  output wire [JOBS*QUANTUM_W-1:0] job_quantum;
+
+  // PER-JOB FLOPS
+  reg [1:0] state_reg[0:JOBS-1];
+  reg [EPOCH_W-1:0] parent_epoch_reg[0:JOBS-1];
+  reg [JOBS-1:0] written_reg;  // RAM word holds a committed entry
+  reg [TIMEOUT_W-1:0] timeout_reg[0:JOBS-1];
+  reg [QUANTUM_W-1:0] quantum_reg[0:JOBS-1];
+
+  wire [WORD_W-1:0] commit_word = {
+    commit_tpl,
+    commit_entry[JOB_ENTRY_W-1:UPPER_LSB],
+    commit_entry[J_PARENT_EPOCH-1:J_MEMBERS]
+  };
+
+  integer j;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      written_reg <= {JOBS{1'b0}};
+      for (j = 0; j < JOBS; j = j + 1) begin
+        state_reg[j] <= JOB_FREE;
+        parent_epoch_reg[j] <= {EPOCH_W{1'b0}};
+        timeout_reg[j] <= {TIMEOUT_W{1'b0}};
+        quantum_reg[j] <= {QUANTUM_W{1'b0}};
+      end
+    end else begin
+      if (pe_valid && !(commit_valid && commit_job == pe_job)
+          && !(state_valid && state_job == pe_job)) begin
+        parent_epoch_reg[pe_job] <= pe_epoch;
+      end
+      if (state_valid) begin
+        state_reg[state_job] <= state_value;
+      end
+      if (commit_valid) begin
+        written_reg[commit_job] <= 1'b1;
+        state_reg[commit_job] <= commit_entry[J_STATE+:2];
+        parent_epoch_reg[commit_job] <= commit_entry[J_PARENT_EPOCH+:EPOCH_W];
+        timeout_reg[commit_job] <= commit_entry[J_TIMEOUT+:TIMEOUT_W];
+        quantum_reg[commit_job] <= commit_entry[J_QUANTUM+:QUANTUM_W];
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < JOBS; g = g + 1) begin : g_flat
+      assign job_live[g] = (state_reg[g] == JOB_LIVE);
+      assign job_down[g] = (state_reg[g] == JOB_DOWN);
+      assign job_timeout[g*TIMEOUT_W+:TIMEOUT_W] = timeout_reg[g];
+      assign job_quantum[g*QUANTUM_W+:QUANTUM_W] = quantum_reg[g];
+    end
+  endgenerate
+
+  // READ PORTS
+  // The RAM returns the word as it was before a commit in the read cycle, so
+  // the flop fields are sampled in that same cycle to keep the snapshot whole.
+  wire [READERS-1:0] rd_en = {trk_rd_en, egr_rd_en, cfg_rd_en};
+  wire [READERS*JOB_W-1:0] rd_job = {trk_rd_job, egr_rd_job, cfg_rd_job};
+  wire [READERS*JOB_ENTRY_W-1:0] rd_entry;
+  wire [TRK*TPL_W-1:0] rd_tpl;
+
+  generate
+    for (g = 0; g < READERS; g = g + 1) begin : g_reader
+      // The tracker never reads templates, so its copy holds the entry only.
+      localparam WIDTH = (g == TRK) ? STORED_W : WORD_W;
+      wire [JOB_W-1:0] job = rd_job[g*JOB_W+:JOB_W];
+      wire [WIDTH-1:0] word;
+      reg [1:0] state_s1_reg;
+      reg [EPOCH_W-1:0] parent_epoch_s1_reg;
+      reg written_s1_reg;
+      reg [JOB_ENTRY_W-1:0] entry_s2_reg;
+
+      bbk_ram_1r1w #(
+          .WIDTH (WIDTH),
+          .DEPTH (JOBS),
+          .ADDR_W(JOB_W)
+      ) u_ram (
+          .clk    (clk),
+          .wr_en  (commit_valid),
+          .wr_addr(commit_job),
+          .wr_data(commit_word[WIDTH-1:0]),
+          .rd_en  (rd_en[g]),
+          .rd_addr(job),
+          .rd_data(word)
+      );
+
+      always @(posedge clk) begin
+        if (rst) begin
+          state_s1_reg <= JOB_FREE;
+          parent_epoch_s1_reg <= {EPOCH_W{1'b0}};
+          written_s1_reg <= 1'b0;
+          entry_s2_reg <= {JOB_ENTRY_W{1'b0}};
+        end else begin
+          if (rd_en[g]) begin
+            state_s1_reg <= state_reg[job];
+            parent_epoch_s1_reg <= parent_epoch_reg[job];
+            written_s1_reg <= written_reg[job];
+          end
+          // A word never committed reads as zero, so nothing leaves as X.
+          if (written_s1_reg) begin
+            entry_s2_reg <= {
+              word[STORED_W-1:LOWER_W], parent_epoch_s1_reg, word[LOWER_W-1:0], state_s1_reg
+            };
+          end else begin
+            entry_s2_reg <= {JOB_ENTRY_W{1'b0}};
+          end
+        end
+      end
+
+      assign rd_entry[g*JOB_ENTRY_W+:JOB_ENTRY_W] = entry_s2_reg;
+
+      if (g != TRK) begin : g_tpl
+        reg [TPL_W-1:0] tpl_s2_reg;
+
+        always @(posedge clk) begin
+          if (rst) begin
+            tpl_s2_reg <= {TPL_W{1'b0}};
+          end else if (written_s1_reg) begin
+            tpl_s2_reg <= word[WIDTH-1:STORED_W];
+          end else begin
+            tpl_s2_reg <= {TPL_W{1'b0}};
+          end
+        end
+
+        assign rd_tpl[g*TPL_W+:TPL_W] = tpl_s2_reg;
+      end
+    end
+  endgenerate
+
+  assign trk_rd_entry = rd_entry[TRK*JOB_ENTRY_W+:JOB_ENTRY_W];
+  assign cfg_rd_entry = rd_entry[CFG*JOB_ENTRY_W+:JOB_ENTRY_W];
+  assign cfg_rd_tpl = rd_tpl[CFG*TPL_W+:TPL_W];
+  assign egr_rd_entry = rd_entry[EGR*JOB_ENTRY_W+:PORTS*JOB_ENTRY_W];
+  assign egr_rd_tpl = rd_tpl[EGR*TPL_W+:PORTS*TPL_W];
+
+endmodule
