@@ -17,6 +17,7 @@ module bbk_slot_age #(
   `include "bbk_defs.vh"
   `include "bbk_slot_state.vh"
 
+  localparam [JOB_W:0] JOB_LIMIT = JOBS[JOB_W:0];
   localparam [SLOT_W-1:0] LAST_SLOT = SLOTS[SLOT_W-1:0] - 1'b1;
 
   input wire clk;
@@ -44,7 +45,7 @@ module bbk_slot_age #(
 
   // AGE TEST
   wire [JOB_W-1:0] owner = slot_state[S_JOB+:JOB_W];
-  wire owner_ok = ({1'b0, owner} < JOBS);
+  wire owner_ok = ({1'b0, owner} < JOB_LIMIT);
   wire [TIMEOUT_W-1:0] limit = owner_ok ? job_timeout[owner*TIMEOUT_W+:TIMEOUT_W] : {TIMEOUT_W{1'b0}};
   wire [UNIT_W-1:0] age = now_unit - slot_state[S_A_START+:UNIT_W];
 

@@ -50,6 +50,9 @@ module bbk_slot_decide #(
   `include "bbk_defs.vh"
   `include "bbk_slot_state.vh"
 
+  localparam ROW_W = 4;  // zero for a bad descriptor
+  localparam [TAG_W:0] JOB_LIMIT = JOBS[TAG_W:0];
+
   input wire frame_bad;
   input wire [TAG_W-1:0] frame_tag;
   input wire [EPOCH_W-1:0] frame_epoch;
@@ -120,7 +123,7 @@ module bbk_slot_decide #(
 
   // MATCHES
   wire [JOB_W-1:0] job = frame_tag[JOB_W-1:0];
-  wire tag_ok = (frame_tag < JOBS);
+  wire tag_ok = ({1'b0, frame_tag} < JOB_LIMIT);
   wire live = tag_ok & (job_state == JOB_LIVE);
   wire own = slot_valid & (owner == job);
   wire held_any = own & (held_state != HELD_NONE);

@@ -17,6 +17,3 @@ localparam S_H_SEQ = S_H_EPOCH + EPOCH_W;
 localparam S_H_COPY = S_H_SEQ + SEQ_W;
 localparam S_H_STATE = S_H_COPY + COPY_W;
 localparam SLOT_STATE_W = S_H_STATE + 2;
-
-// DECISION ROWS, ZERO FOR A BAD DESCRIPTOR
-localparam ROW_W = 4;

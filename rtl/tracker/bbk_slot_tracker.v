@@ -59,8 +59,9 @@ module bbk_slot_tracker #(
   `include "bbk_slot_state.vh"
 
   localparam SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
-  localparam PORT_IDX_W = (PORTS > 1) ? $clog2(PORTS) : 1;
-  localparam [PORT_IDX_W-1:0] LAST_PORT = PORTS[PORT_IDX_W-1:0] - 1'b1;
+  localparam [PORT_W-1:0] LAST_PORT = PORTS[PORT_W-1:0] - 1'b1;
+  localparam ROW_W = 4;
+  localparam [TAG_W:0] JOB_LIMIT = JOBS[TAG_W:0];
 
   // Pipeline stages: descriptors, close markers and checks enter at stage 0, the
   // job entry arrives at stage 2, the slot is read at stage 7 and decided at
@@ -177,28 +178,36 @@ module bbk_slot_tracker #(
   wire credit_ok = (credit_reg != OUT_DEPTH[OUT_COUNT_W-1:0]);
 
   // CHECK ARBITRATION
-  reg [PORT_IDX_W-1:0] chk_pointer_reg;
+  // Round robin: the lowest requesting port at or above the pointer, else the
+  // lowest requesting port.
+  reg [PORT_W-1:0] chk_pointer_reg;
   reg [PORTS-1:0] chk_grant;
-  reg [PORT_IDX_W-1:0] chk_grant_port;
+  reg [PORT_W-1:0] chk_grant_port;
+  reg [PORT_W-1:0] chk_upper_port;
   reg chk_found;
-  reg [PORT_IDX_W:0] chk_candidate;
+  reg chk_upper_found;
 
   always @* begin
     chk_grant = {PORTS{1'b0}};
-    chk_grant_port = {PORT_IDX_W{1'b0}};
+    chk_grant_port = {PORT_W{1'b0}};
+    chk_upper_port = {PORT_W{1'b0}};
     chk_found = 1'b0;
-    for (i = 0; i < PORTS; i = i + 1) begin
-      chk_candidate = {1'b0, chk_pointer_reg} + i[PORT_IDX_W:0];
-      if (chk_candidate >= PORTS) begin
-        chk_candidate = chk_candidate - PORTS[PORT_IDX_W:0];
-      end
-      if (!chk_found && chk_valid[chk_candidate[PORT_IDX_W-1:0]]) begin
+    chk_upper_found = 1'b0;
+    for (i = PORTS - 1; i >= 0; i = i - 1) begin
+      if (chk_valid[i]) begin
         chk_found = 1'b1;
-        chk_grant_port = chk_candidate[PORT_IDX_W-1:0];
+        chk_grant_port = i[PORT_W-1:0];
+        if (i[PORT_W:0] >= {1'b0, chk_pointer_reg}) begin
+          chk_upper_found = 1'b1;
+          chk_upper_port  = i[PORT_W-1:0];
+        end
       end
     end
-    if (chk_found) begin
-      chk_grant[chk_grant_port] = 1'b1;
+    if (chk_upper_found) begin
+      chk_grant_port = chk_upper_port;
+    end
+    for (i = 0; i < PORTS; i = i + 1) begin
+      chk_grant[i] = chk_found && (chk_grant_port == i[PORT_W-1:0]);
     end
   end
 
@@ -212,9 +221,9 @@ module bbk_slot_tracker #(
 
   always @(posedge clk) begin
     if (rst) begin
-      chk_pointer_reg <= {PORT_IDX_W{1'b0}};
+      chk_pointer_reg <= {PORT_W{1'b0}};
     end else if (accept_check) begin
-      chk_pointer_reg <= (chk_grant_port == LAST_PORT) ? {PORT_IDX_W{1'b0}} : chk_grant_port + 1'b1;
+      chk_pointer_reg <= (chk_grant_port == LAST_PORT) ? {PORT_W{1'b0}} : chk_grant_port + 1'b1;
     end
   end
 
@@ -653,7 +662,7 @@ module bbk_slot_tracker #(
   reg [PORTS*2-1:0] chk_flags_reg;
   reg [PORTS-1:0] chk_partial_reg;
 
-  wire counted = is_desc & (tag < JOBS);
+  wire counted = is_desc & ({1'b0, tag} < JOB_LIMIT);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -740,7 +749,7 @@ module bbk_slot_tracker #(
   end
 
   // JOBS WITH DESCRIPTORS INSIDE
-  wire in_counted = accept_desc & (in_tag < JOBS);
+  wire in_counted = accept_desc & ({1'b0, in_tag} < JOB_LIMIT);
   wire out_counted = out_pop & out_data[O_COUNTED];
   wire [JOB_W-1:0] out_job = out_data[O_JOB+:JOB_W];
   reg [OUT_COUNT_W-1:0] busy_count_reg[0:JOBS-1];
