@@ -34,9 +34,12 @@ def build():
     sources = [os.path.join(ROOT, "dv", "top", "tb_top.sv"), os.path.join(ROOT, "dv", "sva", "bbk_top_sva.sv")]
     dut_list = os.path.join(ROOT, DUT_LIST)
     digest = hashlib.sha256()
-    for path in sources + listed_files(dut_list):
-        with open(path, "rb") as source:
-            digest.update(path.encode() + source.read())
+    try:
+        for path in sources + listed_files(dut_list):
+            with open(path, "rb") as source:
+                digest.update(path.encode() + source.read())
+    except OSError as error:
+        raise RuntimeError(f"design sources incomplete: {error}")
     stamp = os.path.join(BUILD_DIR, "stamp")
     binary = os.path.join(BUILD_DIR, "Vtb_top")
     with open(os.path.join(BUILD_DIR, "lock"), "w") as lock:
@@ -321,11 +324,78 @@ def test_bad_frames(stim):
     stim.plusargs.update(gap=15, bp=10)
 
 
+def random_bf16(rng):
+    return random_fp32(rng) >> 16
+
+
+def test_bf16_four_ports(stim):
+    rng = stim.random
+    stim.configure_engine()
+    tag = 12
+    job = fp32_job(stim, tag, members=8, count=512, out_port=3, in_type=fr.TYPE_BF16, out_type=fr.TYPE_BF16,
+                   rng_range=4, ipv6=1, vlan=1, tci=0x6064, grp_ip=0xFF0E0000000000000000000000000101)
+    stim.create(tag, job)
+    stim.start()
+    workers = [stim.worker(rank, port=rank % 4, ipv6=rank % 2, vlan=0x0100 + rank if rank > 4 else None)
+               for rank in range(8)]
+    chunk_traffic(stim, tag, job, workers, chunks=8,
+                  values_of=lambda worker, seq: [random_bf16(rng) for _ in range(job["count"])])
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(align=24)
+
+
+def test_exact_saturation(stim):
+    rng = stim.random
+    stim.configure_engine()
+    tag = 33
+    job = fp32_job(stim, tag, members=3, count=128, out_port=0, op=fr.OP_EXACT, scale=12)
+
+    def values(worker, seq):
+        out = []
+        for _ in range(job["count"]):
+            pick = rng.random()
+            if pick < 0.1:
+                out.append(rng.choice([0x7F800000, 0xFF800000, 0x7FC00000, 0x4B000000, 0xCB000000]))
+            elif pick < 0.2:
+                out.append(rng.getrandbits(1) << 31 | rng.randint(140, 150) << 23 | rng.getrandbits(23))
+            else:
+                out.append(rng.getrandbits(1) << 31 | rng.randint(100, 138) << 23 | rng.getrandbits(23))
+        return out
+
+    stim.create(tag, job)
+    stim.start()
+    workers = [stim.worker(rank, port=rank) for rank in range(3)]
+    chunk_traffic(stim, tag, job, workers, chunks=6, values_of=values)
+    stim.drain()
+    stim.final_reads()
+
+
+def test_lossy_replay(stim):
+    rng = stim.random
+    stim.configure_engine()
+    tag = 40
+    job = fp32_job(stim, tag, members=5, count=200, out_port=1, rng_range=2)
+    stim.create(tag, job)
+    stim.start()
+    workers = [stim.worker(rank, port=rank % 3) for rank in range(5)]
+    chunk_traffic(stim, tag, job, workers, chunks=10, retx=1500,
+                  values_of=lambda worker, seq: [random_fp32(rng) for _ in range(job["count"])],
+                  drop_mask_of=lambda worker, seq: 1 if rng.random() < 0.15 else 0,
+                  dup_of=lambda worker, seq: rng.choice([40, 300, 900]) if rng.random() < 0.15 else -1)
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(result_drop=150, gap=10)
+
+
 TESTS = {
     "fp32_single_port": test_fp32_single_port,
     "fp32_backpressure": test_fp32_backpressure,
     "reset_mid_traffic": test_reset_mid_traffic,
     "bad_frames": test_bad_frames,
+    "bf16_four_ports": test_bf16_four_ports,
+    "exact_saturation": test_exact_saturation,
+    "lossy_replay": test_lossy_replay,
 }
 
 
@@ -486,9 +556,42 @@ def tshark_check(frames_seen, outdir, checks):
         checks.check(udp_status == "1", f"egress frame {number}: UDP checksum status {udp_status!r}")
 
 
+def selftest(outdir):
+    """Model self-tests, then tshark on frames that the model builds."""
+    os.makedirs(outdir, exist_ok=True)
+    status = subprocess.run([sys.executable, os.path.join(ROOT, "dv", "model", "test_model.py")]).returncode
+    checks = Checks()
+    checks.check(status == 0, "model self-tests failed")
+    stim = Stimulus(1)
+    model = bm.Model()
+    for name, value in rm.engine_values(ENGINE).items():
+        model.write(0, rm.GLOBAL_REGS[name], value, 0xF)
+    model.write(0, rm.GLOBAL_REGS["CTRL"], 1, 0xF)
+    job = fp32_job(stim, 3, members=2, count=33, out_port=1, ipv6=1, vlan=1, tci=0x2003,
+                   grp_ip=0xFF0E0000000000000000000000000101)
+    for name, value in rm.shadow_values(job).items():
+        model.write(0, rm.GLOBAL_REGS[name], value, 0xF)
+    model.write(1, rm.GLOBAL_REGS["CMD"], rm.CMD_CREATE | 3 << 16, 0xF)
+    workers = [stim.worker(0, 0), stim.worker(1, 1, ipv6=1, vlan=0x0123)]
+    for seq in range(3):
+        for worker in workers:
+            frame = fr.worker_frame(worker, ENGINE, 0, 3, 1, seq, 0, 0, [random_fp32(stim.random) for _ in range(33)])
+            model.frame(10 * seq + worker["id"], worker["port"], worker["tuser"], fr.split_beats(frame))
+    for worker in workers:
+        frame = fr.worker_frame(worker, ENGINE, 0, 3, 0, 9, 0, 0, [0] * 33)
+        model.frame(500, worker["port"], worker["tuser"], fr.split_beats(frame))
+        frame = fr.worker_frame(worker, ENGINE, 0, 3, 1, 1, 0, 0, [0] * 33)
+        model.frame(600, worker["port"], worker["tuser"], fr.split_beats(frame))
+    kinds = Counter(item["kind"] for item in model.egress)
+    checks.check(kinds == Counter(result=3, nack=2, replay=2), f"model built {dict(kinds)}")
+    tshark_check([item["bytes"] for item in model.egress], outdir, checks)
+    print(f"{checks.passed} passed, {checks.failed} failed")
+    return 0 if checks.failed == 0 else 1
+
+
 def main():
     if len(sys.argv) >= 2 and sys.argv[1] == "selftest":
-        return subprocess.run([sys.executable, os.path.join(ROOT, "dv", "model", "test_model.py")]).returncode
+        return selftest(sys.argv[2] if len(sys.argv) > 2 else os.path.join(ROOT, "build", "top", "selftest"))
     if len(sys.argv) < 4:
         print("usage: run.py <name> <seed> <outdir> [plusargs] | run.py selftest")
         return 2

@@ -269,6 +269,7 @@ module tb_top;
   int duplicates_frame[$];
   bit got_result[longint];
   bit got_nack[longint];
+  bit gave_up[longint];
   int unresolved = 0;
 
   function automatic longint key(int worker, int job, int seq);
@@ -293,7 +294,8 @@ module tb_top;
       end
       if (frames[f].phase > phase || rel < frames[f].not_before || cycle < worker_ready_at[w]) continue;
       if (frames[f].wait_seq >= 0 && !got_result.exists(key(w, frames[f].job, frames[f].wait_seq))
-          && !got_nack.exists(key(w, frames[f].job, frames[f].wait_seq)))
+          && !got_nack.exists(key(w, frames[f].job, frames[f].wait_seq))
+          && !gave_up.exists(key(w, frames[f].job, frames[f].wait_seq)))
         continue;
       send_copy(f, 0);
       if (frames[f].dup_delay >= 0) begin
@@ -322,6 +324,7 @@ module tb_top;
         outstanding[i].attempts++;
         if (outstanding[i].attempts > frames[f].retx_max) begin
           unresolved++;
+          gave_up[k] = 1;
           $fdisplay(log_fd, "U %0d %0d %0d", f, frames[f].job, frames[f].seq);
           outstanding.delete(i);
         end else begin
