@@ -388,6 +388,66 @@ def test_lossy_replay(stim):
     stim.plusargs.update(result_drop=150, gap=10)
 
 
+def test_teardown_late_frames(stim):
+    rng = stim.random
+    stim.configure_engine()
+    tag = 20
+    job = fp32_job(stim, tag, members=3, count=64, out_port=2)
+    stim.create(tag, job)
+    stim.start()
+    workers = [stim.worker(rank, port=rank) for rank in range(3)]
+    chunk_traffic(stim, tag, job, workers, chunks=3,
+                  values_of=lambda worker, seq: [random_fp32(rng) for _ in range(job["count"])])
+    stim.drain()
+    stim.command(rm.CMD_TEARDOWN, tag)
+    stim.read("JOB_LIVE_LO")
+    stim.read("JOB_DOWN_LO")
+    stim.start()
+
+    # late frames of the old job, each answered by a NO_JOB NACK
+    for worker in workers:
+        for seq in (2, 3):
+            data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, 0, 0, [random_fp32(rng) for _ in range(64)])
+            stim.frame(worker, data, not_before=20, gap=rng.randint(0, 30), job=tag, seq=seq, retx_timeout=2000,
+                       retx_max=2)
+    stim.drain()
+    stim.final_reads()
+
+
+def test_rank_leaves(stim):
+    rng = stim.random
+    stim.configure_engine()
+    tag = 7
+    job = fp32_job(stim, tag, members=4, count=96, out_port=1)
+    stim.create(tag, job)
+    stim.start()
+    workers = [stim.worker(rank, port=rank % 2) for rank in range(4)]
+    chunk_traffic(stim, tag, job, workers, chunks=2,
+                  values_of=lambda worker, seq: [random_fp32(rng) for _ in range(job["count"])])
+    stim.drain()
+
+    # rank 3 leaves by an epoch change between chunks
+    smaller = dict(job, members=0b0111, epoch=2)
+    for name, value in rm.shadow_values(smaller).items():
+        stim.write(name, value)
+    stim.command(rm.CMD_MODIFY, tag)
+    stim.start()
+    stim.groups = [(group, worker) for group, worker in stim.groups if worker != workers[3]["id"]]
+    for seq in (2, 3):
+        for worker in workers[:3]:
+            data = fr.worker_frame(worker, ENGINE, 0, tag, 2, seq, 0, 0,
+                                   [random_fp32(rng) for _ in range(job["count"])])
+            stim.frame(worker, data, not_before=50, gap=rng.randint(0, 20), job=tag, seq=seq, retx_timeout=3000,
+                       retx_max=2)
+    # the old epoch: a replay of chunk 1 to rank 0, a STALE_EPOCH NACK to rank 3
+    late = fr.worker_frame(workers[0], ENGINE, 0, tag, 1, 1, 0, 0, [0] * job["count"])
+    stim.frame(workers[0], late, not_before=400, job=tag, seq=1)
+    late = fr.worker_frame(workers[3], ENGINE, 0, tag, 1, 2, 0, 0, [0] * job["count"])
+    stim.frame(workers[3], late, not_before=400, job=tag, seq=2)
+    stim.drain()
+    stim.final_reads()
+
+
 TESTS = {
     "fp32_single_port": test_fp32_single_port,
     "fp32_backpressure": test_fp32_backpressure,
@@ -396,6 +456,8 @@ TESTS = {
     "bf16_four_ports": test_bf16_four_ports,
     "exact_saturation": test_exact_saturation,
     "lossy_replay": test_lossy_replay,
+    "teardown_late_frames": test_teardown_late_frames,
+    "rank_leaves": test_rank_leaves,
 }
 
 
@@ -671,7 +733,7 @@ def main():
                 if any(counts):
                     print(f"{label}: port {port} drops by reason 1..10: {counts}")
         print(f"{label}: {len(segment['events'])} events, {len(segment['egress'])} egress frames seen, "
-              f"{len(model.egress)} predicted")
+              f"{len(model.egress)} predicted {dict(Counter(item['kind'] for item in model.egress))}")
     tshark_check(seen_frames, outdir, checks)
 
     print(f"{checks.passed} passed, {checks.failed} failed")

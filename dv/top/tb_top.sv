@@ -337,7 +337,9 @@ module tb_top;
 
   function automatic bit traffic_done();
     for (int w = 0; w < worker_count; w++)
-      if (worker_next[w] < worker_frames[w].size()) return 0;
+      if (worker_next[w] < worker_frames[w].size()
+          && frames[worker_frames[w][worker_next[w]]].phase <= phase)
+        return 0;
     for (int p = 0; p < PORTS; p++) if (port_queue[p].size() != 0 || port_frame[p] >= 0) return 0;
     return outstanding.size() == 0 && duplicates_due.size() == 0;
   endfunction
