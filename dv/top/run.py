@@ -710,7 +710,7 @@ def main():
         return 1
 
     segments, tail = read_log(log_path)
-    checks.check(tail.get("unresolved", 0) == stim.expect_unresolved,
+    checks.check(tail.get("unresolved", -1) == stim.expect_unresolved,
                  f"{tail.get('unresolved', 'no count of')} worker chunks never got a result or NACK")
     for failure in tail.get("tb_failures", []):
         print(f"testbench: {failure}")
