@@ -384,6 +384,13 @@ Notes on the table:
 - A ``STALE_EPOCH`` NACK tells the member to send the chunk again in the carried
   epoch. A ``RESULT_LOST`` NACK tells it that the result is gone and the step
   must be restarted by the application.
+- Rows 1 and 2 use the job selected by the frame's tag, like every other row.
+  A parent's result frames and NACKs carry the parent job's tag, so an inner-node
+  job is given the same tag as its parent's job (``PARENT_TAG`` equal to its own
+  tag). A dropped NACK or result frame is counted in ``DROPS`` of the job with
+  its tag, live or not, when the tag is below ``JOBS``.
+- An overwrite (row 2) takes the frame's ``ERROR`` and ``SAT`` flags, together
+  with any saturation of its own conversion, as the round's flags.
 - The decision for a frame uses the job table entry as it was at one instant
   while the frame was decided. A commit of the same job in the same cycle is
   either wholly seen or wholly not seen, and which one is free.
@@ -445,7 +452,9 @@ Arithmetic
   result. ``x + (-x)`` is +0, and ``(-0) + (-0)`` is -0.
 - FP32 minimum and maximum follow IEEE 754-2019 ``minimum`` and ``maximum``: a
   NaN operand gives 0x7FC00000, and -0 is below +0. They are order-free.
-- BF16 and FP16 inputs widen to FP32 exactly. Any NaN input becomes 0x7FC00000.
+- BF16 and FP16 inputs widen to FP32 exactly. A NaN input of any floating-point
+  type becomes 0x7FC00000 when it is converted, so a single-member round of a
+  NaN returns the canonical NaN.
 - ``INT32`` sum is two's complement modulo 2^32, and ``INT32`` minimum and
   maximum are signed. They are order-free.
 - Results convert to the job's output type: FP32 unchanged, BF16 and FP16 by
@@ -460,7 +469,8 @@ A job with operation ``EXACT`` takes FP32, BF16 or FP16 inputs and an 8-bit
 signed ``SCALE``. Each element ``x`` converts to the integer nearest to
 ``x * 2^SCALE`` (ties to even), saturated to the 26-bit signed range -2^25 to
 2^25 - 1. An infinity saturates to the end of the range on its side, and a NaN
-converts to zero. A saturation sets the round's ``SAT`` flag.
+converts to zero. A saturation, an infinity and a NaN each set the round's
+``SAT`` flag.
 
 Sixty-four terms in this range fit 32 bits, so the sum is an integer add and
 does not depend on order or grouping. An add whose signed result overflows 32
@@ -516,7 +526,9 @@ the round (for a partial and a resend-up, the parent's tag and the job's parent
 epoch), the job's output type (``FIX32`` for a partial in exact mode), the job's
 operation, the job's element count, and the round's ``ERROR`` and ``SAT`` flags.
 A NACK carries the request's tag, type, operation and sequence, and the job's
-current epoch for ``STALE_EPOCH`` or the request's epoch otherwise.
+current epoch for ``STALE_EPOCH`` or the request's epoch otherwise. Replies and
+NACKs use DSCP 0 and a TTL or hop limit of 64. Every IPv6 frame has flow label
+0.
 
 The group and parent templates give the destination MAC, IP address and UDP
 port, the IP version, the optional 802.1Q TCI, the DSCP and the TTL or hop
@@ -562,6 +574,11 @@ TEARDOWN   The job must be live. It is dead for admission at once, so later fram
            Every slot is free within 4,096 cycles of the command.
 LOAD       Copies the job's active entry into the shadow entry.
 ========== ==========================================================================
+
+A command takes effect at one cycle between the acceptance of the ``CMD`` write
+and ``CMD_DONE``. When several checks fail, the result code is the first of
+``BAD_CMD``, ``EXISTS`` or ``NO_JOB``, ``CONFIG``, ``EPOCH``, ``PENDING`` and
+``OVERLAP``.
 
 A job owns its slot range while it is live or tearing down, and its pending
 slots until they are released. A commit writes the whole entry in one cycle, so
