@@ -60,19 +60,11 @@ module bbk_fp32_add (
 
   wire small_sticky = |(small_ext & lost_mask);
 
-  // The sentinel caps the normalizing shift so the exponent stays at 1 or
-  // above, which leaves subnormal results unnormalized.
-  wire [EXP_W-1:0] shift_limit = in_exp_big - 1'b1;
-  wire [ALIGN_W-1:0] sentinel = (shift_limit < ALIGN_W[EXP_W-1:0]) ?
-                                ({{(ALIGN_W - 1) {1'b0}}, 1'b1} << (ALIGN_W[EXP_W-1:0] - 1'b1 - shift_limit)) :
-                                {ALIGN_W{1'b0}};
-
   reg sign_s2_reg;
   reg subtract_s2_reg;
   reg [EXP_W-1:0] exp_s2_reg;
   reg [MANT_W-1:0] mant_big_s2_reg;
   reg [ALIGN_W-1:0] mant_small_s2_reg;
-  reg [ALIGN_W-1:0] sentinel_s2_reg;
   reg direct_s2_reg;
   reg [WORD_W-1:0] direct_value_s2_reg;
 
@@ -82,38 +74,42 @@ module bbk_fp32_add (
     exp_s2_reg <= in_exp_big;
     mant_big_s2_reg <= in_mant_big;
     mant_small_s2_reg <= {small_shifted[ALIGN_W-1:1], small_shifted[0] | small_sticky};
-    sentinel_s2_reg <= sentinel;
     direct_s2_reg <= in_direct;
     direct_value_s2_reg <= in_direct_value;
   end
 
   // STAGE 3 ADD
-  wire [  SUM_W-1:0] big_ext = {1'b0, mant_big_s2_reg, {GRS_W{1'b0}}};
-  wire [  SUM_W-1:0] small_ext_s2 = {1'b0, mant_small_s2_reg};
-  wire [  SUM_W-1:0] sum = subtract_s2_reg ? (big_ext - small_ext_s2) : (big_ext + small_ext_s2);
+  wire [ SUM_W-1:0] big_ext = {1'b0, mant_big_s2_reg, {GRS_W{1'b0}}};
+  wire [ SUM_W-1:0] small_ext_s2 = {1'b0, mant_small_s2_reg};
+  wire [ SUM_W-1:0] sum = subtract_s2_reg ? (big_ext - small_ext_s2) : (big_ext + small_ext_s2);
 
-  reg                sign_s3_reg;
-  reg                subtract_s3_reg;
-  reg  [  EXP_W-1:0] exp_s3_reg;
-  reg  [  SUM_W-1:0] sum_s3_reg;
-  reg  [ALIGN_W-1:0] sentinel_s3_reg;
-  reg                direct_s3_reg;
-  reg  [ WORD_W-1:0] direct_value_s3_reg;
+  reg               sign_s3_reg;
+  reg               subtract_s3_reg;
+  reg  [ EXP_W-1:0] exp_s3_reg;
+  reg  [ SUM_W-1:0] sum_s3_reg;
+  reg               direct_s3_reg;
+  reg  [WORD_W-1:0] direct_value_s3_reg;
 
   always @(posedge clk) begin
     sign_s3_reg <= sign_s2_reg;
     subtract_s3_reg <= subtract_s2_reg;
     exp_s3_reg <= exp_s2_reg;
     sum_s3_reg <= sum;
-    sentinel_s3_reg <= sentinel_s2_reg;
     direct_s3_reg <= direct_s2_reg;
     direct_value_s3_reg <= direct_value_s2_reg;
   end
 
   // STAGE 4 NORMALIZE
+  // The sentinel caps the normalizing shift so the exponent stays at 1 or
+  // above, which leaves subnormal results unnormalized.
+  wire [EXP_W-1:0] shift_limit = exp_s3_reg - 1'b1;
+  wire [ALIGN_W-1:0] sentinel = (shift_limit < ALIGN_W[EXP_W-1:0]) ?
+                                ({{(ALIGN_W - 1) {1'b0}}, 1'b1} << (ALIGN_W[EXP_W-1:0] - 1'b1 - shift_limit)) :
+                                {ALIGN_W{1'b0}};
+
   wire carry = sum_s3_reg[SUM_W-1];
   wire sum_zero = ~|sum_s3_reg;
-  wire [SHIFT_W-1:0] norm_shift = leading_zeros(sum_s3_reg[ALIGN_W-1:0] | sentinel_s3_reg);
+  wire [SHIFT_W-1:0] norm_shift = leading_zeros(sum_s3_reg[ALIGN_W-1:0] | sentinel);
   wire [ALIGN_W-1:0] shifted_left = sum_s3_reg[ALIGN_W-1:0] << norm_shift;
   wire [ALIGN_W-1:0] shifted_right = {sum_s3_reg[SUM_W-1:2], |sum_s3_reg[1:0]};
   wire [ALIGN_W-1:0] norm = carry ? shifted_right : shifted_left;
