@@ -225,15 +225,7 @@ def alu_mode(entry):
 
 
 def convert_in(elem_type, exact, scale, raw):
-    """Element to accumulation value, (value, sat).
-
-    In exact mode a NaN converts to zero without SAT, because the
-    specification names only saturation as the cause of SAT.
-    """
-    if exact and elem_type in FLOAT_TYPES:
-        wide = lane_ref._widen(elem_type, raw)
-        if lane_ref._is_nan32(wide):
-            return 0, 0
+    """Element to accumulation value, (value, sat)."""
     return lane_ref.cvt_in(elem_type, exact, scale, raw)
 
 
