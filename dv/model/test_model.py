@@ -100,7 +100,7 @@ def test_exact_conversion():
     assert bm.convert_in(fr.TYPE_FP32, True, 0, f32(-(2.0 ** 25))) == ((-(1 << 25)) & 0xFFFFFFFF, 0)
     assert bm.convert_in(fr.TYPE_FP32, True, 0, 0xFF800000) == ((-(1 << 25)) & 0xFFFFFFFF, 1)
     assert bm.convert_in(fr.TYPE_FP32, True, 0x7F, 0x7F800000) == ((1 << 25) - 1, 1)
-    assert bm.convert_in(fr.TYPE_FP32, True, 0, 0x7FC00000) == (0, 0)
+    assert bm.convert_in(fr.TYPE_FP32, True, 0, 0x7FC00000) == (0, 1)
     assert bm.convert_in(fr.TYPE_BF16, True, 0xFE, 0x4040) == (1, 0)
     assert bm.convert_in(fr.TYPE_FIX32, True, 0, 0x87654321) == (0x87654321, 0)
     assert lr.cvt_out(fr.TYPE_FP32, True, 1, 3) == f32(1.5)
