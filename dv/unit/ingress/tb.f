@@ -1,0 +1,4 @@
+-f rtl/common/common.f
+-f rtl/ingress/ingress.f
+rtl/ram/bbk_ram_1r1w.v
+dv/unit/ingress/tb_ingress.sv
