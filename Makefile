@@ -92,6 +92,7 @@ RESULT_FILES := $(patsubst unit-%,build/unit/%.result,$(patsubst top-%,build/top
 
 test:
 	@[ -f dv/top/tests.list ] || echo "test: dv/top/tests.list does not exist yet, so only unit tests run"
+	@if [ -z "$(strip $(TEST_RUNS))" ]; then echo "0 passed, 0 failed"; echo "test: FAILED, no unit or top-level test found"; exit 1; fi
 	@rm -f $(RESULT_FILES)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_RUNS) SUMMARY_ONLY=1
 	@passed=0; failed=0; \
