@@ -8,6 +8,7 @@ const
   SPACING : 5;        -- cycles between same-line issues
   READY_IN_FLOPS : true;  -- result-ready kept beside the valid bit, not in the slot RAM
   PIN_COPIES : true;      -- a first write into a copy that a build reads waits
+  STALLS : 0;             -- backpressure cycles one build may see
 
 type
   Port : 0..PORTS-1;
@@ -75,6 +76,7 @@ type
     seq : Seq;
     copy : Copy;
     next_line : 0..LINES;
+    stalls : 0..STALLS;
   end;
 
 var
@@ -374,8 +376,13 @@ end;
 
 -- REPLAY BUILDER
 
-procedure Builder();
+procedure Builder(stall : boolean);
 begin
+  if build.active & stall & build.stalls < STALLS then
+    -- egress backpressure holds the build
+    build.stalls := build.stalls + 1;
+    return;
+  end;
   if build.active then
     assert lines[build.copy][build.next_line].seq = build.seq &
            lines[build.copy][build.next_line].groups = PORTS
@@ -398,6 +405,7 @@ begin
       build.seq := replay_wait.seq;
       build.copy := slot_ram.held_copy;
       build.next_line := 0;
+      build.stalls := 0;
     end;
     undefine replay_wait;
     replay_wait.valid := false;
@@ -406,8 +414,9 @@ end;
 
 -- CLOCK
 
--- Each cycle every member may end a frame, and each member may lose a new result
-ruleset send0 : boolean; send1 : boolean; deliver0 : boolean; deliver1 : boolean do
+-- Each cycle every member may end a frame, each member may lose a new result,
+-- and the replay build may be held by egress backpressure
+ruleset send0 : boolean; send1 : boolean; deliver0 : boolean; deliver1 : boolean; stall : boolean do
   rule "cycle"
     exists p : Port do !isundefined(chunk[p]) end
   ==>
@@ -436,7 +445,7 @@ ruleset send0 : boolean; send1 : boolean; deliver0 : boolean; deliver1 : boolean
     -- banks, builder and scheduler
     for l : Line do Bank(l); end;
     RetireGroups();
-    Builder();
+    Builder(stall);
     Issue();
 
     -- multicast of a new result
