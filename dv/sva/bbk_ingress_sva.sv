@@ -1,0 +1,123 @@
+// Bound checks on the ingress unit: handshakes, descriptor queues, buffers and merge order.
+module bbk_ingress_sva #(
+    parameter PORTS = 4,
+    parameter DESC_W = 352,
+    parameter CYCLE_LSB = 5,
+    parameter DESC_DEPTH = 32
+) (
+    input logic clk,
+    input logic rst,
+    input logic [PORTS-1:0] s_axis_tvalid,
+    input logic [PORTS-1:0] s_axis_tready,
+    input logic [PORTS-1:0] s_axis_tlast,
+    input logic [PORTS-1:0] head_valid,
+    input logic [PORTS-1:0] head_pop,
+    input logic [PORTS*7-1:0] pay_level,
+    input logic [PORTS-1:0] pay_free_valid,
+    input logic [PORTS*5-1:0] pay_free_beats,
+    input logic m_desc_valid,
+    input logic m_desc_ready,
+    input logic [DESC_W-1:0] m_desc_data,
+    input logic [1:0] m_desc_port,
+    input logic m_close_valid,
+    input logic m_close_ready,
+    input logic [9:0] m_close_window
+);
+
+  localparam BUFFER_BEATS = 64;
+
+  // MERGE ORDER
+  logic have_last;
+  logic [11:0] last_cycle;
+  logic [1:0] last_port;
+
+  wire [11:0] desc_cycle = m_desc_data[CYCLE_LSB+:12];
+  wire [11:0] cycle_step = desc_cycle - last_cycle;
+  wire ordered = !have_last || (cycle_step != 0 && !cycle_step[11])
+               || (cycle_step == 0 && m_desc_port > last_port);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      have_last <= 1'b0;
+    end else if (m_desc_valid && m_desc_ready) begin
+      have_last  <= 1'b1;
+      last_cycle <= desc_cycle;
+      last_port  <= m_desc_port;
+    end
+  end
+
+  a_tlast_order :
+  assert property (@(posedge clk) disable iff (rst) m_desc_valid && m_desc_ready |-> ordered);
+
+  a_close_alone :
+  assert property (@(posedge clk) disable iff (rst) !(m_desc_valid && m_close_valid));
+
+  a_desc_holds :
+  assert property (@(posedge clk) disable iff (rst)
+      m_desc_valid && !m_desc_ready |=> m_desc_valid && $stable(m_desc_data) && $stable(m_desc_port));
+
+  a_close_holds :
+  assert property (@(posedge clk) disable iff (rst)
+      m_close_valid && !m_close_ready |=> m_close_valid && $stable(m_close_window));
+
+  genvar p;
+  generate
+    for (p = 0; p < PORTS; p = p + 1) begin : g_port
+      // frames whose tlast is in and whose descriptor has not left the queue
+      logic [6:0] held;
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          held <= 7'd0;
+        end else begin
+          held <= held + 7'(s_axis_tvalid[p] && s_axis_tready[p] && s_axis_tlast[p])
+                - 7'(head_pop[p] && head_valid[p]);
+        end
+      end
+
+      // HANDSHAKE
+      a_no_ready_in_reset :
+      assert property (@(posedge clk) rst |-> !s_axis_tready[p]);
+
+      // DESCRIPTOR QUEUE
+      a_no_pop_when_empty :
+      assert property (@(posedge clk) disable iff (rst) head_pop[p] |-> head_valid[p]);
+
+      a_no_push_when_full :
+      assert property (@(posedge clk) disable iff (rst) held <= DESC_DEPTH);
+
+      // PAYLOAD BUFFER
+      a_level_bound :
+      assert property (@(posedge clk) disable iff (rst) pay_level[p*7+:7] <= BUFFER_BEATS);
+
+      a_free_within_level :
+      assert property (@(posedge clk) disable iff (rst)
+          pay_free_valid[p] |-> {2'b00, pay_free_beats[p*5+:5]} <= pay_level[p*7+:7]);
+    end
+  endgenerate
+
+endmodule
+
+bind bbk_ingress bbk_ingress_sva #(
+    .PORTS     (PORTS),
+    .DESC_W    (DESC_W),
+    .CYCLE_LSB (D_CYCLE),
+    .DESC_DEPTH(DESC_DEPTH)
+) u_ingress_sva (
+    .clk           (clk),
+    .rst           (rst),
+    .s_axis_tvalid (s_axis_tvalid),
+    .s_axis_tready (s_axis_tready),
+    .s_axis_tlast  (s_axis_tlast),
+    .head_valid    (head_valid),
+    .head_pop      (head_pop),
+    .pay_level     (pay_level),
+    .pay_free_valid(pay_free_valid),
+    .pay_free_beats(pay_free_beats),
+    .m_desc_valid  (m_desc_valid),
+    .m_desc_ready  (m_desc_ready),
+    .m_desc_data   (m_desc_data),
+    .m_desc_port   (m_desc_port),
+    .m_close_valid (m_close_valid),
+    .m_close_ready (m_close_ready),
+    .m_close_window(m_close_window)
+);
