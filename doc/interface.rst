@@ -280,6 +280,11 @@ An oversize frame is taken in at full rate to its ``tlast`` and never blocks its
 port. A frame whose header cannot be parsed for ``count`` (an Ethernet or IP
 drop) is measured against the largest frame, 17 beats.
 
+The beats a frame needs are capped at 17, so a longer frame is ``OVERSIZE``
+whatever its ``count``. For the length and size checks an unknown type code
+counts as 4 bytes an element. ``CTRL.ENABLE`` and ``UDP_PORT`` are sampled in the
+cycle in which the frame's ``tlast`` is accepted.
+
 Jobs and slots
 --------------
 
