@@ -133,7 +133,7 @@ What the models leave out
   budget of two held cycles a build the run did not finish in five minutes, so
   the standard run has none. CE-3 was found with no pin and a hold that was
   not bounded, on three threads. The same search with a budget of eight
-  cycles (``STALLS`` 8) had not reached it after five minutes, so CE-3 is
+  cycles (``STALLS`` 8) had not reached it within the five-minute limit, so CE-3 is
   reproduced today only by removing the budget check.
 
 Runs
