@@ -345,9 +345,11 @@ Row  Frame                                           Action                     
                                                      job tag) has that sequence, is partial-sent and (or
                                                      result-ready, and whose element count matches:  ``DROPS``)
                                                      overwrite the held copy with the frame, the
-                                                     state becomes done, and the result goes down to
-                                                     the job's group. Otherwise drop. Never answered,
-                                                     and its epoch is not compared.
+                                                     state becomes done, result-ready is cleared
+                                                     until the overwrite's lines are written, and
+                                                     the result goes down to the job's group.
+                                                     Otherwise drop. Never answered, and its epoch
+                                                     is not compared.
 3    no live job (free, tearing down, tag too large) NACK ``NO_JOB``                                 ``NACKS``
 4    epoch newer than the job's                      drop                                            ``DROPS``
 5    held round matches, result-ready                replay the held copy to the sender, or on an    ``REPLAYS``

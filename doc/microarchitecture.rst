@@ -171,6 +171,11 @@ Signal                    Dir   Width                        Meaning
 ``job_busy``              out   ``JOBS``                     the job has descriptors inside the tracker
 ========================= ===== ============================ ==========================================================
 
+Result-ready bits are kept in flops beside the valid bits, never in the slot
+state RAM. Round done, completion and row 2 write them, and the decide stage
+reads them, so a decision that read the slot word before a round done can never
+write back a stale bit (the protocol model's counterexample CE-2).
+
 The check is decided in the tracker's decision order. A work item decided after
 a successful check leaves ``m_work`` at least two cycles after ``chk_resp_valid``,
 and the builder raises its pin in the cycle after ``chk_resp_valid``, so a first
