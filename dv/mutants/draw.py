@@ -66,13 +66,28 @@ def classify(text):
     return None
 
 
+def in_width(text):
+    """True inside a bit select or a replication count, where a change only breaks the build."""
+    if text.count("[") > text.count("]"):
+        return True
+    depth = 0
+    for position in range(len(text) - 1, -1, -1):
+        if text[position] == ")":
+            depth += 1
+        elif text[position] == "(":
+            if depth == 0:
+                return position > 0 and text[position - 1] == "{"
+            depth -= 1
+    return False
+
+
 def mutate(prefix, expression, start):
     """Applies the first operator that matches, trying them from position start."""
     for step in range(len(OPERATORS)):
         _, pattern, replace = OPERATORS[(start + step) % len(OPERATORS)]
-        match = re.search(pattern, expression)
-        if match:
-            return prefix + expression[:match.start()] + replace(match) + expression[match.end():]
+        for match in re.finditer(pattern, expression):
+            if pattern.startswith(r"\[") or not in_width(expression[:match.start()]):
+                return prefix + expression[:match.start()] + replace(match) + expression[match.end():]
     return None
 
 
