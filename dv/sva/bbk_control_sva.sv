@@ -1,0 +1,206 @@
+/* verilator lint_off DECLFILENAME */
+// AXI4-LITE SLAVE AND TIMEOUT QUEUE
+module bbk_csr_sva (
+    input logic clk,
+    input logic rst,
+    input logic [15:0] s_axil_awaddr,
+    input logic s_axil_awvalid,
+    input logic s_axil_awready,
+    input logic [31:0] s_axil_wdata,
+    input logic [3:0] s_axil_wstrb,
+    input logic s_axil_wvalid,
+    input logic s_axil_wready,
+    input logic [1:0] s_axil_bresp,
+    input logic s_axil_bvalid,
+    input logic s_axil_bready,
+    input logic [15:0] s_axil_araddr,
+    input logic s_axil_arvalid,
+    input logic s_axil_arready,
+    input logic [31:0] s_axil_rdata,
+    input logic [1:0] s_axil_rresp,
+    input logic s_axil_rvalid,
+    input logic s_axil_rready,
+    input logic irq,
+    input logic [4:0] queue_count,
+    input logic queue_ready,
+    input logic ev_timeout_reg,
+    input logic [31:0] timeout_lost_reg
+);
+
+  // RESET
+  a_quiet_in_reset :
+  assert property (@(posedge clk) rst |-> !s_axil_awready && !s_axil_wready && !s_axil_arready
+      && !s_axil_bvalid && !s_axil_rvalid && !irq);
+
+  // MASTER OBLIGATIONS
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (rst) s_axil_awvalid && !s_axil_awready
+      |=> s_axil_awvalid && $stable(s_axil_awaddr));
+  a_w_held :
+  assert property (@(posedge clk) disable iff (rst) s_axil_wvalid && !s_axil_wready
+      |=> s_axil_wvalid && $stable(s_axil_wdata) && $stable(s_axil_wstrb));
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (rst) s_axil_arvalid && !s_axil_arready
+      |=> s_axil_arvalid && $stable(s_axil_araddr));
+
+  // RESPONSES
+  a_b_held :
+  assert property (@(posedge clk) disable iff (rst) s_axil_bvalid && !s_axil_bready
+      |=> s_axil_bvalid && $stable(s_axil_bresp));
+  a_r_held :
+  assert property (@(posedge clk) disable iff (rst) s_axil_rvalid && !s_axil_rready
+      |=> s_axil_rvalid && $stable(s_axil_rdata) && $stable(s_axil_rresp));
+  a_b_resp_code :
+  assert property (@(posedge clk) disable iff (rst) s_axil_bvalid |-> s_axil_bresp[0] == 1'b0);
+
+  // ONE OUTSTANDING
+  a_one_write :
+  assert property (@(posedge clk) disable iff (rst) s_axil_bvalid |-> !s_axil_awready
+      && !s_axil_wready);
+  a_one_read :
+  assert property (@(posedge clk) disable iff (rst) s_axil_rvalid |-> !s_axil_arready);
+  a_response_after_request :
+  assert property (@(posedge clk) disable iff (rst) !s_axil_bvalid && !s_axil_awready
+      && !s_axil_wready |=> s_axil_bvalid);
+
+  // TIMEOUT QUEUE
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (rst) queue_count <= 5'd16);
+  a_lost_only_when_full :
+  assert property (@(posedge clk) disable iff (rst)
+      timeout_lost_reg != $past(timeout_lost_reg) |-> $past(ev_timeout_reg && !queue_ready));
+  a_full_event_counted :
+  assert property (@(posedge clk) disable iff (rst)
+      ev_timeout_reg && !queue_ready |=> timeout_lost_reg == $past(timeout_lost_reg) + 32'd1);
+
+endmodule
+
+// COMMIT ATOMICITY
+// A reference copy of the table follows every write. Each read must return,
+// two cycles later, the copy as it stood in the read cycle, so a read never
+// sees part of a commit.
+module bbk_job_table_sva #(
+    parameter PORTS = 4,
+    parameter JOBS  = 64
+) (
+    input logic clk,
+    input logic rst,
+    input logic trk_rd_en,
+    input logic [5:0] trk_rd_job,
+    input logic [339:0] trk_rd_entry,
+    input logic cfg_rd_en,
+    input logic [5:0] cfg_rd_job,
+    input logic [339:0] cfg_rd_entry,
+    input logic [415:0] cfg_rd_tpl,
+    input logic commit_valid,
+    input logic [5:0] commit_job,
+    input logic [339:0] commit_entry,
+    input logic [415:0] commit_tpl,
+    input logic state_valid,
+    input logic [5:0] state_job,
+    input logic [1:0] state_value,
+    input logic pe_valid,
+    input logic [5:0] pe_job,
+    input logic [15:0] pe_epoch
+);
+
+  `include "bbk_defs.vh"
+
+  logic [JOB_ENTRY_W-1:0] model_entry[JOBS];
+  logic [TPL_W-1:0] model_tpl[JOBS];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int j = 0; j < JOBS; j++) begin
+        model_entry[j] <= '0;
+        model_tpl[j] <= '0;
+      end
+    end else begin
+      if (pe_valid && !(commit_valid && commit_job == pe_job)
+          && !(state_valid && state_job == pe_job)) begin
+        model_entry[pe_job][J_PARENT_EPOCH+:EPOCH_W] <= pe_epoch;
+      end
+      if (state_valid) begin
+        model_entry[state_job][J_STATE+:2] <= state_value;
+      end
+      if (commit_valid) begin
+        model_entry[commit_job] <= commit_entry;
+        model_tpl[commit_job] <= commit_tpl;
+      end
+    end
+  end
+
+  // State writes before the first commit of a job do not show in a read,
+  // because a word never committed reads as zero.
+  logic [JOBS-1:0] written;
+
+  always_ff @(posedge clk) begin
+    if (rst) written <= '0;
+    else if (commit_valid) written[commit_job] <= 1'b1;
+  end
+
+  wire [JOB_ENTRY_W-1:0] trk_expect = written[trk_rd_job] ? model_entry[trk_rd_job] : '0;
+  wire [JOB_ENTRY_W-1:0] cfg_expect = written[cfg_rd_job] ? model_entry[cfg_rd_job] : '0;
+  wire [TPL_W-1:0] cfg_expect_tpl = written[cfg_rd_job] ? model_tpl[cfg_rd_job] : '0;
+
+  a_trk_snapshot :
+  assert property (@(posedge clk) disable iff (rst) trk_rd_en
+      |-> ##JT_RD_LATENCY trk_rd_entry == $past(trk_expect, JT_RD_LATENCY));
+  a_cfg_snapshot :
+  assert property (@(posedge clk) disable iff (rst) cfg_rd_en
+      |-> ##JT_RD_LATENCY cfg_rd_entry == $past(cfg_expect, JT_RD_LATENCY)
+      && cfg_rd_tpl == $past(cfg_expect_tpl, JT_RD_LATENCY));
+
+endmodule
+
+bind bbk_csr bbk_csr_sva u_csr_sva (
+    .clk             (clk),
+    .rst             (rst),
+    .s_axil_awaddr   (s_axil_awaddr),
+    .s_axil_awvalid  (s_axil_awvalid),
+    .s_axil_awready  (s_axil_awready),
+    .s_axil_wdata    (s_axil_wdata),
+    .s_axil_wstrb    (s_axil_wstrb),
+    .s_axil_wvalid   (s_axil_wvalid),
+    .s_axil_wready   (s_axil_wready),
+    .s_axil_bresp    (s_axil_bresp),
+    .s_axil_bvalid   (s_axil_bvalid),
+    .s_axil_bready   (s_axil_bready),
+    .s_axil_araddr   (s_axil_araddr),
+    .s_axil_arvalid  (s_axil_arvalid),
+    .s_axil_arready  (s_axil_arready),
+    .s_axil_rdata    (s_axil_rdata),
+    .s_axil_rresp    (s_axil_rresp),
+    .s_axil_rvalid   (s_axil_rvalid),
+    .s_axil_rready   (s_axil_rready),
+    .irq             (irq),
+    .queue_count     (queue_count),
+    .queue_ready     (queue_ready),
+    .ev_timeout_reg  (ev_timeout_reg),
+    .timeout_lost_reg(timeout_lost_reg)
+);
+
+bind bbk_job_table bbk_job_table_sva #(
+    .PORTS(PORTS),
+    .JOBS (JOBS)
+) u_job_table_sva (
+    .clk         (clk),
+    .rst         (rst),
+    .trk_rd_en   (trk_rd_en),
+    .trk_rd_job  (trk_rd_job),
+    .trk_rd_entry(trk_rd_entry),
+    .cfg_rd_en   (cfg_rd_en),
+    .cfg_rd_job  (cfg_rd_job),
+    .cfg_rd_entry(cfg_rd_entry),
+    .cfg_rd_tpl  (cfg_rd_tpl),
+    .commit_valid(commit_valid),
+    .commit_job  (commit_job),
+    .commit_entry(commit_entry),
+    .commit_tpl  (commit_tpl),
+    .state_valid (state_valid),
+    .state_job   (state_job),
+    .state_value (state_value),
+    .pe_valid    (pe_valid),
+    .pe_job      (pe_job),
+    .pe_epoch    (pe_epoch)
+);
