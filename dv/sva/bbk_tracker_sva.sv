@@ -1,5 +1,249 @@
-module bbk_tracker_sva (
-    input logic clk,
-    input logic rst
+module bbk_tracker_sva #(
+    parameter PORTS = 4,
+    parameter JOBS  = 64,
+    parameter SLOTS = 1024
+) (
+    clk,
+    rst,
+    s_desc_valid,
+    s_desc_ready,
+    s_close_valid,
+    s_close_ready,
+    chk_valid,
+    chk_ready,
+    trk_rd_en,
+    m_work_valid,
+    m_work_ready,
+    m_work_data,
+    m_close_valid,
+    m_close_ready,
+    m_close_window,
+    push_valid,
+    push_ready,
+    is_desc,
+    slot,
+    job,
+    epoch,
+    seq,
+    rank,
+    work_kind,
+    work_complete,
+    set_valid,
+    job_state,
+    nmembers,
+    map_base,
+    map_range,
+    valid,
+    clr_valid,
+    clr_base,
+    clr_range,
+    clr_done
 );
+
+  `include "bbk_defs.vh"
+
+  input logic clk;
+  input logic rst;
+  input logic s_desc_valid;
+  input logic s_desc_ready;
+  input logic s_close_valid;
+  input logic s_close_ready;
+  input logic [PORTS-1:0] chk_valid;
+  input logic [PORTS-1:0] chk_ready;
+  input logic trk_rd_en;
+  input logic m_work_valid;
+  input logic m_work_ready;
+  input logic [WORK_ITEM_W-1:0] m_work_data;
+  input logic m_close_valid;
+  input logic m_close_ready;
+  input logic [WINDOW_W-1:0] m_close_window;
+  input logic push_valid;
+  input logic push_ready;
+  input logic is_desc;
+  input logic [SLOT_W-1:0] slot;
+  input logic [JOB_W-1:0] job;
+  input logic [EPOCH_W-1:0] epoch;
+  input logic [SEQ_W-1:0] seq;
+  input logic [RANK_W-1:0] rank;
+  input logic [WORK_W-1:0] work_kind;
+  input logic work_complete;
+  input logic set_valid;
+  input logic [1:0] job_state;
+  input logic [NMEMBERS_W-1:0] nmembers;
+  input logic [SLOT_W-1:0] map_base;
+  input logic [RANGE_W-1:0] map_range;
+  input logic [SLOTS-1:0] valid;
+  input logic clr_valid;
+  input logic [SLOT_W-1:0] clr_base;
+  input logic [RANGE_W-1:0] clr_range;
+  input logic clr_done;
+
+  // The mapping registers sit five stages ahead of the decision.
+  localparam MAP_TO_DECIDE = 5;
+  localparam IDX_W = $clog2(SLOTS);
+
+  // DECISION EVENTS
+  logic first_group;
+  logic add_group;
+  logic completes;
+  logic [IDX_W-1:0] index;
+
+  assign index = slot[IDX_W-1:0];
+  assign first_group = is_desc && work_kind == WORK_FIRST;
+  assign add_group = is_desc && work_kind == WORK_ADD;
+  assign completes = is_desc && work_complete && (first_group || add_group);
+
+  // SHADOW ROUNDS
+  logic shadow_live[SLOTS];
+  logic [JOB_W-1:0] shadow_job[SLOTS];
+  logic [EPOCH_W-1:0] shadow_epoch[SLOTS];
+  logic [SEQ_W-1:0] shadow_seq[SLOTS];
+  logic [63:0] shadow_ranks[SLOTS];
+  logic shadow_done[SLOTS];
+  logic same_round;
+  logic rank_seen;
+  logic [63:0] ranks_after;
+
+  assign same_round = shadow_live[index] && shadow_job[index] == job && shadow_epoch[index] == epoch &&
+      shadow_seq[index] == seq;
+  assign rank_seen = shadow_ranks[index][rank];
+  assign ranks_after = (first_group ? 64'd0 : shadow_ranks[index]) | (64'd1 << rank);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int s = 0; s < SLOTS; s++) shadow_live[s] <= 1'b0;
+    end else if (first_group) begin
+      shadow_live[index]  <= 1'b1;
+      shadow_job[index]   <= job;
+      shadow_epoch[index] <= epoch;
+      shadow_seq[index]   <= seq;
+      shadow_ranks[index] <= ranks_after;
+      shadow_done[index]  <= completes;
+    end else if (add_group) begin
+      shadow_ranks[index] <= ranks_after;
+      shadow_done[index]  <= shadow_done[index] || completes;
+    end
+  end
+
+  // HANDSHAKES
+  a_work_stable :
+  assert property (@(posedge clk) disable iff (rst) m_work_valid && !m_work_ready |=> m_work_valid && $stable(
+      m_work_data
+  ));
+  a_close_stable :
+  assert property (@(posedge clk) disable iff (rst) m_close_valid && !m_close_ready |=> m_close_valid && $stable(
+      m_close_window
+  ));
+  a_work_or_close :
+  assert property (@(posedge clk) disable iff (rst) !(m_work_valid && m_close_valid));
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (rst) push_valid |-> push_ready);
+  a_one_accept :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(
+      {s_desc_valid && s_desc_ready, s_close_valid && s_close_ready, |(chk_valid & chk_ready)}
+  ));
+  a_one_check :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(chk_ready));
+  a_check_grant :
+  assert property (@(posedge clk) disable iff (rst) (chk_ready & ~chk_valid) == '0);
+  a_table_read :
+  assert property (@(posedge clk) disable iff (rst) trk_rd_en == (s_desc_valid && s_desc_ready));
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) rst |-> !s_desc_ready && !s_close_ready && chk_ready == '0);
+
+  // NO CONTRIBUTION COUNTED TWICE
+  a_add_same_round :
+  assert property (@(posedge clk) disable iff (rst) add_group |-> same_round);
+  a_add_new_rank :
+  assert property (@(posedge clk) disable iff (rst) add_group |-> !rank_seen);
+  a_add_open_round :
+  assert property (@(posedge clk) disable iff (rst) add_group |-> !shadow_done[index]);
+
+  // COMPLETION ONCE A ROUND, WITH EVERY MEMBER
+  a_complete_members :
+  assert property (@(posedge clk) disable iff (rst) completes |-> $countones(
+      ranks_after
+  ) == int'(nmembers));
+
+  // NO SLOT LEAKS
+  a_valid_owner :
+  assert property (@(posedge clk) disable iff (rst) is_desc && set_valid |-> job_state == JOB_LIVE && int'(slot) >=
+      int'($past(
+      map_base, MAP_TO_DECIDE
+  )) && int'(slot) < int'($past(
+      map_base, MAP_TO_DECIDE
+  )) + int'($past(
+      map_range, MAP_TO_DECIDE
+  )));
+
+  logic [SLOTS-1:0] cleared;
+  logic [1:0] clear_reg;
+  int clear_first_reg[2];
+  int clear_end_reg[2];
+
+  always_ff @(posedge clk) begin
+    clear_reg <= {clear_reg[0], clr_valid};
+    clear_first_reg[0] <= int'(clr_base);
+    clear_end_reg[0] <= int'(clr_base) + int'(clr_range);
+    clear_first_reg[1] <= clear_first_reg[0];
+    clear_end_reg[1] <= clear_end_reg[0];
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) cleared[s] = s >= clear_first_reg[1] && s < clear_end_reg[1];
+  end
+
+  a_clear_done :
+  assert property (@(posedge clk) disable iff (rst) clr_done |-> clear_reg[1]);
+  a_clear_free :
+  assert property (@(posedge clk) disable iff (rst) clr_done |-> (valid & cleared) == '0);
+
+  // REACHED CASES
+  c_complete_by_add :
+  cover property (@(posedge clk) disable iff (rst) add_group && completes);
+  c_clear :
+  cover property (@(posedge clk) disable iff (rst) clr_done && cleared != '0);
+
 endmodule
+
+bind bbk_slot_tracker bbk_tracker_sva #(
+    .PORTS(PORTS),
+    .JOBS (JOBS),
+    .SLOTS(SLOTS)
+) u_tracker_sva (
+    .clk           (clk),
+    .rst           (rst),
+    .s_desc_valid  (s_desc_valid),
+    .s_desc_ready  (s_desc_ready),
+    .s_close_valid (s_close_valid),
+    .s_close_ready (s_close_ready),
+    .chk_valid     (chk_valid),
+    .chk_ready     (chk_ready),
+    .trk_rd_en     (trk_rd_en),
+    .m_work_valid  (m_work_valid),
+    .m_work_ready  (m_work_ready),
+    .m_work_data   (m_work_data),
+    .m_close_valid (m_close_valid),
+    .m_close_ready (m_close_ready),
+    .m_close_window(m_close_window),
+    .push_valid    (push_valid_reg),
+    .push_ready    (push_ready_unused),
+    .is_desc       (is_desc),
+    .slot          (slot_reg),
+    .job           (job),
+    .epoch         (desc[D_EPOCH+:EPOCH_W]),
+    .seq           (desc[D_SEQ+:SEQ_W]),
+    .rank          (desc[D_RANK+:RANK_W]),
+    .work_kind     (work_kind),
+    .work_complete (work_complete),
+    .set_valid     (decide_set_valid),
+    .job_state     (info[I_STATE+:2]),
+    .nmembers      (info[I_NMEMBERS+:NMEMBERS_W]),
+    .map_base      (map_base_reg),
+    .map_range     (map_range_reg),
+    .valid         (valid_reg),
+    .clr_valid     (clr_valid),
+    .clr_base      (clr_base),
+    .clr_range     (clr_range),
+    .clr_done      (clr_done)
+);

@@ -19,11 +19,11 @@ module tb_tracker;
   // CLOCK AND RESET
   logic clk;
   logic rst;
-  int cycle;
+  int   cycle;
 
   initial begin
-    clk = 1'b0;
-    rst = 1'b1;
+    clk   = 1'b0;
+    rst   = 1'b1;
     cycle = 0;
   end
 
@@ -33,14 +33,14 @@ module tb_tracker;
   int passed;
   int failed;
   int decisions;
-  int rows_seen[0:12];
+  int rows_seen [0:12];
 
   function automatic void fail(string message);
     failed++;
     if (failed <= REPORT_LIMIT) $display("FAIL cycle %0d: %s", cycle, message);
   endfunction
 
-`define EXPECT(what, got, expected) \
+  `define EXPECT(what, got, expected) \
     begin \
       if ((got) === (expected)) passed++; \
       else fail($sformatf("%s got %0h expected %0h", what, got, expected)); \
@@ -154,14 +154,15 @@ module tb_tracker;
   // JOB TABLE MODEL
   // Entries change only by nonblocking writes at a clock edge, so the snapshot
   // taken at a read is the entry of that cycle.
-  logic [JOB_ENTRY_W-1:0] jt_entry[JOBS];
+  logic [JOB_ENTRY_W-1:0] jt_entry [JOBS];
   logic [JOB_ENTRY_W-1:0] jt_read1;
   logic [JOB_ENTRY_W-1:0] jt_read2;
 
   assign trk_rd_entry = jt_read2;
 
   always_comb begin
-    for (int j = 0; j < JOBS; j++) job_timeout[j*TIMEOUT_W+:TIMEOUT_W] = jt_entry[j][J_TIMEOUT+:TIMEOUT_W];
+    for (int j = 0; j < JOBS; j++)
+    job_timeout[j*TIMEOUT_W+:TIMEOUT_W] = jt_entry[j][J_TIMEOUT+:TIMEOUT_W];
   end
 
   typedef struct {
@@ -288,8 +289,8 @@ module tb_tracker;
     bit [EPOCH_W-1:0] pe_epoch;
   } outcome_t;
 
-  function automatic outcome_t model_decide(logic [DESC_W-1:0] d, bit [1:0] port, logic [JOB_ENTRY_W-1:0] entry,
-                                            bit [15:0] unit);
+  function automatic outcome_t model_decide(logic [DESC_W-1:0] d, bit [1:0] port,
+                                            logic [JOB_ENTRY_W-1:0] entry, bit [15:0] unit);
     outcome_t o;
     job_t j;
     bit [15:0] tag;
@@ -410,7 +411,7 @@ module tb_tracker;
       o.reply = 1;
       o.reply_data[Q_EPOCH+:EPOCH_W] = model[slot].h_epoch;
       if (model[slot].h_state == HELD_PARTIAL) begin
-        o.reply_data[Q_KIND+:KIND_W] = KIND_RESEND;
+        o.reply_data[Q_KIND+:KIND_W]   = KIND_RESEND;
         o.reply_data[Q_EGRESS+:PORT_W] = j.out_port;
       end else begin
         o.reply_data[Q_KIND+:KIND_W] = KIND_REPLAY;
@@ -443,7 +444,9 @@ module tb_tracker;
       o.item[W_COPY] = model[slot].a_copy;
       o.stat_kind = STAT_FRAMES;
     end else if (own && model[slot].a_epoch == f_epoch &&
-                 ((model[slot].a_open && model[slot].a_seq != f_seq) || !newer32(f_seq, model[slot].a_seq))) begin
+                 ((model[slot].a_open && model[slot].a_seq != f_seq) || !newer32(
+            f_seq, model[slot].a_seq
+        ))) begin
       o.row = 11;
     end else begin
       o.row = 12;
@@ -521,8 +524,9 @@ module tb_tracker;
   done_t done_q[$];
   int done_last_due;
 
-  function automatic logic [DESC_W-1:0] make_desc(bit [15:0] tag, bit [15:0] epoch, bit [31:0] seq, int rank,
-                                                  bit [3:0] typ, bit [3:0] op, int count, bit [7:0] flags);
+  function automatic logic [DESC_W-1:0] make_desc(bit [15:0] tag, bit [15:0] epoch, bit [31:0] seq,
+                                                  int rank, bit [3:0] typ, bit [3:0] op, int count,
+                                                  bit [7:0] flags);
     logic [DESC_W-1:0] d;
     d = '0;
     for (int b = 0; b < DESC_W; b += 32) d[b+:32] = $urandom;
@@ -541,9 +545,9 @@ module tb_tracker;
   task automatic send(logic [DESC_W-1:0] d, int gap = 0);
     stim_t s;
     s.close = 0;
-    s.gap = gap;
-    s.data = d;
-    s.port = 2'($urandom_range(0, PORTS - 1));
+    s.gap   = gap;
+    s.data  = d;
+    s.port  = 2'($urandom_range(0, PORTS - 1));
     stim_q.push_back(s);
   endtask
 
@@ -558,8 +562,10 @@ module tb_tracker;
   endtask
 
   // A member contribution of job j
-  task automatic contribute(int j, bit [15:0] epoch, bit [31:0] seq, int rank, int gap = 0, bit [7:0] flags = 0);
-    send(make_desc(16'(j), epoch, seq, rank, jobs[j].in_type, jobs[j].op, jobs[j].count, flags), gap);
+  task automatic contribute(int j, bit [15:0] epoch, bit [31:0] seq, int rank, int gap = 0,
+                            bit [7:0] flags = 0);
+    send(make_desc(16'(j), epoch, seq, rank, jobs[j].in_type, jobs[j].op, jobs[j].count, flags),
+         gap);
   endtask
 
   // DRIVER STATE
@@ -649,11 +655,13 @@ module tb_tracker;
         break;
       end
     end
-    slot = SLOT_W'(s);
-    job = JOB_W'(model[s].job);
+    slot  = SLOT_W'(s);
+    job   = JOB_W'(model[s].job);
     epoch = model[s].h_epoch;
-    seq = model[s].h_seq;
-    case ($urandom_range(0, 9))
+    seq   = model[s].h_seq;
+    case ($urandom_range(
+        0, 9
+    ))
       0: seq = seq + 1;
       1: epoch = epoch - 1;
       2: job = job + 1;
@@ -722,10 +730,13 @@ module tb_tracker;
     end
     jt_read2 <= jt_read1;
 
-    if ($countones({s_desc_valid && s_desc_ready, s_close_valid && s_close_ready, chk_valid & chk_ready}) > 1)
+    if ($countones(
+            {s_desc_valid && s_desc_ready, s_close_valid && s_close_ready, chk_valid & chk_ready}
+        ) > 1)
       fail("more than one operation accepted");
     if (s_desc_valid && s_desc_ready) begin
-      if (!trk_rd_en || trk_rd_job != s_desc_data[D_TAG+:JOB_W]) fail("no job table read with the descriptor");
+      if (!trk_rd_en || trk_rd_job != s_desc_data[D_TAG+:JOB_W])
+        fail("no job table read with the descriptor");
       op = '{default: 0};
       op.accepted = cycle;
       op.data = s_desc_data;
@@ -765,7 +776,8 @@ module tb_tracker;
     answered = '0;
     if (op_q.size() > 0 && op_q[0].accepted + DECIDE_DELAY + 1 == cycle) begin
       op = op_q.pop_front();
-      if (m_timeout_valid && !op.close) fail("timeout report beside a descriptor or check decision");
+      if (m_timeout_valid && !op.close)
+        fail("timeout report beside a descriptor or check decision");
       if (op.check) begin
         decide_check(op);
       end else if (op.close) begin
@@ -794,20 +806,24 @@ module tb_tracker;
             else replays_seen++;
           end
           `EXPECT($sformatf("stat valid (row %0d)", o.row), m_stat_valid, o.stat);
-          if (o.stat && m_stat_valid) `EXPECT($sformatf("stat (row %0d)", o.row), {m_stat_job, m_stat_kind},
-                                                {o.stat_job, o.stat_kind});
+          if (o.stat && m_stat_valid)
+            `EXPECT($sformatf("stat (row %0d)", o.row), {m_stat_job, m_stat_kind}, {
+                    o.stat_job, o.stat_kind});
           `EXPECT("parent epoch write", pe_valid, o.pe);
-          if (o.pe && pe_valid) `EXPECT("parent epoch", {pe_job, pe_epoch}, {o.stat_job, o.pe_epoch});
+          if (o.pe && pe_valid)
+            `EXPECT("parent epoch", {pe_job, pe_epoch}, {o.stat_job, o.pe_epoch});
         end
       end
     end else begin
       if (m_reply_valid || m_stat_valid || pe_valid) fail("pulse without a decision");
     end
-    if (op_q.size() > 0 && op_q[0].accepted + DECIDE_DELAY + 1 < cycle) fail("decision missed its cycle");
+    if (op_q.size() > 0 && op_q[0].accepted + DECIDE_DELAY + 1 < cycle)
+      fail("decision missed its cycle");
 
     // check answers arrive exactly when their decision is due
     for (int p = 0; p < PORTS; p++) begin
-      if (chk_resp_valid[p] && !answered[p]) fail($sformatf("unexpected check answer on port %0d", p));
+      if (chk_resp_valid[p] && !answered[p])
+        fail($sformatf("unexpected check answer on port %0d", p));
       if (check_waiting[p] && check_due[p] < cycle) begin
         fail($sformatf("check answer missing on port %0d", p));
         check_waiting[p] = 0;
@@ -826,7 +842,8 @@ module tb_tracker;
     if (clr_done) begin
       if (clear_pending == 0) fail("clr_done without a clear");
       else begin
-        for (int s = clear_base_now; s < clear_base_now + clear_range_now; s++) model[s%SLOTS].valid = 0;
+        for (int s = clear_base_now; s < clear_base_now + clear_range_now; s++)
+        model[s%SLOTS].valid = 0;
         clear_pending--;
         passed++;
       end
@@ -838,23 +855,24 @@ module tb_tracker;
         fail("work item without a decision");
       end else begin
         w = work_q.pop_front();
-        if (cycle < w.after_check + 2) fail("work item within two cycles of an earlier check answer");
+        if (cycle < w.after_check + 2)
+          fail("work item within two cycles of an earlier check answer");
         if (w.close) begin
           `EXPECT("close marker", {m_close_valid, m_close_window}, {1'b1, w.item[WINDOW_W-1:0]});
         end else if (!m_work_valid) begin
           fail("close marker where a work item was expected");
         end else if (w.item[W_KIND+:WORK_W] == WORK_FREE) begin
           `EXPECT("free item", {
-                    m_work_data[W_KIND+:WORK_W],
-                    m_work_data[W_PORT+:PORT_W],
-                    m_work_data[W_ADDR+:BEAT_ADDR_W],
-                    m_work_data[W_NBEATS+:NBEATS_W]
-                    }, {
-                    w.item[W_KIND+:WORK_W],
-                    w.item[W_PORT+:PORT_W],
-                    w.item[W_ADDR+:BEAT_ADDR_W],
-                    w.item[W_NBEATS+:NBEATS_W]
-                    });
+                  m_work_data[W_KIND+:WORK_W],
+                  m_work_data[W_PORT+:PORT_W],
+                  m_work_data[W_ADDR+:BEAT_ADDR_W],
+                  m_work_data[W_NBEATS+:NBEATS_W]
+                  }, {
+                  w.item[W_KIND+:WORK_W],
+                  w.item[W_PORT+:PORT_W],
+                  w.item[W_ADDR+:BEAT_ADDR_W],
+                  w.item[W_NBEATS+:NBEATS_W]
+                  });
         end else begin
           `EXPECT("work item", m_work_data, w.item);
           if (w.item[W_COMPLETE]) begin
@@ -889,7 +907,7 @@ module tb_tracker;
     if (ok && chk_ok[p]) begin
       checks_ok_seen++;
       `EXPECT("check copy and flags", {chk_copy[p], chk_flags[2*p+:2], chk_partial[p]}, {
-                model[s].h_copy, model[s].sat, model[s].error, model[s].h_state == HELD_PARTIAL})
+              model[s].h_copy, model[s].sat, model[s].error, model[s].h_state == HELD_PARTIAL})
     end
     `EXPECT("idle pulses beside a check", {m_reply_valid, m_stat_valid, pe_valid}, 3'b000)
     check_waiting[p] = 0;
@@ -904,7 +922,7 @@ module tb_tracker;
     if (model[s].valid && model[s].h_state != HELD_NONE && model[s].h_copy == d[R_COPY]) begin
       model[s].ready = 1;
       model[s].error = d[R_ERROR];
-      model[s].sat = d[R_SAT];
+      model[s].sat   = d[R_SAT];
     end
   endtask
 
@@ -917,11 +935,17 @@ module tb_tracker;
       return;
     end
     limit = limit_before[model[s].job];
-    age = int'(16'(unit_history[(cycle-1)%16] - model[s].a_start));
+    age   = int'(16'(unit_history[(cycle-1)%16] - model[s].a_start));
     if (!model[s].a_open || model[s].a_reported || limit == 0 || age <= limit ||
         int'(m_timeout_job) != model[s].job)
-      fail($sformatf("timeout of slot %0d open %0d reported %0d age %0d limit %0d", s, model[s].a_open,
-                     model[s].a_reported, age, limit));
+      fail($sformatf(
+           "timeout of slot %0d open %0d reported %0d age %0d limit %0d",
+           s,
+           model[s].a_open,
+           model[s].a_reported,
+           age,
+           limit
+           ));
     else passed++;
     model[s].a_reported = 1;
     timeouts_seen++;
@@ -934,10 +958,11 @@ module tb_tracker;
       int age;
       if (!model[s].valid || !model[s].a_open) continue;
       limit = int'(jt_entry[model[s].job][J_TIMEOUT+:TIMEOUT_W]);
-      age = int'(16'(now_unit - model[s].a_start));
+      age   = int'(16'(now_unit - model[s].a_start));
       if (limit != 0 && age > limit + 1) begin
         if (model[s].a_reported) passed++;
-        else fail($sformatf("slot %0d aged %0d units past limit %0d without a report", s, age, limit));
+        else
+          fail($sformatf("slot %0d aged %0d units past limit %0d without a report", s, age, limit));
       end
     end
   endtask
@@ -970,7 +995,7 @@ module tb_tracker;
     if (done_enable && done_q.size() > 0 && done_q[0].due <= cycle) begin
       done_t dn = done_q.pop_front();
       done_valid <= 1;
-      done_data <= dn.data;
+      done_data  <= dn.data;
     end else begin
       done_valid <= 0;
     end
@@ -979,11 +1004,13 @@ module tb_tracker;
     for (int p = 0; p < PORTS; p++) begin
       if (chk_valid[p] && chk_ready[p]) begin
         chk_valid[p] <= 0;
-      end else if (!chk_valid[p] && !check_waiting[p] && !rst && $urandom_range(0, 999) < check_percent * 10) begin
-        bit [SLOT_W-1:0] slot;
-        bit [JOB_W-1:0] job;
+      end else if (!chk_valid[p] && !check_waiting[p] && !rst && $urandom_range(
+              0, 999
+          ) < check_percent * 10) begin
+        bit [ SLOT_W-1:0] slot;
+        bit [  JOB_W-1:0] job;
         bit [EPOCH_W-1:0] epoch;
-        bit [SEQ_W-1:0] seq;
+        bit [  SEQ_W-1:0] seq;
         check_target(slot, job, epoch, seq);
         chk_valid[p] <= 1;
         chk_slot[p*SLOT_W+:SLOT_W] <= slot;
@@ -1020,9 +1047,9 @@ module tb_tracker;
   task automatic clear_range(int base, int range);
     @(posedge clk);
     clr_valid <= 1;
-    clr_base <= SLOT_W'(base);
+    clr_base  <= SLOT_W'(base);
     clr_range <= RANGE_W'(range);
-    clear_base_now = base;
+    clear_base_now  = base;
     clear_range_now = range;
     clear_pending++;
     @(posedge clk);
@@ -1032,7 +1059,7 @@ module tb_tracker;
   task automatic reset_now(int length);
     @(posedge clk);
     rst_request = 1;
-    rst_length = length;
+    rst_length  = length;
     wait_cycles(length + 1);
   endtask
 
@@ -1151,7 +1178,8 @@ module tb_tracker;
     @(posedge clk);
     full_round(4, 21);  // slot 21, the slot job 3 held round 13 in
     drain();
-    contribute(3, jobs[3].epoch - 2, 13, 1);  // older than the previous epoch: current mapping, NACK
+    contribute(3, jobs[3].epoch - 2, 13,
+               1);  // older than the previous epoch: current mapping, NACK
     contribute(3, jobs[3].epoch - 1, 13, 1);
     drain();
   endtask
@@ -1161,20 +1189,29 @@ module tb_tracker;
     set_job(5, 32, 4, 2, 1);
     @(posedge clk);
     full_round(5, 40);
-    contribute(5, jobs[5].epoch, 40, 0, 0, 8'(1 << FLAG_NACK));  // before result-ready: stores epoch only
+    contribute(5, jobs[5].epoch, 40, 0, 0,
+               8'(1 << FLAG_NACK));  // before result-ready: stores epoch only
     drain();
     contribute(5, jobs[5].epoch, 40, 1);  // member retransmission: resend up
-    send(make_desc(16'd5, 16'h0777, 40, 0, BBK_TYPE_FIX32, jobs[5].op, jobs[5].count, 8'(1 << FLAG_NACK)));
-    send(make_desc(16'd5, 16'h0778, 40, 0, BBK_TYPE_FIX32, jobs[5].op, jobs[5].count, 8'(1 << FLAG_RESULT)));
-    send(make_desc(16'd5, 16'h0778, 40, 0, BBK_TYPE_FIX32, jobs[5].op, jobs[5].count, 8'(1 << FLAG_RESULT)));
+    send(make_desc(
+         16'd5, 16'h0777, 40, 0, BBK_TYPE_FIX32, jobs[5].op, jobs[5].count, 8'(1 << FLAG_NACK)));
+    send(make_desc(
+         16'd5, 16'h0778, 40, 0, BBK_TYPE_FIX32, jobs[5].op, jobs[5].count, 8'(1 << FLAG_RESULT)));
+    send(make_desc(
+         16'd5, 16'h0778, 40, 0, BBK_TYPE_FIX32, jobs[5].op, jobs[5].count, 8'(1 << FLAG_RESULT)));
     drain();
-    send(make_desc(16'd5, 16'h0778, 40, 0, BBK_TYPE_FIX32, jobs[5].op, jobs[5].count, 8'(1 << FLAG_RESULT)));
+    send(make_desc(
+         16'd5, 16'h0778, 40, 0, BBK_TYPE_FIX32, jobs[5].op, jobs[5].count, 8'(1 << FLAG_RESULT)));
     contribute(5, jobs[5].epoch, 40, 1);  // now a replay of the parent's result
-    send(make_desc(16'd5, 16'h0778, 41, 0, BBK_TYPE_FIX32, jobs[5].op, jobs[5].count, 8'(1 << FLAG_RESULT)));
+    send(make_desc(
+         16'd5, 16'h0778, 41, 0, BBK_TYPE_FIX32, jobs[5].op, jobs[5].count, 8'(1 << FLAG_RESULT)));
     full_round(5, 44);
     drain();
-    send(make_desc(16'd5, 16'h0779, 44, 0, BBK_TYPE_FIX32, jobs[5].op, jobs[5].count + 1, 8'(1 << FLAG_RESULT)));
-    send(make_desc(16'd5, 16'h0779, 44, 0, BBK_TYPE_FIX32, jobs[5].op, jobs[5].count, 8'(1 << FLAG_RESULT)));
+    send(make_desc(
+         16'd5, 16'h0779, 44, 0, BBK_TYPE_FIX32, jobs[5].op, jobs[5].count + 1, 8'(1 << FLAG_RESULT)
+         ));
+    send(make_desc(
+         16'd5, 16'h0779, 44, 0, BBK_TYPE_FIX32, jobs[5].op, jobs[5].count, 8'(1 << FLAG_RESULT)));
     drain();
   endtask
 
@@ -1231,11 +1268,31 @@ module tb_tracker;
       epoch = jobs[10+j].epoch;
       if ($urandom_range(0, 30) == 0) epoch = epoch - 1;
       if ($urandom_range(0, 60) == 0) epoch = epoch + 1;
-      case ($urandom_range(0, 40))
-        0: send(make_desc(16'(10 + j), epoch, seq, 0, BBK_TYPE_FIX32, jobs[10+j].op, jobs[10+j].count,
-                          8'(1 << FLAG_RESULT)), $urandom_range(0, 1));
-        1: send(make_desc(16'(10 + j), epoch, seq, 0, BBK_TYPE_FIX32, jobs[10+j].op, jobs[10+j].count,
-                          8'(1 << FLAG_NACK)), $urandom_range(0, 1));
+      case ($urandom_range(
+          0, 40
+      ))
+        0:
+        send(make_desc(
+             16'(10 + j),
+             epoch,
+             seq,
+             0,
+             BBK_TYPE_FIX32,
+             jobs[10+j].op,
+             jobs[10+j].count,
+             8'(1 << FLAG_RESULT)
+             ), $urandom_range(0, 1));
+        1:
+        send(make_desc(
+             16'(10 + j),
+             epoch,
+             seq,
+             0,
+             BBK_TYPE_FIX32,
+             jobs[10+j].op,
+             jobs[10+j].count,
+             8'(1 << FLAG_NACK)
+             ), $urandom_range(0, 1));
         2: send_close($urandom_range(0, 1));
         3: begin
           logic [DESC_W-1:0] d = make_desc(16'(10 + j), epoch, seq, rank, 0, 0, 1, 0);
@@ -1246,7 +1303,9 @@ module tb_tracker;
         5: begin
           modify_job(10 + j, j * 6, 3 + ((j + f) % 3));
         end
-        default: contribute(10 + j, epoch, seq, rank, ($urandom_range(0, 3) == 0) ? $urandom_range(0, 6) : 0);
+        default:
+        contribute(10 + j, epoch, seq, rank, ($urandom_range(0, 3) == 0) ? $urandom_range(0, 6
+                   ) : 0);
       endcase
       if ($urandom_range(0, 5) == 0) next_seq[j]++;
       if (stim_q.size() > 20) wait (stim_q.size() < 10);
@@ -1268,7 +1327,8 @@ module tb_tracker;
     drain();
     clear_range(0, 16);
     drain();
-    for (int s = 0; s < 16; s++) if (model[s].valid) fail($sformatf("slot %0d valid after the clear", s));
+    for (int s = 0; s < 16; s++)
+      if (model[s].valid) fail($sformatf("slot %0d valid after the clear", s));
   endtask
 
   task automatic scenario_reset_mid_traffic();
@@ -1304,10 +1364,11 @@ module tb_tracker;
     check_percent = 0;
     drain();
 
-    $display("decisions %0d, completions %0d, replies %0d, NACKs %0d, checks ok %0d, timeouts %0d", decisions,
-             completions_seen, replays_seen, nacks_seen, checks_ok_seen, timeouts_seen);
+    $display("decisions %0d, completions %0d, replies %0d, NACKs %0d, checks ok %0d, timeouts %0d",
+             decisions, completions_seen, replays_seen, nacks_seen, checks_ok_seen, timeouts_seen);
     for (int r = 0; r <= 12; r++) $display("row %0d: %0d", r, rows_seen[r]);
-    for (int r = 1; r <= 12; r++) if (rows_seen[r] == 0) fail($sformatf("row %0d never decided", r));
+    for (int r = 1; r <= 12; r++)
+    if (rows_seen[r] == 0) fail($sformatf("row %0d never decided", r));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tracker test failed");
     $finish;

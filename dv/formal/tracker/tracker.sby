@@ -1,0 +1,33 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 16
+cover: mode cover
+cover: depth 16
+
+[engines]
+smtbmc yices
+
+[script]
+read -formal bbk_ram_1r1w.v bbk_fifo.v bbk_slot_map.v bbk_slot_decide.v bbk_slot_age.v bbk_slot_tracker.v
+chparam -set PORTS 1 -set JOBS 2 -set SLOTS 2 bbk_slot_tracker
+hierarchy -top bbk_slot_tracker
+proc
+expose bbk_slot_tracker/w:is_desc bbk_slot_tracker/w:slot_reg bbk_slot_tracker/w:desc bbk_slot_tracker/w:work_kind bbk_slot_tracker/w:work_complete bbk_slot_tracker/w:decide_set_valid bbk_slot_tracker/w:valid_reg bbk_slot_tracker/w:slot_state
+read -formal bbk_tracker_formal.sv
+hierarchy -top bbk_tracker_formal
+prep -top bbk_tracker_formal
+
+[files]
+../../../rtl/bbk_defs.vh
+../../../rtl/tracker/bbk_slot_state.vh
+../../../rtl/ram/bbk_ram_1r1w.v
+../../../rtl/common/bbk_fifo.v
+../../../rtl/tracker/bbk_slot_map.v
+../../../rtl/tracker/bbk_slot_decide.v
+../../../rtl/tracker/bbk_slot_age.v
+../../../rtl/tracker/bbk_slot_tracker.v
+bbk_tracker_formal.sv
