@@ -581,7 +581,11 @@ module tb_tracker;
   bit [PORTS-1:0] answered;
   bit reset_seen = 0;
   int last_check_answer;
-  bit done_enable;
+  int done_budget;  // round done records still allowed, negative for any number
+  int done_delay_min;
+  int done_delay_max;
+  int row_log[$];
+  logic [REPLY_W-1:0] reply_log[$];
   bit [UNIT_W-1:0] unit_history[16];
   int limit_before[JOBS];
   int limit_now[JOBS];
@@ -609,7 +613,9 @@ module tb_tracker;
     check_percent = 0;
     check_waiting = '0;
     last_check_answer = -100;
-    done_enable = 1;
+    done_budget = -1;
+    done_delay_min = 3;
+    done_delay_max = 40;
     done_last_due = 0;
     unit_phase = 0;
     clear_pending = 0;
@@ -794,6 +800,8 @@ module tb_tracker;
           o = model_decide(op.data, op.port, snapshot_q.pop_front(), unit_history[(cycle-1)%16]);
           decisions++;
           rows_seen[o.row]++;
+          row_log.push_back(o.row);
+          reply_log.push_back(o.reply ? o.reply_data : '0);
           if (o.item[W_COMPLETE]) completions_seen++;
           w.close = 0;
           w.item = o.item;
@@ -876,7 +884,7 @@ module tb_tracker;
         end else begin
           `EXPECT("work item", m_work_data, w.item);
           if (w.item[W_COMPLETE]) begin
-            dn.due = cycle + $urandom_range(3, 40);
+            dn.due = cycle + $urandom_range(done_delay_min, done_delay_max);
             if (dn.due <= done_last_due) dn.due = done_last_due + 1;
             done_last_due = dn.due;
             dn.data = '0;
@@ -992,8 +1000,9 @@ module tb_tracker;
     m_close_ready <= ($urandom_range(0, 99) < work_ready_percent);
 
     // round done records
-    if (done_enable && done_q.size() > 0 && done_q[0].due <= cycle) begin
+    if (done_budget != 0 && done_q.size() > 0 && done_q[0].due <= cycle) begin
       done_t dn = done_q.pop_front();
+      if (done_budget > 0) done_budget--;
       done_valid <= 1;
       done_data  <= dn.data;
     end else begin
@@ -1037,8 +1046,8 @@ module tb_tracker;
   // Waits until every frame was decided and every round done was delivered.
   task automatic drain();
     wait_cycles(2);
-    while (stim_q.size() > 0 || stim_active || op_q.size() > 0 || work_q.size() > 0 || done_q.size() > 0 ||
-           done_apply_pending)
+    while (stim_q.size() > 0 || stim_active || op_q.size() > 0 || work_q.size() > 0 ||
+           (done_budget != 0 && done_q.size() > 0) || done_apply_pending)
       @(posedge clk);
     wait_cycles(4);
     if (job_busy != 0) fail("job busy with nothing inside");
@@ -1345,6 +1354,80 @@ module tb_tracker;
     drain();
   endtask
 
+  // Rows of the most recent decisions, oldest first
+  task automatic expect_rows(string what, int expected[$]);
+    int n = expected.size();
+    if (row_log.size() < n) begin
+      fail($sformatf("%s: %0d decisions logged, %0d expected", what, row_log.size(), n));
+      return;
+    end
+    for (int k = 0; k < n; k++)
+      `EXPECT($sformatf("%s, decision %0d row", what, k), row_log[row_log.size()-n+k], expected[k])
+  endtask
+
+  function automatic logic [KIND_W-1:0] last_reply_kind();
+    return reply_log[reply_log.size()-1][Q_KIND+:KIND_W];
+  endfunction
+
+  // Protocol model CE-1: a duplicate decided after the parent's result is
+  // queued must not replay the partial that the copy still holds.
+  task automatic scenario_overwrite_race();
+    set_job(22, 60, 2, 2, 1);
+    @(posedge clk);
+    full_round(22, 0);
+    drain();
+    send(make_desc(16'd22, 16'h0900, 0, 0, BBK_TYPE_FIX32, jobs[22].op, jobs[22].count, 8'(1 << FLAG_RESULT)));
+    contribute(22, jobs[22].epoch, 0, 1);
+    drain();
+    expect_rows("overwrite then duplicate", '{2, 6});
+    contribute(22, jobs[22].epoch, 0, 1);
+    drain();
+    expect_rows("replay after the overwrite is written", '{5});
+    `EXPECT("replay kind after the overwrite", last_reply_kind(), KIND_REPLAY)
+  endtask
+
+  // Protocol model CE-2: a duplicate decided around round done must not lose
+  // result-ready, so the member that lost the result still gets a replay.
+  task automatic scenario_done_race();
+    set_job(23, 62, 2, 2);
+    done_delay_min = 6;
+    done_delay_max = 6;
+    @(posedge clk);
+    for (int k = 0; k <= 12; k++) begin
+      contribute(23, jobs[23].epoch, 32'(200 + k), 1);
+      contribute(23, jobs[23].epoch, 32'(200 + k), 0);
+      contribute(23, jobs[23].epoch, 32'(200 + k), 1, k);
+      drain();
+      contribute(23, jobs[23].epoch, 32'(200 + k), 0);
+      drain();
+      expect_rows($sformatf("replay after round done, offset %0d", k), '{5});
+      `EXPECT("replay kind after round done", last_reply_kind(), KIND_REPLAY)
+    end
+    done_delay_min = 3;
+    done_delay_max = 40;
+  endtask
+
+  // DR-1 with a late round done: the done of an older round in the other copy
+  // must not make the newer held round ready.
+  task automatic scenario_stale_done();
+    set_job(24, 59, 1, 1);
+    @(posedge clk);
+    done_budget = 0;
+    contribute(24, jobs[24].epoch, 1, 0);
+    contribute(24, jobs[24].epoch, 2, 0);
+    drain();
+    done_budget = 1;
+    wait_cycles(50);
+    contribute(24, jobs[24].epoch, 2, 0);
+    drain();
+    expect_rows("newer round before its done", '{12, 12, 6});
+    done_budget = -1;
+    drain();
+    contribute(24, jobs[24].epoch, 2, 0);
+    drain();
+    expect_rows("newer round after its done", '{5});
+  endtask
+
   initial begin
     wait_cycles(6);
     scenario_basic();
@@ -1353,6 +1436,9 @@ module tb_tracker;
     scenario_inner();
     scenario_wrap();
     scenario_timeout();
+    scenario_overwrite_race();
+    scenario_done_race();
+    scenario_stale_done();
     work_ready_percent = 60;
     check_percent = 5;
     scenario_clear_mid_traffic();
