@@ -168,7 +168,12 @@ module bbk_slot_tracker #(
   output wire clr_done;
   output wire [JOBS-1:0] job_busy;
 
-  integer i;
+  integer request;
+  integer stage;
+  integer shift;
+  integer slot_number;
+  integer job_number;
+  integer busy_job;
 
   // OUTPUT QUEUE AND CREDITS
   wire out_valid;
@@ -193,21 +198,21 @@ module bbk_slot_tracker #(
     chk_upper_port = {PORT_W{1'b0}};
     chk_found = 1'b0;
     chk_upper_found = 1'b0;
-    for (i = PORTS - 1; i >= 0; i = i - 1) begin
-      if (chk_valid[i]) begin
+    for (request = PORTS - 1; request >= 0; request = request - 1) begin
+      if (chk_valid[request]) begin
         chk_found = 1'b1;
-        chk_grant_port = i[PORT_W-1:0];
-        if (i[PORT_W:0] >= {1'b0, chk_pointer_reg}) begin
+        chk_grant_port = request[PORT_W-1:0];
+        if (request[PORT_W:0] >= {1'b0, chk_pointer_reg}) begin
           chk_upper_found = 1'b1;
-          chk_upper_port  = i[PORT_W-1:0];
+          chk_upper_port  = request[PORT_W-1:0];
         end
       end
     end
     if (chk_upper_found) begin
       chk_grant_port = chk_upper_port;
     end
-    for (i = 0; i < PORTS; i = i + 1) begin
-      chk_grant[i] = chk_found && (chk_grant_port == i[PORT_W-1:0]);
+    for (request = 0; request < PORTS; request = request + 1) begin
+      chk_grant[request] = chk_found && (chk_grant_port == request[PORT_W-1:0]);
     end
   end
 
@@ -268,13 +273,13 @@ module bbk_slot_tracker #(
 
   always @(posedge clk) begin
     if (rst) begin
-      for (i = 1; i <= DECIDE_STAGE; i = i + 1) begin
-        kind_reg[i] <= OPK_NONE;
+      for (stage = 1; stage <= DECIDE_STAGE; stage = stage + 1) begin
+        kind_reg[stage] <= OPK_NONE;
       end
     end else begin
       kind_reg[1] <= in_kind;
-      for (i = 2; i <= DECIDE_STAGE; i = i + 1) begin
-        kind_reg[i] <= kind_reg[i-1];
+      for (stage = 2; stage <= DECIDE_STAGE; stage = stage + 1) begin
+        kind_reg[stage] <= kind_reg[stage-1];
       end
     end
   end
@@ -283,15 +288,15 @@ module bbk_slot_tracker #(
     port_reg[1] <= in_port;
     desc_reg[1] <= in_desc;
     check_slot_reg[1] <= in_check_slot;
-    for (i = 2; i <= DECIDE_STAGE; i = i + 1) begin
-      port_reg[i] <= port_reg[i-1];
-      desc_reg[i] <= desc_reg[i-1];
+    for (shift = 2; shift <= DECIDE_STAGE; shift = shift + 1) begin
+      port_reg[shift] <= port_reg[shift-1];
+      desc_reg[shift] <= desc_reg[shift-1];
     end
-    for (i = 2; i <= READ_STAGE; i = i + 1) begin
-      check_slot_reg[i] <= check_slot_reg[i-1];
+    for (shift = 2; shift <= READ_STAGE; shift = shift + 1) begin
+      check_slot_reg[shift] <= check_slot_reg[shift-1];
     end
-    for (i = ENTRY_STAGE + 2; i <= DECIDE_STAGE; i = i + 1) begin
-      info_reg[i] <= info_reg[i-1];
+    for (shift = ENTRY_STAGE + 2; shift <= DECIDE_STAGE; shift = shift + 1) begin
+      info_reg[shift] <= info_reg[shift-1];
     end
   end
 
@@ -542,8 +547,8 @@ module bbk_slot_tracker #(
   reg [SLOTS-1:0] clr_mask;
 
   always @* begin
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      clr_mask[i] = clr_pending_reg && (i >= clr_first_reg) && (i < clr_end_reg);
+    for (slot_number = 0; slot_number < SLOTS; slot_number = slot_number + 1) begin
+      clr_mask[slot_number] = clr_pending_reg && (slot_number >= clr_first_reg) && (slot_number < clr_end_reg);
     end
   end
 
@@ -756,20 +761,20 @@ module bbk_slot_tracker #(
   reg [JOBS-1:0] busy;
 
   always @(posedge clk) begin
-    for (i = 0; i < JOBS; i = i + 1) begin
+    for (job_number = 0; job_number < JOBS; job_number = job_number + 1) begin
       if (rst) begin
-        busy_count_reg[i] <= {OUT_COUNT_W{1'b0}};
+        busy_count_reg[job_number] <= {OUT_COUNT_W{1'b0}};
       end else begin
-        busy_count_reg[i] <= busy_count_reg[i] +
-            {{(OUT_COUNT_W - 1) {1'b0}}, in_counted && (in_tag[JOB_W-1:0] == i[JOB_W-1:0])} -
-            {{(OUT_COUNT_W - 1) {1'b0}}, out_counted && (out_job == i[JOB_W-1:0])};
+        busy_count_reg[job_number] <= busy_count_reg[job_number] +
+            {{(OUT_COUNT_W - 1) {1'b0}}, in_counted && (in_tag[JOB_W-1:0] == job_number[JOB_W-1:0])} -
+            {{(OUT_COUNT_W - 1) {1'b0}}, out_counted && (out_job == job_number[JOB_W-1:0])};
       end
     end
   end
 
   always @* begin
-    for (i = 0; i < JOBS; i = i + 1) begin
-      busy[i] = (busy_count_reg[i] != {OUT_COUNT_W{1'b0}});
+    for (busy_job = 0; busy_job < JOBS; busy_job = busy_job + 1) begin
+      busy[busy_job] = (busy_count_reg[busy_job] != {OUT_COUNT_W{1'b0}});
     end
   end
 
