@@ -512,7 +512,10 @@ module tb_tracker;
     bit close;
     logic [WORK_ITEM_W-1:0] item;
     int after_check;  // cycle of the last earlier check answer
+    int busy_job;  // job whose busy count the item holds, or -1
   } expected_work_t;
+
+  int busy_count[JOBS];
 
   expected_work_t work_q[$];
 
@@ -649,6 +652,7 @@ module tb_tracker;
     clr_base = '0;
     clr_range = '0;
     model_reset();
+    foreach (busy_count[j]) busy_count[j] = 0;
   end
 
   // Picks a check target: mostly a round the model holds, sometimes a wrong one.
@@ -704,6 +708,7 @@ module tb_tracker;
     check_waiting = '0;
     done_apply_pending = 0;
     model_reset();
+    foreach (busy_count[j]) busy_count[j] = 0;
     after_reset = 1;
     if (s_desc_ready || s_close_ready || chk_ready != 0) fail("ready during reset");
     // registered outputs are low from the second cycle of reset on
@@ -719,6 +724,13 @@ module tb_tracker;
     done_t dn;
 
     reset_seen = 0;
+
+    // a job is busy exactly while one of its descriptors is inside
+    for (int j = 0; j < JOBS; j++) begin
+      if (job_busy[j] !== (busy_count[j] != 0))
+        fail($sformatf("job_busy[%0d] is %0b with %0d inside", j, job_busy[j], busy_count[j]));
+    end
+    passed++;
     unit_history[cycle%16] = now_unit;
     limit_before = limit_now;
     for (int j = 0; j < JOBS; j++) limit_now[j] = int'(job_timeout[j*TIMEOUT_W+:TIMEOUT_W]);
@@ -748,6 +760,7 @@ module tb_tracker;
       op.data = s_desc_data;
       op.port = s_desc_port;
       op_q.push_back(op);
+      if (s_desc_data[D_TAG+:TAG_W] < JOBS) busy_count[s_desc_data[D_TAG+:JOB_W]]++;
       stim_active = 0;
     end else if (trk_rd_en) begin
       fail("job table read without a descriptor");
@@ -788,6 +801,7 @@ module tb_tracker;
         decide_check(op);
       end else if (op.close) begin
         w.close = 1;
+        w.busy_job = -1;
         w.item = '0;
         w.item[WINDOW_W-1:0] = op.data[D_WINDOW+:WINDOW_W];
         w.after_check = last_check_answer;
@@ -804,6 +818,7 @@ module tb_tracker;
           reply_log.push_back(o.reply ? o.reply_data : '0);
           if (o.item[W_COMPLETE]) completions_seen++;
           w.close = 0;
+          w.busy_job = (op.data[D_TAG+:TAG_W] < JOBS) ? int'(op.data[D_TAG+:JOB_W]) : -1;
           w.item = o.item;
           w.after_check = last_check_answer;
           work_q.push_back(w);
@@ -863,6 +878,7 @@ module tb_tracker;
         fail("work item without a decision");
       end else begin
         w = work_q.pop_front();
+        if (w.busy_job >= 0) busy_count[w.busy_job]--;
         if (cycle < w.after_check + 2)
           fail("work item within two cycles of an earlier check answer");
         if (w.close) begin
@@ -1376,7 +1392,9 @@ module tb_tracker;
     @(posedge clk);
     full_round(22, 0);
     drain();
-    send(make_desc(16'd22, 16'h0900, 0, 0, BBK_TYPE_FIX32, jobs[22].op, jobs[22].count, 8'(1 << FLAG_RESULT)));
+    send(make_desc(
+         16'd22, 16'h0900, 0, 0, BBK_TYPE_FIX32, jobs[22].op, jobs[22].count, 8'(1 << FLAG_RESULT)
+         ));
     contribute(22, jobs[22].epoch, 0, 1);
     drain();
     expect_rows("overwrite then duplicate", '{2, 6});
