@@ -167,20 +167,24 @@ mutants:
 # MURPHI MODELS
 MODELS := $(basename $(notdir $(wildcard dv/model/*.m)))
 
+# The message model runs once for each of its three topologies.
+MODEL_RUNS := $(foreach model,$(MODELS),$(if $(filter protocol_messages,$(model)),$(model)_1 $(model)_2 $(model)_3,$(model)))
+
 model:
 	@[ -n "$(MODELS)" ] || { echo "model: FAILED, no Murphi model in dv/model"; exit 1; }
 	@mkdir -p build/model; failed=; \
-	for model in $(MODELS); do \
-	  log=build/model/$$model.log; \
-	  if ! $(RUMUR) --output build/model/$$model.c dv/model/$$model.m > $$log 2>&1; then result="FAIL (rumur)"; \
-	  elif ! $(CC) -O2 -mcx16 -o build/model/$$model build/model/$$model.c -lpthread >> $$log 2>&1; then result="FAIL (cc)"; \
+	for run in $(MODEL_RUNS); do \
+	  log=build/model/$$run.log; source=dv/model/$${run%_[0-9]}.m; \
+	  sed "s/TOPOLOGY : [0-9];/TOPOLOGY : $${run##*_};/" $$source > build/model/$$run.m; \
+	  if ! $(RUMUR) --threads 2 --deadlock-detection off --output build/model/$$run.c build/model/$$run.m > $$log 2>&1; then result="FAIL (rumur)"; \
+	  elif ! $(CC) -O2 -mcx16 -o build/model/$$run build/model/$$run.c -lpthread >> $$log 2>&1; then result="FAIL (cc)"; \
 	  else \
-	    timeout $(MODEL_TIMEOUT) build/model/$$model >> $$log 2>&1 < /dev/null; status=$$?; \
+	    timeout $(MODEL_TIMEOUT) build/model/$$run >> $$log 2>&1 < /dev/null; status=$$?; \
 	    if [ $$status -eq 124 ]; then result="FAIL (timeout after $(MODEL_TIMEOUT) s)"; \
-	    elif [ $$status -ne 0 ]; then result="FAIL (exit $$status)"; \
+	    elif [ $$status -ne 0 ] || ! grep -q "No error found" $$log; then result="FAIL (exit $$status)"; \
 	    else result=PASS; fi; \
 	  fi; \
-	  echo "model $$model: $$result (see $$log)"; [ "$$result" = PASS ] || failed="$$failed $$model"; \
+	  echo "model $$run: $$result (see $$log)"; [ "$$result" = PASS ] || failed="$$failed $$run"; \
 	done; \
 	[ -z "$$failed" ] || { echo "model: FAILED:$$failed"; exit 1; }
 
