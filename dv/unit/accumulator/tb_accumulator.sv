@@ -1,0 +1,1080 @@
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+// verilator lint_off SHORTREAL
+// verilator lint_off UNUSEDSIGNAL
+// verilator lint_off UNUSEDPARAM
+// verilator lint_off BLKSEQ
+// verilator lint_off PROCASSINIT
+module tb_accumulator #(
+    parameter LANES  = 8,
+    parameter CYCLES = 12000
+);
+
+  `include "bbk_defs.vh"
+
+  localparam PORTS = 4;
+  localparam JOBS = 8;
+  localparam SLOTS = 16;
+  localparam BANKS = 4;
+  localparam LINE_W = LANES * 32;
+  localparam LINES = MAX_ELEMENTS / LANES;
+  localparam LINE_IDX_W = $clog2(LINES);
+  localparam SLOT_IDX_W = $clog2(SLOTS);
+  localparam PAIR_W = 2 * BEAT_BITS;
+  localparam ADMIT_DELAY = 8;
+  localparam BUFFER_BEATS = 64;
+  localparam WATCHDOG = 4000;
+
+  import "DPI-C" function int unsigned tb_fadd(
+    input int unsigned a,
+    input int unsigned b
+  );
+  import "DPI-C" function int tb_exact(
+    input int unsigned x,
+    input int scale,
+    output int sat
+  );
+
+  // DUT
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #1 clk = ~clk;
+
+  logic s_work_valid;
+  logic s_work_ready;
+  logic [WORK_ITEM_W-1:0] s_work_data;
+  logic s_close_valid;
+  logic s_close_ready;
+  logic [WINDOW_W-1:0] s_close_window;
+  logic [PORTS-1:0] pay_rd_en;
+  logic [PORTS*BEAT_ADDR_W-1:0] pay_rd_addr;
+  logic [PORTS*PAIR_W-1:0] pay_rd_data;
+  logic [PORTS-1:0] pay_free_valid;
+  logic [PORTS*NBEATS_W-1:0] pay_free_beats;
+  logic [JOBS-1:0] job_down;
+  logic m_done_valid;
+  logic [DONE_W-1:0] m_done_data;
+  logic [PORTS-1:0] rsv_ready;
+  logic [PORTS-1:0] rsv_valid;
+  logic [PORTS*DONE_W-1:0] rsv_data;
+  logic [PORTS-1:0] dl_valid;
+  logic [PORTS*LINE_IDX_W-1:0] dl_line;
+  logic [PORTS*LINE_W-1:0] dl_data;
+  logic [PORTS-1:0] rr_valid;
+  logic [PORTS-1:0] rr_ready;
+  logic [PORTS*SLOT_W-1:0] rr_slot;
+  logic [PORTS-1:0] rr_copy;
+  logic [PORTS*LINE_IDX_W-1:0] rr_line;
+  logic [PORTS-1:0] rr_data_valid;
+  logic [PORTS*LINE_W-1:0] rr_data;
+  logic [PORTS-1:0] rr_err;
+  logic [PORTS-1:0] pin_valid;
+  logic [PORTS*SLOT_W-1:0] pin_slot;
+  logic [PORTS-1:0] pin_copy;
+  logic [2:0] ecc_corrected;
+  logic [2:0] ecc_uncorrectable;
+  logic [JOBS-1:0] job_busy;
+
+  bbk_accumulator #(
+      .PORTS(PORTS),
+      .JOBS (JOBS),
+      .SLOTS(SLOTS),
+      .LANES(LANES),
+      .BANKS(BANKS)
+  ) dut (
+      .clk              (clk),
+      .rst              (rst),
+      .s_work_valid     (s_work_valid),
+      .s_work_ready     (s_work_ready),
+      .s_work_data      (s_work_data),
+      .s_close_valid    (s_close_valid),
+      .s_close_ready    (s_close_ready),
+      .s_close_window   (s_close_window),
+      .now_window       ('0),
+      .now_phase        ('0),
+      .pay_rd_en        (pay_rd_en),
+      .pay_rd_addr      (pay_rd_addr),
+      .pay_rd_data      (pay_rd_data),
+      .pay_free_valid   (pay_free_valid),
+      .pay_free_beats   (pay_free_beats),
+      .job_down         (job_down),
+      .m_done_valid     (m_done_valid),
+      .m_done_data      (m_done_data),
+      .rsv_ready        (rsv_ready),
+      .rsv_valid        (rsv_valid),
+      .rsv_data         (rsv_data),
+      .dl_valid         (dl_valid),
+      .dl_line          (dl_line),
+      .dl_data          (dl_data),
+      .rr_valid         (rr_valid),
+      .rr_ready         (rr_ready),
+      .rr_slot          (rr_slot),
+      .rr_copy          (rr_copy),
+      .rr_line          (rr_line),
+      .rr_data_valid    (rr_data_valid),
+      .rr_data          (rr_data),
+      .rr_err           (rr_err),
+      .pin_valid        (pin_valid),
+      .pin_slot         (pin_slot),
+      .pin_copy         (pin_copy),
+      .ecc_corrected    (ecc_corrected),
+      .ecc_uncorrectable(ecc_uncorrectable),
+      .job_busy         (job_busy)
+  );
+
+  // RESULTS
+  bit trace_on = $test$plusargs("trace");
+  int passed = 0;
+  int failed = 0;
+  int cyc = 0;
+  int last_progress = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 20) $display("FAIL @%0d: %s", cyc, what);
+    end
+  endtask
+
+  // JOBS
+  int job_type[JOBS];
+  int job_op[JOBS];
+  int job_scale[JOBS];
+  int job_count[JOBS];
+  int job_out[JOBS];
+  int slot_job[SLOTS];
+
+  function automatic int lines_of(int job);
+    int n = (job_count[job] + LANES - 1) / LANES;
+    return (n == 0) ? 1 : n;
+  endfunction
+
+  function automatic bit is_half(int elem_type);
+    return (elem_type == BBK_TYPE_BF16) || (elem_type == BBK_TYPE_FP16);
+  endfunction
+
+  function automatic int alu_mode(int job);
+    bit is_int = (job_type[job] == BBK_TYPE_INT32);
+    case (job_op[job])
+      BBK_OP_MIN: return is_int ? BBK_ALU_IMIN : BBK_ALU_FMIN;
+      BBK_OP_MAX: return is_int ? BBK_ALU_IMAX : BBK_ALU_FMAX;
+      BBK_OP_EXACT: return BBK_ALU_XADD;
+      default: return is_int ? BBK_ALU_IADD : BBK_ALU_FADD;
+    endcase
+  endfunction
+
+  // REFERENCE ARITHMETIC
+  function automatic bit [31:0] ref_alu(input int mode, input bit [31:0] a, input bit [31:0] b,
+                                        output bit sat);
+    longint sum;
+    sat = 0;
+    case (mode)
+      BBK_ALU_FADD: return tb_fadd(a, b);
+      BBK_ALU_IADD: return a + b;
+      BBK_ALU_IMAX: return ($signed(a) > $signed(b)) ? a : b;
+      BBK_ALU_IMIN: return ($signed(a) < $signed(b)) ? a : b;
+      BBK_ALU_FMIN, BBK_ALU_FMAX: begin
+        // Total order on the bits: -0 sorts below +0.
+        bit [31:0] ka = a[31] ? ~a : (a | 32'h8000_0000);
+        bit [31:0] kb = b[31] ? ~b : (b | 32'h8000_0000);
+        bit a_low = (ka < kb);
+        if (mode == BBK_ALU_FMIN) return a_low ? a : b;
+        return a_low ? b : a;
+      end
+      BBK_ALU_XADD: begin
+        sum = longint'($signed(a)) + longint'($signed(b));
+        if (sum > 64'sh7FFF_FFFF) begin
+          sat = 1;
+          return 32'h7FFF_FFFF;
+        end
+        if (sum < -64'sh8000_0000) begin
+          sat = 1;
+          return 32'h8000_0000;
+        end
+        return sum[31:0];
+      end
+      default: return a;
+    endcase
+  endfunction
+
+  function automatic bit [31:0] ref_convert(input int elem_type, input int op, input int scale,
+                                            input bit [31:0] raw, output bit sat);
+    bit [31:0] wide;
+    int s;
+    sat = 0;
+    if (elem_type == BBK_TYPE_BF16) wide = {raw[15:0], 16'h0};
+    else wide = raw;
+    if (op != BBK_OP_EXACT || elem_type == BBK_TYPE_FIX32 || elem_type == BBK_TYPE_INT32) begin
+      return wide;
+    end
+    wide = tb_exact(wide, scale, s);
+    sat = (s != 0);
+    return wide;
+  endfunction
+
+  // FRAMES AND PAYLOAD BUFFERS
+  bit [31:0] elem_store[$];
+  int frame_base[$];
+  int frame_type[$];
+
+  logic [BEAT_BITS-1:0] pbuf[PORTS][BUFFER_BEATS];
+  bit powned[PORTS][BUFFER_BEATS];
+  int pwp[PORTS];
+  int pused[PORTS];
+  int pfree_q[PORTS][$];
+  logic [PAIR_W-1:0] rd_pipe1[PORTS];
+  logic [PAIR_W-1:0] rd_pipe2[PORTS];
+  int frames_freed = 0;
+  int frames_made = 0;
+
+  function automatic bit [31:0] random_element(int job, int elem_type);
+    int e;
+    case (elem_type)
+      BBK_TYPE_INT32: return $urandom;
+      BBK_TYPE_FIX32: return ($urandom_range(0, 3) == 0) ? {$urandom_range(0, 1) ? 2'b10 : 2'b01, 30'($urandom)} :
+                             32'($signed(26'($urandom)));
+      BBK_TYPE_BF16: begin
+        e = $urandom_range(110, 140);
+        return {16'h0, 1'($urandom), 8'(e), 7'($urandom)};
+      end
+      default: begin
+        if ($urandom_range(0, 31) == 0) return {1'($urandom), 8'h00, 23'($urandom)};
+        if ($urandom_range(0, 31) == 0) return {1'($urandom), 31'h0};
+        if (job_op[job] == BBK_OP_EXACT) e = $urandom_range(100, 150);
+        else e = $urandom_range(110, 140);
+        return {1'($urandom), 8'(e), 23'($urandom)};
+      end
+    endcase
+  endfunction
+
+  function automatic int frame_beats(int count, int elem_type);
+    int bytes = count * (is_half(elem_type) ? 2 : 4);
+    return (bytes + BEAT_BYTES - 1) / BEAT_BYTES;
+  endfunction
+
+  // Writes a frame into its port's payload buffer; returns the frame id, or -1 if full.
+  function automatic int make_frame(int port, int job, int elem_type, output int addr,
+                                    output int nbeats);
+    int id;
+    int count = job_count[job];
+    bit half = is_half(elem_type);
+    nbeats = frame_beats(count, elem_type);
+    addr = pwp[port];
+    if (pused[port] + nbeats > BUFFER_BEATS - 2) return -1;
+    id = frame_base.size();
+    frame_base.push_back(elem_store.size());
+    frame_type.push_back(elem_type);
+    for (int i = 0; i < count; i++) elem_store.push_back(random_element(job, elem_type));
+    for (int k = 0; k < nbeats; k++) begin
+      logic [BEAT_BITS-1:0] beat = '0;
+      int slot_index = (addr + k) % BUFFER_BEATS;
+      if (half) begin
+        for (int h = 0; h < 64; h++) begin
+          if (64 * k + h < count) beat[16*h+:16] = elem_store[frame_base[id]+64*k+h][15:0];
+        end
+      end else begin
+        for (int w = 0; w < 32; w++) begin
+          if (32 * k + w < count) beat[32*w+:32] = elem_store[frame_base[id]+32*k+w];
+        end
+      end
+      pbuf[port][slot_index] = beat;
+      powned[port][slot_index] = 1;
+    end
+    pwp[port] = (addr + nbeats) % BUFFER_BEATS;
+    pused[port] += nbeats;
+    pfree_q[port].push_back(nbeats);
+    frames_made++;
+    return id;
+  endfunction
+
+  // TRACKER MODEL AND ADMISSION QUEUE
+  typedef struct {
+    int release_at;
+    int port;
+    int kind;
+    int slot;
+    int copy;
+    int job;
+    int elem_type;
+    int frame;
+    int addr;
+    int nbeats;
+    int window;
+    bit complete;
+    int res_kind;
+    int seq;
+  } item_t;
+
+  item_t admit_q[$];
+  bit round_open[SLOTS];
+  int round_members[SLOTS];
+  int round_seen[SLOTS];
+  int round_copy[SLOTS];
+  int round_seq[SLOTS];
+  bit held_valid[SLOTS];
+  int held_copy[SLOTS];
+  int held_seq[SLOTS];
+  int copy_gen[SLOTS][2];
+  bit discard_job[JOBS];
+
+  // Decides a frame to a slot the way the tracker would; returns 0 if the buffer is full.
+  function automatic bit new_frame(int port, int slot, int members, bit free_only, bit overwrite);
+    item_t it;
+    int job = slot_job[slot];
+    int addr;
+    int nbeats;
+    it.elem_type = job_type[job];
+    if (overwrite && job_op[job] == BBK_OP_EXACT) it.elem_type = BBK_TYPE_FIX32;
+    it.frame = make_frame(port, job, it.elem_type, addr, nbeats);
+    if (it.frame < 0) return 0;
+    it.release_at = cyc + ADMIT_DELAY;
+    it.port = port;
+    it.slot = slot;
+    it.job = job;
+    it.addr = addr;
+    it.nbeats = nbeats;
+    it.window = cyc / WINDOW_CYCLES;
+    it.complete = 0;
+    it.res_kind = $urandom_range(0, 1);
+    it.copy = 0;
+    it.seq = 0;
+    if (free_only) begin
+      it.kind = WORK_FREE;
+    end else if (overwrite) begin
+      it.kind = WORK_OVERWRITE;
+      it.copy = held_copy[slot];
+      it.seq = held_seq[slot];
+      it.complete = 1;
+      it.res_kind = KIND_RESULT;
+    end else if (!round_open[slot]) begin
+      it.kind = WORK_FIRST;
+      round_copy[slot] = held_valid[slot] ? 1 - held_copy[slot] : 1 - round_copy[slot];
+      round_seq[slot]++;
+      round_members[slot] = members;
+      round_seen[slot] = 1;
+      it.copy = round_copy[slot];
+      it.seq = round_seq[slot];
+      it.complete = (members == 1);
+      round_open[slot] = !it.complete;
+    end else begin
+      it.kind = WORK_ADD;
+      round_seen[slot]++;
+      it.copy = round_copy[slot];
+      it.seq = round_seq[slot];
+      it.complete = (round_seen[slot] == round_members[slot]);
+      round_open[slot] = !it.complete;
+    end
+    if (it.complete && !overwrite && !free_only) begin
+      held_valid[slot] = 1;
+      held_copy[slot] = it.copy;
+      held_seq[slot] = it.seq;
+    end
+    admit_q.push_back(it);
+    return 1;
+  endfunction
+
+  function automatic logic [WORK_ITEM_W-1:0] pack_item(item_t it);
+    logic [WORK_ITEM_W-1:0] w = '0;
+    w[W_KIND+:WORK_W] = it.kind;
+    w[W_PORT+:PORT_W] = it.port;
+    w[W_ADDR+:BEAT_ADDR_W] = it.addr;
+    w[W_NBEATS+:NBEATS_W] = it.nbeats;
+    w[W_WINDOW+:WINDOW_W] = it.window;
+    w[W_SLOT+:SLOT_W] = it.slot;
+    w[W_COPY] = it.copy;
+    w[W_JOB+:JOB_W] = it.job;
+    w[W_TYPE+:TYPE_W] = it.elem_type;
+    w[W_OP+:OP_W] = job_op[it.job];
+    w[W_SCALE+:SCALE_W] = job_scale[it.job];
+    w[W_COUNT+:COUNT_W] = job_count[it.job];
+    w[W_COMPLETE] = it.complete;
+    w[W_RES_KIND+:KIND_W] = it.res_kind;
+    w[W_EPOCH+:EPOCH_W] = 16'h100 + it.job;
+    w[W_SEQ+:SEQ_W] = it.seq;
+    w[W_OUT_PORT+:PORT_W] = job_out[it.job];
+    return w;
+  endfunction
+
+  // GROUP MODEL
+  typedef struct {
+    int slot;
+    int copy;
+    int job;
+    int kind;
+    int ports;
+    int frame[PORTS];
+    int elem_type;
+    bit complete;
+    int res_kind;
+    int seq;
+    int gen;
+  } group_t;
+
+  group_t open_groups[$];
+  int model_window = 0;
+  bit [31:0] mline[SLOTS][2][LINES][LANES];
+  bit mflag_sat[SLOTS][2];
+  bit mflag_err[SLOTS][2];
+
+  typedef struct {
+    int slot;
+    int copy;
+    int job;
+    int res_kind;
+    int seq;
+    bit sat;
+    bit err;
+    int lines;
+    int final_base;
+    bit direct;
+    int done_cycle;
+    int gen;
+  } done_t;
+
+  done_t expect_q[$];
+  bit [31:0] final_store[$];
+  int completions = 0;
+  int done_seen = 0;
+
+  function automatic void apply_group(group_t grp);
+    int job = grp.job;
+    int nl = lines_of(job);
+    int mode = alu_mode(job);
+    bit group_sat = 0;
+    done_t d;
+    if (discard_job[job]) return;
+    for (int l = 0; l < nl; l++) begin
+      for (int k = 0; k < LANES; k++) begin
+        bit [31:0] value[4];
+        bit present[4];
+        bit [31:0] half_sum[2];
+        bit half_present[2];
+        bit [31:0] total;
+        bit s;
+        int e = l * LANES + k;
+        for (int p = 0; p < 4; p++) begin
+          present[p] = (p < PORTS) && grp.ports[p];
+          value[p] = 0;
+          if (present[p]) begin
+            bit [31:0] raw = (e < job_count[job]) ? elem_store[frame_base[grp.frame[p]]+e] : 32'h0;
+            value[p] = ref_convert(frame_type[grp.frame[p]], job_op[job], job_scale[job], raw, s);
+            group_sat |= s;
+          end
+        end
+        for (int h = 0; h < 2; h++) begin
+          half_present[h] = present[2*h] | present[2*h+1];
+          if (present[2*h] && present[2*h+1]) begin
+            half_sum[h] = ref_alu(mode, value[2*h], value[2*h+1], s);
+            group_sat |= s;
+          end else begin
+            half_sum[h] = present[2*h] ? value[2*h] : value[2*h+1];
+          end
+        end
+        if (half_present[0] && half_present[1]) begin
+          total = ref_alu(mode, half_sum[0], half_sum[1], s);
+          group_sat |= s;
+        end else begin
+          total = half_present[0] ? half_sum[0] : half_sum[1];
+        end
+        if (trace_on && job == 5 && k == 0 && l == 0)
+          $display("model slot %0d copy %0d kind %0d ports %b values %h %h %h %h total %h old %h", grp.slot, grp.copy,
+                   grp.kind, grp.ports[3:0], value[0], value[1], value[2], value[3], total, mline[grp.slot][grp.copy][l][k]);
+        if (grp.kind == WORK_ADD) begin
+          mline[grp.slot][grp.copy][l][k] = ref_alu(mode, total, mline[grp.slot][grp.copy][l][k], s);
+          group_sat |= s;
+        end else begin
+          mline[grp.slot][grp.copy][l][k] = total;
+        end
+      end
+    end
+    if (grp.kind == WORK_ADD) begin
+      mflag_sat[grp.slot][grp.copy] |= group_sat;
+    end else begin
+      mflag_sat[grp.slot][grp.copy] = group_sat;
+      mflag_err[grp.slot][grp.copy] = 0;
+    end
+    if (grp.complete) begin
+      d.slot = grp.slot;
+      d.copy = grp.copy;
+      d.job = job;
+      d.res_kind = grp.res_kind;
+      d.seq = grp.seq;
+      d.sat = mflag_sat[grp.slot][grp.copy];
+      d.err = mflag_err[grp.slot][grp.copy];
+      d.lines = nl;
+      d.final_base = final_store.size();
+      d.direct = 0;
+      d.done_cycle = -1;
+      d.gen = grp.gen;
+      for (int l = 0; l < nl; l++)
+        for (int k = 0; k < LANES; k++)
+          final_store.push_back(mline[grp.slot][grp.copy][l][k]);
+      expect_q.push_back(d);
+      completions++;
+    end
+  endfunction
+
+  function automatic void close_all();
+    foreach (open_groups[i]) apply_group(open_groups[i]);
+    open_groups.delete();
+  endfunction
+
+  function automatic void model_accept(item_t it);
+    int found = -1;
+    group_t grp;
+    if (it.window != model_window) close_all();
+    model_window = it.window;
+    if (it.kind == WORK_FREE) return;
+    if (it.kind != WORK_ADD) copy_gen[it.slot][it.copy]++;
+    if (it.kind == WORK_ADD) begin
+      for (int i = open_groups.size() - 1; i >= 0; i--) begin
+        if (open_groups[i].slot == it.slot && open_groups[i].copy == it.copy) begin
+          found = i;
+          break;
+        end
+      end
+      if (found >= 0 && (open_groups[found].ports[it.port] || open_groups[found].kind == WORK_OVERWRITE))
+        found = -1;
+    end
+    if (found >= 0) begin
+      open_groups[found].ports[it.port] = 1;
+      open_groups[found].frame[it.port] = it.frame;
+      if (it.complete) begin
+        open_groups[found].complete = 1;
+        open_groups[found].res_kind = it.res_kind;
+        open_groups[found].seq = it.seq;
+      end
+    end else begin
+      grp.slot = it.slot;
+      grp.copy = it.copy;
+      grp.job = it.job;
+      grp.kind = it.kind;
+      grp.ports = 0;
+      grp.ports[it.port] = 1;
+      grp.frame[it.port] = it.frame;
+      grp.elem_type = it.elem_type;
+      grp.complete = it.complete;
+      grp.res_kind = it.res_kind;
+      grp.seq = it.seq;
+      grp.gen = copy_gen[it.slot][it.copy];
+      open_groups.push_back(grp);
+    end
+  endfunction
+
+  // BUILDERS
+  typedef struct {
+    int slot;
+    int copy;
+    int lines;
+    int final_base;
+    int seq;
+    bit err;
+    int gen;
+  } build_t;
+
+  build_t build_q[PORTS][$];
+  bit builder_busy[PORTS];
+  bit builder_direct[PORTS];
+  build_t builder_job[PORTS];
+  int builder_next[PORTS];
+  int builder_expect[PORTS][$];
+  bit builder_got[PORTS][LINES];
+  int builder_gap[PORTS];
+  bit flip_double[PORTS][LINES];
+  int expect_corrected = 0;
+  int expect_uncorrectable = 0;
+  int seen_corrected = 0;
+  int seen_uncorrectable = 0;
+  int rereads_checked = 0;
+  int direct_lines = 0;
+  bit inject_enable = 1;
+
+  // Flips bits of one lane of a stored line through the RAM model.
+  task automatic flip_line(input int slot, input int copy, input int line, input int lane,
+                           input int bit0, input int bit1);
+    int bank = line % BANKS;
+    int addr = ((slot * 2 + copy) * LINES + line) / BANKS;
+    int pos0 = 72 * (lane / 2) + 32 * (lane % 2) + bit0;
+    int pos1 = 72 * (lane / 2) + 32 * (lane % 2) + bit1;
+    case (bank)
+      0: begin
+        dut.g_bank[0].u_bank.u_ram.mem[addr][pos0] = ~dut.g_bank[0].u_bank.u_ram.mem[addr][pos0];
+        if (bit1 >= 0) dut.g_bank[0].u_bank.u_ram.mem[addr][pos1] = ~dut.g_bank[0].u_bank.u_ram.mem[addr][pos1];
+      end
+      1: begin
+        dut.g_bank[1].u_bank.u_ram.mem[addr][pos0] = ~dut.g_bank[1].u_bank.u_ram.mem[addr][pos0];
+        if (bit1 >= 0) dut.g_bank[1].u_bank.u_ram.mem[addr][pos1] = ~dut.g_bank[1].u_bank.u_ram.mem[addr][pos1];
+      end
+      2: begin
+        dut.g_bank[2].u_bank.u_ram.mem[addr][pos0] = ~dut.g_bank[2].u_bank.u_ram.mem[addr][pos0];
+        if (bit1 >= 0) dut.g_bank[2].u_bank.u_ram.mem[addr][pos1] = ~dut.g_bank[2].u_bank.u_ram.mem[addr][pos1];
+      end
+      default: begin
+        dut.g_bank[3].u_bank.u_ram.mem[addr][pos0] = ~dut.g_bank[3].u_bank.u_ram.mem[addr][pos0];
+        if (bit1 >= 0) dut.g_bank[3].u_bank.u_ram.mem[addr][pos1] = ~dut.g_bank[3].u_bank.u_ram.mem[addr][pos1];
+      end
+    endcase
+  endtask
+
+  function automatic bit line_matches(int base, int line, logic [LINE_W-1:0] data);
+    for (int k = 0; k < LANES; k++) begin
+      if (data[32*k+:32] !== final_store[base+line*LANES+k]) begin
+        if (failed < 20) $display("  lane %0d: got %h expected %h", k, data[32*k+:32], final_store[base+line*LANES+k]);
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  function automatic int find_expect(int slot, int copy, int seq);
+    foreach (expect_q[i]) begin
+      if (expect_q[i].slot == slot && expect_q[i].copy == copy && expect_q[i].seq == seq) return i;
+    end
+    return -1;
+  endfunction
+
+  // DIRECTED TRAFFIC
+  typedef struct {
+    int at;
+    int port;
+    int slot;
+    int members;
+  } plan_t;
+
+  plan_t plan_q[$];
+  bit random_on = 0;
+  int rate_percent = 30;
+  int hot_slots = 7;
+
+  function automatic void plan(int at, int port, int slot, int members);
+    plan_t p;
+    p.at = at;
+    p.port = port;
+    p.slot = slot;
+    p.members = members;
+    plan_q.push_back(p);
+  endfunction
+
+  // Measurements for the directed cases
+  int all_ports_cycles = 0;
+  int done_cycle_of_slot[SLOTS];
+
+  // MAIN LOOP
+  int close_sent = -1;
+  int last_item_window = -1;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s_work_valid <= 0;
+      s_close_valid <= 0;
+      rr_valid <= 0;
+      pin_valid <= 0;
+      rsv_ready <= 0;
+    end else begin
+      cyc <= cyc + 1;
+
+      // Work and close handshakes of the cycle just ended
+      if (s_work_valid && s_work_ready) begin
+        automatic item_t it = admit_q.pop_front();
+        model_accept(it);
+        last_item_window = it.window;
+        last_progress = cyc;
+      end
+      if (s_close_valid) begin
+        automatic int ahead = (s_close_window - model_window) & 1023;
+        if (ahead < 512) close_all();
+        close_sent = s_close_window;
+      end
+
+      // Payload reads and frees
+      for (int p = 0; p < PORTS; p++) begin
+        rd_pipe2[p] = rd_pipe1[p];
+        if (pay_rd_en[p]) begin
+          automatic int a = pay_rd_addr[BEAT_ADDR_W*p+:BEAT_ADDR_W];
+          check(powned[p][a], $sformatf("port %0d reads free beat %0d", p, a));
+          rd_pipe1[p] = {pbuf[p][(a+1)%BUFFER_BEATS], pbuf[p][a]};
+        end else begin
+          rd_pipe1[p] = 'x;
+        end
+        pay_rd_data[PAIR_W*p+:PAIR_W] <= rd_pipe2[p];
+        if (pay_free_valid[p]) begin
+          automatic int beats = pay_free_beats[NBEATS_W*p+:NBEATS_W];
+          automatic int want = pfree_q[p].size() ? pfree_q[p].pop_front() : -1;
+          automatic int start = (pwp[p] - pused[p] + BUFFER_BEATS) % BUFFER_BEATS;
+          check(beats == want, $sformatf("port %0d frees %0d beats, expected %0d", p, beats, want));
+          for (int k = 0; k < beats; k++) begin
+            powned[p][(start+k)%BUFFER_BEATS] = 0;
+            pbuf[p][(start+k)%BUFFER_BEATS] = {32{32'hDEAD_BEEF}};
+          end
+          pused[p] -= beats;
+          frames_freed++;
+          last_progress = cyc;
+        end
+      end
+      if (&pay_rd_en) all_ports_cycles++;
+      if (trace_on) begin
+        for (int b = 0; b < BANKS; b++)
+          if (dut.bank_valid[b])
+            $display("%0d issue bank %0d line %0d addr %h start %0d read %0d rr %0d", cyc, b,
+                     dut.bank_line[LINE_IDX_W*b+:LINE_IDX_W], dut.bank_addr[b*(LINE_IDX_W-2+SLOT_IDX_W+1)+:(LINE_IDX_W-2+SLOT_IDX_W+1)],
+                     dut.bank_start[b], dut.bank_read[b], dut.bank_rr[b]);
+        for (int p = 0; p < PORTS; p++)
+          if (dl_valid[p]) $display("%0d dl port %0d line %0d data %h", cyc, p, dl_line[LINE_IDX_W*p+:LINE_IDX_W], dl_data[LINE_W*p+:LINE_W]);
+        if (s_work_valid && s_work_ready) $display("%0d accept %h", cyc, s_work_data);
+      end
+
+      // Error counters
+      seen_corrected += ecc_corrected;
+      seen_uncorrectable += ecc_uncorrectable;
+
+      // Reservations and direct lines
+      for (int p = 0; p < PORTS; p++) begin
+        if (rsv_valid[p]) begin
+          automatic logic [DONE_W-1:0] r = rsv_data[DONE_W*p+:DONE_W];
+          automatic int i = find_expect(r[R_SLOT+:SLOT_W], r[R_COPY], r[R_SEQ+:SEQ_W]);
+          check(!builder_busy[p], $sformatf("reservation of busy builder %0d", p));
+          check(i >= 0 && r[R_DIRECT], "reservation matches a completing round");
+          check(r[R_OUT_PORT+:PORT_W] == p, "reservation on the result port");
+          builder_busy[p] = 1;
+          builder_direct[p] = 1;
+          if (i >= 0) begin
+            builder_job[p].slot = expect_q[i].slot;
+            builder_job[p].copy = expect_q[i].copy;
+            builder_job[p].lines = expect_q[i].lines;
+            builder_job[p].final_base = expect_q[i].final_base;
+            builder_job[p].seq = expect_q[i].seq;
+            builder_job[p].err = expect_q[i].err;
+            expect_q[i].direct = 1;
+          end
+          for (int l = 0; l < LINES; l++) builder_got[p][l] = 0;
+        end
+        if (dl_valid[p]) begin
+          automatic int l = dl_line[LINE_IDX_W*p+:LINE_IDX_W];
+          check(builder_busy[p] && builder_direct[p], "direct line to a reserved builder");
+          check(!builder_got[p][l], $sformatf("direct line %0d once", l));
+          builder_got[p][l] = 1;
+          if (!builder_job[p].err)
+            check(line_matches(builder_job[p].final_base, l, dl_data[LINE_W*p+:LINE_W]),
+                  $sformatf("direct line %0d of slot %0d copy %0d", l, builder_job[p].slot, builder_job[p].copy));
+          direct_lines++;
+        end
+      end
+
+      // Round done
+      if (m_done_valid) begin
+        automatic int i = find_expect(m_done_data[R_SLOT+:SLOT_W], m_done_data[R_COPY], m_done_data[R_SEQ+:SEQ_W]);
+        automatic int port = m_done_data[R_OUT_PORT+:PORT_W];
+        done_seen++;
+        last_progress = cyc;
+        check(i >= 0, $sformatf("round done for slot %0d copy %0d seq %0d expected",
+                                m_done_data[R_SLOT+:SLOT_W], m_done_data[R_COPY], m_done_data[R_SEQ+:SEQ_W]));
+        if (i >= 0) begin
+          automatic done_t d = expect_q[i];
+          expect_q.delete(i);
+          done_cycle_of_slot[d.slot] = cyc;
+          check(m_done_data[R_JOB+:JOB_W] == d.job, "round done job");
+          check(m_done_data[R_KIND+:KIND_W] == d.res_kind, "round done kind");
+          check(m_done_data[R_EPOCH+:EPOCH_W] == 16'h100 + d.job, "round done epoch");
+          check(port == job_out[d.job], "round done out port");
+          check(m_done_data[R_SAT] == d.sat, $sformatf("round done SAT flag slot %0d seq %0d", d.slot, d.seq));
+          check(m_done_data[R_ERROR] == d.err, $sformatf("round done ERROR flag slot %0d seq %0d", d.slot, d.seq));
+          check(m_done_data[R_DIRECT] == d.direct, "round done direct flag");
+          if (d.direct) begin
+            automatic bit all = 1;
+            for (int l = 0; l < d.lines; l++) all &= builder_got[port][l];
+            check(all && builder_busy[port] && builder_direct[port], "every direct line before round done");
+            builder_busy[port] = 0;
+            builder_direct[port] = 0;
+            builder_gap[port] = $urandom_range(0, 6);
+          end else if (copy_gen[d.slot][d.copy] == d.gen) begin
+            build_t b;
+            b.slot = d.slot;
+            b.copy = d.copy;
+            b.lines = d.lines;
+            b.final_base = d.final_base;
+            b.seq = d.seq;
+            b.err = d.err;
+            b.gen = d.gen;
+            build_q[port].push_back(b);
+          end
+        end
+      end
+
+      // Re-read builds: pin, read every line in order, check, unpin
+      for (int p = 0; p < PORTS; p++) begin
+        if (rr_valid[p] && rr_ready[p]) begin
+          builder_expect[p].push_back(rr_line[LINE_IDX_W*p+:LINE_IDX_W]);
+          builder_next[p]++;
+        end
+        if (rr_data_valid[p]) begin
+          automatic int l = builder_expect[p].size() ? builder_expect[p].pop_front() : -1;
+          check(l >= 0, "re-read data was requested");
+          if (flip_double[p][l]) begin
+            check(rr_err[p], $sformatf("re-read of line %0d reports the double error", l));
+          end else if (!builder_job[p].err) begin
+            check(!rr_err[p], "re-read without error");
+            check(line_matches(builder_job[p].final_base, l, rr_data[LINE_W*p+:LINE_W]),
+                  $sformatf("re-read line %0d of slot %0d copy %0d", l, builder_job[p].slot, builder_job[p].copy));
+          end
+          rereads_checked++;
+          if (builder_next[p] == builder_job[p].lines && builder_expect[p].size() == 0) begin
+            builder_busy[p] = 0;
+            builder_gap[p] = $urandom_range(0, 6);
+          end
+        end
+      end
+
+      // Start a queued build when the builder is idle
+      for (int p = 0; p < PORTS; p++) begin
+        if (!builder_busy[p] && builder_gap[p] > 0) builder_gap[p]--;
+        else if (!builder_busy[p] && !rsv_ready[p] && build_q[p].size()) begin
+          automatic build_t b = build_q[p].pop_front();
+          if (copy_gen[b.slot][b.copy] == b.gen) begin
+            builder_busy[p] = 1;
+            builder_direct[p] = 0;
+            builder_job[p] = b;
+            builder_next[p] = 0;
+            for (int l = 0; l < LINES; l++) flip_double[p][l] = 0;
+            // Errors injected into the held copy before its first read
+            if (inject_enable && !b.err) begin
+              automatic int single_line = $urandom_range(0, b.lines - 1);
+              automatic int double_line = $urandom_range(0, b.lines - 1);
+              automatic bit do_single = ($urandom_range(0, 3) == 0);
+              automatic bit do_double = ($urandom_range(0, 9) == 0) && !(do_single && double_line == single_line);
+              if (do_single) begin
+                flip_line(b.slot, b.copy, single_line, $urandom_range(0, LANES - 1), $urandom_range(0, 31), -1);
+                expect_corrected++;
+              end
+              if (do_double) begin
+                flip_line(b.slot, b.copy, double_line, $urandom_range(0, LANES - 1), 3, 17);
+                flip_double[p][double_line] = 1;
+                expect_uncorrectable++;
+              end
+            end
+          end
+        end
+      end
+
+      // Drive re-read requests and pins
+      for (int p = 0; p < PORTS; p++) begin
+        automatic bit req = builder_busy[p] && !builder_direct[p] && builder_next[p] < builder_job[p].lines &&
+            ($urandom_range(0, 3) != 0);
+        if (rr_valid[p] && !rr_ready[p]) req = 1;
+        rr_valid[p] <= req;
+        rr_slot[SLOT_W*p+:SLOT_W] <= builder_job[p].slot;
+        rr_copy[p] <= builder_job[p].copy;
+        rr_line[LINE_IDX_W*p+:LINE_IDX_W] <= (rr_valid[p] && !rr_ready[p]) ? rr_line[LINE_IDX_W*p+:LINE_IDX_W] :
+            builder_next[p];
+        pin_valid[p] <= builder_busy[p] && !builder_direct[p];
+        pin_slot[SLOT_W*p+:SLOT_W] <= builder_job[p].slot;
+        pin_copy[p] <= builder_job[p].copy;
+        rsv_ready[p] <= !builder_busy[p] && builder_gap[p] == 0 && build_q[p].size() == 0 &&
+            ($urandom_range(0, 2) != 0);
+      end
+
+      // New frames with tlast in this cycle, in port order
+      for (int p = 0; p < PORTS; p++) begin
+        foreach (plan_q[i]) begin
+          if (plan_q[i].at == cyc && plan_q[i].port == p) begin
+            void'(new_frame(p, plan_q[i].slot, plan_q[i].members, 0, 0));
+          end
+        end
+        if (random_on && admit_q.size() < 24 && $urandom_range(0, 99) < rate_percent) begin
+          automatic int slot = $urandom_range(0, hot_slots - 1);
+          automatic int dice = $urandom_range(0, 99);
+          if (dice < 5) void'(new_frame(p, slot, 1, 1, 0));
+          else if (dice < 8 && !round_open[slot] && held_valid[slot]) void'(new_frame(p, slot, 1, 0, 1));
+          else void'(new_frame(p, slot, $urandom_range(1, 5), 0, 0));
+        end
+      end
+
+      // Present the next item, or a close marker for a past window
+      begin
+        automatic int past = (cyc + 1 - ADMIT_DELAY) / WINDOW_CYCLES - 1;
+        if (s_work_valid && !s_work_ready) begin
+          s_work_valid <= 1;
+          s_close_valid <= 0;
+        end else if (admit_q.size() && admit_q[0].release_at <= cyc + 1) begin
+          s_work_valid <= 1;
+          s_work_data <= pack_item(admit_q[0]);
+          s_close_valid <= 0;
+        end else begin
+          s_work_valid <= 0;
+          s_close_valid <= 0;
+          if (past >= 0 && (past % 1024) != close_sent && past >= last_item_window &&
+              (admit_q.size() == 0 || admit_q[0].window > past)) begin
+            s_close_valid <= 1;
+            s_close_window <= past % 1024;
+          end
+        end
+      end
+
+      if (admit_q.size() == 0 && expect_q.size() == 0 && open_groups.size() == 0) last_progress = cyc;
+      if (cyc - last_progress > WATCHDOG) begin
+        $display("FAIL: watchdog, no progress for %0d cycles", WATCHDOG);
+        failed++;
+        $display("%0d passed, %0d failed", passed, failed);
+        $fatal(1);
+      end
+    end
+  end
+
+  // SEQUENCE
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic drain(input string phase);
+    int start = cyc;
+    while (admit_q.size() || expect_q.size() || open_groups.size() || (|job_busy) ||
+           frames_freed != frames_made || plan_q.size() && plan_q[$].at >= cyc) begin
+      @(posedge clk);
+      if (cyc - start > 20 * WATCHDOG) begin
+        $display("FAIL: %s did not drain: %0d items, %0d rounds, %0d groups open", phase, admit_q.size(),
+                 expect_q.size(), open_groups.size());
+        failed++;
+        break;
+      end
+    end
+    for (int p = 0; p < PORTS; p++) while (builder_busy[p] || build_q[p].size()) @(posedge clk);
+    wait_cycles(40);
+  endtask
+
+  function automatic int next_window_start(int from);
+    return ((from / WINDOW_CYCLES) + 1) * WINDOW_CYCLES;
+  endfunction
+
+  int t0;
+  int latency_dr4;
+  int latency_dr10_split;
+  int latency_dr10_one;
+  int overlap_dr4;
+
+  initial begin
+    // Jobs: sum, exact, integer, bf16, min and max, one that is torn down
+    job_type[0] = BBK_TYPE_FP32;  job_op[0] = BBK_OP_SUM;   job_count[0] = 64;
+    job_type[1] = BBK_TYPE_INT32; job_op[1] = BBK_OP_SUM;   job_count[1] = 100;
+    job_type[2] = BBK_TYPE_BF16;  job_op[2] = BBK_OP_SUM;   job_count[2] = 128;
+    job_type[3] = BBK_TYPE_FP32;  job_op[3] = BBK_OP_EXACT; job_count[3] = 40;
+    job_type[4] = BBK_TYPE_INT32; job_op[4] = BBK_OP_MAX;   job_count[4] = 24;
+    job_type[5] = BBK_TYPE_FP32;  job_op[5] = BBK_OP_MIN;   job_count[5] = 16;
+    job_type[6] = BBK_TYPE_FIX32; job_op[6] = BBK_OP_EXACT; job_count[6] = 64;
+    job_type[7] = BBK_TYPE_FP32;  job_op[7] = BBK_OP_SUM;   job_count[7] = 32;
+    for (int j = 0; j < JOBS; j++) begin
+      job_scale[j] = (j == 3) ? 4 : 0;
+      job_out[j] = j % PORTS;
+      discard_job[j] = 0;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_job[s] = s % 7;
+      round_open[s] = 0;
+      held_valid[s] = 0;
+      round_copy[s] = 1;
+      round_seq[s] = 0;
+    end
+    slot_job[15] = 7;
+    for (int p = 0; p < PORTS; p++) begin
+      pwp[p] = 0;
+      pused[p] = 0;
+      builder_busy[p] = 0;
+      builder_gap[p] = 0;
+      for (int a = 0; a < BUFFER_BEATS; a++) powned[p][a] = 0;
+    end
+    job_down = '0;
+
+    repeat (6) @(posedge clk);
+    rst <= 0;
+    @(posedge clk);
+
+    // DR-4: {0,2} and {1,3} in one window must use both first-level adders together
+    t0 = next_window_start(cyc + 2);
+    all_ports_cycles = 0;
+    plan(t0, 0, 1, 2);
+    plan(t0, 1, 8, 2);
+    plan(t0, 2, 1, 2);
+    plan(t0, 3, 8, 2);
+    drain("tree conflict case");
+    overlap_dr4 = all_ports_cycles;
+    $display("DR-4: groups {0,2} and {1,3}: %0d of %0d line cycles with all four ports reading, done at +%0d and +%0d",
+             overlap_dr4, lines_of(slot_job[8]), done_cycle_of_slot[1] - t0, done_cycle_of_slot[8] - t0);
+    check(overlap_dr4 >= lines_of(slot_job[8]) - 1, "groups {0,2} and {1,3} issue together");
+    check(done_cycle_of_slot[8] - done_cycle_of_slot[1] <= 2 && done_cycle_of_slot[1] - done_cycle_of_slot[8] <= 2,
+          "groups {0,2} and {1,3} finish together");
+
+    // DR-10: four single frames one cycle apart, across a window edge and inside one window
+    t0 = next_window_start(cyc + 2) + 3;
+    plan(t0, 0, 10, 4);
+    plan(t0 + 1, 1, 10, 4);
+    plan(t0 + 2, 2, 10, 4);
+    plan(t0 + 3, 3, 10, 4);
+    drain("staggered case");
+    latency_dr10_split = done_cycle_of_slot[10] - (t0 + 3);
+    t0 = next_window_start(cyc + 2);
+    plan(t0, 0, 11, 4);
+    plan(t0 + 1, 1, 11, 4);
+    plan(t0 + 2, 2, 11, 4);
+    plan(t0 + 3, 3, 11, 4);
+    drain("staggered case in one window");
+    latency_dr10_one = done_cycle_of_slot[11] - (t0 + 3);
+    $display("DR-10: last tlast to round done %0d cycles across a window edge, %0d inside one window (%0d lines, admission stand-in %0d)",
+             latency_dr10_split, latency_dr10_one, lines_of(slot_job[10]), ADMIT_DELAY);
+
+    // Random traffic onto a few hot slots
+    random_on = 1;
+    wait_cycles(CYCLES);
+    random_on = 0;
+    drain("random traffic");
+    $display("random: %0d frames, %0d rounds, %0d direct lines, %0d re-read lines", frames_made, completions,
+             direct_lines, rereads_checked);
+
+    // Uncorrectable and correctable errors under an accumulating round
+    inject_enable = 0;
+    t0 = next_window_start(cyc + 2);
+    plan(t0, 0, 9, 3);
+    drain("error case first group");
+    begin
+      automatic int c = round_copy[9];
+      flip_line(9, c, 0, 1, 5, -1);
+      flip_line(9, c, 1, 2, 6, 9);
+      mflag_err[9][c] = 1;
+      expect_corrected++;
+      expect_uncorrectable++;
+      // A double error under a first write has no effect
+      flip_line(9, 1 - c, 0, 0, 1, 2);
+    end
+    t0 = next_window_start(cyc + 2);
+    plan(t0, 1, 9, 3);
+    drain("error case second group");
+    t0 = next_window_start(cyc + 2);
+    plan(t0, 2, 9, 3);
+    drain("error case last group");
+    t0 = next_window_start(cyc + 2);
+    plan(t0, 3, 9, 1);
+    drain("first write over an error");
+
+    // Teardown: a waiting group of a job going down is discarded and freed
+    discard_job[7] = 1;
+    job_down[7] = 1'b1;
+    t0 = next_window_start(cyc + 2);
+    plan(t0, 1, 15, 2);
+    plan(t0, 2, 15, 2);
+    drain("teardown case");
+    check(!job_busy[7], "torn-down job is idle");
+    job_down[7] = 1'b0;
+
+    check(seen_corrected == expect_corrected,
+          $sformatf("corrected lines %0d, expected %0d", seen_corrected, expect_corrected));
+    check(seen_uncorrectable == expect_uncorrectable,
+          $sformatf("uncorrectable lines %0d, expected %0d", seen_uncorrectable, expect_uncorrectable));
+    check(expect_q.size() == 0, "every round done arrived");
+    check(frames_freed == frames_made, "every frame freed");
+    check(completions > 20, "enough rounds completed");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,9 @@
++incdir+rtl/accumulator
+rtl/accumulator/bbk_acc_secded_enc.v
+rtl/accumulator/bbk_acc_secded_fix.v
+rtl/accumulator/bbk_acc_bank.v
+rtl/accumulator/bbk_acc_tree.v
+rtl/accumulator/bbk_acc_sched.v
+rtl/accumulator/bbk_acc_free.v
+rtl/accumulator/bbk_acc_done.v
+rtl/accumulator/bbk_accumulator.v

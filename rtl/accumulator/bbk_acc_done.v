@@ -1,0 +1,230 @@
+// Round flags, completion records, direct lines to the builders and round done.
+module bbk_acc_done #(
+    parameter PORTS = 4,
+    parameter JOBS  = 64,
+    parameter SLOTS = 1024,
+    parameter LANES = 64,
+    parameter BANKS = 4
+) (
+    clk,
+    rst,
+    alloc_valid,
+    alloc_index,
+    alloc_data,
+    alloc_lines,
+    wr_valid,
+    wr_line,
+    wr_value,
+    wr_sat,
+    wr_err,
+    wr_sc,
+    wr_start,
+    wr_rec_valid,
+    wr_rec,
+    rec_free,
+    rec_sc,
+    direct_release,
+    job_pending,
+    m_done_valid,
+    m_done_data,
+    dl_valid,
+    dl_line,
+    dl_data
+);
+
+  `include "bbk_defs.vh"
+
+  localparam LINE_W = LANES * 32;
+  localparam LINES = MAX_ELEMENTS / LANES;
+  localparam LINE_IDX_W = $clog2(LINES);
+  localparam NLINE_W = LINE_IDX_W + 1;
+  localparam SLOT_IDX_W = $clog2(SLOTS);
+  localparam SC_W = SLOT_IDX_W + 1;
+  localparam COPIES = 2 * SLOTS;
+  localparam RECORDS = 8;
+  localparam REC_W = 3;
+
+  input wire clk;
+  input wire rst;
+  input wire alloc_valid;
+  input wire [REC_W-1:0] alloc_index;
+  input wire [DONE_W-1:0] alloc_data;
+  input wire [NLINE_W-1:0] alloc_lines;
+  input wire [BANKS-1:0] wr_valid;
+  input wire [BANKS*LINE_IDX_W-1:0] wr_line;
+  input wire [BANKS*LINE_W-1:0] wr_value;
+  input wire [BANKS-1:0] wr_sat;
+  input wire [BANKS-1:0] wr_err;
+  input wire [BANKS*SC_W-1:0] wr_sc;
+  input wire [BANKS-1:0] wr_start;  // first line of a round: flags restart
+  input wire [BANKS-1:0] wr_rec_valid;
+  input wire [BANKS*REC_W-1:0] wr_rec;
+  output wire [RECORDS-1:0] rec_free;
+  output reg [RECORDS*SC_W-1:0] rec_sc;
+  output reg [PORTS-1:0] direct_release;
+  output reg [JOBS-1:0] job_pending;
+  output reg m_done_valid;
+  output reg [DONE_W-1:0] m_done_data;
+  output reg [PORTS-1:0] dl_valid;
+  output reg [PORTS*LINE_IDX_W-1:0] dl_line;
+  output reg [PORTS*LINE_W-1:0] dl_data;
+
+  integer entry;
+  integer b;
+  integer r;
+
+  // ROUND FLAGS
+  reg [COPIES-1:0] error_reg;
+  reg [COPIES-1:0] sat_reg;
+
+  reg hit_start;
+  reg hit_error;
+  reg hit_sat;
+  always @(posedge clk) begin
+    for (entry = 0; entry < COPIES; entry = entry + 1) begin
+      hit_start = 1'b0;
+      hit_error = 1'b0;
+      hit_sat   = 1'b0;
+      for (b = 0; b < BANKS; b = b + 1) begin
+        if (wr_valid[b] && (wr_sc[SC_W*b+:SC_W] == entry[SC_W-1:0])) begin
+          hit_start = hit_start | wr_start[b];
+          hit_error = hit_error | wr_err[b];
+          hit_sat   = hit_sat | wr_sat[b];
+        end
+      end
+      error_reg[entry] <= (error_reg[entry] & ~hit_start) | hit_error;
+      sat_reg[entry]   <= (sat_reg[entry] & ~hit_start) | hit_sat;
+    end
+  end
+
+  // COMPLETION RECORDS
+  reg [RECORDS-1:0] rec_valid_reg;
+  reg [NLINE_W-1:0] rec_left_reg[0:RECORDS-1];
+  reg [DONE_W-1:0] rec_data_reg[0:RECORDS-1];
+
+  assign rec_free = ~rec_valid_reg;
+
+  always @(*) begin
+    for (r = 0; r < RECORDS; r = r + 1) begin
+      rec_sc[SC_W*r+:SC_W] = {rec_data_reg[r][R_SLOT+:SLOT_IDX_W], rec_data_reg[r][R_COPY]};
+    end
+  end
+
+  reg [RECORDS-1:0] rec_written;
+  reg [RECORDS-1:0] finished;
+  reg [RECORDS-1:0] emit;
+  reg emit_any;
+  reg [REC_W-1:0] emit_index;
+  always @(*) begin
+    rec_written = {RECORDS{1'b0}};
+    for (b = 0; b < BANKS; b = b + 1) begin
+      if (wr_valid[b] && wr_rec_valid[b]) begin
+        rec_written[wr_rec[REC_W*b+:REC_W]] = 1'b1;
+      end
+    end
+    emit = {RECORDS{1'b0}};
+    emit_any = 1'b0;
+    emit_index = {REC_W{1'b0}};
+    for (r = 0; r < RECORDS; r = r + 1) begin
+      finished[r] = rec_valid_reg[r] & (rec_left_reg[r] == {NLINE_W{1'b0}});
+      if (finished[r] && !emit_any) begin
+        emit_any = 1'b1;
+        emit[r] = 1'b1;
+        emit_index = r[REC_W-1:0];
+      end
+    end
+  end
+
+  wire [DONE_W-1:0] emit_record = rec_data_reg[emit_index];
+  wire [SC_W-1:0] emit_sc = {emit_record[R_SLOT+:SLOT_IDX_W], emit_record[R_COPY]};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rec_valid_reg <= {RECORDS{1'b0}};
+    end else begin
+      rec_valid_reg <= (rec_valid_reg & ~emit) |
+          ({{(RECORDS - 1) {1'b0}}, alloc_valid} << alloc_index);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (r = 0; r < RECORDS; r = r + 1) begin
+      if (rec_written[r]) begin
+        rec_left_reg[r] <= rec_left_reg[r] - 1'b1;
+      end
+    end
+    if (alloc_valid) begin
+      rec_left_reg[alloc_index] <= alloc_lines;
+      rec_data_reg[alloc_index] <= alloc_data;
+    end
+  end
+
+  // ROUND DONE
+  always @(posedge clk) begin
+    if (rst) begin
+      m_done_valid   <= 1'b0;
+      direct_release <= {PORTS{1'b0}};
+    end else begin
+      m_done_valid   <= emit_any;
+      direct_release <= {{(PORTS - 1) {1'b0}}, emit_any & emit_record[R_DIRECT]} <<
+          emit_record[R_OUT_PORT+:PORT_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    m_done_data <= emit_record;
+    m_done_data[R_ERROR] <= error_reg[emit_sc];
+    m_done_data[R_SAT] <= sat_reg[emit_sc];
+  end
+
+  // DIRECT LINES
+  reg [PORTS-1:0] dl_valid_next;
+  reg [PORTS*LINE_IDX_W-1:0] dl_line_next;
+  reg [PORTS*LINE_W-1:0] dl_data_next;
+  reg [DONE_W-1:0] line_record;
+  reg [PORT_W-1:0] line_port;
+  always @(*) begin
+    dl_valid_next = {PORTS{1'b0}};
+    dl_line_next = {PORTS * LINE_IDX_W{1'b0}};
+    dl_data_next = {PORTS * LINE_W{1'b0}};
+    line_record = {DONE_W{1'b0}};
+    line_port = {PORT_W{1'b0}};
+    for (b = 0; b < BANKS; b = b + 1) begin
+      line_record = rec_data_reg[wr_rec[REC_W*b+:REC_W]];
+      line_port = line_record[R_OUT_PORT+:PORT_W];
+      if (wr_valid[b] && wr_rec_valid[b] && line_record[R_DIRECT]) begin
+        dl_valid_next[line_port] = 1'b1;
+        dl_line_next[LINE_IDX_W*line_port+:LINE_IDX_W] = wr_line[LINE_IDX_W*b+:LINE_IDX_W];
+        dl_data_next[LINE_W*line_port+:LINE_W] = wr_value[LINE_W*b+:LINE_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dl_valid <= {PORTS{1'b0}};
+    end else begin
+      dl_valid <= dl_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    dl_line <= dl_line_next;
+    dl_data <= dl_data_next;
+  end
+
+  // BUSY JOBS
+  always @(posedge clk) begin
+    if (rst) begin
+      job_pending <= {JOBS{1'b0}};
+    end else begin
+      job_pending <= {JOBS{1'b0}};
+      for (r = 0; r < RECORDS; r = r + 1) begin
+        if (rec_valid_reg[r]) begin
+          job_pending[rec_data_reg[r][R_JOB+:JOB_W]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule

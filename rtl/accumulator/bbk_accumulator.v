@@ -1,0 +1,643 @@
+// Accumulator: groups, issue, conversion, pre-add tree, banks and round done.
+module bbk_accumulator #(
+    parameter PORTS = 4,
+    parameter JOBS  = 64,
+    parameter SLOTS = 1024,
+    parameter LANES = 64,
+    parameter BANKS = 4
+) (
+    clk,
+    rst,
+    s_work_valid,
+    s_work_ready,
+    s_work_data,
+    s_close_valid,
+    s_close_ready,
+    s_close_window,
+    now_window,
+    now_phase,
+    pay_rd_en,
+    pay_rd_addr,
+    pay_rd_data,
+    pay_free_valid,
+    pay_free_beats,
+    job_down,
+    m_done_valid,
+    m_done_data,
+    rsv_ready,
+    rsv_valid,
+    rsv_data,
+    dl_valid,
+    dl_line,
+    dl_data,
+    rr_valid,
+    rr_ready,
+    rr_slot,
+    rr_copy,
+    rr_line,
+    rr_data_valid,
+    rr_data,
+    rr_err,
+    pin_valid,
+    pin_slot,
+    pin_copy,
+    ecc_corrected,
+    ecc_uncorrectable,
+    job_busy
+);
+
+  `include "bbk_defs.vh"
+
+  localparam LINE_W = LANES * 32;
+  localparam HALF_W = LANES * 16;
+  localparam LINES = MAX_ELEMENTS / LANES;
+  localparam LINE_IDX_W = $clog2(LINES);
+  localparam LOG_LANES = $clog2(LANES);
+  localparam BANK_W = $clog2(BANKS);
+  localparam CNT_W = LINE_IDX_W - BANK_W;
+  localparam SLOT_IDX_W = $clog2(SLOTS);
+  localparam SC_W = SLOT_IDX_W + 1;
+  localparam BANK_ADDR_W = SC_W + CNT_W;
+  localparam BANK_DEPTH = 2 * SLOTS * LINES / BANKS;
+  localparam NLINE_W = LINE_IDX_W + 1;
+  localparam SLICE_W = (LOG_LANES < 6) ? 6 - LOG_LANES : 1;
+  localparam SLICES = (LOG_LANES < 6) ? 1 << (6 - LOG_LANES) : 1;
+  localparam SOURCES = PORTS + 3;
+  localparam SRC_W = $clog2(SOURCES);
+  localparam REC_W = 3;
+  localparam RECORDS = 8;
+  localparam PAIR_W = 2 * BEAT_BITS;
+  localparam TOKEN_W = 5;
+
+  // PIPELINE TIMING, IN CYCLES AFTER THE REGISTERED ISSUE
+  localparam TREE_AT = PAY_RD_LATENCY + 1 + CVT_IN_LATENCY;  // converted lines enter the tree
+  localparam TREE_LATENCY = 2 * ALU_LATENCY + 1;
+  localparam SELECT_AT = TREE_AT + TREE_LATENCY;  // crossbar select
+  localparam READ_AT = SELECT_AT - 2;  // bank read, three cycles ahead of the value
+  localparam BANK_LATENCY = 3 + ALU_LATENCY + 1;
+  localparam FLIGHT = READ_AT + BANK_LATENCY + 2;
+
+  // SIDEBAND CARRIED THROUGH A BANK
+  localparam S_LINE = 0;
+  localparam S_SC = S_LINE + LINE_IDX_W;
+  localparam S_START = S_SC + SC_W;
+  localparam S_REC_VALID = S_START + 1;
+  localparam S_REC = S_REC_VALID + 1;
+  localparam S_RR = S_REC + REC_W;
+  localparam S_RR_PORT = S_RR + 1;
+  localparam SIDE_W = S_RR_PORT + PORT_W;
+  localparam CTL_W = 3 + BANK_ADDR_W + ALU_MODE_W + SIDE_W;
+
+  input wire clk;
+  input wire rst;
+
+  input wire s_work_valid;
+  output wire s_work_ready;
+  input wire [WORK_ITEM_W-1:0] s_work_data;
+  input wire s_close_valid;
+  output wire s_close_ready;
+  input wire [WINDOW_W-1:0] s_close_window;
+  input wire [WINDOW_W-1:0] now_window;
+  input wire [2:0] now_phase;
+
+  output wire [PORTS-1:0] pay_rd_en;
+  output wire [PORTS*BEAT_ADDR_W-1:0] pay_rd_addr;
+  input wire [PORTS*PAIR_W-1:0] pay_rd_data;
+  output wire [PORTS-1:0] pay_free_valid;
+  output wire [PORTS*NBEATS_W-1:0] pay_free_beats;
+  input wire [JOBS-1:0] job_down;
+
+  output wire m_done_valid;
+  output wire [DONE_W-1:0] m_done_data;
+  input wire [PORTS-1:0] rsv_ready;
+  output wire [PORTS-1:0] rsv_valid;
+  output wire [PORTS*DONE_W-1:0] rsv_data;
+  output wire [PORTS-1:0] dl_valid;
+  output wire [PORTS*LINE_IDX_W-1:0] dl_line;
+  output wire [PORTS*LINE_W-1:0] dl_data;
+
+  input wire [PORTS-1:0] rr_valid;
+  output wire [PORTS-1:0] rr_ready;
+  input wire [PORTS*SLOT_W-1:0] rr_slot;
+  input wire [PORTS-1:0] rr_copy;
+  input wire [PORTS*LINE_IDX_W-1:0] rr_line;
+  output reg [PORTS-1:0] rr_data_valid;
+  output reg [PORTS*LINE_W-1:0] rr_data;
+  output reg [PORTS-1:0] rr_err;
+
+  input wire [PORTS-1:0] pin_valid;
+  input wire [PORTS*SLOT_W-1:0] pin_slot;
+  input wire [PORTS-1:0] pin_copy;
+  output reg [2:0] ecc_corrected;
+  output reg [2:0] ecc_uncorrectable;
+  output wire [JOBS-1:0] job_busy;
+
+  // Windows are closed by the tracker's markers, so the time base is not used here.
+  wire unused_time = ^{now_window, now_phase};
+
+  genvar port;
+  genvar bank;
+  integer stage;
+  integer b;
+
+  // SCHEDULER
+  wire free_ready;
+  wire [RECORDS-1:0] rec_free;
+  wire [RECORDS*SC_W-1:0] rec_sc;
+  wire [PORTS-1:0] direct_release;
+  wire alloc_valid;
+  wire [REC_W-1:0] alloc_index;
+  wire [DONE_W-1:0] alloc_data;
+  wire [NLINE_W-1:0] alloc_lines;
+  wire [PORTS-1:0] port_valid;
+  wire [PORTS*BEAT_ADDR_W-1:0] port_addr;
+  wire [PORTS*SLICE_W-1:0] port_slice;
+  wire [PORTS*TYPE_W-1:0] port_type;
+  wire [PORTS-1:0] port_exact;
+  wire [PORTS*SCALE_W-1:0] port_scale;
+  wire tree_a_valid;
+  wire [PORT_W-1:0] tree_a_sel_a;
+  wire [PORT_W-1:0] tree_a_sel_b;
+  wire [ALU_MODE_W-1:0] tree_a_mode;
+  wire tree_b_valid;
+  wire [PORT_W-1:0] tree_b_sel_a;
+  wire [PORT_W-1:0] tree_b_sel_b;
+  wire [ALU_MODE_W-1:0] tree_b_mode;
+  wire tree_c_valid;
+  wire [ALU_MODE_W-1:0] tree_c_mode;
+  wire [BANKS-1:0] bank_valid;
+  wire [BANKS-1:0] bank_read;
+  wire [BANKS-1:0] bank_write;
+  wire [BANKS*BANK_ADDR_W-1:0] bank_addr;
+  wire [BANKS*ALU_MODE_W-1:0] bank_mode;
+  wire [BANKS*SRC_W-1:0] bank_src;
+  wire [BANKS*LINE_IDX_W-1:0] bank_line;
+  wire [BANKS-1:0] bank_start;
+  wire [BANKS-1:0] bank_rec_valid;
+  wire [BANKS*REC_W-1:0] bank_rec;
+  wire [BANKS-1:0] bank_rr;
+  wire [BANKS*PORT_W-1:0] bank_rr_port;
+  wire [PORTS-1:0] port_done;
+  wire [PORTS*TOKEN_W-1:0] port_done_index;
+  wire [PORTS*TOKEN_W-1:0] token_tail;
+  wire [JOBS-1:0] job_waiting;
+  wire [JOBS-1:0] job_issued;
+  wire [JOBS-1:0] job_pending;
+
+  bbk_acc_sched #(
+      .PORTS(PORTS),
+      .JOBS (JOBS),
+      .SLOTS(SLOTS),
+      .LANES(LANES),
+      .BANKS(BANKS)
+  ) u_sched (
+      .clk           (clk),
+      .rst           (rst),
+      .s_work_valid  (s_work_valid),
+      .s_work_ready  (s_work_ready),
+      .s_work_data   (s_work_data),
+      .s_close_valid (s_close_valid),
+      .s_close_ready (s_close_ready),
+      .s_close_window(s_close_window),
+      .free_ready    (free_ready),
+      .token_tail    (token_tail),
+      .pin_valid     (pin_valid),
+      .pin_slot      (pin_slot),
+      .pin_copy      (pin_copy),
+      .job_down      (job_down),
+      .rr_valid      (rr_valid),
+      .rr_ready      (rr_ready),
+      .rr_slot       (rr_slot),
+      .rr_copy       (rr_copy),
+      .rr_line       (rr_line),
+      .rec_free      (rec_free),
+      .rec_sc        (rec_sc),
+      .rsv_ready     (rsv_ready),
+      .direct_release(direct_release),
+      .rsv_valid     (rsv_valid),
+      .rsv_data      (rsv_data),
+      .alloc_valid   (alloc_valid),
+      .alloc_index   (alloc_index),
+      .alloc_data    (alloc_data),
+      .alloc_lines   (alloc_lines),
+      .port_valid    (port_valid),
+      .port_addr     (port_addr),
+      .port_slice    (port_slice),
+      .port_type     (port_type),
+      .port_exact    (port_exact),
+      .port_scale    (port_scale),
+      .tree_a_valid  (tree_a_valid),
+      .tree_a_sel_a  (tree_a_sel_a),
+      .tree_a_sel_b  (tree_a_sel_b),
+      .tree_a_mode   (tree_a_mode),
+      .tree_b_valid  (tree_b_valid),
+      .tree_b_sel_a  (tree_b_sel_a),
+      .tree_b_sel_b  (tree_b_sel_b),
+      .tree_b_mode   (tree_b_mode),
+      .tree_c_valid  (tree_c_valid),
+      .tree_c_mode   (tree_c_mode),
+      .bank_valid    (bank_valid),
+      .bank_read     (bank_read),
+      .bank_write    (bank_write),
+      .bank_addr     (bank_addr),
+      .bank_mode     (bank_mode),
+      .bank_src      (bank_src),
+      .bank_line     (bank_line),
+      .bank_start    (bank_start),
+      .bank_rec_valid(bank_rec_valid),
+      .bank_rec      (bank_rec),
+      .bank_rr       (bank_rr),
+      .bank_rr_port  (bank_rr_port),
+      .port_done     (port_done),
+      .port_done_index(port_done_index),
+      .job_waiting   (job_waiting),
+      .job_issued    (job_issued)
+  );
+
+  // PAYLOAD RELEASE
+  bbk_acc_free #(
+      .PORTS(PORTS)
+  ) u_free (
+      .clk           (clk),
+      .rst           (rst),
+      .push_valid    (s_work_valid & s_work_ready),
+      .push_port     (s_work_data[W_PORT+:PORT_W]),
+      .push_only     (s_work_data[W_KIND+:WORK_W] == WORK_FREE),
+      .push_beats    (s_work_data[W_NBEATS+:NBEATS_W]),
+      .push_ready    (free_ready),
+      .push_index    (token_tail),
+      .done_valid    (port_done),
+      .done_index    (port_done_index),
+      .pay_free_valid(pay_free_valid),
+      .pay_free_beats(pay_free_beats)
+  );
+
+  // PAYLOAD READ AND CONVERSION
+  assign pay_rd_en   = port_valid;
+  assign pay_rd_addr = port_addr;
+
+  wire [PORTS*LINE_W-1:0] cvt_line;
+  wire [PORTS-1:0] cvt_sat;
+
+  generate
+    for (port = 0; port < PORTS; port = port + 1) begin : g_port
+      reg [PAY_RD_LATENCY-1:0] valid_reg;
+      reg [SLICE_W-1:0] slice_reg[0:PAY_RD_LATENCY-1];
+      reg [TYPE_W-1:0] type_reg[0:PAY_RD_LATENCY-1];
+      reg [PAY_RD_LATENCY-1:0] exact_reg;
+      reg [SCALE_W-1:0] scale_reg[0:PAY_RD_LATENCY-1];
+      integer depth;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          valid_reg <= {PAY_RD_LATENCY{1'b0}};
+        end else begin
+          valid_reg <= {valid_reg[PAY_RD_LATENCY-2:0], port_valid[port]};
+        end
+      end
+
+      always @(posedge clk) begin
+        slice_reg[0] <= port_slice[SLICE_W*port+:SLICE_W];
+        type_reg[0]  <= port_type[TYPE_W*port+:TYPE_W];
+        scale_reg[0] <= port_scale[SCALE_W*port+:SCALE_W];
+        exact_reg    <= {exact_reg[PAY_RD_LATENCY-2:0], port_exact[port]};
+        for (depth = 1; depth < PAY_RD_LATENCY; depth = depth + 1) begin
+          slice_reg[depth] <= slice_reg[depth-1];
+          type_reg[depth]  <= type_reg[depth-1];
+          scale_reg[depth] <= scale_reg[depth-1];
+        end
+      end
+
+      // Line slice of the two-beat read
+      wire [PAIR_W-1:0] pair = pay_rd_data[PAIR_W*port+:PAIR_W];
+      wire [SLICE_W-1:0] slice = slice_reg[PAY_RD_LATENCY-1];
+      wire [TYPE_W-1:0] elem_type = type_reg[PAY_RD_LATENCY-1];
+      wire half = (elem_type == BBK_TYPE_BF16) | (elem_type == BBK_TYPE_FP16);
+      reg [LINE_W-1:0] picked;
+      integer position;
+      always @(*) begin
+        picked = pair[LINE_W-1:0];
+        for (position = 1; position < SLICES; position = position + 1) begin
+          if (slice == position[SLICE_W-1:0]) begin
+            picked = pair[HALF_W*position+:LINE_W];
+          end
+        end
+        if (half) begin
+          picked[LINE_W-1:HALF_W] = {HALF_W{1'b0}};
+        end
+      end
+
+      reg line_valid_reg;
+      reg [LINE_W-1:0] line_reg;
+      reg [TYPE_W-1:0] line_type_reg;
+      reg line_exact_reg;
+      reg [SCALE_W-1:0] line_scale_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          line_valid_reg <= 1'b0;
+        end else begin
+          line_valid_reg <= valid_reg[PAY_RD_LATENCY-1];
+        end
+      end
+
+      always @(posedge clk) begin
+        line_reg       <= picked;
+        line_type_reg  <= elem_type;
+        line_exact_reg <= exact_reg[PAY_RD_LATENCY-1];
+        line_scale_reg <= scale_reg[PAY_RD_LATENCY-1];
+      end
+
+      wire converted_valid;
+
+      bbk_cvt_in_line #(
+          .LANES(LANES)
+      ) u_cvt (
+          .clk      (clk),
+          .rst      (rst),
+          .in_valid (line_valid_reg),
+          .in_type  (line_type_reg),
+          .in_exact (line_exact_reg),
+          .in_scale (line_scale_reg),
+          .in_line  (line_reg),
+          .out_valid(converted_valid),
+          .out_line (cvt_line[LINE_W*port+:LINE_W]),
+          .out_sat  (cvt_sat[port])
+      );
+    end
+  endgenerate
+
+  // TREE CONTROL, DELAYED TO THE TREE INPUT
+  localparam TREE_CTL_W = 3 + 4 * PORT_W + 3 * ALU_MODE_W;
+  reg [TREE_CTL_W-1:0] tree_ctl_reg[0:TREE_AT-1];
+  wire [TREE_CTL_W-1:0] tree_ctl_issue = {
+    tree_a_valid,
+    tree_a_sel_a,
+    tree_a_sel_b,
+    tree_a_mode,
+    tree_b_valid,
+    tree_b_sel_a,
+    tree_b_sel_b,
+    tree_b_mode,
+    tree_c_valid,
+    tree_c_mode
+  };
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (stage = 0; stage < TREE_AT; stage = stage + 1) begin
+        tree_ctl_reg[stage] <= {TREE_CTL_W{1'b0}};
+      end
+    end else begin
+      tree_ctl_reg[0] <= tree_ctl_issue;
+      for (stage = 1; stage < TREE_AT; stage = stage + 1) begin
+        tree_ctl_reg[stage] <= tree_ctl_reg[stage-1];
+      end
+    end
+  end
+
+  wire [TREE_CTL_W-1:0] tree_ctl = tree_ctl_reg[TREE_AT-1];
+  wire [SOURCES*LINE_W-1:0] tree_out;
+  wire [SOURCES-1:0] tree_out_sat;
+
+  bbk_acc_tree #(
+      .PORTS(PORTS),
+      .LANES(LANES)
+  ) u_tree (
+      .clk     (clk),
+      .rst     (rst),
+      .in_line (cvt_line),
+      .in_sat  (cvt_sat),
+      .a_valid (tree_ctl[TREE_CTL_W-1]),
+      .a_sel_a (tree_ctl[TREE_CTL_W-2-:PORT_W]),
+      .a_sel_b (tree_ctl[TREE_CTL_W-2-PORT_W-:PORT_W]),
+      .a_mode  (tree_ctl[TREE_CTL_W-2-2*PORT_W-:ALU_MODE_W]),
+      .b_valid (tree_ctl[TREE_CTL_W-2-2*PORT_W-ALU_MODE_W]),
+      .b_sel_a (tree_ctl[TREE_CTL_W-3-2*PORT_W-ALU_MODE_W-:PORT_W]),
+      .b_sel_b (tree_ctl[TREE_CTL_W-3-3*PORT_W-ALU_MODE_W-:PORT_W]),
+      .b_mode  (tree_ctl[TREE_CTL_W-3-4*PORT_W-ALU_MODE_W-:ALU_MODE_W]),
+      .c_valid (tree_ctl[ALU_MODE_W]),
+      .c_mode  (tree_ctl[ALU_MODE_W-1:0]),
+      .out_line(tree_out),
+      .out_sat (tree_out_sat)
+  );
+
+  // BANKS
+  wire [BANKS-1:0] rd_valid;
+  wire [BANKS*LINE_W-1:0] rd_data;
+  wire [BANKS-1:0] rd_corrected;
+  wire [BANKS-1:0] rd_uncorrectable;
+  wire [BANKS*SIDE_W-1:0] rd_side;
+  wire [BANKS-1:0] wr_valid;
+  wire [BANKS*LINE_W-1:0] wr_value;
+  wire [BANKS-1:0] wr_sat;
+  wire [BANKS-1:0] wr_err;
+  wire [BANKS*SIDE_W-1:0] wr_side;
+  wire [BANKS*LINE_IDX_W-1:0] wr_line;
+  wire [BANKS*SC_W-1:0] wr_sc;
+  wire [BANKS-1:0] wr_start;
+  wire [BANKS-1:0] wr_rec_valid;
+  wire [BANKS*REC_W-1:0] wr_rec;
+
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      wire [SIDE_W-1:0] side_issue;
+      assign side_issue[S_LINE+:LINE_IDX_W] = bank_line[LINE_IDX_W*bank+:LINE_IDX_W];
+      assign side_issue[S_SC+:SC_W] = bank_addr[BANK_ADDR_W*bank+CNT_W+:SC_W];
+      assign side_issue[S_START] = bank_start[bank];
+      assign side_issue[S_REC_VALID] = bank_rec_valid[bank];
+      assign side_issue[S_REC+:REC_W] = bank_rec[REC_W*bank+:REC_W];
+      assign side_issue[S_RR] = bank_rr[bank];
+      assign side_issue[S_RR_PORT+:PORT_W] = bank_rr_port[PORT_W*bank+:PORT_W];
+
+      // Control waits for the read slot, and the source select for the tree output.
+      reg [READ_AT-1:0] ctl_valid_reg;
+      reg [CTL_W-1:0] ctl_reg[0:READ_AT-1];
+      reg [SRC_W-1:0] src_reg[0:SELECT_AT-1];
+      integer depth;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          ctl_valid_reg <= {READ_AT{1'b0}};
+        end else begin
+          ctl_valid_reg <= {ctl_valid_reg[READ_AT-2:0], bank_valid[bank]};
+        end
+      end
+
+      always @(posedge clk) begin
+        ctl_reg[0] <= {
+          bank_read[bank],
+          bank_write[bank],
+          1'b0,
+          bank_addr[BANK_ADDR_W*bank+:BANK_ADDR_W],
+          bank_mode[ALU_MODE_W*bank+:ALU_MODE_W],
+          side_issue
+        };
+        src_reg[0] <= bank_src[SRC_W*bank+:SRC_W];
+        for (depth = 1; depth < READ_AT; depth = depth + 1) begin
+          ctl_reg[depth] <= ctl_reg[depth-1];
+        end
+        for (depth = 1; depth < SELECT_AT; depth = depth + 1) begin
+          src_reg[depth] <= src_reg[depth-1];
+        end
+      end
+
+      wire [CTL_W-1:0] ctl = ctl_reg[READ_AT-1];
+      wire [SRC_W-1:0] src = src_reg[SELECT_AT-1];
+
+      // CROSSBAR
+      reg [LINE_W-1:0] value_reg;
+      reg value_sat_reg;
+      always @(posedge clk) begin
+        value_reg <= tree_out[LINE_W*src+:LINE_W];
+        value_sat_reg <= tree_out_sat[src];
+      end
+
+      wire [BANK_ADDR_W-1:0] wr_addr_unused;
+      wire mem_wr_en;
+      wire [BANK_ADDR_W-1:0] mem_wr_addr;
+      wire [((LANES+1)/2)*72-1:0] mem_wr_word;
+
+      bbk_acc_bank #(
+          .LANES (LANES),
+          .DEPTH (BANK_DEPTH),
+          .LINE_ADDR_W(BANK_ADDR_W),
+          .SIDE_W(SIDE_W)
+      ) u_bank (
+          .clk             (clk),
+          .rst             (rst),
+          .in_valid        (ctl_valid_reg[READ_AT-1]),
+          .in_read         (ctl[CTL_W-1]),
+          .in_write        (ctl[CTL_W-2]),
+          .in_addr         (ctl[SIDE_W+ALU_MODE_W+:BANK_ADDR_W]),
+          .in_mode         (ctl[SIDE_W+:ALU_MODE_W]),
+          .in_side         (ctl[SIDE_W-1:0]),
+          .in_value        (value_reg),
+          .in_value_sat    (value_sat_reg),
+          .rd_valid        (rd_valid[bank]),
+          .rd_data         (rd_data[LINE_W*bank+:LINE_W]),
+          .rd_corrected    (rd_corrected[bank]),
+          .rd_uncorrectable(rd_uncorrectable[bank]),
+          .rd_side         (rd_side[SIDE_W*bank+:SIDE_W]),
+          .wr_valid        (wr_valid[bank]),
+          .wr_addr         (wr_addr_unused),
+          .wr_value        (wr_value[LINE_W*bank+:LINE_W]),
+          .wr_sat          (wr_sat[bank]),
+          .wr_err          (wr_err[bank]),
+          .wr_side         (wr_side[SIDE_W*bank+:SIDE_W]),
+          .mem_wr_en       (mem_wr_en),
+          .mem_wr_addr     (mem_wr_addr),
+          .mem_wr_word     (mem_wr_word)
+      );
+
+      assign wr_line[LINE_IDX_W*bank+:LINE_IDX_W] = wr_side[SIDE_W*bank+S_LINE+:LINE_IDX_W];
+      assign wr_sc[SC_W*bank+:SC_W] = wr_side[SIDE_W*bank+S_SC+:SC_W];
+      assign wr_start[bank] = wr_side[SIDE_W*bank+S_START];
+      assign wr_rec_valid[bank] = wr_side[SIDE_W*bank+S_REC_VALID];
+      assign wr_rec[REC_W*bank+:REC_W] = wr_side[SIDE_W*bank+S_REC+:REC_W];
+    end
+  endgenerate
+
+  // RE-READ RETURN AND ERROR COUNTS
+  reg [PORTS-1:0] rr_valid_next;
+  reg [PORTS*LINE_W-1:0] rr_data_next;
+  reg [PORTS-1:0] rr_err_next;
+  reg [2:0] corrected_next;
+  reg [2:0] uncorrectable_next;
+  reg [PORT_W-1:0] rr_port;
+  always @(*) begin
+    rr_valid_next = {PORTS{1'b0}};
+    rr_data_next = {PORTS * LINE_W{1'b0}};
+    rr_err_next = {PORTS{1'b0}};
+    corrected_next = 3'd0;
+    uncorrectable_next = 3'd0;
+    rr_port = {PORT_W{1'b0}};
+    for (b = 0; b < BANKS; b = b + 1) begin
+      corrected_next = corrected_next + {2'd0, rd_corrected[b]};
+      uncorrectable_next = uncorrectable_next + {2'd0, rd_uncorrectable[b]};
+      rr_port = rd_side[SIDE_W*b+S_RR_PORT+:PORT_W];
+      if (rd_valid[b] && rd_side[SIDE_W*b+S_RR]) begin
+        rr_valid_next[rr_port] = 1'b1;
+        rr_data_next[LINE_W*rr_port+:LINE_W] = rd_data[LINE_W*b+:LINE_W];
+        rr_err_next[rr_port] = rd_uncorrectable[b];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rr_data_valid <= {PORTS{1'b0}};
+      ecc_corrected <= 3'd0;
+      ecc_uncorrectable <= 3'd0;
+    end else begin
+      rr_data_valid <= rr_valid_next;
+      ecc_corrected <= corrected_next;
+      ecc_uncorrectable <= uncorrectable_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    rr_data <= rr_data_next;
+    rr_err  <= rr_err_next;
+  end
+
+  // ROUND DONE
+  bbk_acc_done #(
+      .PORTS(PORTS),
+      .JOBS (JOBS),
+      .SLOTS(SLOTS),
+      .LANES(LANES),
+      .BANKS(BANKS)
+  ) u_done (
+      .clk           (clk),
+      .rst           (rst),
+      .alloc_valid   (alloc_valid),
+      .alloc_index   (alloc_index),
+      .alloc_data    (alloc_data),
+      .alloc_lines   (alloc_lines),
+      .wr_valid      (wr_valid),
+      .wr_line       (wr_line),
+      .wr_value      (wr_value),
+      .wr_sat        (wr_sat),
+      .wr_err        (wr_err),
+      .wr_sc         (wr_sc),
+      .wr_start      (wr_start),
+      .wr_rec_valid  (wr_rec_valid),
+      .wr_rec        (wr_rec),
+      .rec_free      (rec_free),
+      .rec_sc        (rec_sc),
+      .direct_release(direct_release),
+      .job_pending   (job_pending),
+      .m_done_valid  (m_done_valid),
+      .m_done_data   (m_done_data),
+      .dl_valid      (dl_valid),
+      .dl_line       (dl_line),
+      .dl_data       (dl_data)
+  );
+
+  // BUSY JOBS
+  reg [JOBS-1:0] flight_reg[0:FLIGHT-1];
+  reg [JOBS-1:0] flight_any;
+  always @(posedge clk) begin
+    if (rst) begin
+      for (stage = 0; stage < FLIGHT; stage = stage + 1) begin
+        flight_reg[stage] <= {JOBS{1'b0}};
+      end
+    end else begin
+      flight_reg[0] <= job_issued;
+      for (stage = 1; stage < FLIGHT; stage = stage + 1) begin
+        flight_reg[stage] <= flight_reg[stage-1];
+      end
+    end
+  end
+
+  always @(*) begin
+    flight_any = {JOBS{1'b0}};
+    for (stage = 0; stage < FLIGHT; stage = stage + 1) begin
+      flight_any = flight_any | flight_reg[stage];
+    end
+  end
+
+  assign job_busy = job_waiting | job_issued | flight_any | job_pending;
+
+endmodule
