@@ -242,11 +242,11 @@ module bbk_csr #(
     if (rst) begin
       aw_held_reg <= 1'b0;
       aw_addr_reg <= 14'd0;
-      w_held_reg <= 1'b0;
-      w_data_reg <= 32'd0;
-      w_strb_reg <= 4'd0;
+      w_held_reg  <= 1'b0;
+      w_data_reg  <= 32'd0;
+      w_strb_reg  <= 4'd0;
       b_valid_reg <= 1'b0;
-      b_resp_reg <= RESP_OKAY;
+      b_resp_reg  <= RESP_OKAY;
     end else begin
       if (s_axil_awvalid && s_axil_awready) begin
         aw_held_reg <= 1'b1;
@@ -259,9 +259,9 @@ module bbk_csr #(
       end
       if (do_write) begin
         aw_held_reg <= 1'b0;
-        w_held_reg <= 1'b0;
+        w_held_reg  <= 1'b0;
         b_valid_reg <= 1'b1;
-        b_resp_reg <= wr_ok ? RESP_OKAY : RESP_SLVERR;
+        b_resp_reg  <= wr_ok ? RESP_OKAY : RESP_SLVERR;
       end else if (s_axil_bready) begin
         b_valid_reg <= 1'b0;
       end
@@ -269,9 +269,9 @@ module bbk_csr #(
   end
 
   assign s_axil_awready = !rst && !aw_held_reg && !b_valid_reg;
-  assign s_axil_wready = !rst && !w_held_reg && !b_valid_reg;
-  assign s_axil_bvalid = !rst && b_valid_reg;
-  assign s_axil_bresp = b_resp_reg;
+  assign s_axil_wready  = !rst && !w_held_reg && !b_valid_reg;
+  assign s_axil_bvalid  = !rst && b_valid_reg;
+  assign s_axil_bresp   = b_resp_reg;
 
   // GLOBAL REGISTERS
   reg enable_reg;
@@ -371,7 +371,11 @@ module bbk_csr #(
   };
   assign load_word[7] = {load_entry[J_QUANTUM+:QUANTUM_W], load_entry[J_GROUP+:GROUP_W]};
   assign load_word[8] = {
-    load_tpl[T_TCI+:TCI_W], load_tpl[T_TTL+:8], load_tpl[T_DSCP+:6], load_tpl[T_VLAN], load_tpl[T_IPV6]
+    load_tpl[T_TCI+:TCI_W],
+    load_tpl[T_TTL+:8],
+    load_tpl[T_DSCP+:6],
+    load_tpl[T_VLAN],
+    load_tpl[T_IPV6]
   };
   assign load_word[9] = load_tpl[T_GRP_MAC+:32];
   assign load_word[10] = {16'd0, load_tpl[T_GRP_MAC+32+:16]};
@@ -400,8 +404,8 @@ module bbk_csr #(
         end
       end
       if (wr_here && wr_is_shadow) begin
-        shadow_reg[shadow_index] <= merge(shadow_reg[shadow_index], w_data_reg, wr_mask)
-            & shadow_mask(shadow_index);
+        shadow_reg[shadow_index] <= merge(shadow_reg[shadow_index], w_data_reg, wr_mask) &
+            shadow_mask(shadow_index);
       end
     end
   end
@@ -747,8 +751,8 @@ module bbk_csr #(
       ar_held_reg <= 1'b0;
       ar_addr_reg <= 14'd0;
       r_valid_reg <= 1'b0;
-      r_data_reg <= 32'd0;
-      r_resp_reg <= RESP_OKAY;
+      r_data_reg  <= 32'd0;
+      r_resp_reg  <= RESP_OKAY;
     end else begin
       if (s_axil_arvalid && s_axil_arready) begin
         ar_held_reg <= 1'b1;
@@ -757,8 +761,8 @@ module bbk_csr #(
       if (ar_held_reg) begin
         ar_held_reg <= 1'b0;
         r_valid_reg <= 1'b1;
-        r_data_reg <= mapped(ar_addr_reg) ? rd_value : 32'd0;
-        r_resp_reg <= mapped(ar_addr_reg) ? RESP_OKAY : RESP_SLVERR;
+        r_data_reg  <= mapped(ar_addr_reg) ? rd_value : 32'd0;
+        r_resp_reg  <= mapped(ar_addr_reg) ? RESP_OKAY : RESP_SLVERR;
       end else if (s_axil_rready) begin
         r_valid_reg <= 1'b0;
       end

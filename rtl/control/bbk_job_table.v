@@ -84,9 +84,7 @@ module bbk_job_table #(
   reg [QUANTUM_W-1:0] quantum_reg[0:JOBS-1];
 
   wire [WORD_W-1:0] commit_word = {
-    commit_tpl,
-    commit_entry[JOB_ENTRY_W-1:UPPER_LSB],
-    commit_entry[J_PARENT_EPOCH-1:J_MEMBERS]
+    commit_tpl, commit_entry[JOB_ENTRY_W-1:UPPER_LSB], commit_entry[J_PARENT_EPOCH-1:J_MEMBERS]
   };
 
   integer j;
@@ -206,8 +204,8 @@ module bbk_job_table #(
 
   assign trk_rd_entry = rd_entry[TRK*JOB_ENTRY_W+:JOB_ENTRY_W];
   assign cfg_rd_entry = rd_entry[CFG*JOB_ENTRY_W+:JOB_ENTRY_W];
-  assign cfg_rd_tpl = rd_tpl[CFG*TPL_W+:TPL_W];
+  assign cfg_rd_tpl   = rd_tpl[CFG*TPL_W+:TPL_W];
   assign egr_rd_entry = rd_entry[EGR*JOB_ENTRY_W+:PORTS*JOB_ENTRY_W];
-  assign egr_rd_tpl = rd_tpl[EGR*TPL_W+:PORTS*TPL_W];
+  assign egr_rd_tpl   = rd_tpl[EGR*TPL_W+:PORTS*TPL_W];
 
 endmodule

@@ -221,15 +221,15 @@ module bbk_reconfig #(
   always @(posedge clk) begin
     if (rst) begin
       step_reg <= {STEP_W{1'b0}};
-      rem_reg <= {REM_W{1'b0}};
+      rem_reg  <= {REM_W{1'b0}};
       quot_reg <= {RECIP_W{1'b0}};
     end else if (cstate_reg == C_START) begin
       step_reg <= QUOT_STEPS;
-      rem_reg <= {REM_W{1'b0}};
+      rem_reg  <= {REM_W{1'b0}};
       quot_reg <= {RECIP_W{1'b0}};
     end else if (!div_done) begin
       step_reg <= step_reg - 1'b1;
-      rem_reg <= trial_fits ? trial_less : trial[REM_W-1:0];
+      rem_reg  <= trial_fits ? trial_less : trial[REM_W-1:0];
       quot_reg <= {quot_reg[RECIP_W-2:0], trial_fits};
     end
   end
@@ -298,7 +298,7 @@ module bbk_reconfig #(
           wait_reg <= wait_reg + 1'b1;
           if (wait_reg == JT_RD_LATENCY) begin
             if (op_reg == CMD_LOAD) begin
-              load_reg <= 1'b1;
+              load_reg   <= 1'b1;
               result_reg <= CMD_OK;
               cstate_reg <= C_DONE;
             end else begin
@@ -345,7 +345,7 @@ module bbk_reconfig #(
           cstate_reg <= C_DONE;
         end
         default: begin
-          done_reg <= 1'b1;
+          done_reg   <= 1'b1;
           cstate_reg <= C_IDLE;
         end
       endcase
@@ -356,10 +356,10 @@ module bbk_reconfig #(
   always @(posedge clk) begin
     if (cstate_reg == C_IDLE && cmd_valid) begin
       entry_reg <= cmd_entry;
-      tpl_reg <= cmd_tpl;
+      tpl_reg   <= cmd_tpl;
     end
     if (cstate_reg == C_READ && wait_reg == JT_RD_LATENCY) begin
-      old_base <= cfg_rd_entry[J_BASE+:SLOT_W];
+      old_base  <= cfg_rd_entry[J_BASE+:SLOT_W];
       old_range <= cfg_rd_entry[J_RANGE+:RANGE_W];
       old_recip <= cfg_rd_entry[J_RECIP+:RECIP_W];
       old_epoch <= cfg_rd_entry[J_EPOCH+:EPOCH_W];
@@ -373,12 +373,12 @@ module bbk_reconfig #(
     commit_entry_reg[J_NMEMBERS+:NMEMBERS_W] = nmembers_reg;
     commit_entry_reg[J_RECIP+:RECIP_W] = quot_reg;
     if (op_reg == CMD_MODIFY) begin
-      commit_entry_reg[J_PREV_BASE+:SLOT_W] = old_base;
+      commit_entry_reg[J_PREV_BASE+:SLOT_W]   = old_base;
       commit_entry_reg[J_PREV_RANGE+:RANGE_W] = old_range;
       commit_entry_reg[J_PREV_RECIP+:RECIP_W] = old_recip;
       commit_entry_reg[J_PREV_EPOCH+:EPOCH_W] = old_epoch;
     end else begin
-      commit_entry_reg[J_PREV_BASE+:SLOT_W] = new_base;
+      commit_entry_reg[J_PREV_BASE+:SLOT_W]   = new_base;
       commit_entry_reg[J_PREV_RANGE+:RANGE_W] = new_range;
       commit_entry_reg[J_PREV_RECIP+:RECIP_W] = quot_reg;
       commit_entry_reg[J_PREV_EPOCH+:EPOCH_W] = new_epoch;
@@ -416,11 +416,11 @@ module bbk_reconfig #(
     for (p = JOBS - 1; p >= 0; p = p - 1) begin
       if (down_reg[p]) begin
         down_pick = p[JOB_W-1:0];
-        down_any = 1'b1;
+        down_any  = 1'b1;
       end
       if (pend_expired_reg[p]) begin
         expired_pick = p[JOB_W-1:0];
-        expired_any = 1'b1;
+        expired_any  = 1'b1;
       end
     end
   end
@@ -479,7 +479,7 @@ module bbk_reconfig #(
         B_SETTLE: begin
           bwait_reg <= bwait_reg + 1'b1;
           if (bwait_reg == SETTLE_CYCLES) begin
-            bwait_reg <= {WAIT_W{1'b0}};
+            bwait_reg  <= {WAIT_W{1'b0}};
             bstate_reg <= B_DRAIN;
           end
         end
@@ -487,7 +487,7 @@ module bbk_reconfig #(
           if (trk_job_busy[bjob_reg] || acc_job_busy[bjob_reg]) begin
             bwait_reg <= {WAIT_W{1'b0}};
           end else if (bwait_reg == QUIET_CYCLES - 1) begin
-            purge_reg <= 1'b1;
+            purge_reg  <= 1'b1;
             bstate_reg <= B_PURGE;
           end else begin
             bwait_reg <= bwait_reg + 1'b1;
@@ -495,7 +495,7 @@ module bbk_reconfig #(
         end
         B_PURGE: begin
           if (purge_done) begin
-            span_reg <= 2'd3;
+            span_reg   <= 2'd3;
             bstate_reg <= B_CLEAR;
           end
         end
@@ -527,7 +527,7 @@ module bbk_reconfig #(
         end
         B_CLEAR_WAIT: begin
           if (clr_done) begin
-            span_reg <= span_reg + 1'b1;
+            span_reg   <= span_reg + 1'b1;
             bstate_reg <= B_CLEAR;
           end
         end
@@ -583,8 +583,8 @@ module bbk_reconfig #(
 
       if (commit_reg) begin
         state_reg[job_reg] <= JOB_LIVE;
-        base_reg[job_reg] <= new_base;
-        end_reg[job_reg] <= new_end;
+        base_reg[job_reg]  <= new_base;
+        end_reg[job_reg]   <= new_end;
         if (op_reg == CMD_MODIFY && slots_leave) begin
           pend_valid_reg[job_reg] <= 1'b1;
           pend_armed_reg[job_reg] <= 1'b0;
@@ -597,16 +597,16 @@ module bbk_reconfig #(
       end
       if (cmd_state_reg) begin
         state_reg[job_reg] <= JOB_DOWN;
-        down_reg[job_reg] <= 1'b1;
+        down_reg[job_reg]  <= 1'b1;
       end
 
       if (bg_finish_write) begin
-        pend_valid_reg[bjob_reg] <= 1'b0;
-        pend_armed_reg[bjob_reg] <= 1'b0;
+        pend_valid_reg[bjob_reg]   <= 1'b0;
+        pend_armed_reg[bjob_reg]   <= 1'b0;
         pend_expired_reg[bjob_reg] <= 1'b0;
         if (bteardown_reg) begin
           state_reg[bjob_reg] <= JOB_FREE;
-          down_reg[bjob_reg] <= 1'b0;
+          down_reg[bjob_reg]  <= 1'b0;
         end
       end
     end
