@@ -157,6 +157,7 @@ module bbk_egress #(
   wire [2*PORTS-1:0] rel_valid;
   wire [2*PORTS*INDEX_W-1:0] rel_index;
   wire [INDEX_W:0] occupancy_unused;  // observed by the bound checker
+  wire [PORTS-1:0] answer_unused;  // observed by the bound checker
 
   // The descriptor kind already says whether a build goes up to the parent.
   wire [PORTS-1:0] chk_partial_unused = chk_partial;
@@ -226,7 +227,6 @@ module bbk_egress #(
       wire [HLEN_W-1:0] commit_hlen;
       wire [BYTES_W-1:0] commit_bytes;
       wire [TUSER_W-1:0] commit_tuser;
-      wire busy_unused;
 
       bbk_egress_sched #(
           .PORT (p),
@@ -340,7 +340,7 @@ module bbk_egress #(
           .discard_job   (bld_discard_job),
           .rel_valid     (rel_valid[p]),
           .rel_index     (rel_index[INDEX_W*p+:INDEX_W]),
-          .busy          (busy_unused)
+          .answer_wait   (answer_unused[p])
       );
 
       bbk_egress_buffer #(

@@ -101,7 +101,9 @@ module bbk_egress_buffer #(
   reg read_frame_reg;
   reg [BEAT_IDX_W-1:0] beat_reg;
 
-  wire [BYTES_W-1:0] read_bytes = bytes_reg[read_frame_reg];
+  // A frame committed in this cycle can start streaming at once.
+  wire bypass = commit_valid & (commit_frame == read_frame_reg) & ~full_reg[read_frame_reg];
+  wire [BYTES_W-1:0] read_bytes = bypass ? commit_bytes : bytes_reg[read_frame_reg];
   wire [BYTES_W-1:0] beat_end = {beat_reg, 7'd0} + 12'd128;
   wire read_last = (beat_end >= read_bytes);
 
@@ -109,9 +111,8 @@ module bbk_egress_buffer #(
   wire [2:0] out_count;
   reg [1:0] inflight_reg;
   reg stage1_valid_reg;
-  reg stage2_valid_reg;
   wire out_ready_unused;  // credits keep the queue from filling
-  wire read_go = full_reg[read_frame_reg] &&
+  wire read_go = (full_reg[read_frame_reg] | bypass) &&
       (({1'b0, out_count} + {2'b00, inflight_reg}) < OUT_DEPTH);
 
   assign frame_free = ~full_reg;
@@ -137,8 +138,8 @@ module bbk_egress_buffer #(
           read_frame_reg <= ~read_frame_reg;
         end
       end
-      full_reg <= (full_reg & ~({1'b0, read_go & read_last} << read_frame_reg)) |
-          ({1'b0, commit_valid} << commit_frame);
+      full_reg <= (full_reg | ({1'b0, commit_valid} << commit_frame)) &
+          ~({1'b0, read_go & read_last} << read_frame_reg);
     end
   end
 
@@ -187,10 +188,10 @@ module bbk_egress_buffer #(
     stage1_first_reg <= (beat_reg == {BEAT_IDX_W{1'b0}});
     stage1_odd_reg <= beat_reg[0];
     stage1_last_reg <= read_last;
-    stage1_header_reg <= header_reg[read_frame_reg];
-    stage1_hlen_reg <= hlen_reg[read_frame_reg];
+    stage1_header_reg <= bypass ? commit_header : header_reg[read_frame_reg];
+    stage1_hlen_reg <= bypass ? commit_hlen : hlen_reg[read_frame_reg];
     stage1_keep_bytes_reg <= read_last ? left_bytes[7:0] : 8'd128;
-    stage1_tuser_reg <= tuser_reg[read_frame_reg];
+    stage1_tuser_reg <= bypass ? commit_tuser : tuser_reg[read_frame_reg];
   end
 
   wire [BEAT_BITS-1:0] even_data = seg_rd_data[0+:BEAT_BITS];
@@ -231,21 +232,13 @@ module bbk_egress_buffer #(
         ~({KEEP_W{1'b1}} << stage1_keep_bytes_reg[6:0]);
   end
 
-  reg [OUT_W-1:0] stage2_data_reg;
-
-  always @(posedge clk) begin
-    stage2_data_reg <= {stage1_tuser_reg, stage1_last_reg, beat_keep, beat_data};
-  end
-
   always @(posedge clk) begin
     if (rst) begin
       stage1_valid_reg <= 1'b0;
-      stage2_valid_reg <= 1'b0;
       inflight_reg <= 2'd0;
     end else begin
       stage1_valid_reg <= read_go;
-      stage2_valid_reg <= stage1_valid_reg;
-      inflight_reg <= inflight_reg + {1'b0, read_go} - {1'b0, stage2_valid_reg};
+      inflight_reg <= inflight_reg + {1'b0, read_go} - {1'b0, stage1_valid_reg};
     end
   end
 
@@ -260,9 +253,9 @@ module bbk_egress_buffer #(
   ) u_out (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(stage2_valid_reg),
+      .s_valid(stage1_valid_reg),
       .s_ready(out_ready_unused),
-      .s_data (stage2_data_reg),
+      .s_data ({stage1_tuser_reg, stage1_last_reg, beat_keep, beat_data}),
       .m_valid(out_valid),
       .m_ready(m_axis_tready & ~rst),
       .m_data (out_data),

@@ -121,6 +121,7 @@ module bbk_egress_sched #(
   reg [ID_W-1:0] bypass_id_reg;
 
   wire purge_hold = purge_pending_reg | walking_reg;
+  wire [JOB_W-1:0] purge_job_unused = purge_job;  // jobs above JOBS never have lists
   assign purge_busy = purge_hold;
 
   // DONE RECORDS
@@ -261,7 +262,8 @@ module bbk_egress_sched #(
   assign offer_valid = (state_reg == S_OFFER) & ~purge_hold & ~offer_stale;
   assign offer_reply = cur_head[SLOT_IDX_W];
   assign offer_index = cur_head[INDEX_W-1:0];
-  assign offer_slot = {{(SLOT_W - SLOT_IDX_W) {1'b0}}, cur_head[SLOT_IDX_W-1:0]};
+  assign offer_slot = offer_reply ? reply_rd_data[Q_SLOT+:SLOT_W] :
+      {{(SLOT_W - SLOT_IDX_W) {1'b0}}, cur_head[SLOT_IDX_W-1:0]};
   assign offer_job = offer_reply ? reply_rd_data[Q_JOB+:JOB_W] : res_rd_data[0+:JOB_W];
   assign offer_kind = offer_reply ? reply_rd_data[Q_KIND+:KIND_W] : res_rd_data[JOB_W+:KIND_W];
   assign offer_epoch = offer_reply ? reply_rd_data[Q_EPOCH+:EPOCH_W] :

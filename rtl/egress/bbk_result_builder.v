@@ -73,7 +73,7 @@ module bbk_result_builder #(
     discard_job,
     rel_valid,
     rel_index,
-    busy
+    answer_wait
 );
 
   `include "bbk_defs.vh"
@@ -111,9 +111,8 @@ module bbk_result_builder #(
   localparam [3:0] B_ANSWER = 4'd6;
   localparam [3:0] B_REREAD = 4'd7;
   localparam [3:0] B_LINES = 4'd8;
-  localparam [3:0] B_FINAL = 4'd9;
-  localparam [3:0] B_FOLD = 4'd10;
-  localparam [3:0] B_COMMIT = 4'd11;
+  localparam [3:0] B_FOLD = 4'd9;
+  localparam [3:0] B_COMMIT = 4'd10;
 
   input wire clk;
   input wire rst;
@@ -185,7 +184,7 @@ module bbk_result_builder #(
   output wire [JOB_W-1:0] discard_job;
   output reg rel_valid;
   output wire [INDEX_W-1:0] rel_index;
-  output wire busy;
+  output wire answer_wait;
 
   integer k;
 
@@ -211,8 +210,8 @@ module bbk_result_builder #(
 
   wire frame_ok = frame_free[frame_reg];
   wire idle = (state_reg == B_IDLE);
-  assign rsv_ready = idle & frame_ok & ~result_waiting;
-  assign busy = ~idle;
+  assign rsv_ready   = idle & frame_ok & ~result_waiting;
+  assign answer_wait = (state_reg == B_ANSWER);
 
   wire direct_start = rsv_valid & ((state_reg == B_IDLE) | (state_reg == B_GRANT));
   assign offer_take = (state_reg == B_GRANT) & ~rsv_valid & offer_valid;
@@ -538,6 +537,8 @@ module bbk_result_builder #(
   wire pipe_busy = |valid_pipe_reg;
 
   // FINAL CHECKSUM
+  // Both stages run every cycle, so the checksum is ready two cycles after the
+  // last line's sum without waiting states.
   reg [31:0] total_reg;
   reg [15:0] udp_csum_reg;
   wire [15:0] udp_fold = ~fold16(total_reg);
@@ -716,7 +717,7 @@ module bbk_result_builder #(
             if (direct_reg) begin
               state_reg <= B_LINES;
             end else if (is_nack) begin
-              state_reg <= B_FINAL;
+              state_reg <= B_FOLD;
             end else begin
               state_reg <= B_CHECK;
               chk_valid_reg <= 1'b1;
@@ -743,11 +744,8 @@ module bbk_result_builder #(
         end
         B_REREAD, B_LINES: begin
           if (lines_done && !pipe_busy && !line_in) begin
-            state_reg <= B_FINAL;
+            state_reg <= B_FOLD;
           end
-        end
-        B_FINAL: begin
-          state_reg <= B_FOLD;
         end
         B_FOLD: begin
           state_reg <= B_COMMIT;

@@ -1,0 +1,669 @@
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+// verilator lint_off UNUSEDSIGNAL
+// verilator lint_off BLKSEQ
+// verilator lint_off PROCASSINIT
+module tb_egress;
+
+  `include "bbk_defs.vh"
+
+  localparam PORTS = 4;
+  localparam JOBS = 8;
+  localparam SLOTS = 64;
+  localparam LANES = 16;
+  localparam LINE_W = LANES * 32;
+  localparam LINES = MAX_ELEMENTS / LANES;
+  localparam LINE_IDX_W = $clog2(LINES);
+  localparam MAX_BUILDS = 512;
+  localparam WATCHDOG = 400000;
+  localparam LATENCY_LIMIT = 14;  // builder tail and egress budget plus the contention share
+  localparam PURGE_LIMIT = 4096;
+
+  localparam MODE_DIRECT = 0;
+  localparam MODE_QUEUED = 1;
+  localparam MODE_REPLY = 2;
+
+  // DUT SIGNALS
+  reg clk = 1'b0;
+  reg rst = 1'b1;
+  wire [PORTS*BEAT_BITS-1:0] m_axis_tdata;
+  wire [PORTS*KEEP_W-1:0] m_axis_tkeep;
+  wire [PORTS-1:0] m_axis_tlast;
+  wire [PORTS*TUSER_W-1:0] m_axis_tuser;
+  wire [PORTS-1:0] m_axis_tvalid;
+  reg [PORTS-1:0] m_axis_tready = '0;
+  reg [MAC_W-1:0] cfg_mac = 48'h02AB_CDEF_0101;
+  reg [31:0] cfg_ipv4 = 32'h0A00_0001;
+  reg [IP_W-1:0] cfg_ipv6 = 128'hFD00_0000_0000_0000_0000_0000_0000_0001;
+  reg [UDP_W-1:0] cfg_udp_port = 16'h4A55;
+  reg s_reply_valid = 1'b0;
+  reg [REPLY_W-1:0] s_reply_data = '0;
+  reg s_done_valid = 1'b0;
+  reg [DONE_W-1:0] s_done_data = '0;
+  wire [PORTS-1:0] rsv_ready;
+  reg [PORTS-1:0] rsv_valid;
+  reg [PORTS*DONE_W-1:0] rsv_data;
+  reg [PORTS-1:0] dl_valid;
+  reg [PORTS*LINE_IDX_W-1:0] dl_line;
+  reg [PORTS*LINE_W-1:0] dl_data;
+
+  // Port threads drive their own copies, because non-blocking writes to bits of
+  // one packed vector from several threads can overwrite each other.
+  logic port_rsv_valid[PORTS];
+  logic [DONE_W-1:0] port_rsv_data[PORTS];
+  logic port_dl_valid[PORTS];
+  logic [LINE_IDX_W-1:0] port_dl_line[PORTS];
+  logic [LINE_W-1:0] port_dl_data[PORTS];
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      rsv_valid[p] = port_rsv_valid[p];
+      rsv_data[DONE_W*p+:DONE_W] = port_rsv_data[p];
+      dl_valid[p] = port_dl_valid[p];
+      dl_line[LINE_IDX_W*p+:LINE_IDX_W] = port_dl_line[p];
+      dl_data[LINE_W*p+:LINE_W] = port_dl_data[p];
+    end
+  end
+  wire [PORTS-1:0] rr_valid;
+  reg [PORTS-1:0] rr_ready = '0;
+  wire [PORTS*SLOT_W-1:0] rr_slot;
+  wire [PORTS-1:0] rr_copy;
+  wire [PORTS*LINE_IDX_W-1:0] rr_line;
+  reg [PORTS-1:0] rr_data_valid = '0;
+  reg [PORTS*LINE_W-1:0] rr_data = '0;
+  reg [PORTS-1:0] rr_err = '0;
+  wire [PORTS-1:0] pin_valid;
+  wire [PORTS*SLOT_W-1:0] pin_slot;
+  wire [PORTS-1:0] pin_copy;
+  wire [PORTS-1:0] chk_valid;
+  reg [PORTS-1:0] chk_ready = '0;
+  wire [PORTS*SLOT_W-1:0] chk_slot;
+  wire [PORTS*JOB_W-1:0] chk_job;
+  wire [PORTS*EPOCH_W-1:0] chk_epoch;
+  wire [PORTS*SEQ_W-1:0] chk_seq;
+  reg [PORTS-1:0] chk_resp_valid = '0;
+  reg [PORTS-1:0] chk_ok = '0;
+  reg [PORTS-1:0] chk_copy = '0;
+  reg [PORTS*2-1:0] chk_flags = '0;
+  reg [PORTS-1:0] chk_partial = '0;
+  wire [PORTS-1:0] egr_rd_en;
+  wire [PORTS*JOB_W-1:0] egr_rd_job;
+  reg [PORTS*JOB_ENTRY_W-1:0] egr_rd_entry = '0;
+  reg [PORTS*TPL_W-1:0] egr_rd_tpl = '0;
+  reg [JOBS-1:0] job_down = '0;
+  reg [JOBS*QUANTUM_W-1:0] job_quantum = '0;
+  reg purge_valid = 1'b0;
+  reg [JOB_W-1:0] purge_job = '0;
+  wire purge_done;
+  wire [PORTS-1:0] res_sent_valid;
+  wire [PORTS*JOB_W-1:0] res_sent_job;
+  wire [PORTS-1:0] discard_valid;
+  wire [PORTS*JOB_W-1:0] discard_job;
+  wire reply_drop;
+
+  bbk_egress #(
+      .PORTS(PORTS),
+      .JOBS (JOBS),
+      .SLOTS(SLOTS),
+      .LANES(LANES)
+  ) u_dut (
+      .clk           (clk),
+      .rst           (rst),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tkeep  (m_axis_tkeep),
+      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tuser  (m_axis_tuser),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .cfg_mac       (cfg_mac),
+      .cfg_ipv4      (cfg_ipv4),
+      .cfg_ipv6      (cfg_ipv6),
+      .cfg_udp_port  (cfg_udp_port),
+      .s_reply_valid (s_reply_valid),
+      .s_reply_data  (s_reply_data),
+      .s_done_valid  (s_done_valid),
+      .s_done_data   (s_done_data),
+      .rsv_ready     (rsv_ready),
+      .rsv_valid     (rsv_valid),
+      .rsv_data      (rsv_data),
+      .dl_valid      (dl_valid),
+      .dl_line       (dl_line),
+      .dl_data       (dl_data),
+      .rr_valid      (rr_valid),
+      .rr_ready      (rr_ready),
+      .rr_slot       (rr_slot),
+      .rr_copy       (rr_copy),
+      .rr_line       (rr_line),
+      .rr_data_valid (rr_data_valid),
+      .rr_data       (rr_data),
+      .rr_err        (rr_err),
+      .pin_valid     (pin_valid),
+      .pin_slot      (pin_slot),
+      .pin_copy      (pin_copy),
+      .chk_valid     (chk_valid),
+      .chk_ready     (chk_ready),
+      .chk_slot      (chk_slot),
+      .chk_job       (chk_job),
+      .chk_epoch     (chk_epoch),
+      .chk_seq       (chk_seq),
+      .chk_resp_valid(chk_resp_valid),
+      .chk_ok        (chk_ok),
+      .chk_copy      (chk_copy),
+      .chk_flags     (chk_flags),
+      .chk_partial   (chk_partial),
+      .egr_rd_en     (egr_rd_en),
+      .egr_rd_job    (egr_rd_job),
+      .egr_rd_entry  (egr_rd_entry),
+      .egr_rd_tpl    (egr_rd_tpl),
+      .job_down      (job_down),
+      .job_quantum   (job_quantum),
+      .purge_valid   (purge_valid),
+      .purge_job     (purge_job),
+      .purge_done    (purge_done),
+      .res_sent_valid(res_sent_valid),
+      .res_sent_job  (res_sent_job),
+      .discard_valid (discard_valid),
+      .discard_job   (discard_job),
+      .reply_drop    (reply_drop)
+  );
+
+  always #1 clk = ~clk;
+
+  // RESULTS
+  integer passed = 0;
+  integer failed = 0;
+  integer cycle = 0;
+  string outdir;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $display("FAIL at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("FAIL watchdog at cycle %0d", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // BUILD VECTORS
+  integer nbuilds;
+  integer b_port[MAX_BUILDS];
+  integer b_mode[MAX_BUILDS];
+  integer b_kind[MAX_BUILDS];
+  integer b_job[MAX_BUILDS];
+  integer b_slot[MAX_BUILDS];
+  integer b_copy[MAX_BUILDS];
+  integer b_epoch[MAX_BUILDS];
+  longint b_seq[MAX_BUILDS];
+  integer b_error[MAX_BUILDS];
+  integer b_sat[MAX_BUILDS];
+  integer b_rr_err_line[MAX_BUILDS];
+  integer b_chk_ok[MAX_BUILDS];
+  integer b_tuser[MAX_BUILDS];
+  integer b_len[MAX_BUILDS];
+  logic [REPLY_W-1:0] b_reply[MAX_BUILDS];
+  logic [JOB_ENTRY_W-1:0] b_entry[MAX_BUILDS];
+  logic [TPL_W-1:0] b_tpl[MAX_BUILDS];
+  logic [LINE_W-1:0] b_lines[MAX_BUILDS][LINES];
+  logic [BEAT_BITS-1:0] b_beats[MAX_BUILDS][MAX_FRAME_BEATS];
+
+  task automatic load_builds();
+    integer fd, i, l, n, index;
+    string path;
+    path = {outdir, "/builds.txt"};
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("FAIL cannot open %s", path);
+      $display("0 passed, 1 failed");
+      $fatal(1, "no vectors");
+    end
+    n = $fscanf(fd, "%h\n", nbuilds);
+    for (i = 0; i < nbuilds; i++) begin
+      n = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n", index, b_port[i], b_mode[i],
+                  b_kind[i], b_job[i], b_slot[i], b_copy[i], b_epoch[i], b_seq[i], b_error[i], b_sat[i],
+                  b_rr_err_line[i], b_chk_ok[i], b_tuser[i], b_len[i]);
+      if (n != 15) $fatal(1, "bad vector line");
+      n = $fscanf(fd, "%h\n", b_reply[i]);
+      n = $fscanf(fd, "%h\n", b_entry[i]);
+      n = $fscanf(fd, "%h\n", b_tpl[i]);
+      for (l = 0; l < LINES; l++) n = $fscanf(fd, "%h\n", b_lines[i][l]);
+      for (l = 0; l < (b_len[i] + 127) / 128; l++) n = $fscanf(fd, "%h\n", b_beats[i][l]);
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic integer lines_of(input integer i);
+    integer count;
+    count = b_entry[i][J_COUNT+:COUNT_W];
+    return (count + LANES - 1) / LANES;
+  endfunction
+
+  // JOB TABLE MODEL
+  // Each port answers with the entry of its current build exactly two cycles
+  // after the read, and with noise otherwise.
+  integer cur_build[PORTS];
+  logic [1:0] rd_pipe[PORTS];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      rd_pipe[p] <= {rd_pipe[p][0], egr_rd_en[p]};
+      if (rd_pipe[p][0]) begin
+        egr_rd_entry[JOB_ENTRY_W*p+:JOB_ENTRY_W] <= b_entry[cur_build[p]];
+        egr_rd_tpl[TPL_W*p+:TPL_W] <= b_tpl[cur_build[p]];
+        if (egr_rd_job[JOB_W*p+:JOB_W] != JOB_W'(b_kind[cur_build[p]] == 4 ?
+            b_reply[cur_build[p]][Q_JOB+:JOB_W] : b_job[cur_build[p]]))
+          check(0, $sformatf("port %0d read the job entry of another job", p));
+      end else begin
+        egr_rd_entry[JOB_ENTRY_W*p+:JOB_ENTRY_W] <= {JOB_ENTRY_W{$urandom}};
+        egr_rd_tpl[TPL_W*p+:TPL_W] <= {TPL_W{$urandom}};
+      end
+    end
+  end
+
+  // TRACKER MODEL
+  integer chk_delay[PORTS];
+  logic chk_pending[PORTS];
+  logic saw_pin[PORTS];
+  integer checks_seen = 0;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      chk_resp_valid[p] <= 1'b0;
+      chk_ready[p] <= ($urandom % 4) != 0;
+      if (chk_valid[p] && chk_ready[p]) begin
+        int i;
+        i = cur_build[p];
+        checks_seen++;
+        if (chk_job[JOB_W*p+:JOB_W] != JOB_W'(b_job[i]) || chk_slot[SLOT_W*p+:SLOT_W] != SLOT_W'(b_slot[i]) ||
+            chk_epoch[EPOCH_W*p+:EPOCH_W] != EPOCH_W'(b_epoch[i]) || chk_seq[SEQ_W*p+:SEQ_W] != b_seq[i][31:0])
+          check(0, $sformatf("port %0d check fields of build %0d: job %0d slot %0d epoch %0h seq %0h, expected %0d %0d %0h %0h",
+                             p, i, chk_job[JOB_W*p+:JOB_W], chk_slot[SLOT_W*p+:SLOT_W], chk_epoch[EPOCH_W*p+:EPOCH_W],
+                             chk_seq[SEQ_W*p+:SEQ_W], b_job[i], b_slot[i], b_epoch[i], b_seq[i]));
+        chk_pending[p] <= 1'b1;
+        chk_delay[p] <= $urandom % 4;
+      end else if (chk_pending[p]) begin
+        if (chk_delay[p] == 0) begin
+          int i;
+          i = cur_build[p];
+          chk_pending[p] <= 1'b0;
+          chk_resp_valid[p] <= 1'b1;
+          chk_ok[p] <= b_chk_ok[i][0];
+          chk_copy[p] <= b_copy[i][0];
+          chk_flags[2*p+:2] <= {b_sat[i][0], b_error[i][0]};
+        end else chk_delay[p] <= chk_delay[p] - 1;
+      end
+    end
+  end
+
+  // ACCUMULATOR RE-READS
+  integer rr_queue_line[PORTS][$];
+  integer rr_queue_due[PORTS][$];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      rr_ready[p] <= ($urandom % 3) != 0;
+      rr_data_valid[p] <= 1'b0;
+      rr_err[p] <= 1'b0;
+      rr_data[LINE_W*p+:LINE_W] <= {LINE_W / 32{$urandom}};
+      if (rr_valid[p] && rr_ready[p]) begin
+        int i;
+        i = cur_build[p];
+        if (!pin_valid[p] || pin_slot[SLOT_W*p+:SLOT_W] != SLOT_W'(b_slot[i]) || pin_copy[p] != b_copy[i][0] ||
+            rr_slot[SLOT_W*p+:SLOT_W] != SLOT_W'(b_slot[i]) || rr_copy[p] != b_copy[i][0])
+          check(0, $sformatf("port %0d re-read without the pin of build %0d", p, i));
+        rr_queue_line[p].push_back(int'(rr_line[LINE_IDX_W*p+:LINE_IDX_W]));
+        rr_queue_due[p].push_back(cycle + 2 + ($urandom % 2));
+      end
+      if (rr_queue_line[p].size() > 0 && rr_queue_due[p][0] <= cycle) begin
+        int line;
+        line = rr_queue_line[p].pop_front();
+        void'(rr_queue_due[p].pop_front());
+        rr_data_valid[p] <= 1'b1;
+        rr_data[LINE_W*p+:LINE_W] <= b_lines[cur_build[p]][line];
+        rr_err[p] <= (line == b_rr_err_line[cur_build[p]]);
+      end
+    end
+  end
+
+  // SWITCH MODEL AND FRAME CHECKS
+  integer ready_percent[PORTS];
+  logic [7:0] rx_bytes[PORTS][$];
+  integer rx_tuser[PORTS];
+  integer frames_rx[PORTS];
+  integer frames_checked = 0;
+  integer first_beat_cycle[PORTS];
+  logic [7:0] pcap[$];
+  integer pcap_frames = 0;
+  integer fair_bytes[JOBS];
+  logic fair_mode = 1'b0;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      m_axis_tready[p] <= ($urandom % 100) < ready_percent[p];
+      if (m_axis_tvalid[p] && m_axis_tready[p]) begin
+        logic [KEEP_W-1:0] keep;
+        int kept;
+        keep = m_axis_tkeep[KEEP_W*p+:KEEP_W];
+        kept = 0;
+        if (rx_bytes[p].size() == 0) begin
+          rx_tuser[p] = m_axis_tuser[TUSER_W*p+:TUSER_W];
+          if (first_beat_cycle[p] < 0) first_beat_cycle[p] = cycle;
+        end
+        while (kept < KEEP_W && keep[kept]) kept++;
+        if (!m_axis_tlast[p] && kept != KEEP_W) check(0, "tkeep not all ones before tlast");
+        for (int k = kept; k < KEEP_W; k++)
+          if (keep[k]) check(0, "tkeep not contiguous from byte 0");
+        if (m_axis_tuser[TUSER_W*p+:TUSER_W] != rx_tuser[p]) check(0, "tuser changed within a frame");
+        for (int k = 0; k < kept; k++) rx_bytes[p].push_back(m_axis_tdata[BEAT_BITS*p+8*k+:8]);
+        if (m_axis_tlast[p]) begin
+          frame_done(p);
+          rx_bytes[p].delete();
+        end
+      end
+    end
+  end
+
+  // Compares a received frame with the expected bytes of the port's current build.
+  integer expect_frames[PORTS];
+
+  task automatic frame_done(input int p);
+    int i, len, bad;
+    i = cur_build[p];
+    len = rx_bytes[p].size();
+    frames_rx[p]++;
+    pcap_add(p);
+    if (fair_mode) begin
+      int tag;
+      tag = {rx_bytes[p][44], rx_bytes[p][45]};
+      if (tag < JOBS) fair_bytes[tag] += len;
+      return;
+    end
+    if (expect_frames[p] == 0) begin
+      check(0, $sformatf("port %0d sent an unexpected frame of %0d bytes", p, len));
+      return;
+    end
+    expect_frames[p]--;
+    if (i < 0) return;
+    bad = 0;
+    if (len != b_len[i]) begin
+      check(0, $sformatf("port %0d build %0d: %0d bytes, expected %0d", p, i, len, b_len[i]));
+      return;
+    end
+    for (int k = 0; k < len; k++) begin
+      if (rx_bytes[p][k] != b_beats[i][k/128][8*(k%128)+:8]) begin
+        if (bad < 4 || (k % 32) == 0)
+          $display("  build %0d byte %0d: got %02x expected %02x", i, k, rx_bytes[p][k],
+                   b_beats[i][k/128][8*(k%128)+:8]);
+        bad++;
+      end
+    end
+    check(bad == 0, $sformatf("port %0d build %0d (mode %0d kind %0d): %0d bytes differ", p, i, b_mode[i],
+                              b_kind[i], bad));
+    check(rx_tuser[p] == b_tuser[i], $sformatf("port %0d build %0d tuser %08x expected %08x", p, i, rx_tuser[p],
+                                               b_tuser[i]));
+    frames_checked++;
+  endtask
+
+  task automatic pcap_add(input int p);
+    int len;
+    len = rx_bytes[p].size();
+    for (int k = 0; k < 8; k++) pcap.push_back(8'(pcap_frames >> (8 * (k % 4))));
+    for (int k = 0; k < 2; k++) for (int b = 0; b < 4; b++) pcap.push_back(8'(len >> (8 * b)));
+    foreach (rx_bytes[p][k]) pcap.push_back(rx_bytes[p][k]);
+    pcap_frames++;
+  endtask
+
+  task automatic pcap_check();
+    int fd, n, total, bad;
+    string path, line;
+    path = {outdir, "/egress.pcap"};
+    fd = $fopen(path, "wb");
+    // little-endian pcap header, Ethernet link type
+    foreach (pcap_head[k]) $fwrite(fd, "%c", pcap_head[k]);
+    foreach (pcap[k]) $fwrite(fd, "%c", pcap[k]);
+    $fclose(fd);
+    void'($system({"sh ", outdir, "/check_pcap.sh ", path}));
+    fd = $fopen({path, ".out"}, "r");
+    if (fd == 0) begin
+      check(0, "tshark check wrote no result");
+      return;
+    end
+    n = $fscanf(fd, "%d %d", total, bad);
+    $fclose(fd);
+    if (n != 2) begin
+      check(0, "tshark check did not run (missing tool or unreadable capture)");
+      return;
+    end
+    $display("tshark: %0d frames read, %0d bad IPv4 or UDP checksums (%0d frames written)", total, bad,
+             pcap_frames);
+    check(total == pcap_frames && bad == 0, "tshark checksums");
+  endtask
+
+  byte pcap_head[24] = '{8'hd4, 8'hc3, 8'hb2, 8'ha1, 8'h02, 8'h00, 8'h04, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00,
+                         8'h00, 8'h00, 8'h00, 8'h00, 8'hff, 8'hff, 8'h00, 8'h00, 8'h01, 8'h00, 8'h00, 8'h00};
+
+  // COUNTERS
+  integer discards[JOBS];
+  integer discards_port[PORTS];
+  integer res_sent[PORTS];
+  integer drops = 0;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (discard_valid[p]) begin
+          discards[discard_job[JOB_W*p+:3]]++;
+          discards_port[p]++;
+        end
+        if (res_sent_valid[p]) res_sent[p]++;
+      end
+      if (reply_drop) drops++;
+    end
+  end
+
+  // SHARED BUSES
+  // The done and reply buses carry one record a cycle, fed from queues that every
+  // port thread pushes into.
+  logic [DONE_W-1:0] done_queue[$];
+  logic [REPLY_W-1:0] reply_queue[$];
+
+  always @(posedge clk) begin
+    s_done_valid  <= 1'b0;
+    s_reply_valid <= 1'b0;
+    if (done_queue.size() > 0) begin
+      s_done_valid <= 1'b1;
+      s_done_data  <= done_queue.pop_front();
+    end
+    if (reply_queue.size() > 0) begin
+      s_reply_valid <= 1'b1;
+      s_reply_data  <= reply_queue.pop_front();
+    end
+  end
+
+  task automatic send_done(input logic [DONE_W-1:0] record);
+    done_queue.push_back(record);
+    @(posedge clk);
+  endtask
+
+  task automatic send_reply(input logic [REPLY_W-1:0] record);
+    reply_queue.push_back(record);
+    @(posedge clk);
+  endtask
+
+  function automatic logic [DONE_W-1:0] done_record(input int i, input bit direct);
+    logic [DONE_W-1:0] r;
+    r = '0;
+    r[R_SLOT+:SLOT_W] = SLOT_W'(b_slot[i]);
+    r[R_COPY] = b_copy[i][0];
+    r[R_ERROR] = b_error[i][0];
+    r[R_SAT] = b_sat[i][0];
+    r[R_JOB+:JOB_W] = JOB_W'(b_job[i]);
+    r[R_KIND+:KIND_W] = KIND_W'(b_kind[i]);
+    r[R_EPOCH+:EPOCH_W] = EPOCH_W'(b_epoch[i]);
+    r[R_SEQ+:SEQ_W] = b_seq[i][31:0];
+    r[R_OUT_PORT+:PORT_W] = PORT_W'(b_port[i]);
+    r[R_DIRECT] = direct;
+    return r;
+  endfunction
+
+  // Plays a direct round: reservation, lines in any order, then round done.
+  integer last_line_cycle[PORTS];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) if (dl_valid[p]) last_line_cycle[p] <= cycle;
+  end
+
+  task automatic direct_round(input int i, input bit together);
+    int p, n, order[$];
+    logic [DONE_W-1:0] r;
+    p = b_port[i];
+    r = done_record(i, 1'b1);
+    r[R_ERROR] = 1'b0;
+    r[R_SAT] = 1'b0;
+    // rsv_valid follows a cycle in which rsv_ready was high, as the accumulator registers it
+    @(negedge clk);
+    while (!rsv_ready[p]) @(negedge clk);
+    @(posedge clk);
+    port_rsv_valid[p] <= 1'b1;
+    port_rsv_data[p] <= r;
+    @(posedge clk);
+    port_rsv_valid[p] <= 1'b0;
+    repeat (together ? 16 : 8 + $urandom % 10) @(posedge clk);
+    n = lines_of(i);
+    for (int l = 0; l < n; l++) order.push_back(l);
+    if (!together) order.shuffle();
+    foreach (order[k]) begin
+      port_dl_valid[p] <= 1'b1;
+      port_dl_line[p] <= LINE_IDX_W'(order[k]);
+      port_dl_data[p] <= b_lines[i][order[k]];
+      @(posedge clk);
+      port_dl_valid[p] <= 1'b0;
+      if (!together) repeat ($urandom % 2) @(posedge clk);
+    end
+    if (!together) repeat ($urandom % 3) @(posedge clk);
+    send_done(done_record(i, 1'b1));
+  endtask
+
+  // Runs one build and waits until its frame has left or its descriptor was discarded.
+  task automatic run_build(input int i);
+    int p, start, d0;
+    p = b_port[i];
+    cur_build[p] = i;
+    d0 = discards_port[p];
+    start = cycle;
+    if (b_chk_ok[i]) expect_frames[p]++;
+    case (b_mode[i])
+      MODE_DIRECT: direct_round(i, 1'b0);
+      MODE_QUEUED: send_done(done_record(i, 1'b0));
+      default: begin
+        logic [REPLY_W-1:0] q;
+        q = b_reply[i];
+        send_reply(q);
+      end
+    endcase
+    if (b_chk_ok[i]) begin
+      while (expect_frames[p] != 0 && cycle - start < 5000) @(posedge clk);
+      check(expect_frames[p] == 0, $sformatf("build %0d: no frame on port %0d", i, p));
+    end else begin
+      while (discards_port[p] == d0 && cycle - start < 5000) @(posedge clk);
+      check(discards_port[p] == d0 + 1, $sformatf("build %0d: no discard on port %0d", i, p));
+      repeat (20) @(posedge clk);
+      check(expect_frames[p] == 0, "frame after a failed check");
+    end
+  endtask
+
+  // TESTS
+  task automatic test_frames();
+    int per_port[PORTS][$];
+    for (int i = 0; i < nbuilds - PORTS; i++) per_port[b_port[i]].push_back(i);
+    for (int p = 0; p < PORTS; p++) ready_percent[p] = 40 + 15 * p;
+    fork
+      begin
+        foreach (per_port[0][k]) run_build(per_port[0][k]);
+      end
+      begin
+        foreach (per_port[1][k]) run_build(per_port[1][k]);
+      end
+      begin
+        foreach (per_port[2][k]) run_build(per_port[2][k]);
+      end
+      begin
+        foreach (per_port[3][k]) run_build(per_port[3][k]);
+      end
+    join
+    $display("frames: %0d checked byte by byte, %0d checks", frames_checked, checks_seen);
+  endtask
+
+  // Four rounds complete together on four ports with the switch always ready.
+  task automatic test_four_together();
+    int worst;
+    worst = 0;
+    repeat (50) @(posedge clk);
+    for (int p = 0; p < PORTS; p++) begin
+      ready_percent[p] = 100;
+      first_beat_cycle[p] = -1;
+      cur_build[p] = nbuilds - PORTS + p;
+      expect_frames[p] = 1;
+    end
+    fork
+      direct_round(nbuilds - 4, 1'b1);
+      direct_round(nbuilds - 3, 1'b1);
+      direct_round(nbuilds - 2, 1'b1);
+      direct_round(nbuilds - 1, 1'b1);
+    join
+    repeat (100) @(posedge clk);
+    for (int p = 0; p < PORTS; p++) begin
+      int latency;
+      latency = first_beat_cycle[p] - last_line_cycle[p];
+      $display("four together: port %0d first beat %0d cycles after its last line", p, latency);
+      if (latency > worst) worst = latency;
+      check(first_beat_cycle[p] >= 0 && latency <= LATENCY_LIMIT,
+            $sformatf("port %0d first beat latency %0d", p, latency));
+    end
+    $display("four together: worst %0d cycles (limit %0d)", worst, LATENCY_LIMIT);
+  endtask
+
+  initial begin
+    for (int p = 0; p < PORTS; p++) begin
+      port_rsv_valid[p] = 1'b0;
+      port_rsv_data[p] = '0;
+      port_dl_valid[p] = 1'b0;
+      port_dl_line[p] = '0;
+      port_dl_data[p] = '0;
+      cur_build[p] = 0;
+      rd_pipe[p] = 0;
+      chk_pending[p] = 0;
+      chk_delay[p] = 0;
+      ready_percent[p] = 50;
+      frames_rx[p] = 0;
+      expect_frames[p] = 0;
+      first_beat_cycle[p] = -1;
+      discards_port[p] = 0;
+      res_sent[p] = 0;
+    end
+    for (int j = 0; j < JOBS; j++) begin
+      discards[j] = 0;
+      fair_bytes[j] = 0;
+      job_quantum[QUANTUM_W*j+:QUANTUM_W] = 16'd1500;
+    end
+    if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
+    load_builds();
+    repeat (5) @(posedge clk);
+    rst <= 1'b0;
+    @(posedge clk);
+    test_frames();
+    test_four_together();
+    pcap_check();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "egress test failed");
+    $finish;
+  end
+
+endmodule
