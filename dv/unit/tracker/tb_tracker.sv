@@ -1190,9 +1190,14 @@ module tb_tracker;
     full_round(3, 14);  // new epoch, slot 30
     full_round(3, 29);  // new epoch, slot 29
     drain();
+    expect_rows("after the quota change", '{5, 7, 7, 12, 10, 10, 12, 10, 10});
+    `EXPECT("reasons after the quota change", {reply_log[reply_log.size()-9][Q_KIND+:KIND_W],
+                                               reply_log[reply_log.size()-8][Q_REASON+:NACK_W],
+                                               reply_log[reply_log.size()-7][Q_REASON+:NACK_W]}, {
+            KIND_REPLAY, NACK_STALE_EPOCH, NACK_RESULT_LOST})
     // another job takes slots 16 to 23 after the release; a late frame is NACKed
-    jobs[3].prev_base = 24;
-    jobs[3].prev_range = 8;
+    jobs[3].prev_base = 16;
+    jobs[3].prev_range = 16;
     jobs[3].base = 24;
     jobs[3].range = 8;
     jobs[3].prev_epoch = jobs[3].epoch;
@@ -1203,10 +1208,16 @@ module tb_tracker;
     @(posedge clk);
     full_round(4, 21);  // slot 21, the slot job 3 held round 13 in
     drain();
-    contribute(3, jobs[3].epoch - 2, 13,
-               1);  // older than the previous epoch: current mapping, NACK
-    contribute(3, jobs[3].epoch - 1, 13, 1);
+    // The previous mapping still points at slot 21, which job 4 now holds with
+    // the same epoch and sequence. The job tag keeps it from being replayed.
+    `EXPECT("same epoch in both jobs", jobs[4].epoch, jobs[3].prev_epoch)
+    contribute(3, jobs[3].prev_epoch, 21, 1);
+    contribute(3, jobs[3].epoch - 2, 13, 1);  // older than the previous epoch: current mapping
     drain();
+    expect_rows("late frames after the slot changed owner", '{7, 7});
+    `EXPECT("late frame to another job's slot", {reply_log[reply_log.size()-2][Q_KIND+:KIND_W],
+                                                 reply_log[reply_log.size()-2][Q_REASON+:NACK_W]},
+            {KIND_NACK, NACK_STALE_EPOCH})
   endtask
 
   task automatic scenario_inner();
