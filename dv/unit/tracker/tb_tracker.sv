@@ -13,7 +13,7 @@ module tb_tracker;
   // are seen one cycle later. Check answers confirm the figure.
   localparam DECIDE_DELAY = 8;
   localparam UNIT_CYCLES = 32;  // time unit of this testbench
-  localparam WATCHDOG_CYCLES = 400000;
+  localparam WATCHDOG_CYCLES = 1000000;
   localparam REPORT_LIMIT = 30;
 
   // CLOCK AND RESET
@@ -1471,10 +1471,10 @@ module tb_tracker;
     work_ready_percent = 60;
     check_percent = 5;
     scenario_clear_mid_traffic();
-    scenario_random(6000, 6);
+    scenario_random(30000, 6);
     check_percent = 20;
     work_ready_percent = 85;
-    scenario_random(6000, 8);
+    scenario_random(30000, 8);
     scenario_reset_mid_traffic();
     check_percent = 0;
     drain();
