@@ -84,8 +84,10 @@ module bbk_acc_sched #(
   localparam SLICE_W = (LOG_LANES < 6) ? 6 - LOG_LANES : 1;
   localparam SOURCES = PORTS + 3;
   localparam SRC_W = $clog2(SOURCES);
-  localparam GROUPS = 8;
-  localparam ENTRY_W = 3;
+  // Every frame of one window can open its own group (four ports for five
+  // cycles), and a full table of open groups would never close.
+  localparam GROUPS = 24;
+  localparam ENTRY_W = 5;
   localparam RECORDS = 8;
   localparam REC_W = 3;
   localparam TOKEN_W = 5;
@@ -232,7 +234,8 @@ module bbk_acc_sched #(
   wire item_later = (w_window != window_reg);
   wire [WINDOW_W-1:0] close_ahead = s_close_window - window_reg;
   wire close_hit = s_close_valid & ~close_ahead[WINDOW_W-1];
-  wire closing = (accept & item_later) | close_hit;
+  // A presented item of a later window closes the open one even while it waits.
+  wire closing = (s_work_valid & item_later) | close_hit;
 
   reg [GROUPS-1:0] join_match;
   reg [GROUPS-1:0] sc_match;

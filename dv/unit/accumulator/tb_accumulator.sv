@@ -659,6 +659,9 @@ module tb_accumulator #(
 
   // Measurements for the directed cases
   int all_ports_cycles = 0;
+  int pin_waits = 0;
+  int bank_losses = 0;
+  int line_waits = 0;
   int done_cycle_of_slot[SLOTS];
 
   // MAIN LOOP
@@ -714,6 +717,11 @@ module tb_accumulator #(
         end
       end
       if (&pay_rd_en) all_ports_cycles++;
+      if (|(dut.u_sched.pin_block & dut.u_sched.valid_reg & ~dut.u_sched.open_reg & ~dut.u_sched.started_reg))
+        pin_waits++;
+      if (|(dut.u_sched.want & ~dut.u_sched.win)) bank_losses++;
+      for (int g = 0; g < 24; g++)
+        if (dut.u_sched.active[g] && !dut.u_sched.want[g]) line_waits++;
       if (trace_on) begin
         for (int b = 0; b < BANKS; b++)
           if (dut.bank_valid[b])
@@ -914,6 +922,16 @@ module tb_accumulator #(
       if (admit_q.size() == 0 && expect_q.size() == 0 && open_groups.size() == 0) last_progress = cyc;
       if (cyc - last_progress > WATCHDOG) begin
         $display("FAIL: watchdog, no progress for %0d cycles", WATCHDOG);
+        $display("  groups valid %b open %b started %b, pins %b, work valid %b ready %b, %0d items queued",
+                 dut.u_sched.valid_reg, dut.u_sched.open_reg, dut.u_sched.started_reg, pin_valid, s_work_valid,
+                 s_work_ready, admit_q.size());
+        for (int g = 0; g < 8; g++)
+          $display("  entry %0d kind %0d sc %h ports %b left %0d complete %0d older %b dep %b", g, dut.u_sched.kind_reg[g],
+                   dut.u_sched.sc_reg[g], dut.u_sched.ports_reg[g], dut.u_sched.left_reg[g], dut.u_sched.complete_reg[g],
+                   dut.u_sched.older_reg[g], dut.u_sched.dep_reg[g]);
+        for (int p = 0; p < PORTS; p++)
+          $display("  builder %0d busy %0d direct %0d slot %0d copy %0d next %0d of %0d", p, builder_busy[p], builder_direct[p],
+                   builder_job[p].slot, builder_job[p].copy, builder_next[p], builder_job[p].lines);
         failed++;
         $display("%0d passed, %0d failed", passed, failed);
         $fatal(1);
@@ -1022,12 +1040,16 @@ module tb_accumulator #(
              latency_dr10_split, latency_dr10_one, lines_of(slot_job[10]), ADMIT_DELAY);
 
     // Random traffic onto a few hot slots
+    if (!$value$plusargs("rate=%d", rate_percent)) rate_percent = 30;
     random_on = 1;
     wait_cycles(CYCLES);
     random_on = 0;
     drain("random traffic");
     $display("random: %0d frames, %0d rounds, %0d direct lines, %0d re-read lines", frames_made, completions,
              direct_lines, rereads_checked);
+    $display("random: %0d cycles with a first write waiting on a pin or an older round, %0d lost bank arbitrations, %0d group-cycles held by the same-line rule",
+             pin_waits, bank_losses, line_waits);
+    check(pin_waits > 0 && bank_losses > 0 && line_waits > 0, "pin, bank and same-line hazards were exercised");
 
     // Uncorrectable and correctable errors under an accumulating round
     inject_enable = 0;
