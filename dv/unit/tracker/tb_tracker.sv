@@ -1479,8 +1479,10 @@ module tb_tracker;
     check_percent = 0;
     drain();
 
-    $display("decisions %0d, completions %0d, replies %0d, NACKs %0d, checks ok %0d, timeouts %0d",
-             decisions, completions_seen, replays_seen, nacks_seen, checks_ok_seen, timeouts_seen);
+    $display(
+        "cycles %0d, decisions %0d, completions %0d, replies %0d, NACKs %0d, checks ok %0d, timeouts %0d",
+        cycle, decisions, completions_seen, replays_seen, nacks_seen, checks_ok_seen,
+        timeouts_seen);
     for (int r = 0; r <= 12; r++) $display("row %0d: %0d", r, rows_seen[r]);
     for (int r = 1; r <= 12; r++)
     if (rows_seen[r] == 0) fail($sformatf("row %0d never decided", r));
