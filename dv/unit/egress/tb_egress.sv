@@ -16,7 +16,7 @@ module tb_egress;
   localparam LINE_IDX_W = $clog2(LINES);
   localparam MAX_BUILDS = 512;
   localparam WATCHDOG = 400000;
-  localparam LATENCY_LIMIT = 14;  // builder tail and egress budget plus the contention share
+  localparam LATENCY_LIMIT = 21;  // 64 cycles less the 43 ahead of the last line write in the latency sum
   localparam PURGE_LIMIT = 4096;
 
   localparam MODE_DIRECT = 0;
@@ -250,11 +250,20 @@ module tb_egress;
   // after the read, and with noise otherwise.
   integer cur_build[PORTS];
   logic [1:0] rd_pipe[PORTS];
+  logic [JOB_W-1:0] rd_job_pipe[PORTS][2];
+  logic table_mode = 1'b0;  // entries by job instead of by build
+  logic [JOB_ENTRY_W-1:0] table_entry[JOBS];
+  logic [TPL_W-1:0] table_tpl[JOBS];
 
   always @(posedge clk) begin
     for (int p = 0; p < PORTS; p++) begin
       rd_pipe[p] <= {rd_pipe[p][0], egr_rd_en[p]};
-      if (rd_pipe[p][0]) begin
+      rd_job_pipe[p][0] <= egr_rd_job[JOB_W*p+:JOB_W];
+      rd_job_pipe[p][1] <= rd_job_pipe[p][0];
+      if (rd_pipe[p][0] && table_mode) begin
+        egr_rd_entry[JOB_ENTRY_W*p+:JOB_ENTRY_W] <= table_entry[rd_job_pipe[p][0][2:0]];
+        egr_rd_tpl[TPL_W*p+:TPL_W] <= table_tpl[rd_job_pipe[p][0][2:0]];
+      end else if (rd_pipe[p][0]) begin
         egr_rd_entry[JOB_ENTRY_W*p+:JOB_ENTRY_W] <= b_entry[cur_build[p]];
         egr_rd_tpl[TPL_W*p+:TPL_W] <= b_tpl[cur_build[p]];
         if (egr_rd_job[JOB_W*p+:JOB_W] != JOB_W'(b_kind[cur_build[p]] == 4 ?
@@ -281,8 +290,9 @@ module tb_egress;
         int i;
         i = cur_build[p];
         checks_seen++;
-        if (chk_job[JOB_W*p+:JOB_W] != JOB_W'(b_job[i]) || chk_slot[SLOT_W*p+:SLOT_W] != SLOT_W'(b_slot[i]) ||
-            chk_epoch[EPOCH_W*p+:EPOCH_W] != EPOCH_W'(b_epoch[i]) || chk_seq[SEQ_W*p+:SEQ_W] != b_seq[i][31:0])
+        if (!table_mode && (chk_job[JOB_W*p+:JOB_W] != JOB_W'(b_job[i]) ||
+            chk_slot[SLOT_W*p+:SLOT_W] != SLOT_W'(b_slot[i]) || chk_epoch[EPOCH_W*p+:EPOCH_W] != EPOCH_W'(b_epoch[i]) ||
+            chk_seq[SEQ_W*p+:SEQ_W] != b_seq[i][31:0]))
           check(0, $sformatf("port %0d check fields of build %0d: job %0d slot %0d epoch %0h seq %0h, expected %0d %0d %0h %0h",
                              p, i, chk_job[JOB_W*p+:JOB_W], chk_slot[SLOT_W*p+:SLOT_W], chk_epoch[EPOCH_W*p+:EPOCH_W],
                              chk_seq[SEQ_W*p+:SEQ_W], b_job[i], b_slot[i], b_epoch[i], b_seq[i]));
@@ -294,9 +304,9 @@ module tb_egress;
           i = cur_build[p];
           chk_pending[p] <= 1'b0;
           chk_resp_valid[p] <= 1'b1;
-          chk_ok[p] <= b_chk_ok[i][0];
+          chk_ok[p] <= table_mode | b_chk_ok[i][0];
           chk_copy[p] <= b_copy[i][0];
-          chk_flags[2*p+:2] <= {b_sat[i][0], b_error[i][0]};
+          chk_flags[2*p+:2] <= table_mode ? 2'b00 : {b_sat[i][0], b_error[i][0]};
         end else chk_delay[p] <= chk_delay[p] - 1;
       end
     end
@@ -315,8 +325,9 @@ module tb_egress;
       if (rr_valid[p] && rr_ready[p]) begin
         int i;
         i = cur_build[p];
-        if (!pin_valid[p] || pin_slot[SLOT_W*p+:SLOT_W] != SLOT_W'(b_slot[i]) || pin_copy[p] != b_copy[i][0] ||
-            rr_slot[SLOT_W*p+:SLOT_W] != SLOT_W'(b_slot[i]) || rr_copy[p] != b_copy[i][0])
+        if (!pin_valid[p] || pin_slot[SLOT_W*p+:SLOT_W] != rr_slot[SLOT_W*p+:SLOT_W] ||
+            pin_copy[p] != rr_copy[p] || (!table_mode && (rr_slot[SLOT_W*p+:SLOT_W] != SLOT_W'(b_slot[i]) ||
+            rr_copy[p] != b_copy[i][0])))
           check(0, $sformatf("port %0d re-read without the pin of build %0d", p, i));
         rr_queue_line[p].push_back(int'(rr_line[LINE_IDX_W*p+:LINE_IDX_W]));
         rr_queue_due[p].push_back(cycle + 2 + ($urandom % 2));
@@ -327,7 +338,7 @@ module tb_egress;
         void'(rr_queue_due[p].pop_front());
         rr_data_valid[p] <= 1'b1;
         rr_data[LINE_W*p+:LINE_W] <= b_lines[cur_build[p]][line];
-        rr_err[p] <= (line == b_rr_err_line[cur_build[p]]);
+        rr_err[p] <= !table_mode && (line == b_rr_err_line[cur_build[p]]);
       end
     end
   end
@@ -342,6 +353,9 @@ module tb_egress;
   logic [7:0] pcap[$];
   integer pcap_frames = 0;
   integer fair_bytes[JOBS];
+  integer fair_frames[JOBS];
+  integer nack_frames[JOBS];
+  integer fair_trace[$];
   logic fair_mode = 1'b0;
 
   always @(posedge clk) begin
@@ -382,7 +396,12 @@ module tb_egress;
     if (fair_mode) begin
       int tag;
       tag = {rx_bytes[p][44], rx_bytes[p][45]};
-      if (tag < JOBS) fair_bytes[tag] += len;
+      if (tag < JOBS) begin
+        fair_bytes[tag] += len;
+        fair_frames[tag]++;
+        if (rx_bytes[p][43][FLAG_NACK]) nack_frames[tag]++;
+        fair_trace.push_back(tag);
+      end
       return;
     end
     if (expect_frames[p] == 0) begin
@@ -630,6 +649,191 @@ module tb_egress;
     $display("four together: worst %0d cycles (limit %0d)", worst, LATENCY_LIMIT);
   endtask
 
+
+  // TABLE-MODE HELPERS
+  function automatic logic [JOB_ENTRY_W-1:0] simple_entry(input int out_type, input int count);
+    logic [JOB_ENTRY_W-1:0] e;
+    e = '0;
+    e[J_STATE+:2] = JOB_LIVE;
+    e[J_OUT_TYPE+:TYPE_W] = TYPE_W'(out_type);
+    e[J_IN_TYPE+:TYPE_W] = TYPE_W'(out_type);
+    e[J_COUNT+:COUNT_W] = COUNT_W'(count);
+    e[J_GROUP+:GROUP_W] = 16'h0123;
+    return e;
+  endfunction
+
+  function automatic logic [DONE_W-1:0] queued_record(input int job, input int slot, input int port);
+    logic [DONE_W-1:0] r;
+    r = '0;
+    r[R_SLOT+:SLOT_W] = SLOT_W'(slot);
+    r[R_JOB+:JOB_W] = JOB_W'(job);
+    r[R_KIND+:KIND_W] = KIND_RESULT;
+    r[R_SEQ+:SEQ_W] = 32'(slot);
+    r[R_OUT_PORT+:PORT_W] = PORT_W'(port);
+    return r;
+  endfunction
+
+  function automatic logic [REPLY_W-1:0] reply_record(input int kind, input int job, input int port);
+    logic [REPLY_W-1:0] q;
+    q = '0;
+    q[Q_KIND+:KIND_W] = KIND_W'(kind);
+    q[Q_REASON+:NACK_W] = (kind == KIND_NACK) ? NACK_NO_JOB : 8'd0;
+    q[Q_TAG+:TAG_W] = TAG_W'(job);
+    q[Q_JOB+:JOB_W] = JOB_W'(job);
+    q[Q_SLOT+:SLOT_W] = SLOT_W'(40 + job);
+    q[Q_EGRESS+:PORT_W] = PORT_W'(port);
+    return q;
+  endfunction
+
+  task automatic clear_counts();
+    for (int j = 0; j < JOBS; j++) begin
+      fair_bytes[j] = 0;
+      fair_frames[j] = 0;
+      nack_frames[j] = 0;
+      discards[j] = 0;
+    end
+    fair_trace.delete();
+  endtask
+
+  // DEFICIT ROUND ROBIN FAIRNESS
+  // Three jobs with different quanta and frame sizes stay backlogged on port 0
+  // under random backpressure. Over the window every job's bytes divided by its
+  // quantum must agree within the deficit round robin bound.
+  task automatic test_fairness();
+    int quantum[3], count[3], out_type[3], size[3], sent[3], frames_total, max_frame;
+    real norm[3], spread, bound;
+    quantum = '{1500, 3000, 4500};
+    count = '{100, 300, 512};
+    out_type = '{BBK_TYPE_FP32, BBK_TYPE_BF16, BBK_TYPE_FP32};
+    max_frame = 0;
+    repeat (100) @(posedge clk);
+    table_mode = 1'b1;
+    fair_mode = 1'b1;
+    clear_counts();
+    ready_percent[0] = 70;
+    for (int j = 0; j < 3; j++) begin
+      table_entry[j] = simple_entry(out_type[j], count[j]);
+      table_tpl[j] = '0;
+      job_quantum[QUANTUM_W*j+:QUANTUM_W] = QUANTUM_W'(quantum[j]);
+      size[j] = 66 + count[j] * ((out_type[j] == BBK_TYPE_BF16) ? 2 : 4);
+      if (size[j] > max_frame) max_frame = size[j];
+      sent[j] = 0;
+    end
+    for (int k = 0; k < 8; k++) for (int j = 0; j < 3; j++) send_done(queued_record(j, 16 * j + k, 0));
+    frames_total = 0;
+    while (frames_total < 600) begin
+      @(posedge clk);
+      for (int j = 0; j < 3; j++) begin
+        while (sent[j] < fair_frames[j]) begin
+          send_done(queued_record(j, 16 * j + (sent[j] + 8) % 16, 0));
+          sent[j]++;
+        end
+      end
+      frames_total = fair_frames[0] + fair_frames[1] + fair_frames[2];
+      if (cycle > WATCHDOG - 1000) break;
+    end
+    // the window ends while every job is still backlogged
+    for (int j = 0; j < 3; j++) norm[j] = real'(fair_bytes[j]) / real'(quantum[j]);
+    spread = 0.0;
+    bound = 0.0;
+    for (int a = 0; a < 3; a++)
+      for (int b = 0; b < 3; b++) begin
+        real d, limit;
+        d = norm[a] - norm[b];
+        limit = 3.0 + real'(max_frame) / real'(quantum[a]) + real'(max_frame) / real'(quantum[b]);
+        if (d > spread) spread = d;
+        if (d > limit) check(0, $sformatf("fairness jobs %0d and %0d: %.2f rounds apart, bound %.2f", a, b, d, limit));
+        if (limit > bound) bound = limit;
+      end
+    $display("fairness: %0d frames, bytes per quantum %.1f %.1f %.1f, largest spread %.2f rounds (bound %.2f)",
+             frames_total, norm[0], norm[1], norm[2], spread, bound);
+    $display("fairness: byte shares %.3f %.3f %.3f, quantum shares %.3f %.3f %.3f",
+             real'(fair_bytes[0]) / real'(fair_bytes[0] + fair_bytes[1] + fair_bytes[2]),
+             real'(fair_bytes[1]) / real'(fair_bytes[0] + fair_bytes[1] + fair_bytes[2]),
+             real'(fair_bytes[2]) / real'(fair_bytes[0] + fair_bytes[1] + fair_bytes[2]), 1.0 / 6.0, 2.0 / 6.0,
+             3.0 / 6.0);
+    check(frames_total >= 600, "fairness run finished");
+    // drain the last descriptors
+    ready_percent[0] = 100;
+    repeat (3000) @(posedge clk);
+    fair_mode = 1'b0;
+  endtask
+
+  // TEARDOWN PURGE
+  task automatic test_purge();
+    int start, elapsed, a_sent_before;
+    int job_a, job_b;
+    job_a = 3;
+    job_b = 4;
+    table_mode = 1'b1;
+    fair_mode = 1'b1;
+    clear_counts();
+    table_entry[job_a] = simple_entry(BBK_TYPE_FP32, 16);
+    table_entry[job_b] = simple_entry(BBK_TYPE_FP32, 16);
+    table_tpl[job_a] = '0;
+    table_tpl[job_b] = '0;
+    ready_percent[1] = 0;
+    for (int k = 0; k < 6; k++) send_done(queued_record(job_a, 20 + k, 1));
+    for (int k = 0; k < 3; k++) send_done(queued_record(job_b, 30 + k, 1));
+    for (int k = 0; k < 3; k++) send_reply(reply_record(KIND_NACK, job_a, 1));
+    for (int k = 0; k < 2; k++) send_reply(reply_record(KIND_REPLAY, job_a, 1));
+    repeat (300) @(posedge clk);
+    job_down[job_a] = 1'b1;
+    @(posedge clk);
+    purge_job <= JOB_W'(job_a);
+    purge_valid <= 1'b1;
+    @(posedge clk);
+    purge_valid <= 1'b0;
+    start = cycle;
+    while (!purge_done && cycle - start < PURGE_LIMIT) @(posedge clk);
+    elapsed = cycle - start;
+    check(purge_done, $sformatf("purge done within %0d cycles", PURGE_LIMIT));
+    $display("purge: done %0d cycles after the request, %0d descriptors of the job discarded", elapsed,
+             discards[job_a]);
+    // the job's slots are released now; job B reuses slot 20, which job A had queued
+    job_down[job_a] = 1'b0;
+    send_done(queued_record(job_b, 20, 1));
+    ready_percent[1] = 100;
+    repeat (2000) @(posedge clk);
+    check(nack_frames[job_a] == 3, $sformatf("purge kept the NACKs: %0d of 3 sent", nack_frames[job_a]));
+    check(fair_frames[job_a] - nack_frames[job_a] + discards[job_a] == 8,
+          $sformatf("purged job: %0d sent before the purge and %0d discarded, 8 queued",
+                    fair_frames[job_a] - nack_frames[job_a], discards[job_a]));
+    check(discards[job_a] > 0, "purge discarded waiting descriptors");
+    check(fair_frames[job_b] == 4, $sformatf("other job sent %0d of 4 results, one on a released slot",
+                                             fair_frames[job_b]));
+    check(u_dut.occupancy_unused == 0, "pool empty after the purge");
+    fair_mode = 1'b0;
+  endtask
+
+  // POOL FULL
+  integer commits_port2 = 0;
+
+  always @(posedge clk) if (u_dut.g_port[2].commit_valid) commits_port2 <= commits_port2 + 1;
+
+  task automatic test_pool_full();
+    int sent;
+    table_mode = 1'b1;
+    fair_mode = 1'b1;
+    clear_counts();
+    drops = 0;
+    ready_percent[2] = 0;
+    repeat (20) @(posedge clk);
+    commits_port2 = 0;
+    for (int k = 0; k < 40; k++) reply_queue.push_back(reply_record(KIND_NACK, 5, 2));
+    repeat (200) @(posedge clk);
+    // entries leave the pool only as frames are built into the egress buffer
+    check(u_dut.occupancy_unused + drops + commits_port2 == 40 && drops > 0,
+          $sformatf("pool full: %0d entries, %0d built, %0d dropped", u_dut.occupancy_unused, commits_port2, drops));
+    ready_percent[2] = 100;
+    repeat (2000) @(posedge clk);
+    sent = nack_frames[5];
+    $display("pool full: 40 replies, %0d sent, %0d dropped", sent, drops);
+    check(drops > 0 && sent + drops == 40, "every reply is either sent or dropped");
+    check(u_dut.occupancy_unused == 0, "pool empty after the drain");
+    fair_mode = 1'b0;
+  endtask
+
   initial begin
     for (int p = 0; p < PORTS; p++) begin
       port_rsv_valid[p] = 1'b0;
@@ -651,6 +855,8 @@ module tb_egress;
     for (int j = 0; j < JOBS; j++) begin
       discards[j] = 0;
       fair_bytes[j] = 0;
+      fair_frames[j] = 0;
+      nack_frames[j] = 0;
       job_quantum[QUANTUM_W*j+:QUANTUM_W] = 16'd1500;
     end
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
@@ -660,6 +866,9 @@ module tb_egress;
     @(posedge clk);
     test_frames();
     test_four_together();
+    test_fairness();
+    test_purge();
+    test_pool_full();
     pcap_check();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "egress test failed");
