@@ -294,24 +294,6 @@ module bbk_csr #(
   wire [4:0] shadow_index = wr_word[6:2];
   integer s;
 
-  function [31:0] merge;
-    input [31:0] old;
-    input [31:0] data;
-    input [31:0] mask;
-    begin
-      merge = (old & ~mask) | (data & mask);
-    end
-  endfunction
-
-  function [15:0] merge_low;
-    input [15:0] old;
-    input [15:0] data;
-    input [15:0] mask;
-    begin
-      merge_low = (old & ~mask) | (data & mask);
-    end
-  endfunction
-
   always @(posedge clk) begin
     if (rst) begin
       enable_reg <= 1'b0;
@@ -326,14 +308,16 @@ module bbk_csr #(
     end else if (wr_here) begin
       case (wr_word)
         A_CTRL: enable_reg <= (enable_reg & !wr_mask[0]) | (w_data_reg[0] & wr_mask[0]);
-        A_UDP_PORT: udp_port_reg <= merge_low(udp_port_reg, w_data_reg[15:0], wr_mask[15:0]);
-        A_MAC_LO: mac_lo_reg <= merge(mac_lo_reg, w_data_reg, wr_mask);
-        A_MAC_HI: mac_hi_reg <= merge_low(mac_hi_reg, w_data_reg[15:0], wr_mask[15:0]);
-        A_IPV4: ipv4_reg <= merge(ipv4_reg, w_data_reg, wr_mask);
-        A_IPV6_0: ipv6_reg[0] <= merge(ipv6_reg[0], w_data_reg, wr_mask);
-        A_IPV6_1: ipv6_reg[1] <= merge(ipv6_reg[1], w_data_reg, wr_mask);
-        A_IPV6_2: ipv6_reg[2] <= merge(ipv6_reg[2], w_data_reg, wr_mask);
-        A_IPV6_3: ipv6_reg[3] <= merge(ipv6_reg[3], w_data_reg, wr_mask);
+        A_UDP_PORT:
+        udp_port_reg <= ((udp_port_reg & ~wr_mask[15:0]) | (w_data_reg[15:0] & wr_mask[15:0]));
+        A_MAC_LO: mac_lo_reg <= ((mac_lo_reg & ~wr_mask) | (w_data_reg & wr_mask));
+        A_MAC_HI:
+        mac_hi_reg <= ((mac_hi_reg & ~wr_mask[15:0]) | (w_data_reg[15:0] & wr_mask[15:0]));
+        A_IPV4: ipv4_reg <= ((ipv4_reg & ~wr_mask) | (w_data_reg & wr_mask));
+        A_IPV6_0: ipv6_reg[0] <= ((ipv6_reg[0] & ~wr_mask) | (w_data_reg & wr_mask));
+        A_IPV6_1: ipv6_reg[1] <= ((ipv6_reg[1] & ~wr_mask) | (w_data_reg & wr_mask));
+        A_IPV6_2: ipv6_reg[2] <= ((ipv6_reg[2] & ~wr_mask) | (w_data_reg & wr_mask));
+        A_IPV6_3: ipv6_reg[3] <= ((ipv6_reg[3] & ~wr_mask) | (w_data_reg & wr_mask));
         A_INT_ENABLE: begin
           int_enable_reg <= (int_enable_reg & ~wr_mask[INT_W-1:0]) | merged;
         end
@@ -392,19 +376,21 @@ module bbk_csr #(
   assign load_word[21] = load_tpl[T_PAR_IP+:32];
   assign load_word[22] = {16'd0, load_tpl[T_PAR_UDP+:UDP_W]};
 
+  integer h;
+
   always @(posedge clk) begin
     if (rst) begin
-      for (s = 0; s < SHADOW_REGS; s = s + 1) begin
-        shadow_reg[s] <= 32'd0;
+      for (h = 0; h < SHADOW_REGS; h = h + 1) begin
+        shadow_reg[h] <= 32'd0;
       end
     end else begin
       if (load_valid) begin
-        for (s = 0; s < SHADOW_REGS; s = s + 1) begin
-          shadow_reg[s] <= load_word[s];
+        for (h = 0; h < SHADOW_REGS; h = h + 1) begin
+          shadow_reg[h] <= load_word[h];
         end
       end
       if (wr_here && wr_is_shadow) begin
-        shadow_reg[shadow_index] <= merge(shadow_reg[shadow_index], w_data_reg, wr_mask) &
+        shadow_reg[shadow_index] <= ((shadow_reg[shadow_index] & ~wr_mask) | (w_data_reg & wr_mask)) &
             shadow_mask(shadow_index);
       end
     end
