@@ -143,7 +143,7 @@ its fields from ``wdata`` whatever the strobes.
 
 An access to an unmapped address gets SLVERR, a read of it returns zero, and a
 write to it has no effect. A write to a read-only register is ignored and gets
-OKAY. A read accepted in the same cycle as a write to the same register returns
+OKAY, and a read of a write-only register returns zero with OKAY. A read accepted in the same cycle as a write to the same register returns
 the value before the write.
 
 Frames
@@ -412,7 +412,8 @@ and ``INT_STATUS.TIMEOUT`` is set. A ``TIMEOUT`` of zero disables aging for the
 job. The block checks each slot at least once every ``SLOTS`` cycles in which
 admission leaves the slot tracker idle, so the report can come later than the
 timeout under full load. The event queue holds 16 entries; an event that finds it
-full is counted in ``TIMEOUT_LOST`` instead. The round stays open.
+full is counted in ``TIMEOUT_LOST`` instead, even when a ``TIMEOUT_POP`` takes
+effect in the same cycle. The round stays open.
 
 Groups and arithmetic
 ---------------------
@@ -572,14 +573,16 @@ MODIFY     The job must be live and the shadow epoch newer than its epoch. The r
            check is the same. The old base and range become the previous-epoch
            mapping. Slots that leave the job stay owned by it, and replayable, until
            ``max(TIMEOUT, 1)`` time units after the commit, and are then released.
-           A MODIFY that changes the range while released slots are still pending
-           is refused with ``PENDING``.
+           A MODIFY that changes the base or range while released slots are still
+           pending is refused with ``PENDING``. Released slots become free between
+           ``max(TIMEOUT, 1)`` and ``max(TIMEOUT, 1) + 1`` units after the commit.
 TEARDOWN   The job must be live. It is dead for admission at once, so later frames
            get a ``NO_JOB`` NACK. Its admitted work drains, its waiting results,
            partials, replays and resend-ups are discarded (NACKs are still sent), its slots (and any pending ones) become invalid and
            free, and the job becomes free. ``INT_STATUS.TEARDOWN_DONE`` is set then.
            Every slot is free within 4,096 cycles of the command.
-LOAD       Copies the job's active entry into the shadow entry.
+LOAD       Copies the job's active entry into the shadow entry. A job that was never
+           created loads as zeros.
 ========== ==========================================================================
 
 A command takes effect at one cycle between the acceptance of the ``CMD`` write
@@ -608,8 +611,9 @@ Result code  Name      Meaning
 
 An entry is invalid when its range is zero, ``base + range`` exceeds ``SLOTS``,
 the member bitmap is empty, the count is 0 or above 512, the type or operation
-code is unknown, the operation is ``EXACT`` with an ``INT32`` or ``FIX32``
-input, the output type does not suit the operation (``INT32`` in and out go
+code is unknown, the input type is ``FIX32`` (switches' fixed-point frames are
+accepted by every ``EXACT`` job without it), the operation is ``EXACT`` with an
+``INT32`` input, the output type does not suit the operation (``INT32`` in and out go
 together, ``FIX32`` out only with ``EXACT``), or ``OUT_PORT`` is ``PORTS`` or
 above.
 
@@ -715,13 +719,13 @@ Counters
 Counters are 32 bits, wrap at 2^32, clear at reset, and are read-only. A counter
 read while its events still occur returns a value between the counts at the read
 address acceptance and at the read data. A job's counters also clear when the
-job is created.
+job is created, and the clear wins over an event in the same cycle.
 
 Per-port drop counters are at ``0x0400 + 0x40 * port + 4 * reason`` for the
 reason codes 1 to 10 of Ingress checks. The register at
 ``0x0400 + 0x40 * port + 0x3C`` (``PAYLOAD_PEAK``) holds the highest occupancy of
 the port's payload buffer in beats of 128 bytes since reset or since it was last
-written, and any write clears it.
+written, and any write sets it to the current occupancy.
 
 Per-job counters are at ``0x1000 + 0x40 * job + 4 * kind``:
 

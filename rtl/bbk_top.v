@@ -475,6 +475,7 @@ module bbk_top #(
   );
 
   bbk_reconfig #(
+      .PORTS(PORTS),
       .JOBS (JOBS),
       .SLOTS(SLOTS)
   ) u_reconfig (

@@ -173,6 +173,9 @@ module bbk_csr #(
   input wire [JOBS-1:0] job_live;
   input wire [JOBS-1:0] job_down;
 
+  // Registers are word aligned, so the two low address bits are ignored.
+  wire unused_addr_bits = ^{s_axil_awaddr[1:0], s_axil_araddr[1:0]};
+
   function [31:0] byte_mask;
     input [3:0] strb;
     begin

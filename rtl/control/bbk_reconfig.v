@@ -165,7 +165,8 @@ module bbk_reconfig #(
   wire op_known = (new_op <= BBK_OP_EXACT);
   wire in_int = (new_in_type == BBK_TYPE_INT32);
   wire out_int = (new_out_type == BBK_TYPE_INT32);
-  wire exact_bad = (new_op == BBK_OP_EXACT) && (in_int || new_in_type == BBK_TYPE_FIX32);
+  wire in_fixed = (new_in_type == BBK_TYPE_FIX32);
+  wire exact_bad = in_fixed || ((new_op == BBK_OP_EXACT) && in_int);
   wire out_bad = (in_int != out_int) || (new_out_type == BBK_TYPE_FIX32 && new_op != BBK_OP_EXACT);
   reg config_bad_reg;
 
