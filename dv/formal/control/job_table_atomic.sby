@@ -11,7 +11,7 @@ memory_map
 opt -fast
 
 [files]
-rtl/bbk_defs.vh
-rtl/ram/bbk_ram_1r1w.v
-rtl/control/bbk_job_table.v
-dv/formal/control/job_table_atomic.sv
+../../../rtl/bbk_defs.vh
+../../../rtl/ram/bbk_ram_1r1w.v
+../../../rtl/control/bbk_job_table.v
+../../../dv/formal/control/job_table_atomic.sv
