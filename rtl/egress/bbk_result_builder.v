@@ -210,7 +210,7 @@ module bbk_result_builder #(
 
   wire frame_ok = frame_free[frame_reg];
   wire idle = (state_reg == B_IDLE);
-  assign rsv_ready   = idle & frame_ok & ~result_waiting;
+  assign rsv_ready   = idle & frame_ok & ~result_waiting & ~rst;
   assign answer_wait = (state_reg == B_ANSWER);
 
   wire direct_start = rsv_valid & ((state_reg == B_IDLE) | (state_reg == B_GRANT));

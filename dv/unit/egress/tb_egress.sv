@@ -834,6 +834,47 @@ module tb_egress;
     fair_mode = 1'b0;
   endtask
 
+  // RESET IN MID-TRAFFIC
+  // Descriptors and frames waiting when reset rises are lost. Records offered in
+  // the first cycle after reset are taken.
+  task automatic test_reset();
+    int job;
+    job = 6;
+    table_mode = 1'b1;
+    fair_mode = 1'b1;
+    clear_counts();
+    table_entry[job] = simple_entry(BBK_TYPE_BF16, 200);
+    table_tpl[job] = '0;
+    ready_percent[3] = 0;
+    repeat (20) @(posedge clk);
+    for (int k = 0; k < 4; k++) send_done(queued_record(job, 50 + k, 3));
+    for (int k = 0; k < 3; k++) send_reply(reply_record(KIND_NACK, job, 3));
+    repeat (150) @(posedge clk);
+    check(m_axis_tvalid[3], "a frame waits on port 3 before the reset");
+    rst <= 1'b1;
+    repeat (3) begin
+      @(negedge clk);
+      check(m_axis_tvalid == '0, "no tvalid in reset");
+      check(rsv_ready == '0, "no reservation in reset");
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      rr_queue_line[p].delete();
+      rr_queue_due[p].delete();
+      chk_pending[p] = 1'b0;
+    end
+    done_queue.push_back(queued_record(job, 60, 3));
+    reply_queue.push_back(reply_record(KIND_NACK, job, 3));
+    @(posedge clk);
+    rst <= 1'b0;
+    ready_percent[3] = 100;
+    repeat (600) @(posedge clk);
+    check(fair_frames[job] == 2 && nack_frames[job] == 1,
+          $sformatf("after reset: %0d frames, %0d NACKs, expected the two records of the first cycle",
+                    fair_frames[job], nack_frames[job]));
+    check(u_dut.occupancy_unused == 0, "pool empty after the reset test");
+    fair_mode = 1'b0;
+  endtask
+
   initial begin
     for (int p = 0; p < PORTS; p++) begin
       port_rsv_valid[p] = 1'b0;
@@ -869,6 +910,7 @@ module tb_egress;
     test_fairness();
     test_purge();
     test_pool_full();
+    test_reset();
     pcap_check();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "egress test failed");
