@@ -172,9 +172,9 @@ module bbk_result_builder #(
   output reg [LINE_IDX_W-1:0] wr_line;
   output wire wr_half;
   output reg [LINE_W-1:0] wr_data;
-  output reg commit_valid;
+  output wire commit_valid;
   output wire commit_frame;
-  output reg [HDR_W-1:0] commit_header;
+  output wire [HDR_W-1:0] commit_header;
   output wire [HLEN_W-1:0] commit_hlen;
   output wire [BYTES_W-1:0] commit_bytes;
   output wire [TUSER_W-1:0] commit_tuser;
@@ -534,7 +534,10 @@ module bbk_result_builder #(
     end
   end
 
-  wire pipe_busy = |valid_pipe_reg;
+  // The last line's sum is added straight into the total, so the fold can start
+  // while it is still in the final stage.
+  wire last_stage = valid_pipe_reg[PIPE-1];
+  wire pipe_busy = |valid_pipe_reg[PIPE-2:0];
 
   // FINAL CHECKSUM
   // Both stages run every cycle, so the checksum is ready two cycles after the
@@ -544,7 +547,8 @@ module bbk_result_builder #(
   wire [15:0] udp_fold = ~fold16(total_reg);
 
   always @(posedge clk) begin
-    total_reg <= payload_sum_reg + {11'd0, hdr_sum_reg} + {28'd0, sat_reg, error_reg, 2'b00};
+    total_reg <= payload_sum_reg + (last_stage ? {8'd0, line_sum_reg} : 32'd0) + {11'd0, hdr_sum_reg} +
+        {28'd0, sat_reg, error_reg, 2'b00};
     udp_csum_reg <= (udp_fold == 16'd0) ? 16'hFFFF : udp_fold;
   end
 
@@ -624,8 +628,7 @@ module bbk_result_builder #(
     header[8*(agg_at+14)+:8] = reason_reg;
   end
 
-  reg commit_frame_reg;
-  assign commit_frame = commit_frame_reg;
+  assign commit_frame = frame_reg;
   assign commit_hlen = hlen_reg;
   assign commit_bytes = bytes_reg;
   assign commit_tuser = tuser_reg;
@@ -638,10 +641,8 @@ module bbk_result_builder #(
   wire check_fail = (state_reg == B_ANSWER) & chk_resp_valid & ~chk_ok;
   wire do_commit = (state_reg == B_COMMIT);
 
-  always @(posedge clk) begin
-    commit_header <= header;
-    commit_frame_reg <= frame_reg;
-  end
+  assign commit_valid  = do_commit;
+  assign commit_header = header;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -650,7 +651,6 @@ module bbk_result_builder #(
       wait_reg <= 2'd0;
       chk_valid_reg <= 1'b0;
       pin_reg <= 1'b0;
-      commit_valid <= 1'b0;
       cost_valid <= 1'b0;
       res_sent_valid <= 1'b0;
       discard_valid <= 1'b0;
@@ -661,7 +661,6 @@ module bbk_result_builder #(
       rr_sent_reg <= {NLINE_W{1'b0}};
       rr_got_reg <= {NLINE_W{1'b0}};
     end else begin
-      commit_valid <= do_commit;
       cost_valid <= (do_commit & ~direct_reg) | check_fail;
       res_sent_valid <= do_commit & (is_result | (kind_reg == KIND_PARTIAL));
       discard_valid <= check_fail;
