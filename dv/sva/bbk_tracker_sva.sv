@@ -177,24 +177,26 @@ module bbk_tracker_sva #(
   )));
 
   logic [SLOTS-1:0] cleared;
-  logic [1:0] clear_reg;
-  int clear_first_reg[2];
-  int clear_end_reg[2];
+  logic [2:0] clear_reg;
+  int clear_first_reg[3];
+  int clear_end_reg[3];
 
   always_ff @(posedge clk) begin
-    clear_reg <= {clear_reg[0], clr_valid};
+    clear_reg <= {clear_reg[1:0], clr_valid};
     clear_first_reg[0] <= int'(clr_base);
     clear_end_reg[0] <= int'(clr_base) + int'(clr_range);
     clear_first_reg[1] <= clear_first_reg[0];
     clear_end_reg[1] <= clear_end_reg[0];
+    clear_first_reg[2] <= clear_first_reg[1];
+    clear_end_reg[2] <= clear_end_reg[1];
   end
 
   always_comb begin
-    for (int s = 0; s < SLOTS; s++) cleared[s] = s >= clear_first_reg[1] && s < clear_end_reg[1];
+    for (int s = 0; s < SLOTS; s++) cleared[s] = s >= clear_first_reg[2] && s < clear_end_reg[2];
   end
 
   a_clear_done :
-  assert property (@(posedge clk) disable iff (rst) clr_done |-> clear_reg[1]);
+  assert property (@(posedge clk) disable iff (rst) clr_done |-> clear_reg[2]);
   a_clear_free :
   assert property (@(posedge clk) disable iff (rst) clr_done |-> (valid & cleared) == '0);
 

@@ -540,29 +540,33 @@ module bbk_slot_tracker #(
   end
 
   // RANGE CLEAR
+  // The range is decoded into a registered mask one cycle before it is
+  // applied, because the decode fans out to every slot.
   reg clr_pending_reg;
   reg [SLOT_W-1:0] clr_first_reg;
   reg [RANGE_W:0] clr_end_reg;
+  reg clr_apply_reg;
+  reg [SLOTS-1:0] clr_mask_reg;
   reg clr_done_reg;
-  reg [SLOTS-1:0] clr_mask;
-
-  always @* begin
-    for (slot_number = 0; slot_number < SLOTS; slot_number = slot_number + 1) begin
-      clr_mask[slot_number] = clr_pending_reg && (slot_number >= clr_first_reg) && (slot_number < clr_end_reg);
-    end
-  end
 
   always @(posedge clk) begin
-    if (rst) begin
-      clr_pending_reg <= 1'b0;
-      clr_done_reg <= 1'b0;
-    end else begin
-      clr_pending_reg <= clr_valid;
-      clr_done_reg <= clr_pending_reg;
+    for (slot_number = 0; slot_number < SLOTS; slot_number = slot_number + 1) begin
+      clr_mask_reg[slot_number] <= clr_pending_reg && (slot_number >= clr_first_reg) && (slot_number < clr_end_reg);
     end
     clr_first_reg <= clr_base;
     clr_end_reg   <= {1'b0, clr_base} + {1'b0, clr_range};
+    if (rst) begin
+      clr_pending_reg <= 1'b0;
+      clr_apply_reg <= 1'b0;
+      clr_done_reg <= 1'b0;
+    end else begin
+      clr_pending_reg <= clr_valid;
+      clr_apply_reg <= clr_pending_reg;
+      clr_done_reg <= clr_apply_reg;
+    end
   end
+
+  wire [SLOTS-1:0] clr_mask = clr_apply_reg ? clr_mask_reg : {SLOTS{1'b0}};
 
   assign clr_done = clr_done_reg;
 

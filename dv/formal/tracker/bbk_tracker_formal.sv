@@ -252,22 +252,28 @@ module bbk_tracker_formal (
   // CLEARS IN FLIGHT
   reg clear1_reg;
   reg clear2_reg;
+  reg clear3_reg;
   reg [RANGE_W:0] clear_first1_reg;
   reg [RANGE_W:0] clear_end1_reg;
   reg [RANGE_W:0] clear_first2_reg;
   reg [RANGE_W:0] clear_end2_reg;
+  reg [RANGE_W:0] clear_first3_reg;
+  reg [RANGE_W:0] clear_end3_reg;
 
   always @(posedge clk) begin
     clear1_reg <= clr_valid & ~rst;
     clear2_reg <= clear1_reg & ~rst;
+    clear3_reg <= clear2_reg & ~rst;
     clear_first1_reg <= {2'b0, clr_base};
     clear_end1_reg <= {2'b0, clr_base} + {1'b0, clr_range};
     clear_first2_reg <= clear_first1_reg;
     clear_end2_reg <= clear_end1_reg;
+    clear_first3_reg <= clear_first2_reg;
+    clear_end3_reg <= clear_end2_reg;
   end
 
-  wire slot0_cleared = clear_first2_reg == 0 && clear_end2_reg > 0;
-  wire slot1_cleared = clear_first2_reg <= 1 && clear_end2_reg > 1;
+  wire slot0_cleared = clear_first3_reg == 0 && clear_end3_reg > 0;
+  wire slot1_cleared = clear_first3_reg <= 1 && clear_end3_reg > 1;
 
   // PROPERTIES
   wire [SLOT_W-1:0] entry_base = decide_entry[J_BASE+:SLOT_W];
@@ -296,7 +302,7 @@ module bbk_tracker_formal (
 
       // no slot of a cleared range is valid once clr_done is seen
       if (clr_done) begin
-        assert (clear2_reg);
+        assert (clear3_reg);
         if (slot0_cleared) assert (!valid_reg[0]);
         if (slot1_cleared) assert (!valid_reg[1]);
       end
