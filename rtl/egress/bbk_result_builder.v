@@ -108,11 +108,10 @@ module bbk_result_builder #(
   localparam [3:0] B_PARAM = 4'd3;
   localparam [3:0] B_SUM = 4'd4;
   localparam [3:0] B_CHECK = 4'd5;
-  localparam [3:0] B_ANSWER = 4'd6;
-  localparam [3:0] B_REREAD = 4'd7;
-  localparam [3:0] B_LINES = 4'd8;
-  localparam [3:0] B_FOLD = 4'd9;
-  localparam [3:0] B_COMMIT = 4'd10;
+  localparam [3:0] B_REREAD = 4'd6;
+  localparam [3:0] B_LINES = 4'd7;
+  localparam [3:0] B_FOLD = 4'd8;
+  localparam [3:0] B_COMMIT = 4'd9;
 
   input wire clk;
   input wire rst;
@@ -191,6 +190,10 @@ module bbk_result_builder #(
   reg [3:0] state_reg;
   reg frame_reg;
   reg [1:0] wait_reg;
+  reg chk_valid_reg;
+  reg chk_wait_reg;
+  reg chk_done_reg;
+  reg chk_pass_reg;
 
   // DESCRIPTOR
   reg direct_reg;
@@ -210,8 +213,7 @@ module bbk_result_builder #(
 
   wire frame_ok = frame_free[frame_reg];
   wire idle = (state_reg == B_IDLE);
-  assign rsv_ready   = idle & frame_ok & ~result_waiting & ~rst;
-  assign answer_wait = (state_reg == B_ANSWER);
+  assign rsv_ready = idle & frame_ok & ~result_waiting & ~rst;
 
   wire direct_start = rsv_valid & ((state_reg == B_IDLE) | (state_reg == B_GRANT));
   assign offer_take = (state_reg == B_GRANT) & ~rsv_valid & offer_valid;
@@ -240,7 +242,7 @@ module bbk_result_builder #(
       epoch_reg <= offer_epoch;
       seq_reg <= offer_seq;
       reply_data_reg <= offer_data;
-    end else if ((state_reg == B_ANSWER) && chk_resp_valid) begin
+    end else if (chk_wait_reg && chk_resp_valid) begin
       copy_reg <= chk_copy;
     end
   end
@@ -411,7 +413,6 @@ module bbk_result_builder #(
   endfunction
 
   // CHECK AND PIN
-  reg chk_valid_reg;
   assign chk_valid = chk_valid_reg;
   assign chk_slot  = slot_reg;
   assign chk_job   = job_reg;
@@ -638,18 +639,46 @@ module bbk_result_builder #(
 
   // CONTROL
   wire lines_done = direct_reg ? done_seen_reg : (rr_got_reg == lines_reg);
-  wire check_fail = (state_reg == B_ANSWER) & chk_resp_valid & ~chk_ok;
+  wire check_decide = (state_reg == B_CHECK) & chk_done_reg;
+  wire check_fail = check_decide & ~chk_pass_reg;
+  wire nack_ready = (state_reg == B_SUM) & (wait_reg == 2'd0);
   wire do_commit = (state_reg == B_COMMIT);
 
   assign commit_valid  = do_commit;
   assign commit_header = header;
+
+  // BUILD-START CHECK
+  // The check runs beside the job entry read, so a queued build loses no cycles
+  // to it when the tracker answers quickly.
+  always @(posedge clk) begin
+    if (rst) begin
+      chk_valid_reg <= 1'b0;
+      chk_wait_reg  <= 1'b0;
+      chk_done_reg  <= 1'b0;
+      chk_pass_reg  <= 1'b0;
+    end else begin
+      if (offer_take) begin
+        chk_valid_reg <= (offer_kind != KIND_NACK);
+        chk_done_reg  <= 1'b0;
+      end else if (chk_valid_reg && chk_ready) begin
+        chk_valid_reg <= 1'b0;
+        chk_wait_reg  <= 1'b1;
+      end
+      if (chk_wait_reg && chk_resp_valid) begin
+        chk_wait_reg <= 1'b0;
+        chk_done_reg <= 1'b1;
+        chk_pass_reg <= chk_ok;
+      end
+    end
+  end
+
+  assign answer_wait = chk_wait_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       state_reg <= B_IDLE;
       frame_reg <= 1'b0;
       wait_reg <= 2'd0;
-      chk_valid_reg <= 1'b0;
       pin_reg <= 1'b0;
       cost_valid <= 1'b0;
       res_sent_valid <= 1'b0;
@@ -661,7 +690,7 @@ module bbk_result_builder #(
       rr_sent_reg <= {NLINE_W{1'b0}};
       rr_got_reg <= {NLINE_W{1'b0}};
     end else begin
-      cost_valid <= (do_commit & ~direct_reg) | check_fail;
+      cost_valid <= check_decide | nack_ready;
       res_sent_valid <= do_commit & (is_result | (kind_reg == KIND_PARTIAL));
       discard_valid <= check_fail;
       rel_valid <= (do_commit | check_fail) & reply_reg;
@@ -669,6 +698,11 @@ module bbk_result_builder #(
         frame_reg <= ~frame_reg;
       end
 
+      if (chk_wait_reg && chk_resp_valid && chk_ok) begin
+        pin_reg   <= 1'b1;
+        error_reg <= chk_flags[0];
+        sat_reg   <= chk_flags[1];
+      end
       if (done_mine && direct_reg && !idle) begin
         done_seen_reg <= 1'b1;
         error_reg <= error_reg | s_done_data[R_ERROR];
@@ -706,39 +740,27 @@ module bbk_result_builder #(
             state_reg <= B_PARAM;
           end
         end
+        // The header sums settle three cycles after the parameters, well before
+        // the last line of any result, so only a NACK waits for them.
         B_PARAM: begin
-          state_reg <= B_SUM;
-          wait_reg  <= 2'd2;
+          wait_reg <= 2'd2;
+          if (direct_reg) begin
+            state_reg <= B_LINES;
+          end else if (is_nack) begin
+            state_reg <= B_SUM;
+          end else begin
+            state_reg <= B_CHECK;
+          end
         end
         B_SUM: begin
           wait_reg <= wait_reg - 1'b1;
           if (wait_reg == 2'd0) begin
-            if (direct_reg) begin
-              state_reg <= B_LINES;
-            end else if (is_nack) begin
-              state_reg <= B_FOLD;
-            end else begin
-              state_reg <= B_CHECK;
-              chk_valid_reg <= 1'b1;
-            end
+            state_reg <= B_FOLD;
           end
         end
         B_CHECK: begin
-          if (chk_ready) begin
-            chk_valid_reg <= 1'b0;
-            state_reg <= B_ANSWER;
-          end
-        end
-        B_ANSWER: begin
-          if (chk_resp_valid) begin
-            if (chk_ok) begin
-              pin_reg   <= 1'b1;
-              error_reg <= chk_flags[0];
-              sat_reg   <= chk_flags[1];
-              state_reg <= B_REREAD;
-            end else begin
-              state_reg <= B_IDLE;
-            end
+          if (chk_done_reg) begin
+            state_reg <= chk_pass_reg ? B_REREAD : B_IDLE;
           end
         end
         B_REREAD, B_LINES: begin
