@@ -213,10 +213,22 @@ module bbk_result_builder #(
 
   wire frame_ok = frame_free[frame_reg];
   wire idle = (state_reg == B_IDLE);
-  assign rsv_ready = idle & frame_ok & ~result_waiting & ~rst;
+  // A reservation can only follow a cycle with rsv_ready high. After any other
+  // cycle an offered descriptor is taken at once instead of through B_GRANT.
+  reg rsv_last_reg;
+  wire take_now = idle & ~rsv_valid & ~rsv_last_reg & offer_valid & frame_ok;
+  assign rsv_ready = idle & frame_ok & ~result_waiting & ~rst & ~take_now;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rsv_last_reg <= 1'b0;
+    end else begin
+      rsv_last_reg <= rsv_ready;
+    end
+  end
 
   wire direct_start = rsv_valid & ((state_reg == B_IDLE) | (state_reg == B_GRANT));
-  assign offer_take = (state_reg == B_GRANT) & ~rsv_valid & offer_valid;
+  assign offer_take = take_now | ((state_reg == B_GRANT) & ~rsv_valid & offer_valid);
   wire start = direct_start | offer_take;
 
   wire done_mine = s_done_valid & s_done_data[R_DIRECT] &
@@ -718,7 +730,7 @@ module bbk_result_builder #(
 
       case (state_reg)
         B_IDLE: begin
-          if (rsv_valid) begin
+          if (rsv_valid || take_now) begin
             state_reg <= B_ENTRY;
           end else if (offer_valid && frame_ok) begin
             state_reg <= B_GRANT;
