@@ -29,6 +29,18 @@ UNIT_CYCLES = 4096
 # outcomes are allowed.
 READY_WINDOW = 64
 
+# A teardown ends at some cycle up to this bound after its command. Until the
+# end is seen in a register read, or the bound passes, the job's JOB_DOWN bit
+# and INT_STATUS.TEARDOWN_DONE may read either way.
+TEARDOWN_CYCLES = 4096
+
+# An open round is reported once its age exceeds TIMEOUT units. Its start is
+# stamped in whole units and the tracker scans every slot at least once in
+# SLOTS idle cycles, so the report falls in a window whose end this slack
+# bounds on an idle block. Reads inside the window may see either outcome.
+TIMEOUT_QUEUE = 16
+TIMEOUT_SLACK = 2 * 1024
+
 JOB_FREE = 0
 JOB_LIVE = 1
 JOB_DOWN = 2
@@ -304,6 +316,10 @@ class Model:
         self.egress = []
         self.cmd_results = []
         self.notes = []
+        self.teardowns = []
+        self.four_port_groups = 0
+        self.timeout_queue = []
+        self.now = 0
 
     # COUNTERS
 
@@ -381,6 +397,9 @@ class Model:
             self.command(cycle, data)
             return 0
         if name == "TIMEOUT_POP":
+            if self.timeout_queue:
+                self.timeout_queue.pop(0)
+            self._timeout_event()
             return 0
         if name == "INT_STATUS":
             self.regs[name] &= ~(data & mask) & 0xFFFFFFFF
@@ -416,12 +435,96 @@ class Model:
                         self.slot[slot] = None
 
     def command(self, cycle, data):
+        self.advance(cycle)
         opcode = data & 0x7
         job = (data >> 16) & 0x3F
         result = self._decide(cycle, opcode, job)
         self.regs["CMD_STATUS"] = (job << 16) | result
         self.regs["INT_STATUS"] |= rm.INT_CMD_DONE
         self.cmd_results.append((cycle, opcode, job, result))
+
+    # TEARDOWN ENDS
+
+    def _finish_teardown(self, job, cycle, seen):
+        row = self.table[job]
+        row["state"] = JOB_FREE
+        row["pending"] = {}
+        self.regs["INT_STATUS"] |= rm.INT_TEARDOWN_DONE
+        for record in self.teardowns:
+            if record["job"] == job and record["done"] is None:
+                record.update(done=cycle, seen=seen)
+
+    def _timeout_event(self):
+        if self.timeout_queue:
+            job, slot = self.timeout_queue[0]
+            self.regs["TIMEOUT_EVENT"] = 1 << 31 | job << 16 | slot
+        else:
+            self.regs["TIMEOUT_EVENT"] = 0
+
+    def _aging(self, cycle):
+        """Open rounds past their timeout window, and those inside it."""
+        due, maybe = [], []
+        for slot, state in enumerate(self.slot):
+            if state is None or state["acc"] is None or not state["acc"]["open"] or state["acc"]["reported"]:
+                continue
+            row = self.table[state["job"]]
+            if row["state"] != JOB_LIVE or row["entry"]["timeout"] == 0:
+                continue
+            units = row["entry"]["timeout"]
+            opened = state["acc"]["opened"]
+            if cycle > opened + (units + 1) * UNIT_CYCLES + TIMEOUT_SLACK:
+                due.append((slot, state))
+            elif cycle > opened + units * UNIT_CYCLES:
+                maybe.append((slot, state))
+        return due, maybe
+
+    def advance(self, cycle):
+        """Close every teardown whose bound has passed and report rounds past their timeout."""
+        for slot, state in self._aging(cycle)[0]:
+            state["acc"]["reported"] = True
+            self.count(state["job"], "TIMEOUTS")
+            if len(self.timeout_queue) < TIMEOUT_QUEUE:
+                self.timeout_queue.append((state["job"], slot))
+            else:
+                self.regs["TIMEOUT_LOST"] += 1
+            self.regs["INT_STATUS"] |= rm.INT_TIMEOUT
+            self._timeout_event()
+        self.now = cycle
+        for job, row in enumerate(self.table):
+            if row["state"] == JOB_DOWN and cycle > row["down_since"] + TEARDOWN_CYCLES:
+                self._finish_teardown(job, row["down_since"] + TEARDOWN_CYCLES, seen=False)
+
+    def uncertain(self, addr):
+        """Bits of a register that may read either way while teardowns run."""
+        down = [job for job, row in enumerate(self.table) if row["state"] == JOB_DOWN]
+        addr &= 0xFFFC
+        mask = 0
+        if self._aging(self.now)[1]:
+            if addr in (rm.GLOBAL_REGS["TIMEOUT_EVENT"], rm.GLOBAL_REGS["TIMEOUT_LOST"]):
+                mask = 0xFFFFFFFF
+            if addr == rm.GLOBAL_REGS["INT_STATUS"]:
+                mask |= rm.INT_TIMEOUT
+            if rm.JOB_COUNTER_BASE <= addr < rm.JOB_COUNTER_BASE + rm.JOB_COUNTER_STRIDE * self.jobs \
+                    and (addr - rm.JOB_COUNTER_BASE) % rm.JOB_COUNTER_STRIDE == 4 * rm.COUNTER_KINDS.index("TIMEOUTS"):
+                mask = 0xFFFFFFFF
+        for job in down:
+            if addr == rm.GLOBAL_REGS["JOB_DOWN_LO"] and job < 32:
+                mask |= 1 << job
+            if addr == rm.GLOBAL_REGS["JOB_DOWN_HI"] and job >= 32:
+                mask |= 1 << (job - 32)
+        if down and addr == rm.GLOBAL_REGS["INT_STATUS"]:
+            mask |= rm.INT_TEARDOWN_DONE
+        return mask
+
+    def observe(self, cycle, addr, data):
+        """A read that shows a teardown has ended ends it in the model too."""
+        addr &= 0xFFFC
+        for job, row in enumerate(self.table):
+            if row["state"] != JOB_DOWN:
+                continue
+            if (addr == rm.GLOBAL_REGS["JOB_DOWN_LO"] and job < 32 and not data >> job & 1) \
+                    or (addr == rm.GLOBAL_REGS["JOB_DOWN_HI"] and job >= 32 and not data >> (job - 32) & 1):
+                self._finish_teardown(job, cycle, seen=True)
 
     def _decide(self, cycle, opcode, job):
         if opcode not in (rm.CMD_CREATE, rm.CMD_MODIFY, rm.CMD_TEARDOWN, rm.CMD_LOAD) or job >= self.jobs:
@@ -439,9 +542,9 @@ class Model:
             for slot in range(self.slots):
                 if self.slot[slot] is not None and self.slot[slot]["job"] == job:
                     self.slot[slot] = None
-            row["pending"] = {}
-            row["state"] = JOB_FREE
-            self.regs["INT_STATUS"] |= rm.INT_TEARDOWN_DONE
+            row["state"] = JOB_DOWN
+            row["down_since"] = cycle
+            self.teardowns.append({"job": job, "command": cycle, "done": None, "seen": False})
             return rm.RES_OK
         entry = decode_entry(self._shadow())
         if opcode == rm.CMD_CREATE:
@@ -491,6 +594,7 @@ class Model:
     def frame(self, cycle, port, tuser, beats):
         """Decide one frame whose tlast was accepted in cycle."""
         self._release_pending(cycle)
+        self.advance(cycle)
         reason, fields, data = check_frame(beats, self.regs["CTRL"] & 1, self.regs["UDP_PORT"] & 0xFFFF)
         if reason:
             self.drops[port][reason] += 1
@@ -641,7 +745,8 @@ class Model:
         window = cycle // WINDOW
         port = fields["port"]
         if start:
-            state["acc"] = {"open": True, "epoch": fields["epoch"], "seq": fields["seq"], "bitmap": 0,
+            state["acc"] = {"open": True, "opened": cycle, "reported": False, "epoch": fields["epoch"],
+                            "seq": fields["seq"], "bitmap": 0,
                             "count": 0, "groups": [], "sat": 0, "trigger": cycle}
         acc = state["acc"]
         acc["bitmap"] |= 1 << fields["rank"]
@@ -653,6 +758,8 @@ class Model:
             groups[-1]["members"][port] = values
         else:
             groups.append({"window": window, "members": {port: values}})
+        if len(groups[-1]["members"]) == 4:
+            self.four_port_groups += 1
         if acc["count"] == popcount(entry["members"]):
             self._complete(state, entry, cycle)
 

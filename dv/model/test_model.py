@@ -288,6 +288,10 @@ def test_commands():
     model.write(56, rm.GLOBAL_REGS["CMD"], rm.CMD_TEARDOWN | 3 << 16, 0xF)
     assert model.cmd_results[-1][3] == rm.RES_OK
     assert model.read_range(rm.GLOBAL_REGS["JOB_LIVE_LO"])[0] == 0
+    assert model.uncertain(rm.GLOBAL_REGS["JOB_DOWN_LO"]) == 1 << 3
+    assert model.uncertain(rm.GLOBAL_REGS["INT_STATUS"]) == rm.INT_TEARDOWN_DONE
+    model.observe(56 + 100, rm.GLOBAL_REGS["JOB_DOWN_LO"], 0)
+    assert model.teardowns[-1]["done"] == 156 and model.uncertain(rm.GLOBAL_REGS["INT_STATUS"]) == 0
     assert model.read_range(rm.GLOBAL_REGS["INT_STATUS"])[0] == rm.INT_CMD_DONE | rm.INT_TEARDOWN_DONE
     model.write(57, rm.GLOBAL_REGS["INT_STATUS"], rm.INT_CMD_DONE, 0x1)
     assert model.read_range(rm.GLOBAL_REGS["INT_STATUS"])[0] == rm.INT_TEARDOWN_DONE

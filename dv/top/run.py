@@ -92,6 +92,8 @@ class Stimulus:
         self.plusargs = {}
         self.expect_unresolved = 0
         self.jobs_used = set()
+        self.post_checks = []
+        self.baseline_ops = None
 
     def worker(self, rank, port, ipv6=0, vlan=None):
         index = len(self.workers)
@@ -154,9 +156,13 @@ class Stimulus:
         self.ops.append(("E", 0, 0, 0))
 
     def frame(self, worker, data, not_before=0, gap=0, wait_seq=-1, job=0, seq=0, drop_mask=0, dup_delay=-1,
-              retx_timeout=0, retx_max=0, beats=None):
+              retx_timeout=0, retx_max=0, beats=None, wait_partials=0):
+        """wait_seq -1 sends without waiting. With wait_partials the worker plays a parent switch and
+        waits until that many partials of wait_seq have reached it."""
+        wait_kind = 0 if wait_seq == -1 else 2 if wait_partials else 1
         self.frames.append({"worker": worker["id"], "phase": self.phase, "not_before": not_before, "gap": gap,
-                            "wait_seq": wait_seq, "job": job, "seq": seq, "drop_mask": drop_mask,
+                            "wait_kind": wait_kind, "wait_seq": wait_seq, "wait_count": wait_partials,
+                            "job": job, "seq": seq, "drop_mask": drop_mask,
                             "dup_delay": dup_delay, "retx_timeout": retx_timeout, "retx_max": retx_max,
                             "beats": beats if beats is not None else fr.split_beats(data)})
 
@@ -169,14 +175,24 @@ class Stimulus:
         with open(os.path.join(outdir, "frames.txt"), "w") as out:
             for index, frame in enumerate(self.frames):
                 out.write(f"F {index} {frame['worker']} {frame['phase']} {frame['not_before']} {frame['gap']} "
-                          f"{frame['wait_seq']} {frame['job']} {frame['seq']} {frame['drop_mask']} "
+                          f"{frame['wait_kind']} {signed32(frame['wait_seq'])} {frame['wait_count']} "
+                          f"{frame['job']} {signed32(frame['seq'])} {frame['drop_mask']} "
                           f"{frame['dup_delay']} {frame['retx_timeout']} {frame['retx_max']} "
                           f"{len(frame['beats'])}\n")
                 for data, keep in frame["beats"]:
                     out.write(f"{keep:032x} {int.from_bytes(data[::-1], 'big'):0256x}\n")
-        with open(os.path.join(outdir, "regs.txt"), "w") as out:
-            for op, a, b, c in self.ops:
-                out.write(f"{op} {a:x} {b:x} {c:x}\n")
+        for name, ops in (("regs.txt", self.ops), ("regs_baseline.txt", self.baseline_ops)):
+            if ops is None:
+                continue
+            with open(os.path.join(outdir, name), "w") as out:
+                for op, a, b, c in ops:
+                    out.write(f"{op} {a:x} {b:x} {c:x}\n")
+
+
+def signed32(value):
+    """A 32-bit sequence as the signed decimal that the testbench's %d reads."""
+    value &= 0xFFFFFFFF
+    return value - (1 << 32) if value >> 31 else value
 
 
 def random_fp32(rng, special=True):
@@ -403,6 +419,8 @@ def test_teardown_late_frames(stim):
     stim.read("JOB_LIVE_LO")
     stim.read("JOB_DOWN_LO")
     stim.start()
+    stim.ops.append(("P", rm.GLOBAL_REGS["JOB_DOWN_LO"], 1 << tag, 0))
+    stim.read("INT_STATUS")
 
     # late frames of the old job, each answered by a NO_JOB NACK
     for worker in workers:
@@ -411,7 +429,26 @@ def test_teardown_late_frames(stim):
             stim.frame(worker, data, not_before=20, gap=rng.randint(0, 30), job=tag, seq=seq, retx_timeout=2000,
                        retx_max=2)
     stim.drain()
+
+    # the freed range serves a new job at once
+    again = dict(job, epoch=4, group=0x1A0)
+    stim.create(tag + 1, again)
+    stim.start()
+    chunk_traffic(stim, tag + 1, again, workers, chunks=2,
+                  values_of=lambda worker, seq: [random_fp32(rng) for _ in range(64)], start=20)
+    stim.drain()
     stim.final_reads()
+
+    def post(checks, result):
+        records = [record for model in result["models"] for record in model.teardowns]
+        for record in records:
+            print(f"teardown: job {record['job']} ended {record['done'] - record['command']} cycles after the "
+                  f"command ({'seen' if record['seen'] else 'not seen'} in JOB_DOWN)")
+        checks.check(len(records) == 1 and records[0]["seen"], "teardown: end of the teardown not seen")
+        checks.check(all(record["done"] - record["command"] <= bm.TEARDOWN_CYCLES for record in records),
+                     "teardown took more than 4,096 cycles")
+
+    stim.post_checks.append(post)
 
 
 def test_rank_leaves(stim):
@@ -448,6 +485,574 @@ def test_rank_leaves(stim):
     stim.final_reads()
 
 
+# TARGET TESTS
+
+CLOCK_HZ = 575e6
+PORT_RATE = 400e9
+PEAK_LIMIT_BEATS = 32
+
+
+def reads_of(result, addr):
+    """(cycle, data) of every read of addr in the run."""
+    out = []
+    for segment in result["segments"]:
+        for event in segment["events"]:
+            if event[2] in ("read", "poll") and event[3] == addr:
+                out.append((event[0], event[4]))
+    return out
+
+
+def frame_bytes(stim, index):
+    beats = stim.frames[index]["beats"]
+    return 128 * (len(beats) - 1) + beats[-1][1].bit_length()
+
+
+def check_no_drops(checks, result, label):
+    for model in result["models"]:
+        for port in range(4):
+            checks.check(not any(model.drops[port]), f"{label}: port {port} dropped frames "
+                         f"{model.drops[port][1:]}")
+        for job in range(model.jobs):
+            drops = model.counters[job][rm.COUNTER_KINDS.index("DROPS")][1]
+            checks.check(drops == 0, f"{label}: job {job} counted {drops} decision drops")
+
+
+def check_port_rate(checks, stim, result, label, ports=range(4)):
+    """Offered and carried rate per port from the tlast times of its frames."""
+    for port in ports:
+        times = []
+        for segment in result["segments"]:
+            for event in segment["events"]:
+                if event[2] == "frame" and event[3] == port:
+                    times.append((event[0], frame_bytes(stim, event[4])))
+        if not checks.check(len(times) > 1, f"{label}: port {port} carried no traffic"):
+            continue
+        span = times[-1][0] - times[0][0]
+        bits = 8 * sum(size for _, size in times[1:])
+        rate = bits * CLOCK_HZ / span
+        print(f"{label}: port {port} carried {rate / 1e9:.1f} Gb/s over {span} cycles ({len(times)} frames)")
+        checks.check(rate >= PORT_RATE, f"{label}: port {port} carried {rate / 1e9:.1f} Gb/s, below 400 Gb/s")
+
+
+def check_payload_peaks(checks, result, label):
+    for port in range(4):
+        peaks = reads_of(result, rm.DROP_BASE + rm.DROP_PORT_STRIDE * port + rm.PAYLOAD_PEAK)
+        if not checks.check(bool(peaks), f"{label}: PAYLOAD_PEAK of port {port} was not read"):
+            continue
+        peak = peaks[-1][1]
+        print(f"{label}: port {port} payload buffer peak {peak} beats ({peak * 128} bytes)")
+        checks.check(peak < PEAK_LIMIT_BEATS, f"{label}: port {port} payload peak {peak} beats, "
+                     f"not under {PEAK_LIMIT_BEATS} (4 KB)")
+
+
+def bf16_job(tag, members, base, rng_range, out_port):
+    job = fp32_job(None, tag, members=members, count=512, out_port=out_port, in_type=fr.TYPE_BF16,
+                   out_type=fr.TYPE_BF16, rng_range=rng_range)
+    job["base"] = base
+    return job
+
+
+def test_throughput_bf16(stim, aligned=False):
+    """Every port offers 512-element BF16 frames at 400 Gb/s to 16-member groups."""
+    rng = stim.random
+    stim.configure_engine()
+    jobs = []
+    for tag in range(8):
+        job = bf16_job(tag, 16, 32 * tag, 16, tag % 4)
+        stim.create(tag, job)
+        jobs.append((tag, job))
+    for port in range(4):
+        stim.write(rm.DROP_BASE + rm.DROP_PORT_STRIDE * port + rm.PAYLOAD_PEAK, 0)
+    stim.start()
+    workers = [stim.worker(rank, port=rank % 4) for rank in range(16)]
+    for tag, job in jobs:
+        for worker in workers:
+            stim.groups.append((job["group"], worker["id"]))
+
+    chunks = 24
+    rounds = [(tag, seq) for seq in range(chunks) for tag in range(8)]
+    # Each port works through the rounds two at a time. In a shared block every port sends the same
+    # ranks in the same order, so four frames of one round reach one line in one cycle; otherwise
+    # each port shuffles its own eight frames.
+    plan = {port: [] for port in range(4)}
+    for start in range(0, len(rounds), 2):
+        block = rounds[start:start + 2]
+        shared = aligned or rng.random() < 0.4
+        order = [(round_index, slot) for round_index in range(len(block)) for slot in range(4)]
+        if shared:
+            rng.shuffle(order)
+        for port in range(4):
+            local = list(order)
+            if not shared:
+                rng.shuffle(local)
+            for round_index, slot in local:
+                tag, seq = block[round_index]
+                plan[port].append((tag, seq, workers[port + 4 * slot]))
+
+    pace = stim.plusargs.setdefault("pace", 1253)
+    timed = []
+    for port in range(4):
+        for index, (tag, seq, worker) in enumerate(plan[port]):
+            timed.append((index * pace // 100, port, tag, seq, worker))
+    timed.sort(key=lambda item: (item[0], item[1]))
+    for start, port, tag, seq, worker in timed:
+        job = dict(jobs)[tag]
+        data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, fr.TYPE_BF16, fr.OP_SUM,
+                               [random_bf16(rng) for _ in range(512)])
+        stim.frame(worker, data, not_before=max(start - 20, 0), job=tag, seq=seq,
+                   wait_seq=seq - job["range"] if seq >= job["range"] else -1)
+    stim.drain()
+    for port in range(4):
+        stim.read(rm.DROP_BASE + rm.DROP_PORT_STRIDE * port + rm.PAYLOAD_PEAK)
+    stim.final_reads()
+    if aligned:
+        stim.plusargs.update(offset0=0, offset1=6, offset2=0, offset3=6)
+    label = "throughput aligned" if aligned else "throughput"
+
+    def post(checks, result):
+        check_no_drops(checks, result, label)
+        check_payload_peaks(checks, result, label)
+        check_port_rate(checks, stim, result, label)
+        results = sum(1 for model in result["models"] for item in model.egress if item["kind"] == "result")
+        checks.check(results == len(rounds), f"{label}: model completed {results} of {len(rounds)} rounds")
+        groups = sum(model.four_port_groups for model in result["models"])
+        print(f"{label}: {groups} groups took one frame from each of the four ports")
+        if not aligned:
+            checks.check(groups > 0, f"{label}: no window saw all four ports on one line")
+        stalls = sum(figures["stall"] for figures in result["tail"].get("ports", {}).values())
+        print(f"{label}: {stalls} ingress stall cycles over all ports")
+
+    stim.post_checks.append(post)
+
+
+def test_throughput_bf16_aligned(stim):
+    test_throughput_bf16(stim, aligned=True)
+
+
+def test_latency_four_ports(stim):
+    """Four rounds complete in one cycle, each sending its result on its own port."""
+    rng = stim.random
+    stim.configure_engine()
+    jobs = {}
+    for tag in range(4):
+        jobs[tag] = fp32_job(stim, tag, members=4, count=512, out_port=tag, rng_range=4)
+        stim.create(tag, jobs[tag])
+    stim.start()
+    workers = [stim.worker(rank, port=rank) for rank in range(4)]
+    for tag in range(4):
+        for worker in workers:
+            stim.groups.append((jobs[tag]["group"], worker["id"]))
+    batches = 8
+    for seq in range(batches):
+        for worker in workers:
+            port = worker["port"]
+            # each port's last frame of a batch completes the job that sends on that port
+            for step in range(1, 5):
+                tag = (port + step) % 4
+                data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, 0, 0, [random_fp32(rng) for _ in range(512)])
+                stim.frame(worker, data, not_before=300 * seq + 24 * step, job=tag, seq=seq)
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(align=24)
+
+    def post(checks, result):
+        latencies = result["latencies"]
+        checks.check(len(latencies) == 4 * batches, f"latency: {len(latencies)} of {4 * batches} results timed")
+        triggers = Counter(item["trigger"] for model in result["models"] for item in model.egress
+                           if item["kind"] == "result")
+        together = sum(1 for count in triggers.values() if count == 4)
+        print(f"latency: {together} of {batches} batches completed four rounds in one cycle, "
+              f"worst latency {max(latencies) if latencies else 'none'} cycles")
+        checks.check(together == batches, f"latency: only {together} of {batches} batches completed together")
+
+    stim.post_checks.append(post)
+
+
+def test_retransmit_after_completion(stim):
+    """Retransmissions after completion get REPLAY, stale ones are dropped."""
+    rng = stim.random
+    stim.configure_engine()
+    tag = 3
+    job = fp32_job(stim, tag, members=4, count=100, out_port=1, rng_range=2)
+    stim.create(tag, job)
+    stim.start()
+    workers = [stim.worker(0, port=0), stim.worker(1, port=1, ipv6=1, vlan=0x2005), stim.worker(2, port=2),
+               stim.worker(3, port=0, vlan=0x0042)]
+    values = {}
+
+    def value_of(worker, seq):
+        values[(worker["id"], seq)] = [random_fp32(rng) for _ in range(job["count"])]
+        return values[(worker["id"], seq)]
+
+    chunk_traffic(stim, tag, job, workers, chunks=6, values_of=value_of)
+    stim.drain()
+
+    def again(worker, seq, not_before):
+        data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, 0, 0, values[(worker["id"], seq)])
+        stim.frame(worker, data, not_before=not_before, job=tag, seq=seq)
+
+    # replays of both held rounds, then a retransmission of a round whose slot has moved on
+    stim.start()
+    again(workers[1], 5, 10)
+    again(workers[2], 4, 40)
+    again(workers[0], 3, 80)
+    stim.drain()
+
+    # a replay of chunk 4 while chunk 6 accumulates in the same slot
+    stim.start()
+    for worker in workers[:3]:
+        data = fr.worker_frame(worker, ENGINE, 0, tag, 1, 6, 0, 0, [random_fp32(rng) for _ in range(job["count"])])
+        stim.frame(worker, data, not_before=10 + 10 * worker["id"], job=tag, seq=6, retx_timeout=3000, retx_max=1)
+    again(workers[3], 4, 100)
+    data = fr.worker_frame(workers[3], ENGINE, 0, tag, 1, 6, 0, 0, [random_fp32(rng) for _ in range(job["count"])])
+    stim.frame(workers[3], data, not_before=200, job=tag, seq=6)
+    again(workers[1], 5, 300)
+    stim.drain()
+    stim.final_reads()
+
+    def post(checks, result):
+        kinds = Counter(item["kind"] for model in result["models"] for item in model.egress)
+        checks.check(kinds["replay"] == 4, f"retransmit: model predicted {kinds['replay']} replays, expected 4")
+        replays = [seen for segment in result["segments"] for seen in segment["egress"]
+                   if (fr.parse_agg(seen["bytes"]) or {}).get("flags", 0) & fr.FLAG_REPLAY]
+        checks.check(len(replays) == 4, f"retransmit: {len(replays)} REPLAY frames seen, expected 4")
+
+    stim.post_checks.append(post)
+
+
+def test_inner_parent_lost(stim):
+    """The parent's first result is lost. A member's retransmission makes the engine resend the
+    partial up, and the parent's answer to it goes down to the group once."""
+    rng = stim.random
+    stim.configure_engine()
+    tag = 6
+    workers = [stim.worker(0, port=0), stim.worker(1, port=1), stim.worker(2, port=3, ipv6=1)]
+    parent = stim.worker(9, port=2)
+    job = fp32_job(stim, tag, members=3, count=64, out_port=2, rng_range=4, inner=1, parent_tag=tag,
+                   parent_rank=9, parent_port=parent["tuser"], parent_epoch=3, par_mac=0x02CC00000009,
+                   par_ip=0x0A0000FE, par_udp=7400)
+    stim.create(tag, job)
+    stim.start()
+    for worker in workers:
+        stim.groups.append((job["group"], worker["id"]))
+    chunks = 4
+    for seq in range(chunks):
+        for worker in workers:
+            data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, 0, 0, [random_fp32(rng) for _ in range(64)])
+            # only rank 0 retransmits chunk 0, so exactly one resend-up is due
+            retx = 900 if seq == 0 and worker["rank"] == 0 else 0
+            stim.frame(worker, data, not_before=100 + 200 * seq, gap=rng.randint(0, 10), job=tag, seq=seq,
+                       retx_timeout=retx, retx_max=2 if retx else 0)
+        # the parent answers the first partial, except for chunk 0 where that answer is lost
+        answer = fr.worker_frame(parent, ENGINE, fr.FLAG_RESULT, tag, 3, seq, 0, 0,
+                                 [random_fp32(rng) for _ in range(64)])
+        stim.frame(parent, answer, not_before=0, job=tag, seq=seq, wait_seq=seq,
+                   wait_partials=2 if seq == 0 else 1)
+    stim.drain()
+    stim.final_reads()
+
+    def post(checks, result):
+        seen = Counter()
+        for segment in result["segments"]:
+            for frame in segment["egress"]:
+                fields = fr.parse_agg(frame["bytes"]) or {}
+                if fields.get("flags", 0) & fr.FLAG_PARTIAL:
+                    seen[("up", fields["seq"])] += 1
+                elif fields.get("flags", 0) & fr.FLAG_RESULT and frame["tuser"] >> 24 & 1:
+                    seen[("down", fields["seq"])] += 1
+        print(f"inner node: partials up {[seen[('up', seq)] for seq in range(chunks)]}, "
+              f"results down {[seen[('down', seq)] for seq in range(chunks)]} by chunk")
+        checks.check(seen[("up", 0)] == 2, f"inner node: chunk 0 went up {seen[('up', 0)]} times, expected 2")
+        for seq in range(chunks):
+            checks.check(seen[("down", seq)] == 1, f"inner node: chunk {seq} went down {seen[('down', seq)]} times")
+
+    stim.post_checks.append(post)
+
+
+def test_sequence_wrap(stim):
+    """A range-12 job runs from sequence 2^32 - 12 across the wrap over a lossy link."""
+    rng = stim.random
+    stim.configure_engine()
+    tag = 11
+    job = fp32_job(stim, tag, members=3, count=32, out_port=3, rng_range=12, base=100)
+    stim.create(tag, job)
+    stim.start()
+    workers = [stim.worker(rank, port=rank) for rank in range(3)]
+    for worker in workers:
+        stim.groups.append((job["group"], worker["id"]))
+    first = (1 << 32) - 12
+    sequences = [(first + k) & 0xFFFFFFFF for k in range(36)]
+    for index, seq in enumerate(sequences):
+        # wait for the previous round of the same slot; sequence 0 waits for the last one before the wrap
+        earlier = [s for s in sequences[:index] if s % 12 == seq % 12]
+        wait = 0xFFFFFFFF if seq == 0 else earlier[-1] if earlier else -1
+        for worker in workers:
+            data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, 0, 0, [random_fp32(rng) for _ in range(32)])
+            stim.frame(worker, data, not_before=100, gap=rng.randint(0, 20), wait_seq=wait, job=tag, seq=seq,
+                       retx_timeout=1500, retx_max=3, drop_mask=1 if rng.random() < 0.05 else 0)
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(result_drop=60)
+
+    def post(checks, result):
+        done = {fr.parse_agg(item["bytes"])["seq"] for model in result["models"]
+                for item in model.egress if item["kind"] == "result"}
+        missing = [seq for seq in sequences if seq not in done]
+        checks.check(not missing, f"wrap: no result for sequences {missing[:6]}")
+
+    stim.post_checks.append(post)
+
+
+def test_reconfig_live(stim, commits=200):
+    """Random commits on other jobs while eight jobs run. The same traffic runs a second time
+    without the commits, and the two runs' ingress stall cycles are compared."""
+    rng = stim.random
+    stim.configure_engine()
+    running = {}
+    for tag in range(8):
+        running[tag] = fp32_job(stim, tag, members=4, count=32, out_port=tag % 4, rng_range=8, base=16 * tag)
+        stim.create(tag, running[tag])
+    setup = list(stim.ops)
+    stim.start()
+    workers = [stim.worker(rank, port=rank) for rank in range(4)]
+    for tag, job in running.items():
+        for worker in workers:
+            stim.groups.append((job["group"], worker["id"]))
+
+    # Two-beat frames every 4.2 cycles on each port come close to the admission limit of one
+    # frame a cycle over all ports.
+    pace = 420
+    frames_per_port = 4000
+    for index in range(frames_per_port):
+        tag, seq = index % 8, index // 8
+        job = running[tag]
+        for worker in workers:
+            data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, 0, 0, [random_fp32(rng) for _ in range(32)])
+            stim.frame(worker, data, not_before=max(index * pace // 100 - 20, 0), job=tag, seq=seq,
+                       wait_seq=seq - job["range"] if seq >= job["range"] else -1)
+    stim.plusargs.update(pace=pace, axil_delay=0, watchdog=400000)
+    traffic_start = len(stim.ops)
+
+    # COMMITS ON OTHER JOBS
+    # Other jobs carry the largest TIMEOUT, so slots released by a MODIFY stay pending for the
+    # whole run and every PENDING or OVERLAP outcome is decided without a race against the release.
+    shadow = {name: None for name in rm.SHADOW_NAMES}
+    live = {}
+    pending = {}
+    owned_running = set(range(0, 128))
+    next_tag = [8]
+    teardowns = []
+
+    def write_shadow(entry):
+        for name, value in rm.shadow_values(entry).items():
+            if shadow[name] != value:
+                stim.write(name, value)
+                shadow[name] = value
+
+    def owned(exclude):
+        slots = set(owned_running)
+        for tag, entry in live.items():
+            if tag != exclude:
+                slots |= set(range(entry["base"], entry["base"] + entry["range"]))
+        for tag, slots_pending in pending.items():
+            if tag != exclude:
+                slots |= slots_pending
+        return slots
+
+    def other_entry(base, size, epoch):
+        return dict(fp32_job(stim, 0, members=rng.randint(1, 6), count=rng.choice([16, 64, 512]),
+                             out_port=rng.randint(0, 3), rng_range=size), base=base, epoch=epoch,
+                    timeout=0xFFFF, group=0x300 + rng.randint(0, 255))
+
+    def create(tag, base, size):
+        entry = other_entry(base, size, 1)
+        write_shadow(entry)
+        stim.command(rm.CMD_CREATE, tag)
+        span = set(range(base, base + size))
+        if tag not in live and base + size <= 1024 and not owned(tag) & span:
+            live[tag] = entry
+            pending.pop(tag, None)
+
+    made = 0
+    while made < commits:
+        pick = rng.random()
+        free_tags = [tag for tag in range(8, 64) if tag not in live]
+        if pick < 0.35 or not live:
+            tag = rng.choice(free_tags) if rng.random() < 0.9 or not live else rng.choice(list(live))
+            if rng.random() < 0.2:
+                base = rng.randint(0, 120)  # overlaps a running job
+            else:
+                base = rng.randint(128, 1000)
+            size = rng.choice([1, 2, 4, 8, 16, 24])
+            if rng.random() < 0.05:
+                size = 1030 - base  # past the last slot
+            create(tag, base, size)
+        elif pick < 0.6:
+            tag = rng.choice(list(live))
+            entry = dict(live[tag])
+            newer = rng.random() < 0.85
+            entry["epoch"] = (entry["epoch"] + (1 if newer else 0)) & 0xFFFF
+            entry["members"] = rng.randint(1, 0xFF)
+            move = rng.random() < 0.4
+            if move:
+                entry["base"] = rng.randint(0, 1000)
+                entry["range"] = rng.choice([1, 4, 8])
+            write_shadow(entry)
+            stim.command(rm.CMD_MODIFY, tag)
+            old = live[tag]
+            span = set(range(entry["base"], entry["base"] + entry["range"]))
+            changed = (entry["base"], entry["range"]) != (old["base"], old["range"])
+            ok = newer and entry["base"] + entry["range"] <= 1024 and not (changed and pending.get(tag)) \
+                and not owned(tag) & span
+            if ok:
+                left = set(range(old["base"], old["base"] + old["range"])) - span
+                if left:
+                    pending[tag] = pending.get(tag, set()) | left
+                live[tag] = entry
+        elif pick < 0.8:
+            tag = rng.choice(list(live)) if rng.random() < 0.9 else rng.choice(free_tags)
+            stim.command(rm.CMD_TEARDOWN, tag)
+            if tag in live:
+                entry = live.pop(tag)
+                pending.pop(tag, None)
+                bit = 1 << (tag % 32)
+                name = "JOB_DOWN_LO" if tag < 32 else "JOB_DOWN_HI"
+                stim.ops.append(("P", rm.GLOBAL_REGS[name], bit, 0))
+                stim.read("INT_STATUS")
+                stim.write("INT_STATUS", rm.INT_TEARDOWN_DONE)
+                teardowns.append(tag)
+                # the freed range is taken again at once
+                made += 1
+                if made < commits:
+                    create(rng.choice([t for t in range(8, 64) if t not in live]), entry["base"], entry["range"])
+        elif pick < 0.9:
+            # LOAD and unknown commands come on top of the counted commits
+            made -= 1
+            tag = rng.choice(list(live)) if rng.random() < 0.85 else rng.randint(8, 63)
+            stim.write("CMD", rm.CMD_LOAD | tag << 16)
+            stim.ops.append(("P", rm.GLOBAL_REGS["CMD_STATUS"], 0x80000000, 0))
+            stim.read("CMD_STATUS")
+            if tag in live:
+                for name, value in rm.shadow_values(live[tag]).items():
+                    shadow[name] = value
+            else:
+                # what LOAD of a free job leaves in the shadow is not specified, so write it all again
+                shadow = dict.fromkeys(shadow)
+        else:
+            made -= 1
+            stim.write("CMD", rng.choice([0, 5, 6, 7]) | rng.randint(8, 63) << 16)
+            stim.ops.append(("P", rm.GLOBAL_REGS["CMD_STATUS"], 0x80000000, 0))
+            stim.read("CMD_STATUS")
+        made += 1
+    commit_ops = stim.ops[traffic_start:]
+    stim.drain()
+    stim.final_reads()
+    tail = stim.ops[traffic_start + len(commit_ops):]
+    stim.baseline_ops = setup + [("S", 0, 0, 0)] + tail
+
+    def post(checks, result):
+        for run, outcome in (("commits", result), ("baseline", result["baseline"])):
+            results = sum(1 for model in outcome["models"] for item in model.egress
+                          if item["kind"] == "result" and (fr.parse_agg(item["bytes"]) or {}).get("job", 99) < 8)
+            checks.check(results == frames_per_port, f"reconfig {run}: {results} of {frames_per_port} rounds "
+                         "of the running jobs completed in the model")
+            check_no_drops(checks, outcome, f"reconfig {run}")
+        outcomes = Counter(code for model in result["models"] for _, opcode, job, code in model.cmd_results
+                           if job >= 8 and opcode in (1, 2, 3))
+        names = ["OK", "EXISTS", "NO_JOB", "OVERLAP", "CONFIG", "EPOCH", "PENDING", "BAD_CMD"]
+        decided = sum(outcomes.values())
+        checks.check(decided == commits, f"reconfig: {decided} commits decided, {commits} intended")
+        last_commit = max(cycle for model in result["models"] for cycle, opcode, _, _ in model.cmd_results
+                          if opcode in (1, 2, 3))
+        last_frame = max(event[0] for segment in result["segments"] for event in segment["events"]
+                         if event[2] == "frame")
+        print(f"reconfig: last commit at cycle {last_commit}, last frame at cycle {last_frame}")
+        checks.check(last_frame > last_commit, "reconfig: traffic ended before the commits")
+        print("reconfig: commit outcomes " + ", ".join(f"{names[code]} {count}"
+                                                       for code, count in sorted(outcomes.items())))
+        for code in (0, 1, 2, 3, 4, 5, 6):
+            checks.check(outcomes[code] > 0, f"reconfig: no commit ended {names[code]}")
+        stalls = sum(figures["stall"] for figures in result["tail"].get("ports", {}).values())
+        base = sum(figures["stall"] for figures in result["baseline"]["tail"].get("ports", {}).values())
+        print(f"reconfig: ingress stall cycles {stalls} with commits, {base} without")
+        checks.check(stalls <= base, f"reconfig: commits added {stalls - base} ingress stall cycles")
+        records = [record for model in result["models"] for record in model.teardowns]
+        checks.check(len(records) == len(teardowns), f"reconfig: {len(records)} teardowns, {len(teardowns)} sent")
+        worst = 0
+        for record in records:
+            checks.check(record["seen"], f"reconfig: teardown of job {record['job']} not seen to end in "
+                         f"{bm.TEARDOWN_CYCLES} cycles")
+            if record["done"] is not None:
+                worst = max(worst, record["done"] - record["command"])
+        print(f"reconfig: {len(records)} teardowns ended within {worst} cycles of the command")
+        checks.check(worst <= bm.TEARDOWN_CYCLES, f"reconfig: a teardown took {worst} cycles")
+
+    stim.post_checks.append(post)
+
+
+def test_round_timeout(stim):
+    """A round with a missing member is reported once, and a job with TIMEOUT 0 never is."""
+    rng = stim.random
+    stim.configure_engine()
+    aged = fp32_job(stim, 21, members=3, count=16, out_port=0, rng_range=4, timeout=1)
+    quiet = fp32_job(stim, 22, members=2, count=16, out_port=1, rng_range=4)
+    stim.create(21, aged)
+    stim.create(22, quiet)
+    stim.start()
+    workers = [stim.worker(rank, port=rank) for rank in range(3)]
+    for tag, job, senders in ((21, aged, workers[:2]), (22, quiet, workers[:1])):
+        for worker in workers[:len(senders) + 1]:
+            stim.groups.append((job["group"], worker["id"]))
+        for worker in senders:
+            data = fr.worker_frame(worker, ENGINE, 0, tag, 1, 0, 0, 0, [random_fp32(rng) for _ in range(16)])
+            stim.frame(worker, data, not_before=10, job=tag, seq=0)
+    # a round of the aged job that completes in time is not reported
+    for worker in workers:
+        data = fr.worker_frame(worker, ENGINE, 0, 21, 1, 1, 0, 0, [random_fp32(rng) for _ in range(16)])
+        stim.frame(worker, data, not_before=40, job=21, seq=1)
+
+    # past the whole window of the first report, then long enough for a second one
+    stim.delay(11000)
+    stim.read("TIMEOUT_EVENT")
+    stim.read("INT_STATUS")
+    stim.read(rm.job_counter(21, "TIMEOUTS"))
+    stim.write("TIMEOUT_POP", 1)
+    stim.read("TIMEOUT_EVENT")
+    stim.write("INT_STATUS", rm.INT_TIMEOUT)
+    stim.delay(11000)
+    stim.read("TIMEOUT_EVENT")
+    stim.read("INT_STATUS")
+    stim.read("TIMEOUT_LOST")
+    stim.read(rm.job_counter(21, "TIMEOUTS"))
+    stim.read(rm.job_counter(22, "TIMEOUTS"))
+
+    # the missing members arrive and both rounds complete
+    stim.start()
+    data = fr.worker_frame(workers[2], ENGINE, 0, 21, 1, 0, 0, 0, [random_fp32(rng) for _ in range(16)])
+    stim.frame(workers[2], data, not_before=10, job=21, seq=0)
+    data = fr.worker_frame(workers[1], ENGINE, 0, 22, 1, 0, 0, 0, [random_fp32(rng) for _ in range(16)])
+    stim.frame(workers[1], data, not_before=10, job=22, seq=0)
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(watchdog=60000)
+
+    def post(checks, result):
+        events = reads_of(result, rm.GLOBAL_REGS["TIMEOUT_EVENT"])
+        status = reads_of(result, rm.GLOBAL_REGS["INT_STATUS"])
+        counts = reads_of(result, rm.job_counter(21, "TIMEOUTS"))
+        print(f"timeout: TIMEOUT_EVENT reads {[hex(data) for _, data in events]}, TIMEOUTS of job 21 "
+              f"{[data for _, data in counts]}")
+        expected = 1 << 31 | 21 << 16 | aged["base"]
+        checks.check(len(events) == 3 and events[0][1] == expected and events[1][1] == 0 and events[2][1] == 0,
+                     f"timeout: event queue read {[hex(data) for _, data in events]}, expected "
+                     f"{hex(expected)} once")
+        checks.check(len(status) >= 2 and status[0][1] & rm.INT_TIMEOUT and not status[1][1] & rm.INT_TIMEOUT,
+                     "timeout: INT_STATUS.TIMEOUT not set once")
+        checks.check([data for _, data in counts][:2] == [1, 1], "timeout: TIMEOUTS of job 21 not exactly 1")
+
+    stim.post_checks.append(post)
+
+
 TESTS = {
     "fp32_single_port": test_fp32_single_port,
     "fp32_backpressure": test_fp32_backpressure,
@@ -458,6 +1063,14 @@ TESTS = {
     "lossy_replay": test_lossy_replay,
     "teardown_late_frames": test_teardown_late_frames,
     "rank_leaves": test_rank_leaves,
+    "throughput_bf16": test_throughput_bf16,
+    "throughput_bf16_aligned": test_throughput_bf16_aligned,
+    "latency_four_ports": test_latency_four_ports,
+    "reconfig_live": test_reconfig_live,
+    "retransmit_after_completion": test_retransmit_after_completion,
+    "inner_parent_lost": test_inner_parent_lost,
+    "sequence_wrap": test_sequence_wrap,
+    "round_timeout": test_round_timeout,
 }
 
 
@@ -509,6 +1122,9 @@ def read_log(path):
                 segments.append({"events": [], "egress": [], "irq": [], "cut": False})
             elif kind == "T":
                 tail["unresolved"] = int(parts[1])
+            elif kind == "B":
+                tail.setdefault("ports", {})[int(parts[1])] = {"stall": int(parts[2]), "beats": int(parts[3]),
+                                                              "frames": int(parts[4])}
             elif kind == "U":
                 tail.setdefault("unresolved_keys", []).append(parts[1:])
             elif kind == "C":
@@ -523,6 +1139,7 @@ def run_model(stim, segment, checks, label):
     model = bm.Model()
     for event in sorted(segment["events"], key=lambda item: (item[0], item[1], item[3] if item[2] == "frame" else 0)):
         cycle, _, kind = event[:3]
+        model.advance(cycle)
         if kind == "frame":
             port, frame_id, tuser = event[3:]
             model.frame(cycle, port, tuser, stim.frames[frame_id]["beats"])
@@ -534,11 +1151,14 @@ def run_model(stim, segment, checks, label):
         elif kind == "read":
             addr, data, resp = event[3:]
             low, high, expected = model.read_range(addr)
-            ok = resp == expected and low <= data <= high
+            free = model.uncertain(addr)
+            ok = resp == expected and (low & ~free) <= (data & ~free) <= (high & ~free)
             checks.check(ok, f"{label}: read 0x{addr:04x} at cycle {cycle} got 0x{data:08x} resp {resp}, "
                          f"model 0x{low:08x}..0x{high:08x} resp {expected}")
+            model.observe(cycle, addr, data)
         else:
             checks.check(event[5] == 0, f"{label}: poll of 0x{event[3]:04x} got resp {event[5]}")
+            model.observe(cycle, event[3], event[4])
     return model
 
 
@@ -577,7 +1197,7 @@ def compare_egress(model, segment, checks, label, complete, latency_bound):
               f"mean {sum(latencies) / len(latencies):.1f} cycles over {len(latencies)} frames")
         if latency_bound:
             checks.check(worst <= LATENCY_TARGET, f"{label}: latency {worst} cycles exceeds {LATENCY_TARGET}")
-    return extra, missing
+    return extra, missing, latencies
 
 
 def closest(model, seen):
@@ -651,6 +1271,73 @@ def selftest(outdir):
     return 0 if checks.failed == 0 else 1
 
 
+def simulate(binary, stim, seed, outdir, name, regs, plusargs, extra_plusargs, checks):
+    """One simulation, checked against the model. Returns the segments and models, or None."""
+    log_path = os.path.join(outdir, f"{name}.log")
+    command = [binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2", f"+frames={outdir}/frames.txt",
+               f"+regs={outdir}/{regs}", f"+workers={outdir}/workers.txt", f"+log={log_path}"]
+    command += [f"+{key}={value}" for key, value in plusargs.items()] + extra_plusargs
+    with open(os.path.join(outdir, f"{name}.out"), "w") as out:
+        try:
+            status = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, timeout=600).returncode
+        except subprocess.TimeoutExpired:
+            status = "timeout"
+    sim_text = open(os.path.join(outdir, f"{name}.out")).read()
+    summary = [line for line in sim_text.splitlines() if line.endswith("failed") and " passed, " in line]
+    checks.check(status == 0, f"{name}: simulation exited with {status}, see {outdir}/{name}.out")
+    if summary:
+        tb_passed, tb_failed = (int(word) for word in summary[-1].replace(",", "").split()[0:4:2])
+        checks.passed += tb_passed
+        checks.failed += tb_failed
+    else:
+        checks.check(False, f"{name}: simulation printed no summary line")
+    for line in sim_text.splitlines():
+        if "Assertion failed" in line or line.startswith("FAIL") or "%Error" in line:
+            print(f"{name}: sim: {line}")
+    if not os.path.exists(log_path):
+        checks.check(False, f"{name}: simulation wrote no log")
+        return None
+
+    segments, tail = read_log(log_path)
+    checks.check(tail.get("unresolved", -1) == stim.expect_unresolved,
+                 f"{name}: {tail.get('unresolved', 'no count of')} worker chunks never got a result or NACK")
+    for failure in tail.get("tb_failures", []):
+        print(f"{name}: testbench: {failure}")
+    checks.check(len(segments) > 0, f"{name}: log holds no traffic after reset")
+    checks.check(len(tail.get("ports", {})) == 4, f"{name}: log holds no port statistics")
+    for port, figures in sorted(tail.get("ports", {}).items()):
+        print(f"{name}: port {port}: {figures['frames']} frames, {figures['beats']} beats accepted, "
+              f"{figures['stall']} cycles with tvalid high and tready low")
+    latency_bound = plusargs.get("bp", 0) == 0
+    seen_frames = []
+    models = []
+    latencies = []
+    for index, segment in enumerate(segments):
+        label = f"{name} segment {index}"
+        model = run_model(stim, segment, checks, label)
+        models.append(model)
+        for note in model.notes:
+            print(f"{label}: model: {note}")
+        complete = not segment["cut"]
+        latencies += compare_egress(model, segment, checks, label, complete, latency_bound)[2]
+        seen_frames += [item["bytes"] for item in segment["egress"]]
+        if complete:
+            level = segment["irq"][-1][1] if segment["irq"] else 0
+            checks.check(level == model.irq(), f"{label}: irq ends at {level}, model {model.irq()}")
+            for port in range(4):
+                counts = [model.drops[port][reason] for reason in range(1, 11)]
+                if any(counts):
+                    print(f"{label}: port {port} drops by reason 1..10: {counts}")
+        for record in model.teardowns:
+            how = "seen in JOB_DOWN" if record["seen"] else "not seen, bound assumed"
+            if record["done"] is not None:
+                print(f"{label}: teardown of job {record['job']} at cycle {record['command']} ended by cycle "
+                      f"{record['done']} ({record['done'] - record['command']} cycles, {how})")
+        print(f"{label}: {len(segment['events'])} events, {len(segment['egress'])} egress frames seen, "
+              f"{len(model.egress)} predicted {dict(Counter(item['kind'] for item in model.egress))}")
+    return {"segments": segments, "models": models, "tail": tail, "frames": seen_frames, "latencies": latencies}
+
+
 def main():
     if len(sys.argv) >= 2 and sys.argv[1] == "selftest":
         return selftest(sys.argv[2] if len(sys.argv) > 2 else os.path.join(ROOT, "build", "top", "selftest"))
@@ -681,59 +1368,22 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    log_path = os.path.join(outdir, "sim.log")
     plusargs = {"watchdog": 200000}
     plusargs.update(stim.plusargs)
-    command = [binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2", f"+frames={outdir}/frames.txt",
-               f"+regs={outdir}/regs.txt", f"+workers={outdir}/workers.txt", f"+log={log_path}"]
-    command += [f"+{key}={value}" for key, value in plusargs.items()] + extra_plusargs
-    with open(os.path.join(outdir, "sim.out"), "w") as out:
-        try:
-            status = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, timeout=600).returncode
-        except subprocess.TimeoutExpired:
-            status = "timeout"
-    sim_text = open(os.path.join(outdir, "sim.out")).read()
-    summary = [line for line in sim_text.splitlines() if line.endswith("failed") and " passed, " in line]
-    checks.check(status == 0, f"simulation exited with {status}, see {outdir}/sim.out")
-    if summary:
-        tb_passed, tb_failed = (int(word) for word in summary[-1].replace(",", "").split()[0:4:2])
-        checks.passed += tb_passed
-        checks.failed += tb_failed
-    else:
-        checks.check(False, "simulation printed no summary line")
-    for line in sim_text.splitlines():
-        if "Assertion failed" in line or line.startswith("FAIL") or "%Error" in line:
-            print(f"sim: {line}")
-    if not os.path.exists(log_path):
-        checks.check(False, "simulation wrote no log")
+    result = simulate(binary, stim, seed, outdir, "sim", "regs.txt", plusargs, extra_plusargs, checks)
+    if result is None:
         print(f"{checks.passed} passed, {checks.failed} failed")
         return 1
-
-    segments, tail = read_log(log_path)
-    checks.check(tail.get("unresolved", -1) == stim.expect_unresolved,
-                 f"{tail.get('unresolved', 'no count of')} worker chunks never got a result or NACK")
-    for failure in tail.get("tb_failures", []):
-        print(f"testbench: {failure}")
-    checks.check(len(segments) > 0, "log holds no traffic after reset")
-    latency_bound = plusargs.get("bp", 0) == 0
-    seen_frames = []
-    for index, segment in enumerate(segments):
-        label = f"segment {index}"
-        model = run_model(stim, segment, checks, label)
-        for note in model.notes:
-            print(f"{label}: model: {note}")
-        complete = not segment["cut"]
-        compare_egress(model, segment, checks, label, complete, latency_bound)
-        seen_frames += [item["bytes"] for item in segment["egress"]]
-        if complete:
-            level = segment["irq"][-1][1] if segment["irq"] else 0
-            checks.check(level == model.irq(), f"{label}: irq ends at {level}, model {model.irq()}")
-            for port in range(4):
-                counts = [model.drops[port][reason] for reason in range(1, 11)]
-                if any(counts):
-                    print(f"{label}: port {port} drops by reason 1..10: {counts}")
-        print(f"{label}: {len(segment['events'])} events, {len(segment['egress'])} egress frames seen, "
-              f"{len(model.egress)} predicted {dict(Counter(item['kind'] for item in model.egress))}")
+    if stim.baseline_ops is not None:
+        baseline = simulate(binary, stim, seed, outdir, "baseline", "regs_baseline.txt", plusargs, extra_plusargs,
+                            checks)
+        if baseline is None:
+            print(f"{checks.passed} passed, {checks.failed} failed")
+            return 1
+        result["baseline"] = baseline
+    for post_check in stim.post_checks:
+        post_check(checks, result)
+    seen_frames = result["frames"] + (result["baseline"]["frames"] if "baseline" in result else [])
     tshark_check(seen_frames, outdir, checks)
 
     print(f"{checks.passed} passed, {checks.failed} failed")

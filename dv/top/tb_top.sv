@@ -111,7 +111,9 @@ module tb_top;
     int phase;
     int not_before;
     int gap;
+    int wait_kind;  // 0 none, 1 result or NACK, 2 partials seen
     int wait_seq;
+    int wait_count;
     int job;
     int seq;
     int drop_mask;
@@ -165,11 +167,11 @@ module tb_top;
     fd = $fopen(frames_path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", frames_path);
     while (!$feof(fd)) begin
-      count = $fscanf(fd, "F %d %d %d %d %d %d %d %d %d %d %d %d %d\n", id, frame.worker,
-                      frame.phase, frame.not_before, frame.gap, frame.wait_seq, frame.job,
-                      frame.seq, frame.drop_mask, frame.dup_delay, frame.retx_timeout,
-                      frame.retx_max, nbeats);
-      if (count != 13) break;
+      count = $fscanf(fd, "F %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n", id, frame.worker,
+                      frame.phase, frame.not_before, frame.gap, frame.wait_kind, frame.wait_seq,
+                      frame.wait_count, frame.job, frame.seq, frame.drop_mask, frame.dup_delay,
+                      frame.retx_timeout, frame.retx_max, nbeats);
+      if (count != 15) break;
       if (id != frames.size()) $fatal(1, "frame %0d out of order in %s", id, frames_path);
       frame.first_beat = beat_data.size();
       frame.beats = nbeats;
@@ -202,6 +204,12 @@ module tb_top;
   int port_frame[PORTS];
   int port_beat[PORTS];
   int port_idle[PORTS];
+  longint port_next_start[PORTS];  // hundredths of a cycle
+  int port_offset[PORTS];
+  longint stall_cycles[PORTS];
+  longint beats_accepted[PORTS];
+  longint frames_started[PORTS];
+  int pace;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_in
     assign s_axis_tdata[p*BEAT+:BEAT] = in_data[p];
@@ -226,6 +234,10 @@ module tb_top;
   endtask
 
   task automatic ingress_tick(int p);
+    if (!rst && in_valid[p]) begin
+      if (s_axis_tready[p]) beats_accepted[p]++;
+      else stall_cycles[p]++;
+    end
     if (rst) begin
       // a frame cut by reset is not continued
       port_frame[p] = -1;
@@ -251,7 +263,15 @@ module tb_top;
     in_valid[p] <= 1'b0;
     if (port_queue[p].size() == 0) return;
     if (align > 0 && ((cycle + 1) % align) != 0) return;
+    if (pace > 0 && longint'(cycle + 1) * 100 < port_next_start[p]) return;
     if (chance(gap_percent)) return;
+    if (pace > 0) begin
+      // A start a whole cycle late does not let the port catch up, so the offered rate never
+      // exceeds the pace. A start less late keeps its fraction.
+      if (port_next_start[p] + 100 <= longint'(cycle + 1) * 100) port_next_start[p] = longint'(cycle + 1) * 100;
+      port_next_start[p] += pace;
+    end
+    frames_started[p]++;
     port_frame[p] = port_queue[p].pop_front();
     port_beat[p] = 0;
     load_beat(p);
@@ -270,6 +290,7 @@ module tb_top;
   bit got_result[longint];
   bit got_nack[longint];
   bit gave_up[longint];
+  int partials_seen[longint];
   int unresolved = 0;
 
   function automatic longint key(int worker, int job, int seq);
@@ -293,9 +314,12 @@ module tb_top;
         continue;
       end
       if (frames[f].phase > phase || rel < frames[f].not_before || cycle < worker_ready_at[w]) continue;
-      if (frames[f].wait_seq >= 0 && !got_result.exists(key(w, frames[f].job, frames[f].wait_seq))
+      if (frames[f].wait_kind == 1 && !got_result.exists(key(w, frames[f].job, frames[f].wait_seq))
           && !got_nack.exists(key(w, frames[f].job, frames[f].wait_seq))
           && !gave_up.exists(key(w, frames[f].job, frames[f].wait_seq)))
+        continue;
+      if (frames[f].wait_kind == 2 && (!partials_seen.exists(key(w, frames[f].job, frames[f].wait_seq))
+          || partials_seen[key(w, frames[f].job, frames[f].wait_seq)] < frames[f].wait_count))
         continue;
       send_copy(f, 0);
       if (frames[f].dup_delay >= 0) begin
@@ -377,6 +401,11 @@ module tb_top;
       int w = worker_of_tuser[user[7:0]];
       if (flags & 1) got_result[key(w, job, seq)] = 1;
       if (flags & 2) got_nack[key(w, job, seq)] = 1;
+      // the parent switch model counts the partials and resend-ups that reach it
+      if (flags & 32) begin
+        if (partials_seen.exists(key(w, job, seq))) partials_seen[key(w, job, seq)]++;
+        else partials_seen[key(w, job, seq)] = 1;
+      end
     end
   endtask
 
@@ -550,6 +579,7 @@ module tb_top;
       "S": begin
         phase++;
         phase_start = cycle;
+        for (int p = 0; p < PORTS; p++) port_next_start[p] = longint'(cycle + port_offset[p]) * 100;
         reg_pc++;
       end
       "Q": begin
@@ -609,6 +639,8 @@ module tb_top;
     if (rst && !rst_next) cycle <= 0;
 
     if (finished) begin
+      for (int p = 0; p < PORTS; p++)
+        $fdisplay(log_fd, "B %0d %0d %0d %0d", p, stall_cycles[p], beats_accepted[p], frames_started[p]);
       $fdisplay(log_fd, "T %0d %0d", unresolved, abs_cycle);
       $fclose(log_fd);
       $display("%0d passed, %0d failed", checks_passed, checks_failed);
@@ -637,6 +669,9 @@ module tb_top;
     if (!$value$plusargs("quiet=%d", quiet_cycles)) quiet_cycles = 300;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 200000;
     if (!$value$plusargs("align=%d", align)) align = 0;
+    if (!$value$plusargs("pace=%d", pace)) pace = 0;
+    for (int p = 0; p < PORTS; p++)
+      if (!$value$plusargs($sformatf("offset%0d=%%d", p), port_offset[p])) port_offset[p] = 0;
     log_fd = $fopen(log_path, "w");
     if (log_fd == 0) $fatal(1, "cannot open %s", log_path);
     load_files();
@@ -650,6 +685,10 @@ module tb_top;
       port_frame[p] = -1;
       port_beat[p] = 0;
       port_idle[p] = 0;
+      port_next_start[p] = 0;
+      stall_cycles[p] = 0;
+      beats_accepted[p] = 0;
+      frames_started[p] = 0;
     end
     foreach (worker_next[w]) begin
       worker_next[w] = 0;
