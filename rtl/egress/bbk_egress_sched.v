@@ -89,7 +89,10 @@ module bbk_egress_sched #(
   output wire rel_valid;
   output wire [INDEX_W-1:0] rel_index;
 
-  integer j;
+  integer empty_job;
+  integer pick;
+  integer reset_job;
+  integer update_job;
 
   function [LINK_ADDR_W-1:0] link_addr;
     input [ID_W-1:0] id;
@@ -302,13 +305,13 @@ module bbk_egress_sched #(
     if (rst) begin
       nonempty_reg <= {JOBS{1'b0}};
     end else begin
-      for (j = 0; j < JOBS; j = j + 1) begin
-        if (enq_go && (enq_job == j[JOB_IDX_W-1:0])) begin
-          nonempty_reg[j] <= 1'b1;
-        end else if (pop_go && pop_single && (cur_reg == j[JOB_IDX_W-1:0])) begin
-          nonempty_reg[j] <= 1'b0;
-        end else if (walk_detach && (pjob == j[JOB_IDX_W-1:0])) begin
-          nonempty_reg[j] <= 1'b0;
+      for (empty_job = 0; empty_job < JOBS; empty_job = empty_job + 1) begin
+        if (enq_go && (enq_job == empty_job[JOB_IDX_W-1:0])) begin
+          nonempty_reg[empty_job] <= 1'b1;
+        end else if (pop_go && pop_single && (cur_reg == empty_job[JOB_IDX_W-1:0])) begin
+          nonempty_reg[empty_job] <= 1'b0;
+        end else if (walk_detach && (pjob == empty_job[JOB_IDX_W-1:0])) begin
+          nonempty_reg[empty_job] <= 1'b0;
         end
       end
     end
@@ -361,13 +364,13 @@ module bbk_egress_sched #(
     pick_upper = 1'b0;
     pick_job = {JOB_IDX_W{1'b0}};
     pick_upper_job = {JOB_IDX_W{1'b0}};
-    for (j = JOBS - 1; j >= 0; j = j - 1) begin
-      if (nonempty_reg[j]) begin
+    for (pick = JOBS - 1; pick >= 0; pick = pick - 1) begin
+      if (nonempty_reg[pick]) begin
         pick_found = 1'b1;
-        pick_job   = j[JOB_IDX_W-1:0];
-        if (j[JOB_IDX_W-1:0] >= pointer_reg) begin
+        pick_job   = pick[JOB_IDX_W-1:0];
+        if (pick[JOB_IDX_W-1:0] >= pointer_reg) begin
           pick_upper = 1'b1;
-          pick_upper_job = j[JOB_IDX_W-1:0];
+          pick_upper_job = pick[JOB_IDX_W-1:0];
         end
       end
     end
@@ -391,17 +394,17 @@ module bbk_egress_sched #(
 
   always @(posedge clk) begin
     if (rst) begin
-      for (j = 0; j < JOBS; j = j + 1) begin
-        deficit_reg[j] <= {DEF_W{1'b0}};
+      for (reset_job = 0; reset_job < JOBS; reset_job = reset_job + 1) begin
+        deficit_reg[reset_job] <= {DEF_W{1'b0}};
       end
     end else begin
-      for (j = 0; j < JOBS; j = j + 1) begin
-        if (walk_detach && (pjob == j[JOB_IDX_W-1:0])) begin
-          deficit_reg[j] <= {DEF_W{1'b0}};
-        end else if (turn_start && (pick_job == j[JOB_IDX_W-1:0])) begin
-          deficit_reg[j] <= (pick_quantum == {QUANTUM_W{1'b0}}) ? {DEF_W{1'b0}} : pick_deficit;
-        end else if (cost_go && (cur_reg == j[JOB_IDX_W-1:0])) begin
-          deficit_reg[j] <= nonempty_reg[j] ? cost_deficit : {DEF_W{1'b0}};
+      for (update_job = 0; update_job < JOBS; update_job = update_job + 1) begin
+        if (walk_detach && (pjob == update_job[JOB_IDX_W-1:0])) begin
+          deficit_reg[update_job] <= {DEF_W{1'b0}};
+        end else if (turn_start && (pick_job == update_job[JOB_IDX_W-1:0])) begin
+          deficit_reg[update_job] <= (pick_quantum == {QUANTUM_W{1'b0}}) ? {DEF_W{1'b0}} : pick_deficit;
+        end else if (cost_go && (cur_reg == update_job[JOB_IDX_W-1:0])) begin
+          deficit_reg[update_job] <= nonempty_reg[update_job] ? cost_deficit : {DEF_W{1'b0}};
         end
       end
     end

@@ -185,7 +185,16 @@ module bbk_result_builder #(
   output wire [INDEX_W-1:0] rel_index;
   output wire answer_wait;
 
-  integer k;
+  integer word;
+  integer stage;
+  integer byte_index;
+  integer group;
+  integer group_reg_index;
+  integer group_index;
+  integer mac_byte;
+  integer ip6_byte;
+  integer ip4_byte;
+  integer seq_byte;
 
   reg [3:0] state_reg;
   reg frame_reg;
@@ -392,8 +401,8 @@ module bbk_result_builder #(
 
   always @(*) begin
     addr_sum = 20'd0;
-    for (k = 0; k < 8; k = k + 1) begin
-      addr_sum = addr_sum + {4'd0, src_ip[16*k+:16]} + {4'd0, dst_ip_reg[16*k+:16]};
+    for (word = 0; word < 8; word = word + 1) begin
+      addr_sum = addr_sum + {4'd0, src_ip[16*word+:16]} + {4'd0, dst_ip_reg[16*word+:16]};
     end
   end
 
@@ -470,8 +479,8 @@ module bbk_result_builder #(
 
   always @(posedge clk) begin
     index_pipe_reg[0] <= line_in_index;
-    for (k = 1; k < CVT_OUT_LATENCY; k = k + 1) begin
-      index_pipe_reg[k] <= index_pipe_reg[k-1];
+    for (stage = 1; stage < CVT_OUT_LATENCY; stage = stage + 1) begin
+      index_pipe_reg[stage] <= index_pipe_reg[stage-1];
     end
   end
 
@@ -481,8 +490,8 @@ module bbk_result_builder #(
 
   always @(*) begin
     byte_mask = {LINE_W{1'b1}};
-    for (k = 0; k < LINE_BYTES; k = k + 1) begin
-      byte_mask[8*k+:8] = {8{~cvt_last | last_mask_reg[k]}};
+    for (byte_index = 0; byte_index < LINE_BYTES; byte_index = byte_index + 1) begin
+      byte_mask[8*byte_index+:8] = {8{~cvt_last | last_mask_reg[byte_index]}};
     end
   end
 
@@ -513,28 +522,28 @@ module bbk_result_builder #(
   reg [31:0] payload_sum_reg;
 
   always @(*) begin
-    for (k = 0; k < GROUPS; k = k + 1) begin
-      group_sum[19*k+:19] = {3'd0, wr_data[128*k+0+:8], wr_data[128*k+8+:8]} +
-          {3'd0, wr_data[128*k+16+:8], wr_data[128*k+24+:8]} +
-          {3'd0, wr_data[128*k+32+:8], wr_data[128*k+40+:8]} +
-          {3'd0, wr_data[128*k+48+:8], wr_data[128*k+56+:8]} +
-          {3'd0, wr_data[128*k+64+:8], wr_data[128*k+72+:8]} +
-          {3'd0, wr_data[128*k+80+:8], wr_data[128*k+88+:8]} +
-          {3'd0, wr_data[128*k+96+:8], wr_data[128*k+104+:8]} +
-          {3'd0, wr_data[128*k+112+:8], wr_data[128*k+120+:8]};
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      group_sum[19*group+:19] = {3'd0, wr_data[128*group+0+:8], wr_data[128*group+8+:8]} +
+          {3'd0, wr_data[128*group+16+:8], wr_data[128*group+24+:8]} +
+          {3'd0, wr_data[128*group+32+:8], wr_data[128*group+40+:8]} +
+          {3'd0, wr_data[128*group+48+:8], wr_data[128*group+56+:8]} +
+          {3'd0, wr_data[128*group+64+:8], wr_data[128*group+72+:8]} +
+          {3'd0, wr_data[128*group+80+:8], wr_data[128*group+88+:8]} +
+          {3'd0, wr_data[128*group+96+:8], wr_data[128*group+104+:8]} +
+          {3'd0, wr_data[128*group+112+:8], wr_data[128*group+120+:8]};
     end
   end
 
   always @(posedge clk) begin
-    for (k = 0; k < GROUPS; k = k + 1) begin
-      group_sum_reg[k] <= group_sum[19*k+:19];
+    for (group_reg_index = 0; group_reg_index < GROUPS; group_reg_index = group_reg_index + 1) begin
+      group_sum_reg[group_reg_index] <= group_sum[19*group_reg_index+:19];
     end
   end
 
   always @(*) begin
     line_sum = 24'd0;
-    for (k = 0; k < GROUPS; k = k + 1) begin
-      line_sum = line_sum + {5'd0, group_sum_reg[k]};
+    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+      line_sum = line_sum + {5'd0, group_sum_reg[group_index]};
     end
   end
 
@@ -575,13 +584,15 @@ module bbk_result_builder #(
 
   always @(*) begin
     header = {HDR_W{1'b0}};
+    ip6_byte = 0;
+    ip4_byte = 0;
     ether_at = vlan_reg ? 16 : 12;
     ip_at = ether_at + 2;
     udp_at = ip_at + (ipv6_reg ? 40 : 20);
     agg_at = udp_at + 8;
-    for (k = 0; k < 6; k = k + 1) begin
-      header[8*k+:8] = dst_mac_reg[8*(5-k)+:8];
-      header[8*(6+k)+:8] = cfg_mac[8*(5-k)+:8];
+    for (mac_byte = 0; mac_byte < 6; mac_byte = mac_byte + 1) begin
+      header[8*mac_byte+:8] = dst_mac_reg[8*(5-mac_byte)+:8];
+      header[8*(6+mac_byte)+:8] = cfg_mac[8*(5-mac_byte)+:8];
     end
     if (vlan_reg) begin
       header[8*12+:8] = 8'h81;
@@ -598,9 +609,9 @@ module bbk_result_builder #(
       header[8*(ip_at+5)+:8] = udp_len_reg[7:0];
       header[8*(ip_at+6)+:8] = 8'd17;
       header[8*(ip_at+7)+:8] = ttl_reg;
-      for (k = 0; k < 16; k = k + 1) begin
-        header[8*(ip_at+8+k)+:8]  = cfg_ipv6[8*(15-k)+:8];
-        header[8*(ip_at+24+k)+:8] = dst_ip_reg[8*(15-k)+:8];
+      for (ip6_byte = 0; ip6_byte < 16; ip6_byte = ip6_byte + 1) begin
+        header[8*(ip_at+8+ip6_byte)+:8]  = cfg_ipv6[8*(15-ip6_byte)+:8];
+        header[8*(ip_at+24+ip6_byte)+:8] = dst_ip_reg[8*(15-ip6_byte)+:8];
       end
     end else begin
       header[8*ip_at+:8] = 8'h45;
@@ -612,9 +623,9 @@ module bbk_result_builder #(
       header[8*(ip_at+9)+:8] = 8'd17;
       header[8*(ip_at+10)+:8] = ip4_csum_reg[15:8];
       header[8*(ip_at+11)+:8] = ip4_csum_reg[7:0];
-      for (k = 0; k < 4; k = k + 1) begin
-        header[8*(ip_at+12+k)+:8] = cfg_ipv4[8*(3-k)+:8];
-        header[8*(ip_at+16+k)+:8] = dst_ip_reg[8*(3-k)+:8];
+      for (ip4_byte = 0; ip4_byte < 4; ip4_byte = ip4_byte + 1) begin
+        header[8*(ip_at+12+ip4_byte)+:8] = cfg_ipv4[8*(3-ip4_byte)+:8];
+        header[8*(ip_at+16+ip4_byte)+:8] = dst_ip_reg[8*(3-ip4_byte)+:8];
       end
     end
     header[8*udp_at+:8] = cfg_udp_port[15:8];
@@ -633,8 +644,8 @@ module bbk_result_builder #(
     header[8*(agg_at+5)+:8] = hdr_epoch_reg[7:0];
     header[8*(agg_at+6)+:8] = rank_reg;
     header[8*(agg_at+7)+:8] = type_op_reg;
-    for (k = 0; k < 4; k = k + 1) begin
-      header[8*(agg_at+8+k)+:8] = seq_reg[8*(3-k)+:8];
+    for (seq_byte = 0; seq_byte < 4; seq_byte = seq_byte + 1) begin
+      header[8*(agg_at+8+seq_byte)+:8] = seq_reg[8*(3-seq_byte)+:8];
     end
     header[8*(agg_at+12)+:8] = {6'd0, count_reg[9:8]};
     header[8*(agg_at+13)+:8] = count_reg[7:0];
