@@ -15,7 +15,7 @@ cover: depth 16
 smtbmc yices
 
 [script]
-read -formal bbk_ram_1r1w.v bbk_fifo.v bbk_slot_map.v bbk_slot_decide.v bbk_slot_age.v bbk_slot_tracker.v
+read -formal bbk_ram_1r1w.v bbk_fifo.v bbk_slot_map.v bbk_slot_decide.v bbk_slot_age.v bbk_slot_clear.v bbk_slot_tracker.v
 chparam -set PORTS 1 -set JOBS 2 -set SLOTS 2 bbk_slot_tracker
 hierarchy -top bbk_slot_tracker
 proc
@@ -32,5 +32,6 @@ prep -top bbk_tracker_formal
 ../../../rtl/tracker/bbk_slot_map.v
 ../../../rtl/tracker/bbk_slot_decide.v
 ../../../rtl/tracker/bbk_slot_age.v
+../../../rtl/tracker/bbk_slot_clear.v
 ../../../rtl/tracker/bbk_slot_tracker.v
 bbk_tracker_formal.sv
