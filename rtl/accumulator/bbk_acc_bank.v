@@ -25,14 +25,14 @@ module bbk_acc_bank #(
     wr_value,
     wr_sat,
     wr_err,
-    wr_side,
-    mem_wr_en,
-    mem_wr_addr,
-    mem_wr_word
+    wr_side
 );
 
   `include "bbk_defs.vh"
-  `include "bbk_acc_hsiao.vh"
+
+  localparam ECC_DATA_W = 64;
+  localparam ECC_CHECK_W = 8;
+  localparam ECC_WORD_W = ECC_DATA_W + ECC_CHECK_W;
 
   localparam LINE_W = LANES * 32;
   localparam WORDS = (LANES + 1) / 2;
@@ -65,11 +65,6 @@ module bbk_acc_bank #(
   output wire wr_sat;
   output wire wr_err;
   output wire [SIDE_W-1:0] wr_side;
-
-  // Write port as seen by the RAM, for checkers.
-  output wire mem_wr_en;
-  output wire [LINE_ADDR_W-1:0] mem_wr_addr;
-  output wire [RAM_W-1:0] mem_wr_word;
 
   // WRITE STAGE REGISTERS
   reg w_valid_reg;
@@ -108,10 +103,6 @@ module bbk_acc_bank #(
       .rd_addr(in_addr),
       .rd_data(ram_rd_word)
   );
-
-  assign mem_wr_en   = w_valid_reg;
-  assign mem_wr_addr = w_addr_reg;
-  assign mem_wr_word = w_word_reg;
 
   // READ ISSUE STAGE
   // The RAM returns the old word when the write stage hits the address being

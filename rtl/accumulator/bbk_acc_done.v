@@ -69,7 +69,6 @@ module bbk_acc_done #(
   output reg [PORTS*LINE_IDX_W-1:0] dl_line;
   output reg [PORTS*LINE_W-1:0] dl_data;
 
-  integer entry;
   integer b;
   integer r;
 
@@ -77,24 +76,25 @@ module bbk_acc_done #(
   reg [COPIES-1:0] error_reg;
   reg [COPIES-1:0] sat_reg;
 
-  reg hit_start;
-  reg hit_error;
-  reg hit_sat;
-  always @(posedge clk) begin
-    for (entry = 0; entry < COPIES; entry = entry + 1) begin
-      hit_start = 1'b0;
-      hit_error = 1'b0;
-      hit_sat   = 1'b0;
-      for (b = 0; b < BANKS; b = b + 1) begin
-        if (wr_valid[b] && (wr_sc[SC_W*b+:SC_W] == entry[SC_W-1:0])) begin
-          hit_start = hit_start | wr_start[b];
-          hit_error = hit_error | wr_err[b];
-          hit_sat   = hit_sat | wr_sat[b];
-        end
+  reg [COPIES-1:0] hit_start;
+  reg [COPIES-1:0] hit_error;
+  reg [COPIES-1:0] hit_sat;
+  always @(*) begin
+    hit_start = {COPIES{1'b0}};
+    hit_error = {COPIES{1'b0}};
+    hit_sat   = {COPIES{1'b0}};
+    for (b = 0; b < BANKS; b = b + 1) begin
+      if (wr_valid[b]) begin
+        hit_start[wr_sc[SC_W*b+:SC_W]] = hit_start[wr_sc[SC_W*b+:SC_W]] | wr_start[b];
+        hit_error[wr_sc[SC_W*b+:SC_W]] = hit_error[wr_sc[SC_W*b+:SC_W]] | wr_err[b];
+        hit_sat[wr_sc[SC_W*b+:SC_W]]   = hit_sat[wr_sc[SC_W*b+:SC_W]] | wr_sat[b];
       end
-      error_reg[entry] <= (error_reg[entry] & ~hit_start) | hit_error;
-      sat_reg[entry]   <= (sat_reg[entry] & ~hit_start) | hit_sat;
     end
+  end
+
+  always @(posedge clk) begin
+    error_reg <= (error_reg & ~hit_start) | hit_error;
+    sat_reg   <= (sat_reg & ~hit_start) | hit_sat;
   end
 
   // COMPLETION RECORDS

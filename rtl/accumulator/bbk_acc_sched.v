@@ -91,6 +91,7 @@ module bbk_acc_sched #(
   localparam RECORDS = 8;
   localparam REC_W = 3;
   localparam TOKEN_W = 5;
+  localparam PORT_SLOTS = 1 << PORT_W;
   localparam SPACING = 6;  // cycles between issues of one line
   localparam HISTORY = SPACING - 1;
   localparam [SRC_W-1:0] SRC_A = PORTS;
@@ -183,9 +184,13 @@ module bbk_acc_sched #(
   wire [SC_W-1:0] w_sc = {w_slot[SLOT_IDX_W-1:0], w_copy};
 
   // Lines of a round, at least one.
+  localparam [NLINE_W-1:0] ONE_LINE = 1;
+  localparam [NLINE_W-1:0] ALL_LINES = LINES[NLINE_W-1:0];
   wire [COUNT_W:0] w_count_up = {1'b0, w_count} + LANES - 1;
-  wire [NLINE_W-1:0] w_lines_raw = w_count_up[LOG_LANES+:NLINE_W];
-  wire [NLINE_W-1:0] w_lines = (w_lines_raw == {NLINE_W{1'b0}}) ? {{(NLINE_W - 1) {1'b0}}, 1'b1} : w_lines_raw;
+  wire [COUNT_W:0] w_lines_wide = w_count_up >> LOG_LANES;
+  wire w_lines_over = |(w_lines_wide >> NLINE_W);
+  wire [NLINE_W-1:0] w_lines_raw = w_lines_wide[NLINE_W-1:0];
+  wire [NLINE_W-1:0] w_lines = w_lines_over ? ALL_LINES : (w_lines_raw == {NLINE_W{1'b0}}) ? ONE_LINE : w_lines_raw;
 
   wire w_integer = (w_type == BBK_TYPE_INT32);
   reg [ALU_MODE_W-1:0] w_mode;
@@ -206,8 +211,8 @@ module bbk_acc_sched #(
   reg [GROUPS-1:0] complete_reg;
   reg [WORK_W-1:0] kind_reg[0:GROUPS-1];
   reg [PORTS-1:0] ports_reg[0:GROUPS-1];
-  reg [BEAT_ADDR_W-1:0] addr_reg[0:GROUPS*PORTS-1];
-  reg [TOKEN_W-1:0] token_reg[0:GROUPS*PORTS-1];
+  reg [BEAT_ADDR_W-1:0] addr_reg[0:GROUPS*PORT_SLOTS-1];
+  reg [TOKEN_W-1:0] token_reg[0:GROUPS*PORT_SLOTS-1];
   reg [SC_W-1:0] sc_reg[0:GROUPS-1];
   reg [JOB_W-1:0] job_reg[0:GROUPS-1];
   reg [TYPE_W-1:0] type_reg[0:GROUPS-1];
@@ -433,16 +438,21 @@ module bbk_acc_sched #(
   wire start_direct = start_completes & rsv_ready[start_out_port] & ~direct_busy_reg[start_out_port];
 
   // LINE PLACEMENT IN THE PAYLOAD
+  // Beat and half-line slice of a line: a 16-bit line is LANES*16 bits of the
+  // payload and a 32-bit line twice that.
   function [BEAT_ADDR_W+SLICE_W-1:0] payload_place;
     input [LINE_IDX_W-1:0] line;
     input half;
-    reg [19:0] offset;
-    reg [9:0] inside_beat;
+    // verilator lint_off UNUSEDSIGNAL
+    reg [31:0] offset;
+    reg [31:0] beat;
+    reg [31:0] slice;
+    // verilator lint_on UNUSEDSIGNAL
     begin
-      offset = half ? ({{(20 - LINE_IDX_W) {1'b0}}, line} << (LOG_LANES + 4)) :
-                      ({{(20 - LINE_IDX_W) {1'b0}}, line} << (LOG_LANES + 5));
-      inside_beat = offset[9:0] >> (LOG_LANES + 4);
-      payload_place = {offset[10+:BEAT_ADDR_W], inside_beat[SLICE_W-1:0]};
+      offset = {{(32 - LINE_IDX_W) {1'b0}}, line} << (half ? LOG_LANES + 4 : LOG_LANES + 5);
+      beat = offset >> 10;
+      slice = {22'd0, offset[9:0]} >> (LOG_LANES + 4);
+      payload_place = {beat[BEAT_ADDR_W-1:0], slice[SLICE_W-1:0]};
     end
   endfunction
 
@@ -538,7 +548,7 @@ module bbk_acc_sched #(
     // Builder re-reads take their banks first.
     for (p = 0; p < PORTS; p = p + 1) begin
       if (rr_accept[p]) begin
-        b = rr_line[LINE_IDX_W*p+:BANK_W];
+        b = {{(32 - BANK_W) {1'b0}}, rr_line[LINE_IDX_W*p+:BANK_W]};
         bank_valid_next[b] = 1'b1;
         bank_read_next[b] = 1'b1;
         bank_rr_next[b] = 1'b1;
@@ -558,7 +568,7 @@ module bbk_acc_sched #(
         retire[g] = 1'b1;
       end
       if (win[g]) begin
-        b = pick_index[g];
+        b = {{(32 - BANK_W) {1'b0}}, pick_index[g]};
         issue_line = {cnt_reg[g*BANKS+b][CNT_W-1:0], b[BANK_W-1:0]};
         group_half = (type_reg[g] == BBK_TYPE_BF16) | (type_reg[g] == BBK_TYPE_FP16);
         place = payload_place(issue_line, group_half);
@@ -576,7 +586,7 @@ module bbk_acc_sched #(
             members = members + 3'd1;
             low_port = p[PORT_W-1:0];
             port_valid_next[p] = 1'b1;
-            port_addr_next[BEAT_ADDR_W*p+:BEAT_ADDR_W] = addr_reg[g*PORTS+p] + place[SLICE_W+:BEAT_ADDR_W];
+            port_addr_next[BEAT_ADDR_W*p+:BEAT_ADDR_W] = addr_reg[g*PORT_SLOTS+p] + place[SLICE_W+:BEAT_ADDR_W];
             port_slice_next[SLICE_W*p+:SLICE_W] = place[SLICE_W-1:0];
             port_type_next[TYPE_W*p+:TYPE_W] = type_reg[g];
             port_exact_next[p] = exact_reg[g];
@@ -640,7 +650,7 @@ module bbk_acc_sched #(
         for (p = 0; p < PORTS; p = p + 1) begin
           if (ports_reg[g][p]) begin
             port_done_next[p] = 1'b1;
-            port_done_index_next[TOKEN_W*p+:TOKEN_W] = token_reg[g*PORTS+p];
+            port_done_index_next[TOKEN_W*p+:TOKEN_W] = token_reg[g*PORT_SLOTS+p];
           end
         end
       end
@@ -688,7 +698,7 @@ module bbk_acc_sched #(
   always @(posedge clk) begin
     for (g = 0; g < GROUPS; g = g + 1) begin
       if (win[g]) begin
-        b = pick_index[g];
+        b = {{(32 - BANK_W) {1'b0}}, pick_index[g]};
         cnt_reg[g*BANKS+b] <= cnt_reg[g*BANKS+b] + 1'b1;
         left_reg[g] <= left_reg[g] - 1'b1;
         pref_reg[g] <= pick_index[g] + 1'b1;
@@ -703,8 +713,8 @@ module bbk_acc_sched #(
     end
     if (join_group) begin
       ports_reg[join_index][w_port] <= 1'b1;
-      addr_reg[join_index*PORTS+w_port] <= w_addr;
-      token_reg[join_index*PORTS+w_port] <= token_tail[TOKEN_W*w_port+:TOKEN_W];
+      addr_reg[{join_index, w_port}] <= w_addr;
+      token_reg[{join_index, w_port}] <= token_tail[TOKEN_W*w_port+:TOKEN_W];
       if (w_complete) begin
         record_reg[join_index][R_KIND+:KIND_W] <= s_work_data[W_RES_KIND+:KIND_W];
         record_reg[join_index][R_EPOCH+:EPOCH_W] <= s_work_data[W_EPOCH+:EPOCH_W];
@@ -715,8 +725,8 @@ module bbk_acc_sched #(
     if (open_new) begin
       kind_reg[free_index] <= w_kind;
       ports_reg[free_index] <= {{(PORTS - 1) {1'b0}}, 1'b1} << w_port;
-      addr_reg[free_index*PORTS+w_port] <= w_addr;
-      token_reg[free_index*PORTS+w_port] <= token_tail[TOKEN_W*w_port+:TOKEN_W];
+      addr_reg[{free_index, w_port}] <= w_addr;
+      token_reg[{free_index, w_port}] <= token_tail[TOKEN_W*w_port+:TOKEN_W];
       sc_reg[free_index] <= w_sc;
       job_reg[free_index] <= w_job;
       type_reg[free_index] <= w_type;

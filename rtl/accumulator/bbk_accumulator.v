@@ -348,7 +348,7 @@ module bbk_accumulator #(
         line_scale_reg <= scale_reg[PAY_RD_LATENCY-1];
       end
 
-      wire converted_valid;
+      wire unused_converted_valid;
 
       bbk_cvt_in_line #(
           .LANES(LANES)
@@ -360,7 +360,7 @@ module bbk_accumulator #(
           .in_exact (line_exact_reg),
           .in_scale (line_scale_reg),
           .in_line  (line_reg),
-          .out_valid(converted_valid),
+          .out_valid(unused_converted_valid),
           .out_line (cvt_line[LINE_W*port+:LINE_W]),
           .out_sat  (cvt_sat[port])
       );
@@ -493,10 +493,7 @@ module bbk_accumulator #(
         value_sat_reg <= tree_out_sat[src];
       end
 
-      wire [BANK_ADDR_W-1:0] wr_addr_unused;
-      wire mem_wr_en;
-      wire [BANK_ADDR_W-1:0] mem_wr_addr;
-      wire [((LANES+1)/2)*72-1:0] mem_wr_word;
+      wire [BANK_ADDR_W-1:0] unused_wr_addr;
 
       bbk_acc_bank #(
           .LANES (LANES),
@@ -520,14 +517,11 @@ module bbk_accumulator #(
           .rd_uncorrectable(rd_uncorrectable[bank]),
           .rd_side         (rd_side[SIDE_W*bank+:SIDE_W]),
           .wr_valid        (wr_valid[bank]),
-          .wr_addr         (wr_addr_unused),
+          .wr_addr         (unused_wr_addr),
           .wr_value        (wr_value[LINE_W*bank+:LINE_W]),
           .wr_sat          (wr_sat[bank]),
           .wr_err          (wr_err[bank]),
-          .wr_side         (wr_side[SIDE_W*bank+:SIDE_W]),
-          .mem_wr_en       (mem_wr_en),
-          .mem_wr_addr     (mem_wr_addr),
-          .mem_wr_word     (mem_wr_word)
+          .wr_side         (wr_side[SIDE_W*bank+:SIDE_W])
       );
 
       assign wr_line[LINE_IDX_W*bank+:LINE_IDX_W] = wr_side[SIDE_W*bank+S_LINE+:LINE_IDX_W];
