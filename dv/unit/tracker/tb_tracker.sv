@@ -706,6 +706,7 @@ module tb_tracker;
     work_q.delete();
     done_q.delete();
     check_waiting = '0;
+    chk_valid <= '0;  // the builders are in reset too
     done_apply_pending = 0;
     model_reset();
     foreach (busy_count[j]) busy_count[j] = 0;
