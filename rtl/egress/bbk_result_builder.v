@@ -90,7 +90,7 @@ module bbk_result_builder #(
   localparam INDEX_W = 5;
   localparam WORDS = LINE_W / 16;
   localparam GROUPS = WORDS / 8;
-  localparam PIPE = CVT_OUT_LATENCY + 3;  // lines in flight from the converter to the sum
+  localparam PIPE = CVT_OUT_LATENCY + 2;  // lines in flight from the converter to the sum
 
   // REQUESTER ADDRESS FIELDS
   localparam A_IPV6 = Q_ADDR;
@@ -505,9 +505,11 @@ module bbk_result_builder #(
     end
   end
 
+  wire [LINE_W-1:0] masked_line = cvt_line & byte_mask;
+
   always @(posedge clk) begin
     wr_line <= cvt_index;
-    wr_data <= cvt_line & byte_mask;
+    wr_data <= masked_line;
   end
 
   assign wr_frame = frame_reg;
@@ -515,6 +517,7 @@ module bbk_result_builder #(
 
   // PAYLOAD CHECKSUM
   // Payload starts at an even frame offset, so byte 2i is the high byte of a word.
+  // The first adder levels take the converter output directly to keep the tail short.
   reg [19*GROUPS-1:0] group_sum;
   reg [18:0] group_sum_reg[0:GROUPS-1];
   reg [23:0] line_sum;
@@ -523,14 +526,14 @@ module bbk_result_builder #(
 
   always @(*) begin
     for (group = 0; group < GROUPS; group = group + 1) begin
-      group_sum[19*group+:19] = {3'd0, wr_data[128*group+0+:8], wr_data[128*group+8+:8]} +
-          {3'd0, wr_data[128*group+16+:8], wr_data[128*group+24+:8]} +
-          {3'd0, wr_data[128*group+32+:8], wr_data[128*group+40+:8]} +
-          {3'd0, wr_data[128*group+48+:8], wr_data[128*group+56+:8]} +
-          {3'd0, wr_data[128*group+64+:8], wr_data[128*group+72+:8]} +
-          {3'd0, wr_data[128*group+80+:8], wr_data[128*group+88+:8]} +
-          {3'd0, wr_data[128*group+96+:8], wr_data[128*group+104+:8]} +
-          {3'd0, wr_data[128*group+112+:8], wr_data[128*group+120+:8]};
+      group_sum[19*group+:19] = {3'd0, masked_line[128*group+0+:8], masked_line[128*group+8+:8]} +
+          {3'd0, masked_line[128*group+16+:8], masked_line[128*group+24+:8]} +
+          {3'd0, masked_line[128*group+32+:8], masked_line[128*group+40+:8]} +
+          {3'd0, masked_line[128*group+48+:8], masked_line[128*group+56+:8]} +
+          {3'd0, masked_line[128*group+64+:8], masked_line[128*group+72+:8]} +
+          {3'd0, masked_line[128*group+80+:8], masked_line[128*group+88+:8]} +
+          {3'd0, masked_line[128*group+96+:8], masked_line[128*group+104+:8]} +
+          {3'd0, masked_line[128*group+112+:8], masked_line[128*group+120+:8]};
     end
   end
 
@@ -562,16 +565,16 @@ module bbk_result_builder #(
   wire pipe_busy = |valid_pipe_reg[PIPE-2:0];
 
   // FINAL CHECKSUM
-  // Both stages run every cycle, so the checksum is ready two cycles after the
-  // last line's sum without waiting states.
+  // The total is formed every cycle and folded on the way into the header in the
+  // commit cycle. This fold, the header mux and the buffer's header register make
+  // one of the longer paths of the builder.
   reg [31:0] total_reg;
-  reg [15:0] udp_csum_reg;
   wire [15:0] udp_fold = ~fold16(total_reg);
+  wire [15:0] udp_csum = (udp_fold == 16'd0) ? 16'hFFFF : udp_fold;
 
   always @(posedge clk) begin
     total_reg <= payload_sum_reg + (last_stage ? {8'd0, line_sum_reg} : 32'd0) + {11'd0, hdr_sum_reg} +
         {28'd0, sat_reg, error_reg, 2'b00};
-    udp_csum_reg <= (udp_fold == 16'd0) ? 16'hFFFF : udp_fold;
   end
 
   // HEADER BYTES
@@ -634,8 +637,8 @@ module bbk_result_builder #(
     header[8*(udp_at+3)+:8] = dst_udp_reg[7:0];
     header[8*(udp_at+4)+:8] = udp_len_reg[15:8];
     header[8*(udp_at+5)+:8] = udp_len_reg[7:0];
-    header[8*(udp_at+6)+:8] = udp_csum_reg[15:8];
-    header[8*(udp_at+7)+:8] = udp_csum_reg[7:0];
+    header[8*(udp_at+6)+:8] = udp_csum[15:8];
+    header[8*(udp_at+7)+:8] = udp_csum[7:0];
     header[8*agg_at+:8] = AGG_VERSION;
     header[8*(agg_at+1)+:8] = final_flags;
     header[8*(agg_at+2)+:8] = tag_reg[15:8];
@@ -788,7 +791,7 @@ module bbk_result_builder #(
         end
         B_REREAD, B_LINES: begin
           if (lines_done && !pipe_busy && !line_in) begin
-            state_reg <= B_FOLD;
+            state_reg <= B_COMMIT;
           end
         end
         B_FOLD: begin
