@@ -221,6 +221,7 @@ module tb_accumulator #(
 
   logic [BEAT_BITS-1:0] pbuf[PORTS][BUFFER_BEATS];
   bit powned[PORTS][BUFFER_BEATS];
+  int pframe[PORTS][BUFFER_BEATS];
   int pwp[PORTS];
   int pused[PORTS];
   int pfree_q[PORTS][$];
@@ -281,6 +282,7 @@ module tb_accumulator #(
       end
       pbuf[port][slot_index] = beat;
       powned[port][slot_index] = 1;
+      pframe[port][slot_index] = id;
     end
     pwp[port] = (addr + nbeats) % BUFFER_BEATS;
     pused[port] += nbeats;
@@ -697,7 +699,11 @@ module tb_accumulator #(
         if (pay_rd_en[p]) begin
           automatic int a = pay_rd_addr[BEAT_ADDR_W*p+:BEAT_ADDR_W];
           check(powned[p][a], $sformatf("port %0d reads free beat %0d", p, a));
-          rd_pipe1[p] = {pbuf[p][(a+1)%BUFFER_BEATS], pbuf[p][a]};
+          // The buffer returns zeros beyond the end of the frame.
+          if (powned[p][(a+1)%BUFFER_BEATS] && pframe[p][(a+1)%BUFFER_BEATS] == pframe[p][a])
+            rd_pipe1[p] = {pbuf[p][(a+1)%BUFFER_BEATS], pbuf[p][a]};
+          else
+            rd_pipe1[p] = {{BEAT_BITS{1'b0}}, pbuf[p][a]};
         end else begin
           rd_pipe1[p] = 'x;
         end
