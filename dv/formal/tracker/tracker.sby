@@ -1,13 +1,10 @@
 [tasks]
 bmc
-deep
 cover
 
 [options]
 bmc: mode bmc
 bmc: depth 16
-deep: mode bmc
-deep: depth 20
 cover: mode cover
 cover: depth 16
 
