@@ -396,6 +396,11 @@ Notes on the table:
   job is given the same tag as its parent's job (``PARENT_TAG`` equal to its own
   tag). A dropped NACK or result frame is counted in ``DROPS`` of the job with
   its tag, live or not, when the tag is below ``JOBS``.
+- A NACK of row 1 that finds the partial-sent round not yet result-ready only
+  stores the parent epoch and is counted in ``DROPS``. The partial, still to be
+  sent, carries the new epoch.
+- Result and NACK frames are mapped to a slot with the job's current base and
+  range, because their epoch is the parent's.
 - An overwrite (row 2) takes the frame's ``ERROR`` and ``SAT`` flags, together
   with any saturation of its own conversion, as the round's flags.
 - The decision for a frame uses the job table entry as it was at one instant
