@@ -39,6 +39,11 @@ TEARDOWN_CYCLES = 4096
 # SLOTS idle cycles, so the report falls in a window whose end this slack
 # bounds on an idle block. Reads inside the window may see either outcome.
 TIMEOUT_QUEUE = 16
+
+# A replay or resend-up waits in the reply pool until it is built. If its held
+# round is freed within this many cycles of the request, the build-start check
+# may discard it, so the frame becomes optional and DISCARDS may count it.
+REPLY_RACE = 512
 TIMEOUT_SLACK = 2 * 1024
 
 JOB_FREE = 0
@@ -432,6 +437,7 @@ class Model:
                 if cycle >= due:
                     del row["pending"][slot]
                     if self.slot[slot] is not None and self.slot[slot]["job"] == job:
+                        self._free_held(self.slot[slot], cycle)
                         self.slot[slot] = None
 
     def command(self, cycle, data):
@@ -541,6 +547,7 @@ class Model:
                 return rm.RES_NO_JOB
             for slot in range(self.slots):
                 if self.slot[slot] is not None and self.slot[slot]["job"] == job:
+                    self._free_held(self.slot[slot], cycle)
                     self.slot[slot] = None
             row["state"] = JOB_DOWN
             row["down_since"] = cycle
@@ -720,6 +727,8 @@ class Model:
 
         # row 12
         if state is None or state["job"] != job:
+            if state is not None:
+                self._free_held(state, cycle)
             state = {"job": job, "acc": None, "held": None}
             self.slot[slot] = state
         state["slot"] = slot
@@ -767,6 +776,7 @@ class Model:
         acc = state["acc"]
         value, sat = round_value(alu_mode(entry), acc["groups"], entry["count"])
         acc["open"] = False
+        self._free_held(state, cycle)
         state["held"] = {"epoch": acc["epoch"], "seq": acc["seq"], "values": value,
                          "sat": acc["sat"] | sat, "error": 0, "ready": cycle,
                          "state": HELD_PARTIAL_SENT if entry["inner"] else HELD_DONE}
@@ -843,12 +853,27 @@ class Model:
             if optional:
                 self.notes.append("optional resend-up is not modelled, expect none")
             self._send_partial(state, entry, fields["cycle"], kind="resend-up")
+            held.setdefault("replies", []).append((fields["cycle"], self.egress[-1]))
             return
         header = fr.agg_header(fr.FLAG_RESULT | fr.FLAG_REPLAY | self._flags(held), state["job"],
                                held["epoch"], fields["rank"], entry["out_type"], entry["op"], held["seq"],
                                entry["count"])
         frame = self._reply_frame(fields, header + self._payload(entry, held, entry["out_type"]))
         self._emit("replay", fields["port"], fields["tuser"], frame, optional=optional)
+        held.setdefault("replies", []).append((fields["cycle"], self.egress[-1]))
+
+    def _free_held(self, state, cycle):
+        """The held round leaves the slot. Replies to it that may still wait become optional."""
+        held = state.get("held")
+        if held is None:
+            return
+        for requested, item in held.get("replies", []):
+            if cycle - requested <= REPLY_RACE and not item["optional"]:
+                item["optional"] = True
+                self.count(state["job"], "DISCARDS", 0, 1)
+                self.notes.append(f"cycle {cycle}: held round freed {cycle - requested} cycles after a "
+                                  f"{item['kind']} request, the reply is optional")
+        held["replies"] = []
 
     def _send_nack(self, fields, reason, epoch):
         header = fr.agg_header(fr.FLAG_NACK, fields["job"], epoch, fields["rank"], fields["type"], fields["op"],

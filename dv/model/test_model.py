@@ -300,7 +300,25 @@ def test_commands():
     assert model.read_range(rm.GLOBAL_REGS["UDP_PORT"])[0] == 0xAB00 | (ENGINE["udp_port"] & 0xFF)
 
 
-TESTS = [test_fp32_add, test_min_max, test_widen_and_narrow, test_exact_conversion, test_group_shape,
+def test_timeouts():
+    model = configured(dict(JOB, timeout=1))
+    assert send(model, 100, 0, contribution(0, 0, [f32(1.0)] * 4)) == ("row", 12)
+    assert send(model, 110, 0, contribution(0, 1, [f32(1.0)] * 4)) == ("row", 12)
+    for rank in (1, 2):
+        send(model, 120, 0, contribution(rank, 1, [f32(1.0)] * 4))
+    event = rm.GLOBAL_REGS["TIMEOUT_EVENT"]
+    model.advance(100 + 4096 + 1)
+    assert model.uncertain(event) == 0xFFFFFFFF
+    model.advance(100 + 2 * 4096 + bm.TIMEOUT_SLACK + 1)
+    assert model.uncertain(event) == 0
+    assert model.read_range(event)[0] == 1 << 31 | 3 << 16 | JOB["base"]
+    assert model.regs["INT_STATUS"] & rm.INT_TIMEOUT
+    model.write(20000, rm.GLOBAL_REGS["TIMEOUT_POP"], 1, 0xF)
+    model.advance(40000)
+    assert model.read_range(event)[0] == 0 and counters(model)["TIMEOUTS"] == (1, 1)
+
+
+TESTS = [test_fp32_add, test_timeouts, test_min_max, test_widen_and_narrow, test_exact_conversion, test_group_shape,
          test_drop_reasons, test_sum_round_and_result_frame, test_nacks_and_epochs,
          test_result_lost_after_epoch_change, test_exact_round, test_inner_node, test_commands]
 

@@ -810,23 +810,24 @@ def test_reconfig_live(stim, commits=200):
     stim.configure_engine()
     running = {}
     for tag in range(8):
-        running[tag] = fp32_job(stim, tag, members=4, count=32, out_port=tag % 4, rng_range=8, base=16 * tag)
+        running[tag] = fp32_job(stim, tag, members=16, count=32, out_port=tag % 4, rng_range=8, base=16 * tag)
         stim.create(tag, running[tag])
     setup = list(stim.ops)
     stim.start()
-    workers = [stim.worker(rank, port=rank) for rank in range(4)]
+    workers = [stim.worker(rank, port=rank % 4) for rank in range(16)]
     for tag, job in running.items():
         for worker in workers:
             stim.groups.append((job["group"], worker["id"]))
 
-    # Two-beat frames every 4.2 cycles on each port come close to the admission limit of one
+    # Two-beat frames every 4.5 cycles on each port come close to the admission limit of one
     # frame a cycle over all ports.
-    pace = 420
+    pace = 450
     frames_per_port = 4000
     for index in range(frames_per_port):
-        tag, seq = index % 8, index // 8
+        tag, seq = index // 4 % 8, index // 32
         job = running[tag]
-        for worker in workers:
+        for port in range(4):
+            worker = workers[port + 4 * (index % 4)]
             data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, 0, 0, [random_fp32(rng) for _ in range(32)])
             stim.frame(worker, data, not_before=max(index * pace // 100 - 20, 0), job=tag, seq=seq,
                        wait_seq=seq - job["range"] if seq >= job["range"] else -1)
@@ -954,7 +955,7 @@ def test_reconfig_live(stim, commits=200):
         for run, outcome in (("commits", result), ("baseline", result["baseline"])):
             results = sum(1 for model in outcome["models"] for item in model.egress
                           if item["kind"] == "result" and (fr.parse_agg(item["bytes"]) or {}).get("job", 99) < 8)
-            checks.check(results == frames_per_port, f"reconfig {run}: {results} of {frames_per_port} rounds "
+            checks.check(results == frames_per_port // 4, f"reconfig {run}: {results} of {frames_per_port // 4} rounds "
                          "of the running jobs completed in the model")
             check_no_drops(checks, outcome, f"reconfig {run}")
         outcomes = Counter(code for model in result["models"] for _, opcode, job, code in model.cmd_results
@@ -1124,7 +1125,7 @@ def read_log(path):
                 tail["unresolved"] = int(parts[1])
             elif kind == "B":
                 tail.setdefault("ports", {})[int(parts[1])] = {"stall": int(parts[2]), "beats": int(parts[3]),
-                                                              "frames": int(parts[4])}
+                                                              "frames": int(parts[4]), "ready_low": int(parts[5])}
             elif kind == "U":
                 tail.setdefault("unresolved_keys", []).append(parts[1:])
             elif kind == "C":
@@ -1307,7 +1308,7 @@ def simulate(binary, stim, seed, outdir, name, regs, plusargs, extra_plusargs, c
     checks.check(len(tail.get("ports", {})) == 4, f"{name}: log holds no port statistics")
     for port, figures in sorted(tail.get("ports", {}).items()):
         print(f"{name}: port {port}: {figures['frames']} frames, {figures['beats']} beats accepted, "
-              f"{figures['stall']} cycles with tvalid high and tready low")
+              f"{figures['stall']} cycles with tvalid high and tready low, {figures['ready_low']} with tready low")
     latency_bound = plusargs.get("bp", 0) == 0
     seen_frames = []
     models = []

@@ -207,6 +207,7 @@ module tb_top;
   longint port_next_start[PORTS];  // hundredths of a cycle
   int port_offset[PORTS];
   longint stall_cycles[PORTS];
+  longint ready_low_cycles[PORTS];
   longint beats_accepted[PORTS];
   longint frames_started[PORTS];
   int pace;
@@ -234,6 +235,7 @@ module tb_top;
   endtask
 
   task automatic ingress_tick(int p);
+    if (!rst && !s_axis_tready[p]) ready_low_cycles[p]++;
     if (!rst && in_valid[p]) begin
       if (s_axis_tready[p]) beats_accepted[p]++;
       else stall_cycles[p]++;
@@ -640,7 +642,8 @@ module tb_top;
 
     if (finished) begin
       for (int p = 0; p < PORTS; p++)
-        $fdisplay(log_fd, "B %0d %0d %0d %0d", p, stall_cycles[p], beats_accepted[p], frames_started[p]);
+        $fdisplay(log_fd, "B %0d %0d %0d %0d %0d", p, stall_cycles[p], beats_accepted[p], frames_started[p],
+                  ready_low_cycles[p]);
       $fdisplay(log_fd, "T %0d %0d", unresolved, abs_cycle);
       $fclose(log_fd);
       $display("%0d passed, %0d failed", checks_passed, checks_failed);
@@ -687,6 +690,7 @@ module tb_top;
       port_idle[p] = 0;
       port_next_start[p] = 0;
       stall_cycles[p] = 0;
+      ready_low_cycles[p] = 0;
       beats_accepted[p] = 0;
       frames_started[p] = 0;
     end
