@@ -15,7 +15,6 @@ module bbk_slot_decide #(
     job_members,
     job_nmembers,
     job_epoch,
-    job_parent_epoch,
     job_in_type,
     job_op,
     job_count,
@@ -66,7 +65,6 @@ module bbk_slot_decide #(
   input wire [MEMBERS_W-1:0] job_members;
   input wire [NMEMBERS_W-1:0] job_nmembers;
   input wire [EPOCH_W-1:0] job_epoch;
-  input wire [EPOCH_W-1:0] job_parent_epoch;
   input wire [TYPE_W-1:0] job_in_type;
   input wire [OP_W-1:0] job_op;
   input wire [COUNT_W-1:0] job_count;
@@ -148,7 +146,6 @@ module bbk_slot_decide #(
   wire free_copy = keep_held ? ~held_copy : 1'b0;
   wire [MEMBERS_W-1:0] rank_bit = {{(MEMBERS_W - 1) {1'b0}}, 1'b1} << frame_rank;
   wire [KIND_W-1:0] complete_kind = job_inner ? KIND_PARTIAL : KIND_RESULT;
-  wire [EPOCH_W-1:0] complete_epoch = job_inner ? job_parent_epoch : frame_epoch;
   wire [1:0] complete_state = job_inner ? HELD_PARTIAL : HELD_DONE;
 
   always @* begin
@@ -247,7 +244,6 @@ module bbk_slot_decide #(
         clear_ready = 1'b1;
         work_complete = 1'b1;
         work_res_kind = complete_kind;
-        work_epoch = complete_epoch;
       end
     end else if (acc_match | acc_stale) begin
       row = 4'd11;
@@ -280,7 +276,6 @@ module bbk_slot_decide #(
         clear_ready = 1'b1;
         work_complete = 1'b1;
         work_res_kind = complete_kind;
-        work_epoch = complete_epoch;
       end
     end
   end

@@ -476,7 +476,6 @@ module tb_tracker;
       model[slot].ready = 0;
       o.item[W_COMPLETE] = 1;
       o.item[W_RES_KIND+:KIND_W] = j.inner ? KIND_PARTIAL : KIND_RESULT;
-      if (j.inner) o.item[W_EPOCH+:EPOCH_W] = j.parent_epoch;
     end
     return o;
   endfunction
