@@ -1,7 +1,7 @@
 // One accumulator bank: read, correct, forward, add, encode and write a line.
 module bbk_acc_bank #(
-    parameter LANES  = 64,
-    parameter DEPTH  = 4096,
+    parameter LANES = 64,
+    parameter DEPTH = 4096,
     parameter LINE_ADDR_W = 12,
     parameter SIDE_W = 8
 ) (
@@ -137,7 +137,7 @@ module bbk_acc_bank #(
   end
 
   // SYNDROME STAGE
-  wire [PAD_W-1:0] s1_data;
+  wire [ PAD_W-1:0] s1_data;
   wire [SYND_W-1:0] s1_syndrome;
 
   genvar word;
@@ -299,12 +299,12 @@ module bbk_acc_bank #(
   end
 
   always @(posedge clk) begin
-    w_addr_reg <= a_out_addr;
+    w_addr_reg  <= a_out_addr;
     w_value_reg <= a_result;
-    w_word_reg <= a_word;
-    w_sat_reg <= a_sat | a_in_sat_reg[ALU_LATENCY-1];
-    w_err_reg <= a_err_reg[ALU_LATENCY-1];
-    w_side_reg <= a_side_reg[ALU_LATENCY-1];
+    w_word_reg  <= a_word;
+    w_sat_reg   <= a_sat | a_in_sat_reg[ALU_LATENCY-1];
+    w_err_reg   <= a_err_reg[ALU_LATENCY-1];
+    w_side_reg  <= a_side_reg[ALU_LATENCY-1];
   end
 
   assign wr_valid = w_valid_reg;

@@ -99,8 +99,8 @@ module bbk_acc_done #(
 
   // COMPLETION RECORDS
   reg [RECORDS-1:0] rec_valid_reg;
-  reg [NLINE_W-1:0] rec_left_reg[0:RECORDS-1];
-  reg [DONE_W-1:0] rec_data_reg[0:RECORDS-1];
+  reg [NLINE_W-1:0] rec_left_reg  [0:RECORDS-1];
+  reg [ DONE_W-1:0] rec_data_reg  [0:RECORDS-1];
 
   assign rec_free = ~rec_valid_reg;
 
@@ -136,7 +136,7 @@ module bbk_acc_done #(
   end
 
   wire [DONE_W-1:0] emit_record = rec_data_reg[emit_index];
-  wire [SC_W-1:0] emit_sc = {emit_record[R_SLOT+:SLOT_IDX_W], emit_record[R_COPY]};
+  wire [  SC_W-1:0] emit_sc = {emit_record[R_SLOT+:SLOT_IDX_W], emit_record[R_COPY]};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -165,7 +165,7 @@ module bbk_acc_done #(
       m_done_valid   <= 1'b0;
       direct_release <= {PORTS{1'b0}};
     end else begin
-      m_done_valid   <= emit_any;
+      m_done_valid <= emit_any;
       direct_release <= {{(PORTS - 1) {1'b0}}, emit_any & emit_record[R_DIRECT]} <<
           emit_record[R_OUT_PORT+:PORT_W];
     end
@@ -191,7 +191,7 @@ module bbk_acc_done #(
     line_port = {PORT_W{1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
       line_record = rec_data_reg[wr_rec[REC_W*b+:REC_W]];
-      line_port = line_record[R_OUT_PORT+:PORT_W];
+      line_port   = line_record[R_OUT_PORT+:PORT_W];
       if (wr_valid[b] && wr_rec_valid[b] && line_record[R_DIRECT]) begin
         dl_valid_next[line_port] = 1'b1;
         dl_line_next[LINE_IDX_W*line_port+:LINE_IDX_W] = wr_line[LINE_IDX_W*b+:LINE_IDX_W];

@@ -103,8 +103,8 @@ module bbk_acc_free #(
 
       always @(posedge clk) begin
         if (push) begin
-          read_reg[tail_reg] <= 1'b0;
-          only_reg[tail_reg] <= push_only;
+          read_reg[tail_reg]  <= 1'b0;
+          only_reg[tail_reg]  <= push_only;
           beats_reg[tail_reg] <= push_beats;
         end
         if (arrive) begin

@@ -2,7 +2,6 @@
 
 localparam ECC_DATA_W = 64;
 localparam ECC_CHECK_W = 8;
-localparam ECC_WORD_W = ECC_DATA_W + ECC_CHECK_W;
 
 // Column of data bit `index`: the 56 weight-3 patterns in ascending order, then
 // the first 8 weight-5 patterns. Every column has odd weight, so an even-weight

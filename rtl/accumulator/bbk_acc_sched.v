@@ -71,7 +71,6 @@ module bbk_acc_sched #(
 
   `include "bbk_defs.vh"
 
-  localparam LINE_W = LANES * 32;
   localparam LINES = MAX_ELEMENTS / LANES;
   localparam LINE_IDX_W = $clog2(LINES);
   localparam LOG_LANES = $clog2(LANES);
@@ -276,16 +275,16 @@ module bbk_acc_sched #(
   wire join_group = accept & (w_kind == WORK_ADD) & (|join_match);
   wire open_new = accept & (w_kind != WORK_FREE) & ~join_group;
 
-  assign s_work_ready = any_free & free_ready;
+  assign s_work_ready  = any_free & free_ready;
   assign s_close_ready = 1'b1;
 
   // RE-READS
   // A lower builder port wins a bank over a higher one.
-  reg [BANKS-1:0] rr_take;
-  reg [PORTS-1:0] rr_accept;
+  reg [ BANKS-1:0] rr_take;
+  reg [ PORTS-1:0] rr_accept;
   reg [BANK_W-1:0] rr_bank;
   always @(*) begin
-    rr_take = {BANKS{1'b0}};
+    rr_take   = {BANKS{1'b0}};
     rr_accept = {PORTS{1'b0}};
     for (p = 0; p < PORTS; p = p + 1) begin
       rr_bank = rr_line[LINE_IDX_W*p+:BANK_W];
@@ -346,7 +345,7 @@ module bbk_acc_sched #(
         end
       end
       discard[g] = start_sel[g] & job_down[job_reg[g]];
-      active[g] = (valid_reg[g] & ~open_reg[g] & started_reg[g]) | (start_sel[g] & ~discard[g]);
+      active[g]  = (valid_reg[g] & ~open_reg[g] & started_reg[g]) | (start_sel[g] & ~discard[g]);
     end
   end
 
@@ -422,11 +421,11 @@ module bbk_acc_sched #(
   reg start_win;
   reg [ENTRY_W-1:0] start_index;
   always @(*) begin
-    start_win = 1'b0;
+    start_win   = 1'b0;
     start_index = {ENTRY_W{1'b0}};
     for (g = 0; g < GROUPS; g = g + 1) begin
       if (start_sel[g] && win[g]) begin
-        start_win = 1'b1;
+        start_win   = 1'b1;
         start_index = g[ENTRY_W-1:0];
       end
     end
@@ -578,8 +577,8 @@ module bbk_acc_sched #(
         end
 
         // Member ports read the same line.
-        members = 3'd0;
-        low_port = {PORT_W{1'b0}};
+        members   = 3'd0;
+        low_port  = {PORT_W{1'b0}};
         high_port = {PORT_W{1'b0}};
         for (p = PORTS - 1; p >= 0; p = p - 1) begin
           if (ports_reg[g][p]) begin
@@ -708,12 +707,12 @@ module bbk_acc_sched #(
       end
       if (open_new) begin
         older_reg[g][free_index] <= 1'b0;
-        dep_reg[g][free_index] <= 1'b0;
+        dep_reg[g][free_index]   <= 1'b0;
       end
     end
     if (join_group) begin
-      ports_reg[join_index][w_port] <= 1'b1;
-      addr_reg[{join_index, w_port}] <= w_addr;
+      ports_reg[join_index][w_port]   <= 1'b1;
+      addr_reg[{join_index, w_port}]  <= w_addr;
       token_reg[{join_index, w_port}] <= token_tail[TOKEN_W*w_port+:TOKEN_W];
       if (w_complete) begin
         record_reg[join_index][R_KIND+:KIND_W] <= s_work_data[W_RES_KIND+:KIND_W];

@@ -77,8 +77,8 @@ module bbk_acc_tree #(
     a_op_b_reg <= in_line[LINE_W*a_sel_b+:LINE_W];
     b_op_a_reg <= in_line[LINE_W*b_sel_a+:LINE_W];
     b_op_b_reg <= in_line[LINE_W*b_sel_b+:LINE_W];
-    a_sat_reg <= in_sat[a_sel_a] | (~a_pass & in_sat[a_sel_b]);
-    b_sat_reg <= in_sat[b_sel_a] | (~b_pass & in_sat[b_sel_b]);
+    a_sat_reg  <= in_sat[a_sel_a] | (~a_pass & in_sat[a_sel_b]);
+    b_sat_reg  <= in_sat[b_sel_a] | (~b_pass & in_sat[b_sel_b]);
     a_mode_reg <= a_mode;
     b_mode_reg <= b_mode;
   end
@@ -127,8 +127,8 @@ module bbk_acc_tree #(
 
   integer stage;
   always @(posedge clk) begin
-    a_in_sat_reg <= {a_in_sat_reg[ALU_LATENCY-2:0], a_sat_reg};
-    b_in_sat_reg <= {b_in_sat_reg[ALU_LATENCY-2:0], b_sat_reg};
+    a_in_sat_reg  <= {a_in_sat_reg[ALU_LATENCY-2:0], a_sat_reg};
+    b_in_sat_reg  <= {b_in_sat_reg[ALU_LATENCY-2:0], b_sat_reg};
     c_mode_reg[0] <= c_mode;
     for (stage = 1; stage < ALU_LATENCY; stage = stage + 1) begin
       c_mode_reg[stage] <= c_mode_reg[stage-1];
