@@ -13,7 +13,7 @@ module tb_accumulator #(
   `include "bbk_defs.vh"
 
   localparam PORTS = 4;
-  localparam JOBS = 8;
+  localparam JOBS = 64;
   localparam SLOTS = 16;
   localparam BANKS = 4;
   localparam LINE_W = LANES * 32;
