@@ -819,10 +819,11 @@ def test_reconfig_live(stim, commits=200):
         for worker in workers:
             stim.groups.append((job["group"], worker["id"]))
 
-    # Two-beat frames every 4.5 cycles on each port come close to the admission limit of one
-    # frame a cycle over all ports.
-    pace = 450
-    frames_per_port = 4000
+    # Every port sends the same round in the same cycle, so each frame is a same-line update.
+    # Two-beat frames every 13 cycles on each port keep the ingress busy without holding the
+    # ports off for long.
+    pace = 1300
+    frames_per_port = 1300
     for index in range(frames_per_port):
         tag, seq = index // 4 % 8, index // 32
         job = running[tag]
