@@ -13,7 +13,7 @@ TIMEOUT ?= 900
 MODEL_TIMEOUT ?= 300
 
 # Units whose mutant rows run in CI. A unit joins once its own tests pass.
-MUTANT_UNITS ?=
+MUTANT_UNITS ?= lanes ingress tracker accumulator control egress
 
 SHELL := /bin/bash
 .SUFFIXES:
