@@ -60,11 +60,14 @@ lint:
 	@if [ -z "$(strip $(LINT_RUNS))" ]; then echo "lint: FAILED, no rtl/bbk_sim.f with bbk_top and no unit file list"; exit 1; fi
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(LINT_RUNS) && echo "lint: passed ($(LINT_RUNS))"
 
+# The synthesis build maps large RAMs to macros, which lint reads through their models.
+LINT_EXTRA_syn := $(wildcard rtl/ram/models/*.v)
+
 lint-sim lint-syn: lint-%:
 	@mkdir -p build/lint
-	@$(VERILATOR_LINT) -f rtl/bbk_$*.f --top-module bbk_top > build/lint/$*.verilator.log 2>&1 \
+	@$(VERILATOR_LINT) -f rtl/bbk_$*.f $(LINT_EXTRA_$*) --top-module bbk_top > build/lint/$*.verilator.log 2>&1 \
 	  || { cat build/lint/$*.verilator.log; echo "lint-$*: FAILED in Verilator"; exit 1; }
-	@$(SLANG_LINT) -f rtl/bbk_$*.f --top bbk_top > build/lint/$*.slang.log 2>&1 \
+	@$(SLANG_LINT) -f rtl/bbk_$*.f $(LINT_EXTRA_$*) --top bbk_top > build/lint/$*.slang.log 2>&1 \
 	  || { cat build/lint/$*.slang.log; echo "lint-$*: FAILED in slang"; exit 1; }
 	@echo "lint-$*: clean"
 

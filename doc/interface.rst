@@ -410,8 +410,10 @@ Notes on the table:
 Timeouts
 ~~~~~~~~
 
-Time is counted in units of 4,096 cycles. An open accumulating round whose age
-exceeds its job's ``TIMEOUT`` units is reported once: the job's ``TIMEOUTS``
+Time is counted in units of 4,096 cycles from cycle 0. The age of an open
+accumulating round is the number of whole units since the unit in which its
+first contribution was decided. A round whose age exceeds its job's ``TIMEOUT``
+units is reported once: the job's ``TIMEOUTS``
 counter increments, an entry (job, slot) is pushed into the timeout event queue,
 and ``INT_STATUS.TIMEOUT`` is set. A ``TIMEOUT`` of zero disables aging for the
 job. The block checks each slot at least once every ``SLOTS`` cycles in which
@@ -586,8 +588,8 @@ TEARDOWN   The job must be live. It is dead for admission at once, so later fram
            partials, replays and resend-ups are discarded (NACKs are still sent), its slots (and any pending ones) become invalid and
            free, and the job becomes free. ``INT_STATUS.TEARDOWN_DONE`` is set then.
            Every slot is free within 4,096 cycles of the command.
-LOAD       Copies the job's active entry into the shadow entry. A job that was never
-           created loads as zeros.
+LOAD       Copies the job's entry into the shadow entry with result OK. A free job
+           loads its last committed entry, or zeros if it was never created.
 ========== ==========================================================================
 
 A command takes effect at one cycle between the acceptance of the ``CMD`` write
@@ -759,7 +761,8 @@ These are the block's targets at 575 MHz.
   all four ports hitting one line, with no frame dropped and a per-port ingress
   buffer peak under 4 KB.
 - Latency: at most 64 cycles from the acceptance of the last contribution's
-  ``tlast`` to the first beat of its result on ``m_axis``, without egress
+  ``tlast`` (for an inner node's result sent down, the parent's result frame) to
+  the first beat of its result on ``m_axis``, for every round, without egress
   backpressure.
 - Admission: one frame a cycle over all ports. Shorter frames beyond that rate
   are held off by ``s_axis_tready``.
