@@ -11,6 +11,7 @@ SEED ?= 1
 JOBS ?= $(shell nproc)
 TIMEOUT ?= 900
 MODEL_TIMEOUT ?= 300
+FORMAL_TIMEOUT ?= 3600
 
 # Units whose mutant rows run in CI. A unit joins once its own tests pass; the
 # draw gave the lanes no row.
@@ -37,7 +38,7 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall +incdir+rtl rtl/lint.vlt
 SLANG_WAIVERS := $(shell sed -n 's|^// slang: *||p' rtl/lint.vlt)
 SLANG_LINT := $(SLANG) -q --std 1364-2005 -Wextra -Werror $(SLANG_WAIVERS) +incdir+rtl
 
-.PHONY: all ci lint test elab mutants formal model synth pnr clean
+.PHONY: all ci lint test elab mutants formal model synth synth-lane-alu pnr clean
 all: ci
 
 # CI
@@ -207,7 +208,7 @@ formal:
 	@mkdir -p build/formal; failed=; \
 	for proof in $(PROOFS); do \
 	  name=$$(basename $$(dirname $$proof))_$$(basename $$proof .sby); \
-	  if (cd $$(dirname $$proof) && timeout $(TIMEOUT) sby -f --prefix $(CURDIR)/build/formal/$$name $$(basename $$proof)) \
+	  if (cd $$(dirname $$proof) && timeout $(FORMAL_TIMEOUT) sby -f --prefix $(CURDIR)/build/formal/$$name $$(basename $$proof)) \
 	      > build/formal/$$name.log 2>&1; then result=PASS; else result=FAIL; fi; \
 	  echo "formal $$name: $$result (see build/formal/$$name.log)"; [ $$result = PASS ] || failed="$$failed $$name"; \
 	done; \
@@ -220,6 +221,11 @@ synth:
 	@[ -f rtl/bbk_syn.f ] || { echo "synth: FAILED, rtl/bbk_syn.f does not exist"; exit 1; }
 	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/synth synth
 	@cat build/synth/reports/asap7/bbk_top/base/synth_stat.txt
+
+# One lane ALU alone, through clock tree synthesis, to track the arithmetic's area and timing.
+synth-lane-alu:
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/lane_alu/config.mk WORK_HOME=$(CURDIR)/build/lane_alu cts
+	@cat build/lane_alu/reports/asap7/bbk_lane_alu/base/synth_stat.txt
 
 pnr:
 	@[ -f rtl/bbk_syn.f ] || { echo "pnr: FAILED, rtl/bbk_syn.f does not exist"; exit 1; }

@@ -66,8 +66,45 @@ protocol models. These three are not part of `make ci`.
 
 ## Measured results
 
-Not measured yet.
+Each figure names the make target that measured it. Figures were taken on an
+8-core machine with every unit at its full size unless the test says otherwise.
+
+| Figure | Result | Target |
+|---|---|---|
+| Unit tests | lanes 795,000 checks, ingress 6,925, tracker 509,349, accumulator 51,445, control 418,179, egress 741, none failed | `make test` |
+| Top-level tests | 6 of 17 pass; the other 11 are bit-exact but miss the latency target (see Known issues) | `make test` |
+| Throughput, four ports of 512-element BF16 to 16-member groups | 400.1 Gb/s a port, no drops, ingress buffer peak 27 beats (3,456 bytes, target under 4 KB), no ingress stall cycle | `make top-throughput_bf16` |
+| Latency, four rounds completing together on four ports | 65 cycles worst, 63.5 mean (target 64) | `make top-latency_four_ports` |
+| Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, no extra ingress stall cycle, every teardown finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
+| One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis | `make synth-lane-alu` |
+| Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error | `make model` |
+| Proofs | job table commit atomicity (unbounded), tracker no double count, completion once and no slot leak (bounded, depth 16), bank forwarding equals sequential read-modify-write (bounded, depth 20), bank drain (unbounded) | `make formal` |
+
+`make synth` (the full-size design) and `make pnr` have not been run yet.
 
 ## Known issues
 
-See the list below.
+- Result latency misses 64 cycles when two rounds complete close together on
+  one result port, because each port takes one direct result at a time and the
+  second round is read back from its copy (up to 329 cycles measured). The
+  eleven tests in `dv/known_failing.txt` fail on this check alone.
+- Four rounds completing together on four ports reach 65 cycles against 64. The
+  ingress verdict (8 cycles against 3 budgeted) and the tracker (10 against 8)
+  run over their share of the budget.
+- Admission of two-beat frames that all hit one accumulator line from four
+  ports reaches about 0.33 frames a cycle against one a cycle. No test in the
+  suite checks this case yet.
+- A parent's result frame overwrites an inner node's copy without its ``ERROR``
+  and ``SAT`` flags, because the work item does not carry frame flags.
+- The accumulator's issue scheduler decides over its 24-entry group table in one
+  cycle and has not been timed. It is unlikely to meet 575 MHz as written. No
+  unit other than the lane ALU has been synthesized.
+- Lint at ``PORTS = 2`` gives width warnings in the accumulator, so the reduced
+  layout build does not lint yet.
+- `make synth`, `make pnr` and the gate-level run from unknown values have not
+  been run.
+- `make ci` does not yet run `make formal` or a coverage target. The tracker and
+  accumulator forwarding proofs take several minutes each, and no coverage
+  measurement exists yet.
+- The message model leaves out slot ranges above one, quota changes, teardown,
+  sequence wrap and several jobs on one slot.
