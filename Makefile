@@ -159,9 +159,13 @@ elab:
 	@if [ -z "$(strip $(ELAB_RUNS))" ]; then echo "elab: FAILED, no rtl/bbk_sim.f with bbk_top and no unit file list"; exit 1; fi
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(ELAB_RUNS) && echo "elab: passed ($(ELAB_RUNS))"
 
+# The whole design is read with narrow lanes and few slots, the sizes of the layout
+# build, because at full size flattening takes longer than the rest of make ci.
+ELAB_PARAMS ?= -G LANES=8 -G SLOTS=64
+
 elab-top:
 	@mkdir -p build/elab
-	@$(YOSYS) -q -l build/elab/top.log -p 'read_slang +incdir+rtl -f rtl/bbk_sim.f --top bbk_top; script syn/elab.ys' > /dev/null 2>&1 \
+	@$(YOSYS) -q -l build/elab/top.log -p 'read_slang +incdir+rtl -f rtl/bbk_sim.f --top bbk_top $(ELAB_PARAMS); script syn/elab.ys' > /dev/null 2>&1 \
 	  || { grep -E '^(ERROR|Warning)' build/elab/top.log | awk '!seen[$$0]++'; echo "elab-top: FAILED (see build/elab/top.log)"; exit 1; }
 	@echo "elab-top: clean"
 
