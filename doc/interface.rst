@@ -191,17 +191,17 @@ Offset Bytes  Field           Meaning
 15     9      reserved        sent as zero, ignored on receive
 ====== ====== =============== =====================================================
 
-======= =========== ==============================================================
-Flag    Name        Meaning
-======= =========== ==============================================================
-bit 0   ``RESULT``  a result (from an engine to its group or a child switch)
-bit 1   ``NACK``    a negative acknowledgement, no payload
-bit 2   ``ERROR``   the result was poisoned by an uncorrectable memory error
-bit 3   ``SAT``     exact mode saturated in some conversion or add of this round
-bit 4   ``REPLAY``  a result sent again to one requester
-bit 5   ``PARTIAL`` a partial result sent up to a parent switch
-bits 7:6            zero
-======= =========== ==============================================================
+======== =========== ==============================================================
+Flag     Name        Meaning
+======== =========== ==============================================================
+bit 0    ``RESULT``  a result (from an engine to its group or a child switch)
+bit 1    ``NACK``    a negative acknowledgement, no payload
+bit 2    ``ERROR``   the result was poisoned by an uncorrectable memory error
+bit 3    ``SAT``     exact mode saturated in some conversion or add of this round
+bit 4    ``REPLAY``  a result sent again to one requester
+bit 5    ``PARTIAL`` a partial result sent up to a parent switch
+bits 7:6             zero
+======== =========== ==============================================================
 
 ======= ========== ========================================================
 Code    Type       Element
@@ -632,37 +632,37 @@ Register offsets are byte addresses. Fields not listed read as zero.
 Global
 ~~~~~~
 
-====== ================ ==== ========= ==================================================
-Offset Name             Type Reset     Fields
-====== ================ ==== ========= ==================================================
-0x0000 ``ID``           RO   0x42424B31
-0x0004 ``PARAMS``       RO             [3:0] PORTS, [7:4] BANKS, [15:8] LANES, [27:16] SLOTS
-0x0008 ``CTRL``         RW   0         [0] ENABLE
-0x000C ``UDP_PORT``     RW   0         [15:0] UDP destination port of aggregation frames
-0x0010 ``MAC_LO``       RW   0         engine MAC [31:0]
-0x0014 ``MAC_HI``       RW   0         [15:0] engine MAC [47:32]
-0x0018 ``IPV4``         RW   0         engine IPv4 address
-0x0020 ``IPV6_0``       RW   0         engine IPv6 address [127:96]
-0x0024 ``IPV6_1``       RW   0         [95:64]
-0x0028 ``IPV6_2``       RW   0         [63:32]
-0x002C ``IPV6_3``       RW   0         [31:0]
-0x0030 ``INT_STATUS``   W1C  0         interrupt causes, see below
-0x0034 ``INT_ENABLE``   RW   0         same bits as ``INT_STATUS``
-0x0040 ``CMD``          WO             [2:0] opcode (1 CREATE, 2 MODIFY, 3 TEARDOWN,
-                                       4 LOAD), [21:16] job
-0x0044 ``CMD_STATUS``   RO   0         [31] BUSY, [21:16] job, [2:0] result code
-0x0048 ``JOB_LIVE_LO``  RO   0         bit j: job j is live, jobs 0 to 31
-0x004C ``JOB_LIVE_HI``  RO   0         jobs 32 to 63
-0x0050 ``JOB_DOWN_LO``  RO   0         bit j: job j is tearing down, jobs 0 to 31
-0x0054 ``JOB_DOWN_HI``  RO   0         jobs 32 to 63
-0x0060 ``ECC_CORRECTED`` RO  0         line reads with a corrected single-bit error
-0x0064 ``ECC_UNCORRECTABLE`` RO 0      line reads with an uncorrectable error
-0x0068 ``REPLY_DROPS``  RO   0         replies dropped for a full pool
-0x006C ``TIMEOUT_EVENT`` RO  0         [31] VALID, [21:16] job, [10:0] slot of the oldest
-                                       event
-0x0070 ``TIMEOUT_POP``  WO             removes the oldest event
-0x0074 ``TIMEOUT_LOST`` RO   0         events lost to a full queue
-====== ================ ==== ========= ==================================================
+====== ===================== ==== ========== ==================================================
+Offset Name                  Type Reset      Fields
+====== ===================== ==== ========== ==================================================
+0x0000 ``ID``                RO   0x42424B31
+0x0004 ``PARAMS``            RO              [3:0] PORTS, [7:4] BANKS, [15:8] LANES, [27:16] SLOTS
+0x0008 ``CTRL``              RW   0          [0] ENABLE
+0x000C ``UDP_PORT``          RW   0          [15:0] UDP destination port of aggregation frames
+0x0010 ``MAC_LO``            RW   0          engine MAC [31:0]
+0x0014 ``MAC_HI``            RW   0          [15:0] engine MAC [47:32]
+0x0018 ``IPV4``              RW   0          engine IPv4 address
+0x0020 ``IPV6_0``            RW   0          engine IPv6 address [127:96]
+0x0024 ``IPV6_1``            RW   0          [95:64]
+0x0028 ``IPV6_2``            RW   0          [63:32]
+0x002C ``IPV6_3``            RW   0          [31:0]
+0x0030 ``INT_STATUS``        W1C  0          interrupt causes, see below
+0x0034 ``INT_ENABLE``        RW   0          same bits as ``INT_STATUS``
+0x0040 ``CMD``               WO              [2:0] opcode (1 CREATE, 2 MODIFY, 3 TEARDOWN,
+                                             4 LOAD), [21:16] job
+0x0044 ``CMD_STATUS``        RO   0          [31] BUSY, [21:16] job, [2:0] result code
+0x0048 ``JOB_LIVE_LO``       RO   0          bit j: job j is live, jobs 0 to 31
+0x004C ``JOB_LIVE_HI``       RO   0          jobs 32 to 63
+0x0050 ``JOB_DOWN_LO``       RO   0          bit j: job j is tearing down, jobs 0 to 31
+0x0054 ``JOB_DOWN_HI``       RO   0          jobs 32 to 63
+0x0060 ``ECC_CORRECTED``     RO   0          line reads with a corrected single-bit error
+0x0064 ``ECC_UNCORRECTABLE`` RO   0          line reads with an uncorrectable error
+0x0068 ``REPLY_DROPS``       RO   0          replies dropped for a full pool
+0x006C ``TIMEOUT_EVENT``     RO   0          [31] VALID, [21:16] job, [10:0] slot of the oldest
+                                             event
+0x0070 ``TIMEOUT_POP``       WO              removes the oldest event
+0x0074 ``TIMEOUT_LOST``      RO   0          events lost to a full queue
+====== ===================== ==== ========== ==================================================
 
 ``irq`` is high while any bit of ``INT_STATUS & INT_ENABLE`` is set. A cause bit
 is set by its event and cleared by writing 1 to it. An event in the same cycle

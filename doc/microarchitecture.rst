@@ -62,31 +62,31 @@ Ingress to tracker
 
 ``bbk_ingress`` holds the parsers, the payload buffers and the admission merge.
 
-============================ ===== ============================ =====================================================
-Signal                       Dir   Width                        Meaning
-============================ ===== ============================ =====================================================
-``s_axis_*``                 in    per port                     ingress AXI4-Stream ports
-``cfg_enable``               in    1                            ``CTRL.ENABLE``
-``cfg_udp_port``             in    16                           ``UDP_PORT``
-``now_cycle``, ``now_window`` in                                time base
-``m_desc_valid/ready``       out   1                            merged descriptor, oldest ``tlast`` first, lowest port
-                                                                on a tie
-``m_desc_data``              out   ``DESC_W``                   ingress descriptor (``D_*`` layout); a frame that
-                                                                failed a check has ``D_BAD`` set and only frees beats
-``m_desc_port``              out   ``PORT_W``                   ingress port
-``m_close_valid/ready``      out   1                            every frame of windows up to ``m_close_window`` has been
-                                                                presented; never together with ``m_desc_valid``
-``m_close_window``           out   ``WINDOW_W``
-``pay_rd_en``                in    ``PORTS``                    payload line read, one a port a cycle
-``pay_rd_addr``              in    ``PORTS*BEAT_ADDR_W``        first beat; beats ``addr`` and ``addr + 1`` (mod 64)
-``pay_rd_data``              out   ``PORTS*2*BEAT_BITS``        ``PAY_RD_LATENCY`` cycles after ``pay_rd_en``, realigned
-                                                                payload, bytes beyond the frame zero
-``pay_free_valid``           in    ``PORTS``                    pulse: release the oldest frame's beats
-``pay_free_beats``           in    ``PORTS*NBEATS_W``           its beat count (``D_NBEATS``)
-``drop_valid``               out   ``PORTS``                    pulse: a frame failed a check
-``drop_reason``              out   ``PORTS*DROP_W``
-``pay_level``                out   ``PORTS*7``                  payload buffer occupancy in beats
-============================ ===== ============================ =====================================================
+============================= ===== ============================ =====================================================
+Signal                        Dir   Width                        Meaning
+============================= ===== ============================ =====================================================
+``s_axis_*``                  in    per port                     ingress AXI4-Stream ports
+``cfg_enable``                in    1                            ``CTRL.ENABLE``
+``cfg_udp_port``              in    16                           ``UDP_PORT``
+``now_cycle``, ``now_window`` in                                 time base
+``m_desc_valid/ready``        out   1                            merged descriptor, oldest ``tlast`` first, lowest port
+                                                                 on a tie
+``m_desc_data``               out   ``DESC_W``                   ingress descriptor (``D_*`` layout); a frame that
+                                                                 failed a check has ``D_BAD`` set and only frees beats
+``m_desc_port``               out   ``PORT_W``                   ingress port
+``m_close_valid/ready``       out   1                            every frame of windows up to ``m_close_window`` has been
+                                                                 presented; never together with ``m_desc_valid``
+``m_close_window``            out   ``WINDOW_W``
+``pay_rd_en``                 in    ``PORTS``                    payload line read, one a port a cycle
+``pay_rd_addr``               in    ``PORTS*BEAT_ADDR_W``        first beat; beats ``addr`` and ``addr + 1`` (mod 64)
+``pay_rd_data``               out   ``PORTS*2*BEAT_BITS``        ``PAY_RD_LATENCY`` cycles after ``pay_rd_en``, realigned
+                                                                 payload, bytes beyond the frame zero
+``pay_free_valid``            in    ``PORTS``                    pulse: release the oldest frame's beats
+``pay_free_beats``            in    ``PORTS*NBEATS_W``           its beat count (``D_NBEATS``)
+``drop_valid``                out   ``PORTS``                    pulse: a frame failed a check
+``drop_reason``               out   ``PORTS*DROP_W``
+``pay_level``                 out   ``PORTS*7``                  payload buffer occupancy in beats
+============================= ===== ============================ =====================================================
 
 Payload beat ``k`` of a frame holds payload bytes ``128k`` to ``128k + 127``.
 Beats of a frame are consecutive in its port's 64-beat circular buffer from
@@ -100,30 +100,30 @@ Job table
 ``bbk_job_table`` holds ``JOBS`` entries (``J_*`` layout) and templates (``T_*``
 layout). Reads return the entry as one snapshot.
 
-========================= ===== ============================ ==========================================================
-Signal                    Dir   Width                        Meaning
-========================= ===== ============================ ==========================================================
-``trk_rd_en``, ``_job``   in    1, ``JOB_W``                 tracker read
-``trk_rd_entry``          out   ``JOB_ENTRY_W``              ``JT_RD_LATENCY`` cycles later
-``egr_rd_en``, ``_job``   in    ``PORTS``, ``PORTS*JOB_W``   one read port a builder
-``egr_rd_entry``          out   ``PORTS*JOB_ENTRY_W``        ``JT_RD_LATENCY`` cycles later
-``egr_rd_tpl``            out   ``PORTS*TPL_W``
-``cfg_rd_en``, ``_job``   in    1, ``JOB_W``                 reconfiguration read (LOAD)
-``cfg_rd_entry``, ``_tpl`` out                               ``JT_RD_LATENCY`` cycles later
-``commit_valid``          in    1                            pulse: write a whole entry and template in one cycle
-``commit_job``            in    ``JOB_W``
-``commit_entry``          in    ``JOB_ENTRY_W``
-``commit_tpl``            in    ``TPL_W``
-``state_valid``           in    1                            pulse: set one job's state field only
-``state_job``, ``state``  in    ``JOB_W``, 2
-``pe_valid``              in    1                            pulse: set one job's parent epoch (row 1); a commit or
-                                                             state write of the same job in the same cycle wins
-``pe_job``, ``pe_epoch``  in    ``JOB_W``, ``EPOCH_W``
-``job_live``              out   ``JOBS``                     state is live
-``job_down``              out   ``JOBS``                     state is tearing down
-``job_timeout``           out   ``JOBS*TIMEOUT_W``
-``job_quantum``           out   ``JOBS*QUANTUM_W``
-========================= ===== ============================ ==========================================================
+========================== ===== ============================ ==========================================================
+Signal                     Dir   Width                        Meaning
+========================== ===== ============================ ==========================================================
+``trk_rd_en``, ``_job``    in    1, ``JOB_W``                 tracker read
+``trk_rd_entry``           out   ``JOB_ENTRY_W``              ``JT_RD_LATENCY`` cycles later
+``egr_rd_en``, ``_job``    in    ``PORTS``, ``PORTS*JOB_W``   one read port a builder
+``egr_rd_entry``           out   ``PORTS*JOB_ENTRY_W``        ``JT_RD_LATENCY`` cycles later
+``egr_rd_tpl``             out   ``PORTS*TPL_W``
+``cfg_rd_en``, ``_job``    in    1, ``JOB_W``                 reconfiguration read (LOAD)
+``cfg_rd_entry``, ``_tpl`` out                                ``JT_RD_LATENCY`` cycles later
+``commit_valid``           in    1                            pulse: write a whole entry and template in one cycle
+``commit_job``             in    ``JOB_W``
+``commit_entry``           in    ``JOB_ENTRY_W``
+``commit_tpl``             in    ``TPL_W``
+``state_valid``            in    1                            pulse: set one job's state field only
+``state_job``, ``state``   in    ``JOB_W``, 2
+``pe_valid``               in    1                            pulse: set one job's parent epoch (row 1); a commit or
+                                                              state write of the same job in the same cycle wins
+``pe_job``, ``pe_epoch``   in    ``JOB_W``, ``EPOCH_W``
+``job_live``               out   ``JOBS``                     state is live
+``job_down``               out   ``JOBS``                     state is tearing down
+``job_timeout``            out   ``JOBS*TIMEOUT_W``
+``job_quantum``            out   ``JOBS*QUANTUM_W``
+========================== ===== ============================ ==========================================================
 
 Tracker
 ~~~~~~~
@@ -135,41 +135,41 @@ one slot forwarded. The slot is ``base + (seq mod range)``, computed as
 ``q = (seq * recip) >> 32`` with ``recip = floor(2^32 / range)`` (``J_RECIP``),
 ``r = seq - q * range``, and one subtraction of ``range`` when ``r >= range``.
 
-========================= ===== ============================ ==========================================================
-Signal                    Dir   Width                        Meaning
-========================= ===== ============================ ==========================================================
-``s_desc_*``, ``s_close_*`` in                               from the merge
-``trk_rd_*``, ``pe_*``    out                                job table
-``m_work_valid/ready``    out   1                            work item (``W_*`` layout), in decision order
-``m_work_data``           out   ``WORK_ITEM_W``              every descriptor yields one item (``WORK_FREE`` when
-                                                             its frame contributes nothing)
-``m_close_valid/ready``   out   1                            close marker, in order with work items, never together
-``m_close_window``        out   ``WINDOW_W``
-``done_valid``            in    1                            pulse: round done record (``R_*`` layout); sets
-``done_data``             in    ``DONE_W``                   result-ready and keeps the round's flags
-``chk_valid/ready``       in    ``PORTS``                    build-start check from builder ``p``
-``chk_slot``              in    ``PORTS*SLOT_W``
-``chk_job``               in    ``PORTS*JOB_W``
-``chk_epoch``             in    ``PORTS*EPOCH_W``
-``chk_seq``               in    ``PORTS*SEQ_W``
-``chk_resp_valid``        out   ``PORTS``                    pulse: check answer
-``chk_ok``                out   ``PORTS``                    held round matches and is result-ready
-``chk_copy``              out   ``PORTS``
-``chk_flags``             out   ``PORTS*2``                  [0] error, [1] saturation of the held round
-``chk_partial``           out   ``PORTS``                    held round is partial-sent
-``m_reply_valid``         out   1                            pulse: reply request (``Q_*`` layout), one a cycle at
-``m_reply_data``          out   ``REPLY_W``                  most
-``m_stat_valid``          out   1                            pulse: per-job counter event of a decision
-``m_stat_job``, ``_kind`` out   ``JOB_W``, ``STAT_W``
-``m_timeout_valid``       out   1                            pulse: a round timed out
-``m_timeout_job``, ``_slot`` out ``JOB_W``, ``SLOT_W``
-``job_timeout``           in    ``JOBS*TIMEOUT_W``
-``now_unit``              in    ``UNIT_W``
-``clr_valid``             in    1                            pulse: invalidate slots ``base`` to ``base + range - 1``
-``clr_base``, ``clr_range`` in  ``SLOT_W``, ``RANGE_W``
-``clr_done``              out   1                            pulse: the last clear has taken effect
-``job_busy``              out   ``JOBS``                     the job has descriptors inside the tracker
-========================= ===== ============================ ==========================================================
+============================ ===== ============================ ==========================================================
+Signal                       Dir   Width                        Meaning
+============================ ===== ============================ ==========================================================
+``s_desc_*``, ``s_close_*``  in                                 from the merge
+``trk_rd_*``, ``pe_*``       out                                job table
+``m_work_valid/ready``       out   1                            work item (``W_*`` layout), in decision order
+``m_work_data``              out   ``WORK_ITEM_W``              every descriptor yields one item (``WORK_FREE`` when
+                                                                its frame contributes nothing)
+``m_close_valid/ready``      out   1                            close marker, in order with work items, never together
+``m_close_window``           out   ``WINDOW_W``
+``done_valid``               in    1                            pulse: round done record (``R_*`` layout); sets
+``done_data``                in    ``DONE_W``                   result-ready and keeps the round's flags
+``chk_valid/ready``          in    ``PORTS``                    build-start check from builder ``p``
+``chk_slot``                 in    ``PORTS*SLOT_W``
+``chk_job``                  in    ``PORTS*JOB_W``
+``chk_epoch``                in    ``PORTS*EPOCH_W``
+``chk_seq``                  in    ``PORTS*SEQ_W``
+``chk_resp_valid``           out   ``PORTS``                    pulse: check answer
+``chk_ok``                   out   ``PORTS``                    held round matches and is result-ready
+``chk_copy``                 out   ``PORTS``
+``chk_flags``                out   ``PORTS*2``                  [0] error, [1] saturation of the held round
+``chk_partial``              out   ``PORTS``                    held round is partial-sent
+``m_reply_valid``            out   1                            pulse: reply request (``Q_*`` layout), one a cycle at
+``m_reply_data``             out   ``REPLY_W``                  most
+``m_stat_valid``             out   1                            pulse: per-job counter event of a decision
+``m_stat_job``, ``_kind``    out   ``JOB_W``, ``STAT_W``
+``m_timeout_valid``          out   1                            pulse: a round timed out
+``m_timeout_job``, ``_slot`` out   ``JOB_W``, ``SLOT_W``
+``job_timeout``              in    ``JOBS*TIMEOUT_W``
+``now_unit``                 in    ``UNIT_W``
+``clr_valid``                in    1                            pulse: invalidate slots ``base`` to ``base + range - 1``
+``clr_base``, ``clr_range``  in    ``SLOT_W``, ``RANGE_W``
+``clr_done``                 out   1                            pulse: the last clear has taken effect
+``job_busy``                 out   ``JOBS``                     the job has descriptors inside the tracker
+============================ ===== ============================ ==========================================================
 
 Result-ready bits are kept in flops beside the valid bits, never in the slot
 state RAM. Round done, completion and row 2 write them, and the decide stage
@@ -188,33 +188,33 @@ Accumulator
 issues them under the bank, tree and same-line rules, converts, adds and writes,
 and raises round done.
 
-========================= ===== ============================ ==========================================================
-Signal                    Dir   Width                        Meaning
-========================= ===== ============================ ==========================================================
-``s_work_*``, ``s_close_*`` in                               from the tracker
-``pay_rd_*``, ``pay_free_*`` out                             payload buffers
-``job_down``              in    ``JOBS``                     a waiting group of a job in teardown is discarded, its
-                                                             payload freed
-``m_done_valid``          out   1                            pulse: round done (``R_*`` layout), to the tracker and to
-``m_done_data``           out   ``DONE_W``                   the egress of ``R_OUT_PORT``
-``rsv_ready``             in    ``PORTS``                    builder ``p`` can take a direct result now
-``rsv_valid``             out   ``PORTS``                    pulse: builder reserved at issue of a completing group
-``rsv_data``              out   ``PORTS*DONE_W``             the round (``R_DIRECT`` set, flags not yet final)
-``dl_valid``              out   ``PORTS``                    pulse: a completing line as the bank writes it
-``dl_line``               out   ``PORTS*LINE_IDX_W``
-``dl_data``               out   ``PORTS*LINE_W``
-``rr_valid/ready``        in    ``PORTS``                    builder re-read of one line; bank reads win over issue
-``rr_slot``, ``rr_copy``  in    ``PORTS*SLOT_W``, ``PORTS``
-``rr_line``               in    ``PORTS*LINE_IDX_W``
-``rr_data_valid``         out   ``PORTS``                    the line, corrected, in request order
-``rr_data``               out   ``PORTS*LINE_W``
-``rr_err``                out   ``PORTS``                    uncorrectable error in this line
-``pin_valid``             in    ``PORTS``                    builder ``p`` is reading this copy; a first write or
-``pin_slot``, ``pin_copy`` in   ``PORTS*SLOT_W``, ``PORTS``   overwrite into it waits
-``ecc_corrected``         out   3                            lines read with a corrected word this cycle
-``ecc_uncorrectable``     out   3                            lines read with an uncorrectable word this cycle
-``job_busy``              out   ``JOBS``                     the job has groups waiting or in flight
-========================= ===== ============================ ==========================================================
+============================ ===== ============================ ==========================================================
+Signal                       Dir   Width                        Meaning
+============================ ===== ============================ ==========================================================
+``s_work_*``, ``s_close_*``  in                                 from the tracker
+``pay_rd_*``, ``pay_free_*`` out                                payload buffers
+``job_down``                 in    ``JOBS``                     a waiting group of a job in teardown is discarded, its
+                                                                payload freed
+``m_done_valid``             out   1                            pulse: round done (``R_*`` layout), to the tracker and to
+``m_done_data``              out   ``DONE_W``                   the egress of ``R_OUT_PORT``
+``rsv_ready``                in    ``PORTS``                    builder ``p`` can take a direct result now
+``rsv_valid``                out   ``PORTS``                    pulse: builder reserved at issue of a completing group
+``rsv_data``                 out   ``PORTS*DONE_W``             the round (``R_DIRECT`` set, flags not yet final)
+``dl_valid``                 out   ``PORTS``                    pulse: a completing line as the bank writes it
+``dl_line``                  out   ``PORTS*LINE_IDX_W``
+``dl_data``                  out   ``PORTS*LINE_W``
+``rr_valid/ready``           in    ``PORTS``                    builder re-read of one line; bank reads win over issue
+``rr_slot``, ``rr_copy``     in    ``PORTS*SLOT_W``, ``PORTS``
+``rr_line``                  in    ``PORTS*LINE_IDX_W``
+``rr_data_valid``            out   ``PORTS``                    the line, corrected, in request order
+``rr_data``                  out   ``PORTS*LINE_W``
+``rr_err``                   out   ``PORTS``                    uncorrectable error in this line
+``pin_valid``                in    ``PORTS``                    builder ``p`` is reading this copy; a first write or
+``pin_slot``, ``pin_copy``   in    ``PORTS*SLOT_W``, ``PORTS``  overwrite into it waits
+``ecc_corrected``            out   3                            lines read with a corrected word this cycle
+``ecc_uncorrectable``        out   3                            lines read with an uncorrectable word this cycle
+``job_busy``                 out   ``JOBS``                     the job has groups waiting or in flight
+============================ ===== ============================ ==========================================================
 
 ``m_done`` of a reserved round follows its last ``dl_valid``. A round that
 reserved no builder is queued by the egress of its result port on ``m_done``.
@@ -225,29 +225,29 @@ Egress
 ``bbk_egress`` holds the reply descriptor pool and, for each port, the egress
 scheduler, the result builder and the egress buffer.
 
-========================= ===== ============================ ==========================================================
-Signal                    Dir   Width                        Meaning
-========================= ===== ============================ ==========================================================
-``m_axis_*``              out   per port                     egress AXI4-Stream ports
-``cfg_mac``, ``cfg_ipv4``, in                                engine addresses and UDP port
+============================== ====== ============================ ==========================================================
+Signal                         Dir    Width                        Meaning
+============================== ====== ============================ ==========================================================
+``m_axis_*``                   out    per port                     egress AXI4-Stream ports
+``cfg_mac``, ``cfg_ipv4``,     in                                  engine addresses and UDP port
 ``cfg_ipv6``, ``cfg_udp_port``
-``s_reply_valid/data``    in                                 from the tracker
-``s_done_valid/data``     in                                 from the accumulator
-``rsv_*``, ``dl_*``,      in/out                             with the accumulator
+``s_reply_valid/data``         in                                  from the tracker
+``s_done_valid/data``          in                                  from the accumulator
+``rsv_*``, ``dl_*``,           in/out                              with the accumulator
 ``rr_*``, ``pin_*``
-``chk_*``                 in/out                             with the tracker
-``egr_rd_*``              in/out                             with the job table
-``job_down``, ``job_quantum`` in
-``purge_valid``           in    1                            pulse: discard the job's waiting results, partials,
-``purge_job``             in    ``JOB_W``                    replays and resend-ups (NACKs stay), returning pool
-                                                             entries
-``purge_done``            out   1                            pulse: every port has finished the purge
-``res_sent_valid``        out   ``PORTS``                    pulse: a result or partial left
-``res_sent_job``          out   ``PORTS*JOB_W``
-``discard_valid``         out   ``PORTS``                    pulse: a descriptor was discarded
-``discard_job``           out   ``PORTS*JOB_W``
-``reply_drop``            out   1                            pulse: a reply found the pool full
-========================= ===== ============================ ==========================================================
+``chk_*``                      in/out                              with the tracker
+``egr_rd_*``                   in/out                              with the job table
+``job_down``, ``job_quantum``  in
+``purge_valid``                in     1                            pulse: discard the job's waiting results, partials,
+``purge_job``                  in     ``JOB_W``                    replays and resend-ups (NACKs stay), returning pool
+                                                                   entries
+``purge_done``                 out    1                            pulse: every port has finished the purge
+``res_sent_valid``             out    ``PORTS``                    pulse: a result or partial left
+``res_sent_job``               out    ``PORTS*JOB_W``
+``discard_valid``              out    ``PORTS``                    pulse: a descriptor was discarded
+``discard_job``                out    ``PORTS*JOB_W``
+``reply_drop``                 out    1                            pulse: a reply found the pool full
+============================== ====== ============================ ==========================================================
 
 Reconfiguration and CSR
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -205,22 +205,22 @@ Directed tests
 === ========================================================== ==========================================================
 CE  Stimulus                                                   Expected outcome
 === ========================================================== ==========================================================
-1   Inner-node job, two members. Both send chunk 0, and the     Rank 1 gets no replay of the partial. Its duplicate is
-    partial goes up. Drive the parent's result, and in the      counted in ``DUPLICATES`` and it gets exactly the
-    next cycle drive a copy of rank 1's chunk 0 frame.          multicast of the parent's result, and the partial is not
+1   Inner-node job, two members. Both send chunk 0, and the    Rank 1 gets no replay of the partial. Its duplicate is
+    partial goes up. Drive the parent's result, and in the     counted in ``DUPLICATES`` and it gets exactly the
+    next cycle drive a copy of rank 1's chunk 0 frame.         multicast of the parent's result, and the partial is not
                                                                sent up again.
-2   Root job, two members. Rank 1 sends chunk 0, rank 0         The retransmission (two cycles after the completing
-    completes it, and rank 1's chunk 0 is sent again so that    frame) is counted as a duplicate. Drop rank 0's
-    it is decided in the cycle before round done. Drop the      multicast, then resend rank 0's chunk 0: it gets a
+2   Root job, two members. Rank 1 sends chunk 0, rank 0        The retransmission (two cycles after the completing
+    completes it, and rank 1's chunk 0 is sent again so that   frame) is counted as a duplicate. Drop rank 0's
+    it is decided in the cycle before round done. Drop the     multicast, then resend rank 0's chunk 0: it gets a
     multicast to rank 0.                                       replay with the round's result. Repeat for each offset
                                                                from 0 to 12 cycles after the completing frame.
-3   Root job, two members. Round 0 completes, drop the          The held-off replay carries round 0's result exactly.
-    multicast to rank 0, send rank 0's chunk 0 twice. Hold      Round 2's result is exact too, and its result frame
-    egress tready low on rank 0's port after the second         follows the end of the replay.
+3   Root job, two members. Round 0 completes, drop the         The held-off replay carries round 0's result exactly.
+    multicast to rank 0, send rank 0's chunk 0 twice. Hold     Round 2's result is exact too, and its result frame
+    egress tready low on rank 0's port after the second        follows the end of the replay.
     replay's first beat. Complete round 1 and send rank 1's
     chunk 2 while tready is low.
-4   Root job, two members on two ports. Send chunk 0 from       Both contributions are in the result, and it matches
-    both ports with tlast one window apart (5 cycles), and      the model bit-exact. This is the back-to-back same-line
+4   Root job, two members on two ports. Send chunk 0 from      Both contributions are in the result, and it matches
+    both ports with tlast one window apart (5 cycles), and     the model bit-exact. This is the back-to-back same-line
     again 4 and 6 cycles apart.                                case of the forwarding proof too.
 === ========================================================== ==========================================================
 
