@@ -1012,7 +1012,7 @@ module tb_accumulator #(
     rst <= 0;
     @(posedge clk);
 
-    // DR-4: {0,2} and {1,3} in one window must use both first-level adders together
+    // design review R4: {0,2} and {1,3} in one window must use both first-level adders together
     t0 = next_window_start(cyc + 2);
     all_ports_cycles = 0;
     plan(t0, 0, 1, 2);
@@ -1021,13 +1021,13 @@ module tb_accumulator #(
     plan(t0, 3, 8, 2);
     drain("tree conflict case");
     overlap_dr4 = all_ports_cycles;
-    $display("DR-4: groups {0,2} and {1,3}: %0d of %0d line cycles with all four ports reading, done at +%0d and +%0d",
+    $display("design review R4: groups {0,2} and {1,3}: %0d of %0d line cycles with all four ports reading, done at +%0d and +%0d",
              overlap_dr4, lines_of(slot_job[8]), done_cycle_of_slot[1] - t0, done_cycle_of_slot[8] - t0);
     check(overlap_dr4 >= lines_of(slot_job[8]) - 1, "groups {0,2} and {1,3} issue together");
     check(done_cycle_of_slot[8] - done_cycle_of_slot[1] <= 2 && done_cycle_of_slot[1] - done_cycle_of_slot[8] <= 2,
           "groups {0,2} and {1,3} finish together");
 
-    // DR-10: four single frames one cycle apart, across a window edge and inside one window
+    // design review R10: four single frames one cycle apart, across a window edge and inside one window
     t0 = next_window_start(cyc + 2) + 3;
     plan(t0, 0, 10, 4);
     plan(t0 + 1, 1, 10, 4);
@@ -1042,7 +1042,7 @@ module tb_accumulator #(
     plan(t0 + 3, 3, 11, 4);
     drain("staggered case in one window");
     latency_dr10_one = done_cycle_of_slot[11] - (t0 + 3);
-    $display("DR-10: last tlast to round done %0d cycles across a window edge, %0d inside one window (%0d lines, admission stand-in %0d)",
+    $display("design review R10: last tlast to round done %0d cycles across a window edge, %0d inside one window (%0d lines, admission stand-in %0d)",
              latency_dr10_split, latency_dr10_one, lines_of(slot_job[10]), ADMIT_DELAY);
 
     // Random traffic onto a few hot slots

@@ -1176,7 +1176,7 @@ module tb_tracker;
   endtask
 
   task automatic scenario_quota_change();
-    // DR-7: range 8 to 16 must not strand a held result
+    // design review R7: range 8 to 16 must not strand a held result
     set_job(3, 16, 8, 3);
     @(posedge clk);
     full_round(3, 13);
@@ -1436,7 +1436,7 @@ module tb_tracker;
     done_delay_max = 40;
   endtask
 
-  // DR-1 with a late round done: the done of an older round in the other copy
+  // design review R1 with a late round done: the done of an older round in the other copy
   // must not make the newer held round ready.
   task automatic scenario_stale_done();
     set_job(24, 59, 1, 1);
