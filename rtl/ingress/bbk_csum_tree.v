@@ -30,10 +30,9 @@ module bbk_csum_tree (
     end
   endfunction
 
-  integer i;
-
   // FOUR WORDS A QUAD
-  always @(posedge clk) begin
+  always @(posedge clk) begin : sum_quads
+    integer i;
     for (i = 0; i < QUADS; i = i + 1) begin
       quad_reg[i] <= word(in_data, 4 * i) + word(in_data, 4 * i + 1) + word(in_data, 4 * i + 2) +
           word(in_data, 4 * i + 3);
@@ -41,7 +40,8 @@ module bbk_csum_tree (
   end
 
   // FOUR QUADS A GROUP
-  always @(posedge clk) begin
+  always @(posedge clk) begin : sum_groups
+    integer i;
     for (i = 0; i < GROUPS; i = i + 1) begin
       group_reg[i] <= {2'b00, quad_reg[4*i]} + {2'b00, quad_reg[4*i+1]}
                     + {2'b00, quad_reg[4*i+2]} + {2'b00, quad_reg[4*i+3]};

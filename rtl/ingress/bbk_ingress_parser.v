@@ -148,8 +148,8 @@ module bbk_ingress_parser #(
   reg [WINDOW_W-1:0] window1_reg;
 
   reg [BEAT_BITS-1:0] masked_data;
-  integer b;
-  always @(*) begin
+  always @(*) begin : mask_bytes
+    integer b;
     for (b = 0; b < KEEP_W; b = b + 1) begin
       masked_data[8*b+:8] = s_axis_tdata[8*b+:8] & {8{s_axis_tkeep[b]}};
     end
@@ -336,7 +336,8 @@ module bbk_ingress_parser #(
   wire keep_full = &keep1_reg;
   wire [KEEP_W-1:0] keep_end = keep1_reg & ~{1'b0, keep1_reg[KEEP_W-1:1]};
   reg [7:0] keep_count;
-  always @(*) begin
+  always @(*) begin : count_keep
+    integer b;
     keep_count = 8'd0;
     for (b = 0; b < KEEP_W; b = b + 1) begin
       if (keep_end[b]) begin
@@ -373,7 +374,7 @@ module bbk_ingress_parser #(
   wire [HDR_BITS-1:0] hdr_l3 = fmt_vlan_reg ? (hdr2_reg >> (8 * VLAN_BYTES)) : hdr2_reg;
   wire [HDR_BITS-1:0] hdr_l4 = fmt_ipv6_reg ? (hdr_l3 >> (8 * IPV6_EXTRA)) : hdr_l3;
 
-  function [7:0] byte_at;
+  function automatic [7:0] byte_at;
     input [HDR_BITS-1:0] hdr;
     input integer offset;
     begin
@@ -381,7 +382,7 @@ module bbk_ingress_parser #(
     end
   endfunction
 
-  function [15:0] be16;
+  function automatic [15:0] be16;
     input [HDR_BITS-1:0] hdr;
     input integer offset;
     begin
@@ -389,7 +390,7 @@ module bbk_ingress_parser #(
     end
   endfunction
 
-  function [31:0] be32;
+  function automatic [31:0] be32;
     input [HDR_BITS-1:0] hdr;
     input integer offset;
     begin
@@ -700,7 +701,7 @@ module bbk_ingress_parser #(
   end
 
   // STAGE 6: CHECKS
-  function csum_ok;
+  function automatic csum_ok;
     input [TOTAL_W-1:0] total;
     reg [16:0] fold;
     begin
