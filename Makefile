@@ -177,7 +177,7 @@ elab-unit-%:
 
 # MUTANTS
 mutants:
-	@PYTHON=$(PYTHON) TIMEOUT=$(TIMEOUT) JOBS=$(JOBS) dv/mutants/run.sh $(MUTANT_UNITS)
+	@PYTHON=$(PYTHON) TIMEOUT=$(TIMEOUT) JOBS=$(JOBS) MUTANT_IDS="$(MUTANT_IDS)" dv/mutants/run.sh $(MUTANT_UNITS)
 
 # MURPHI MODELS
 MODELS := $(basename $(notdir $(wildcard dv/model/*.m)))

@@ -100,7 +100,8 @@ def main():
 
     # EXISTING ROWS
     if TABLE.exists():
-        rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line]
+        lines = [line for line in TABLE.read_text().splitlines() if line and not line.startswith("#")]
+        rows = [line.split("\t") for line in lines[1:]]
     else:
         rows = []
     taken = {(row[2], row[3]) for row in rows}

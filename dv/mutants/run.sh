@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Usage: run.sh UNIT... (the units enabled for mutants). Reads PYTHON, TIMEOUT and JOBS.
+# Usage: run.sh UNIT... (the units enabled for mutants). Reads PYTHON, TIMEOUT, JOBS and MUTANT_IDS.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -10,11 +10,15 @@ jobs=${JOBS:-$(nproc)}
 
 # TABLE CHECKS
 [ -f "$table" ] || { echo "mutants: FAILED, $table is missing"; exit 1; }
-bad_rows=$(awk -F'\t' 'NR > 1 && NF != 8' "$table")
+# Lines that begin with '#' are comments, and the first other line is the header.
+rows() { awk -F'\t' '!/^#/ && header++' "$table"; }
+bad_rows=$(rows | awk -F'\t' 'NF != 8')
 [ -z "$bad_rows" ] || { echo "mutants: FAILED, rows without 8 columns:"; echo "$bad_rows"; exit 1; }
-waived=$(awk -F'\t' 'NR > 1 && $8 ~ /^waived/' "$table" | wc -l)
+waived=$(rows | awk -F'\t' '$8 ~ /^waived/' | wc -l)
 [ "$waived" -le 2 ] || { echo "mutants: FAILED, $waived rows are waived and at most 2 may be"; exit 1; }
-bad_waivers=$(awk -F'\t' 'NR > 1 && $8 ~ /^waived/ && $8 !~ /^waived: ./ {print $1}' "$table")
+bad_waivers=$(rows | awk -F'\t' '$8 ~ /^waived/ && $8 !~ /^waived: ./ {print $1}')
+bad_proofs=$(rows | awk -F'\t' '$8 ~ /^equivalent/ && $8 !~ /^equivalent: dv\/mutants\/eqy\/[^ ]+\.eqy$/ {print $1}')
+[ -z "$bad_proofs" ] || { echo "mutants: FAILED, status must read 'equivalent: dv/mutants/eqy/<id>.eqy':" $bad_proofs; exit 1; }
 [ -z "$bad_waivers" ] || { echo "mutants: FAILED, waived without a reason (status must read 'waived: <reason>'):" $bad_waivers; exit 1; }
 
 if [ $# -eq 0 ]; then
@@ -23,17 +27,28 @@ if [ $# -eq 0 ]; then
 fi
 ids=()
 for unit in "$@"; do
-  unit_ids=$(awk -F'\t' -v unit="$unit" 'NR > 1 && $2 == unit {print $1}' "$table")
+  unit_ids=$(rows | awk -F'\t' -v unit="$unit" '$2 == unit {print $1}')
   [ -n "$unit_ids" ] || { echo "mutants: FAILED, no rows for enabled unit $unit"; exit 1; }
   ids+=($unit_ids)
 done
+
+# ONE OR MORE IDS
+# MUTANT_IDS narrows the run to the named rows of the enabled units.
+if [ -n "${MUTANT_IDS:-}" ]; then
+  picked=()
+  for id in ${MUTANT_IDS//,/ }; do
+    printf '%s\n' "${ids[@]}" | grep -qx "$id" || { echo "mutants: FAILED, $id is not a row of an enabled unit"; exit 1; }
+    picked+=("$id")
+  done
+  ids=("${picked[@]}")
+fi
 
 # ONE MUTANT
 # The copy holds the repository's rtl/, dv/, sw/ and Makefile with the one line
 # changed. A check failure or watchdog in the row's test kills the mutant.
 run_one() {
   local id=$1 unit file line old new test status dir outcome result
-  IFS=$'\t' read -r _ unit file line old new test status < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  IFS=$'\t' read -r _ unit file line old new test status < <(rows | awk -F'\t' -v id="$id" '$1 == id')
   dir=build/mutants/$id
   rm -rf "$dir"
   mkdir -p "$dir"
@@ -48,6 +63,17 @@ run_one() {
       { print }
       END { exit missing || NR < target ? 3 : 0 }' "$file" > "$dir/$file"; then
     outcome="not applied"
+  elif [[ "$status" == equivalent:* ]]; then
+    # EQUIVALENCE PROOF
+    # The proof reads the untouched RTL from gold/ and the changed copy from
+    # rtl/. Only a completed proof counts, and a time-out or crash fails.
+    proof=${status#equivalent: }
+    mkdir -p "$dir/gold"
+    cp -r rtl dv "$dir/gold"/
+    if [ ! -f "$proof" ]; then outcome="proof missing"
+    elif (cd "$dir" && timeout "$PROOF_TIMEOUT" eqy -j 4 -f -d eqy "gold/$proof") > "$dir.log" 2>&1 \
+        && grep -q 'DONE (PASS' "$dir.log"; then outcome=equivalent
+    else outcome="proof failed"; fi
   else
     make -C "$dir" --no-print-directory PYTHON="$PYTHON" TIMEOUT="$TIMEOUT" "$test" > "$dir.log" 2>&1 || true
     result=$dir/build/${test%%-*}/${test#*-}.result
@@ -66,6 +92,8 @@ run_one() {
 }
 export -f run_one
 export table
+export -f rows
+export PROOF_TIMEOUT=${PROOF_TIMEOUT:-300}
 
 mkdir -p build/mutants
 printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}'
@@ -73,18 +101,20 @@ printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}'
 # TABLE
 echo
 echo "Mutants: each row is a deliberate bug, applied to its own copy of the RTL in build/mutants/<id>/."
-echo "The committed RTL is never changed. A row passes only when its test fails (killed)."
+echo "The committed RTL is never changed. A row passes when its test fails (killed) or its eqy proof passes (equivalent)."
 printf '%-5s %-10s %-14s %-12s %-28s %s\n' id unit test outcome "file:line" "old -> new"
 failed=0
 killed=0
+proved=0
 waived=0
 for id in "${ids[@]}"; do
-  IFS=$'\t' read -r _ unit file line old new test status < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  IFS=$'\t' read -r _ unit file line old new test status < <(rows | awk -F'\t' -v id="$id" '$1 == id')
   outcome=$(cat "build/mutants/$id.outcome" 2>/dev/null || echo "did not run")
   if [ "$outcome" = killed ]; then killed=$((killed + 1))
+  elif [ "$outcome" = equivalent ]; then proved=$((proved + 1))
   elif [[ "$status" == waived* ]]; then outcome="$outcome, $status"; waived=$((waived + 1))
   else failed=$((failed + 1)); fi
   printf '%-5s %-10s %-14s %-12s %-28s %s -> %s\n' "$id" "$unit" "$test" "$outcome" "$file:$line" "$old" "$new"
 done
-echo "mutants: $killed killed, $waived waived, $failed not killed of ${#ids[@]} (units: $*)"
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $failed not killed of ${#ids[@]} (units: $*)"
 [ "$failed" -eq 0 ]
