@@ -263,8 +263,8 @@ module bbk_acc_bank #(
       .out_sat   (a_sat)
   );
 
-  integer stage;
-  always @(posedge clk) begin
+  always @(posedge clk) begin : alu_delay
+    integer stage;
     a_addr_reg[0] <= e_addr_reg;
     a_side_reg[0] <= e_side_reg;
     for (stage = 1; stage < ALU_LATENCY; stage = stage + 1) begin

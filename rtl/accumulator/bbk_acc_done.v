@@ -69,8 +69,6 @@ module bbk_acc_done #(
   output reg [PORTS*LINE_IDX_W-1:0] dl_line;
   output reg [PORTS*LINE_W-1:0] dl_data;
 
-  integer b;
-  integer r;
 
   // ROUND FLAGS
   reg [COPIES-1:0] error_reg;
@@ -79,7 +77,8 @@ module bbk_acc_done #(
   reg [COPIES-1:0] hit_start;
   reg [COPIES-1:0] hit_error;
   reg [COPIES-1:0] hit_sat;
-  always @(*) begin
+  always @(*) begin : round_hits
+    integer b;
     hit_start = {COPIES{1'b0}};
     hit_error = {COPIES{1'b0}};
     hit_sat   = {COPIES{1'b0}};
@@ -104,7 +103,8 @@ module bbk_acc_done #(
 
   assign rec_free = ~rec_valid_reg;
 
-  always @(*) begin
+  always @(*) begin : record_sc
+    integer r;
     for (r = 0; r < RECORDS; r = r + 1) begin
       rec_sc[SC_W*r+:SC_W] = {rec_data_reg[r][R_SLOT+:SLOT_IDX_W], rec_data_reg[r][R_COPY]};
     end
@@ -115,7 +115,9 @@ module bbk_acc_done #(
   reg [RECORDS-1:0] emit;
   reg emit_any;
   reg [REC_W-1:0] emit_index;
-  always @(*) begin
+  always @(*) begin : record_emit
+    integer b;
+    integer r;
     rec_written = {RECORDS{1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
       if (wr_valid[b] && wr_rec_valid[b]) begin
@@ -147,7 +149,8 @@ module bbk_acc_done #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : record_left
+    integer r;
     for (r = 0; r < RECORDS; r = r + 1) begin
       if (rec_written[r]) begin
         rec_left_reg[r] <= rec_left_reg[r] - 1'b1;
@@ -183,7 +186,8 @@ module bbk_acc_done #(
   reg [PORTS*LINE_W-1:0] dl_data_next;
   reg [DONE_W-1:0] line_record;
   reg [PORT_W-1:0] line_port;
-  always @(*) begin
+  always @(*) begin : direct_next
+    integer b;
     dl_valid_next = {PORTS{1'b0}};
     dl_line_next = {PORTS * LINE_IDX_W{1'b0}};
     dl_data_next = {PORTS * LINE_W{1'b0}};
@@ -214,7 +218,8 @@ module bbk_acc_done #(
   end
 
   // BUSY JOBS
-  always @(posedge clk) begin
+  always @(posedge clk) begin : busy_jobs
+    integer r;
     if (rst) begin
       job_pending <= {JOBS{1'b0}};
     end else begin

@@ -38,9 +38,9 @@ module bbk_acc_free #(
   // DONE DELAY
   reg [PORTS-1:0] delay_valid_reg[0:DONE_DELAY-1];
   reg [PORTS*TOKEN_W-1:0] delay_index_reg[0:DONE_DELAY-1];
-  integer stage;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : delay_valid
+    integer stage;
     if (rst) begin
       for (stage = 0; stage < DONE_DELAY; stage = stage + 1) begin
         delay_valid_reg[stage] <= {PORTS{1'b0}};
@@ -53,7 +53,8 @@ module bbk_acc_free #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : delay_index
+    integer stage;
     delay_index_reg[0] <= done_index;
     for (stage = 1; stage < DONE_DELAY; stage = stage + 1) begin
       delay_index_reg[stage] <= delay_index_reg[stage-1];

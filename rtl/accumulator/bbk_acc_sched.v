@@ -246,13 +246,9 @@ module bbk_acc_sched #(
   reg [GROUPS-1:0] free_first;
   reg [ENTRY_W-1:0] free_index;
   reg [ENTRY_W-1:0] join_index;
-  integer g;
-  integer h;
-  integer b;
-  integer p;
-  integer k;
 
-  always @(*) begin
+  always @(*) begin : find_entry
+    integer g;
     free_index = {ENTRY_W{1'b0}};
     join_index = {ENTRY_W{1'b0}};
     free_first = {GROUPS{1'b0}};
@@ -283,7 +279,8 @@ module bbk_acc_sched #(
   reg [ BANKS-1:0] rr_take;
   reg [ PORTS-1:0] rr_accept;
   reg [BANK_W-1:0] rr_bank;
-  always @(*) begin
+  always @(*) begin : reread_pick
+    integer p;
     rr_take   = {BANKS{1'b0}};
     rr_accept = {PORTS{1'b0}};
     for (p = 0; p < PORTS; p = p + 1) begin
@@ -308,7 +305,11 @@ module bbk_acc_sched #(
   wire [RECORDS-1:0] rec_open = rec_free & ~({{(RECORDS - 1) {1'b0}}, alloc_valid} << alloc_index);
   wire rec_available = |rec_open;
 
-  always @(*) begin
+  always @(*) begin : eligible
+    integer g;
+    integer h;
+    integer p;
+    integer k;
     for (g = 0; g < GROUPS; g = g + 1) begin
       port_block[g] = 1'b0;
       for (h = 0; h < GROUPS; h = h + 1) begin
@@ -361,7 +362,11 @@ module bbk_acc_sched #(
   reg picked;
   reg [BANK_W-1:0] try_bank;
 
-  always @(*) begin
+  always @(*) begin : bank_choice
+    integer g;
+    integer h;
+    integer b;
+    integer k;
     for (g = 0; g < GROUPS; g = g + 1) begin
       for (b = 0; b < BANKS; b = b + 1) begin
         line_full = {cnt_reg[g*BANKS+b], b[BANK_W-1:0]};
@@ -409,7 +414,8 @@ module bbk_acc_sched #(
 
   // RECORD ALLOCATION AND RESERVATION
   reg [REC_W-1:0] rec_index;
-  always @(*) begin
+  always @(*) begin : record_pick
+    integer k;
     rec_index = {REC_W{1'b0}};
     for (k = RECORDS - 1; k >= 0; k = k - 1) begin
       if (rec_open[k]) begin
@@ -420,7 +426,8 @@ module bbk_acc_sched #(
 
   reg start_win;
   reg [ENTRY_W-1:0] start_index;
-  always @(*) begin
+  always @(*) begin : start_pick
+    integer g;
     start_win   = 1'b0;
     start_index = {ENTRY_W{1'b0}};
     for (g = 0; g < GROUPS; g = g + 1) begin
@@ -439,7 +446,7 @@ module bbk_acc_sched #(
   // LINE PLACEMENT IN THE PAYLOAD
   // Beat and half-line slice of a line: a 16-bit line is LANES*16 bits of the
   // payload and a 32-bit line twice that.
-  function [BEAT_ADDR_W+SLICE_W-1:0] payload_place;
+  function automatic [BEAT_ADDR_W+SLICE_W-1:0] payload_place;
     input [LINE_IDX_W-1:0] line;
     input half;
     // verilator lint_off UNUSEDSIGNAL
@@ -500,7 +507,11 @@ module bbk_acc_sched #(
   reg [ALU_MODE_W-1:0] tree_mode;
   reg [3:0] mask;
 
-  always @(*) begin
+  always @(*) begin : issue_next
+    integer g;
+    integer b;
+    integer p;
+    b = 0;
     port_valid_next = {PORTS{1'b0}};
     port_addr_next = {PORTS * BEAT_ADDR_W{1'b0}};
     port_slice_next = {PORTS * SLICE_W{1'b0}};
@@ -657,7 +668,8 @@ module bbk_acc_sched #(
   end
 
   // TABLE UPDATE
-  always @(posedge clk) begin
+  always @(posedge clk) begin : table_state
+    integer g;
     if (rst) begin
       valid_reg <= {GROUPS{1'b0}};
       open_reg <= {GROUPS{1'b0}};
@@ -694,7 +706,9 @@ module bbk_acc_sched #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : table_fields
+    integer g;
+    integer b;
     for (g = 0; g < GROUPS; g = g + 1) begin
       if (win[g]) begin
         b = {{(32 - BANK_W) {1'b0}}, pick_index[g]};
@@ -766,7 +780,8 @@ module bbk_acc_sched #(
   end
 
   // HISTORY
-  always @(posedge clk) begin
+  always @(posedge clk) begin : history_valid
+    integer b;
     if (rst) begin
       for (b = 0; b < BANKS; b = b + 1) begin
         hist_valid_reg[b] <= {HISTORY{1'b0}};
@@ -778,7 +793,9 @@ module bbk_acc_sched #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : history_addr
+    integer b;
+    integer k;
     for (b = 0; b < BANKS; b = b + 1) begin
       hist_addr_reg[b*HISTORY] <= bank_addr_next[BANK_ADDR_W*b+:BANK_ADDR_W];
       for (k = 1; k < HISTORY; k = k + 1) begin
@@ -823,7 +840,8 @@ module bbk_acc_sched #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : issue_regs
+    integer p;
     port_addr <= port_addr_next;
     port_slice <= port_slice_next;
     port_type <= port_type_next;

@@ -125,8 +125,8 @@ module bbk_acc_tree #(
   reg [ALU_LATENCY-1:0] c_valid_reg;
   reg [ALU_MODE_W-1:0] c_mode_reg[0:ALU_LATENCY-1];
 
-  integer stage;
-  always @(posedge clk) begin
+  always @(posedge clk) begin : mode_delay
+    integer stage;
     a_in_sat_reg  <= {a_in_sat_reg[ALU_LATENCY-2:0], a_sat_reg};
     b_in_sat_reg  <= {b_in_sat_reg[ALU_LATENCY-2:0], b_sat_reg};
     c_mode_reg[0] <= c_mode;
@@ -185,7 +185,8 @@ module bbk_acc_tree #(
   reg [ALU_LATENCY-1:0] a_delay_sat_reg;
   reg [ALU_LATENCY-1:0] b_delay_sat_reg;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : result_delay
+    integer stage;
     a_delay_reg[0] <= a_result;
     b_delay_reg[0] <= b_result;
     for (stage = 1; stage < ALU_LATENCY; stage = stage + 1) begin

@@ -137,8 +137,6 @@ module bbk_accumulator #(
 
   genvar port;
   genvar bank;
-  integer stage;
-  integer b;
 
   // SCHEDULER
   wire free_ready;
@@ -383,7 +381,8 @@ module bbk_accumulator #(
     tree_c_mode
   };
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : tree_control
+    integer stage;
     if (rst) begin
       for (stage = 0; stage < TREE_AT; stage = stage + 1) begin
         tree_ctl_reg[stage] <= {TREE_CTL_W{1'b0}};
@@ -539,7 +538,8 @@ module bbk_accumulator #(
   reg [2:0] corrected_next;
   reg [2:0] uncorrectable_next;
   reg [PORT_W-1:0] rr_port;
-  always @(*) begin
+  always @(*) begin : reread_next
+    integer b;
     rr_valid_next = {PORTS{1'b0}};
     rr_data_next = {PORTS * LINE_W{1'b0}};
     rr_err_next = {PORTS{1'b0}};
@@ -612,7 +612,8 @@ module bbk_accumulator #(
   // BUSY JOBS
   reg [JOBS-1:0] flight_reg [0:FLIGHT-1];
   reg [JOBS-1:0] flight_any;
-  always @(posedge clk) begin
+  always @(posedge clk) begin : flight_shift
+    integer stage;
     if (rst) begin
       for (stage = 0; stage < FLIGHT; stage = stage + 1) begin
         flight_reg[stage] <= {JOBS{1'b0}};
@@ -625,7 +626,8 @@ module bbk_accumulator #(
     end
   end
 
-  always @(*) begin
+  always @(*) begin : flight_merge
+    integer stage;
     flight_any = {JOBS{1'b0}};
     for (stage = 0; stage < FLIGHT; stage = stage + 1) begin
       flight_any = flight_any | flight_reg[stage];
