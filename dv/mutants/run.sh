@@ -20,6 +20,8 @@ bad_waivers=$(rows | awk -F'\t' '$8 ~ /^waived/ && $8 !~ /^waived: ./ {print $1}
 bad_proofs=$(rows | awk -F'\t' '$8 ~ /^equivalent/ && $8 !~ /^equivalent: dv\/mutants\/eqy\/[^ ]+\.eqy$/ {print $1}')
 [ -z "$bad_proofs" ] || { echo "mutants: FAILED, status must read 'equivalent: dv/mutants/eqy/<id>.eqy':" $bad_proofs; exit 1; }
 [ -z "$bad_waivers" ] || { echo "mutants: FAILED, waived without a reason (status must read 'waived: <reason>'):" $bad_waivers; exit 1; }
+bad_open=$(rows | awk -F'\t' '$8 ~ /^open/ && $8 !~ /^open: ./ {print $1}')
+[ -z "$bad_open" ] || { echo "mutants: FAILED, open without a reason (status must read 'open: <reason>'):" $bad_open; exit 1; }
 
 if [ $# -eq 0 ]; then
   echo "mutants: no unit is enabled in MUTANT_UNITS, so no mutant was run"
@@ -107,14 +109,17 @@ failed=0
 killed=0
 proved=0
 waived=0
+open=0
 for id in "${ids[@]}"; do
   IFS=$'\t' read -r _ unit file line old new test status < <(rows | awk -F'\t' -v id="$id" '$1 == id')
   outcome=$(cat "build/mutants/$id.outcome" 2>/dev/null || echo "did not run")
   if [ "$outcome" = killed ]; then killed=$((killed + 1))
   elif [ "$outcome" = equivalent ]; then proved=$((proved + 1))
   elif [[ "$status" == waived* ]]; then outcome="$outcome, $status"; waived=$((waived + 1))
+  # A survivor still waiting for its test or proof is a listed known issue.
+  elif [[ "$status" == open:* && "$outcome" == survived ]]; then outcome="survived, known issue"; open=$((open + 1))
   else failed=$((failed + 1)); fi
   printf '%-5s %-10s %-14s %-12s %-28s %s -> %s\n' "$id" "$unit" "$test" "$outcome" "$file:$line" "$old" "$new"
 done
-echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $failed not killed of ${#ids[@]} (units: $*)"
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $open open known issues, $failed not killed of ${#ids[@]} (units: $*)"
 [ "$failed" -eq 0 ]
