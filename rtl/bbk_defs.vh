@@ -264,7 +264,8 @@ localparam R_EPOCH = R_KIND + KIND_W;
 localparam R_SEQ = R_EPOCH + EPOCH_W;
 localparam R_OUT_PORT = R_SEQ + SEQ_W;
 localparam R_DIRECT = R_OUT_PORT + PORT_W;
-localparam DONE_W = R_DIRECT + 1;
+localparam R_CTX = R_DIRECT + 1;
+localparam DONE_W = R_CTX + 1;
 
 // REPLY REQUEST LAYOUT
 localparam Q_KIND = 0;

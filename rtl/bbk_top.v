@@ -155,10 +155,11 @@ module bbk_top #(
   // ROUND DONE AND DIRECT RESULTS
   wire done_valid;
   wire [DONE_W-1:0] done_data;
-  wire [PORTS-1:0] rsv_ready;
+  wire [2*PORTS-1:0] rsv_ready;
   wire [PORTS-1:0] rsv_valid;
   wire [PORTS*DONE_W-1:0] rsv_data;
   wire [PORTS-1:0] dl_valid;
+  wire [PORTS-1:0] dl_ctx;
   wire [PORTS*LINE_IDX_W-1:0] dl_line;
   wire [PORTS*LINE_W-1:0] dl_data;
 
@@ -390,6 +391,7 @@ module bbk_top #(
       .rsv_valid        (rsv_valid),
       .rsv_data         (rsv_data),
       .dl_valid         (dl_valid),
+      .dl_ctx           (dl_ctx),
       .dl_line          (dl_line),
       .dl_data          (dl_data),
       .rr_valid         (rr_valid),
@@ -434,6 +436,7 @@ module bbk_top #(
       .rsv_valid     (rsv_valid),
       .rsv_data      (rsv_data),
       .dl_valid      (dl_valid),
+      .dl_ctx        (dl_ctx),
       .dl_line       (dl_line),
       .dl_data       (dl_data),
       .rr_valid      (rr_valid),

@@ -28,6 +28,7 @@ module bbk_acc_done #(
     m_done_valid,
     m_done_data,
     dl_valid,
+    dl_ctx,
     dl_line,
     dl_data
 );
@@ -61,11 +62,12 @@ module bbk_acc_done #(
   input wire [BANKS*REC_W-1:0] wr_rec;
   output wire [RECORDS-1:0] rec_free;
   output reg [RECORDS*SC_W-1:0] rec_sc;
-  output reg [PORTS-1:0] direct_release;
+  output reg [2*PORTS-1:0] direct_release;  // per build context
   output reg [JOBS-1:0] job_pending;
   output reg m_done_valid;
   output reg [DONE_W-1:0] m_done_data;
   output reg [PORTS-1:0] dl_valid;
+  output reg [PORTS-1:0] dl_ctx;
   output reg [PORTS*LINE_IDX_W-1:0] dl_line;
   output reg [PORTS*LINE_W-1:0] dl_data;
 
@@ -163,11 +165,11 @@ module bbk_acc_done #(
   always @(posedge clk) begin
     if (rst) begin
       m_done_valid   <= 1'b0;
-      direct_release <= {PORTS{1'b0}};
+      direct_release <= {(2 * PORTS) {1'b0}};
     end else begin
       m_done_valid <= emit_any;
-      direct_release <= {{(PORTS - 1) {1'b0}}, emit_any & emit_record[R_DIRECT]} <<
-          emit_record[R_OUT_PORT+:PORT_W];
+      direct_release <= {{(2 * PORTS - 1) {1'b0}}, emit_any & emit_record[R_DIRECT]} <<
+          {emit_record[R_OUT_PORT+:PORT_W], emit_record[R_CTX]};
     end
   end
 
@@ -179,12 +181,14 @@ module bbk_acc_done #(
 
   // DIRECT LINES
   reg [PORTS-1:0] dl_valid_next;
+  reg [PORTS-1:0] dl_ctx_next;
   reg [PORTS*LINE_IDX_W-1:0] dl_line_next;
   reg [PORTS*LINE_W-1:0] dl_data_next;
   reg [DONE_W-1:0] line_record;
   reg [PORT_W-1:0] line_port;
   always @(*) begin
     dl_valid_next = {PORTS{1'b0}};
+    dl_ctx_next = {PORTS{1'b0}};
     dl_line_next = {PORTS * LINE_IDX_W{1'b0}};
     dl_data_next = {PORTS * LINE_W{1'b0}};
     line_record = {DONE_W{1'b0}};
@@ -194,6 +198,7 @@ module bbk_acc_done #(
       line_port   = line_record[R_OUT_PORT+:PORT_W];
       if (wr_valid[b] && wr_rec_valid[b] && line_record[R_DIRECT]) begin
         dl_valid_next[line_port] = 1'b1;
+        dl_ctx_next[line_port] = line_record[R_CTX];
         dl_line_next[LINE_IDX_W*line_port+:LINE_IDX_W] = wr_line[LINE_IDX_W*b+:LINE_IDX_W];
         dl_data_next[LINE_W*line_port+:LINE_W] = wr_value[LINE_W*b+:LINE_W];
       end
@@ -209,6 +214,7 @@ module bbk_acc_done #(
   end
 
   always @(posedge clk) begin
+    dl_ctx  <= dl_ctx_next;
     dl_line <= dl_line_next;
     dl_data <= dl_data_next;
   end

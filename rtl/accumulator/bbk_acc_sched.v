@@ -122,8 +122,8 @@ module bbk_acc_sched #(
 
   input wire [RECORDS-1:0] rec_free;
   input wire [RECORDS*SC_W-1:0] rec_sc;
-  input wire [PORTS-1:0] rsv_ready;
-  input wire [PORTS-1:0] direct_release;
+  input wire [2*PORTS-1:0] rsv_ready;  // per build context
+  input wire [2*PORTS-1:0] direct_release;
   output reg [PORTS-1:0] rsv_valid;
   output reg [PORTS*DONE_W-1:0] rsv_data;
   output reg alloc_valid;
@@ -227,7 +227,8 @@ module bbk_acc_sched #(
   reg [GROUPS-1:0] older_reg[0:GROUPS-1];  // [g][h]: h is older than g
   reg [GROUPS-1:0] dep_reg[0:GROUPS-1];  // [g][h]: h is older and updates the same lines
   reg [WINDOW_W-1:0] window_reg;
-  reg [PORTS-1:0] direct_busy_reg;
+  reg [2*PORTS-1:0] direct_busy_reg;
+  reg [GROUPS-1:0] direct_group_reg;  // started with a reserved builder context
 
   // ISSUE HISTORY
   reg [HISTORY-1:0] hist_valid_reg[0:BANKS-1];
@@ -356,6 +357,8 @@ module bbk_acc_sched #(
   reg [BANK_ADDR_W-1:0] cand_addr[0:GROUPS*BANKS-1];
   reg [GROUPS-1:0] want;
   reg [GROUPS-1:0] win;
+  reg [PORTS-1:0] result_port[0:GROUPS-1];
+  reg [PORT_W-1:0] out_port;
   reg [BANK_W-1:0] pick_index[0:GROUPS-1];
   reg [LINE_IDX_W:0] line_full;
   reg picked;
@@ -397,10 +400,21 @@ module bbk_acc_sched #(
       end
       want[g] = active[g] & picked;
     end
+    // A result port takes one direct line a cycle, because the lines of its two
+    // reserved rounds share one channel. A group that has not started counts as
+    // direct when a context of its port is free now.
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      out_port = record_reg[g][R_OUT_PORT+:PORT_W];
+      result_port[g] = {PORTS{1'b0}};
+      if (complete_reg[g] && (started_reg[g] ? direct_group_reg[g] :
+          |(rsv_ready[{out_port, 1'b0}+:2] & ~direct_busy_reg[{out_port, 1'b0}+:2]))) begin
+        result_port[g][out_port] = 1'b1;
+      end
+    end
     for (g = 0; g < GROUPS; g = g + 1) begin
       win[g] = want[g];
       for (h = 0; h < GROUPS; h = h + 1) begin
-        if (older_reg[g][h] && want[h] && |(pick[g] & pick[h])) begin
+        if (older_reg[g][h] && want[h] && (|(pick[g] & pick[h]) || |(result_port[g] & result_port[h]))) begin
           win[g] = 1'b0;
         end
       end
@@ -434,7 +448,12 @@ module bbk_acc_sched #(
   wire [DONE_W-1:0] start_record = record_reg[start_index];
   wire [PORT_W-1:0] start_out_port = start_record[R_OUT_PORT+:PORT_W];
   wire start_completes = start_win & complete_reg[start_index];
-  wire start_direct = start_completes & rsv_ready[start_out_port] & ~direct_busy_reg[start_out_port];
+
+  // Context 0 is taken first when both are free.
+  wire [1:0] start_free = rsv_ready[{start_out_port, 1'b0}+:2] &
+      ~direct_busy_reg[{start_out_port, 1'b0}+:2];
+  wire start_ctx = ~start_free[0];
+  wire start_direct = start_completes & (|start_free);
 
   // LINE PLACEMENT IN THE PAYLOAD
   // Beat and half-line slice of a line: a 16-bit line is LANES*16 bits of the
@@ -664,7 +683,7 @@ module bbk_acc_sched #(
       newest_reg <= {GROUPS{1'b0}};
       started_reg <= {GROUPS{1'b0}};
       window_reg <= {WINDOW_W{1'b0}};
-      direct_busy_reg <= {PORTS{1'b0}};
+      direct_busy_reg <= {(2 * PORTS) {1'b0}};
     end else begin
       if (accept) begin
         window_reg <= w_window;
@@ -690,7 +709,7 @@ module bbk_acc_sched #(
         started_reg[free_index] <= 1'b0;
       end
       direct_busy_reg <= (direct_busy_reg & ~direct_release) |
-          ({{(PORTS - 1) {1'b0}}, start_direct} << start_out_port);
+          ({{(2 * PORTS - 1) {1'b0}}, start_direct} << {start_out_port, start_ctx});
     end
   end
 
@@ -703,6 +722,7 @@ module bbk_acc_sched #(
         pref_reg[g] <= pick_index[g] + 1'b1;
         if (!started_reg[g]) begin
           rec_reg[g] <= rec_index;
+          direct_group_reg[g] <= start_direct;
         end
       end
       if (open_new) begin
@@ -793,8 +813,10 @@ module bbk_acc_sched #(
   always @(*) begin
     rsv_record = start_record;
     rsv_record[R_DIRECT] = 1'b1;
+    rsv_record[R_CTX] = start_ctx;
     alloc_record = start_record;
     alloc_record[R_DIRECT] = start_direct;
+    alloc_record[R_CTX] = start_direct & start_ctx;
   end
 
   always @(posedge clk) begin

@@ -28,6 +28,7 @@ module bbk_accumulator #(
     rsv_valid,
     rsv_data,
     dl_valid,
+    dl_ctx,
     dl_line,
     dl_data,
     rr_valid,
@@ -109,10 +110,11 @@ module bbk_accumulator #(
 
   output wire m_done_valid;
   output wire [DONE_W-1:0] m_done_data;
-  input wire [PORTS-1:0] rsv_ready;
+  input wire [2*PORTS-1:0] rsv_ready;
   output wire [PORTS-1:0] rsv_valid;
   output wire [PORTS*DONE_W-1:0] rsv_data;
   output wire [PORTS-1:0] dl_valid;
+  output wire [PORTS-1:0] dl_ctx;
   output wire [PORTS*LINE_IDX_W-1:0] dl_line;
   output wire [PORTS*LINE_W-1:0] dl_data;
 
@@ -144,7 +146,7 @@ module bbk_accumulator #(
   wire free_ready;
   wire [RECORDS-1:0] rec_free;
   wire [RECORDS*SC_W-1:0] rec_sc;
-  wire [PORTS-1:0] direct_release;
+  wire [2*PORTS-1:0] direct_release;
   wire alloc_valid;
   wire [REC_W-1:0] alloc_index;
   wire [DONE_W-1:0] alloc_data;
@@ -605,6 +607,7 @@ module bbk_accumulator #(
       .m_done_valid  (m_done_valid),
       .m_done_data   (m_done_data),
       .dl_valid      (dl_valid),
+      .dl_ctx        (dl_ctx),
       .dl_line       (dl_line),
       .dl_data       (dl_data)
   );

@@ -25,6 +25,7 @@ module bbk_egress #(
     rsv_valid,
     rsv_data,
     dl_valid,
+    dl_ctx,
     dl_line,
     dl_data,
     rr_valid,
@@ -99,10 +100,11 @@ module bbk_egress #(
   input wire [DONE_W-1:0] s_done_data;
 
   // DIRECT RESULTS
-  output wire [PORTS-1:0] rsv_ready;
+  output wire [2*PORTS-1:0] rsv_ready;  // per build context
   input wire [PORTS-1:0] rsv_valid;
   input wire [PORTS*DONE_W-1:0] rsv_data;
   input wire [PORTS-1:0] dl_valid;
+  input wire [PORTS-1:0] dl_ctx;
   input wire [PORTS*LINE_IDX_W-1:0] dl_line;
   input wire [PORTS*LINE_W-1:0] dl_data;
 
@@ -266,7 +268,7 @@ module bbk_egress #(
           .rel_index        (rel_index[INDEX_W*(PORTS+p)+:INDEX_W])
       );
 
-      bbk_result_builder #(
+      bbk_result_port #(
           .PORT (p),
           .LANES(LANES)
       ) u_builder (
@@ -276,10 +278,11 @@ module bbk_egress #(
           .cfg_ipv4      (cfg_ipv4),
           .cfg_ipv6      (cfg_ipv6),
           .cfg_udp_port  (cfg_udp_port),
-          .rsv_ready     (rsv_ready[p]),
+          .rsv_ready     (rsv_ready[2*p+:2]),
           .rsv_valid     (rsv_valid[p]),
           .rsv_data      (rsv_data[DONE_W*p+:DONE_W]),
           .dl_valid      (dl_valid[p]),
+          .dl_ctx        (dl_ctx[p]),
           .dl_line       (dl_line[LINE_IDX_W*p+:LINE_IDX_W]),
           .dl_data       (dl_data[LINE_W*p+:LINE_W]),
           .s_done_valid  (s_done_valid),

@@ -101,9 +101,15 @@ module bbk_egress_buffer #(
   reg read_frame_reg;
   reg [BEAT_IDX_W-1:0] beat_reg;
 
-  // A frame committed in this cycle can start streaming at once.
-  wire bypass = commit_valid & (commit_frame == read_frame_reg) & ~full_reg[read_frame_reg];
-  wire [BYTES_W-1:0] read_bytes = bypass ? commit_bytes : bytes_reg[read_frame_reg];
+  // Frames stream in commit order. An idle reader turns to the other frame when
+  // that one is full, and otherwise to a frame committed in this cycle, which
+  // can start streaming at once.
+  wire read_idle = ~full_reg[read_frame_reg];
+  wire other_full = full_reg[~read_frame_reg];
+  wire read_frame = (read_idle & (other_full | commit_valid)) ? (other_full ? ~read_frame_reg : commit_frame) :
+      read_frame_reg;
+  wire bypass = commit_valid & read_idle & ~other_full;
+  wire [BYTES_W-1:0] read_bytes = bypass ? commit_bytes : bytes_reg[read_frame];
   wire [BYTES_W-1:0] beat_end = {beat_reg, 7'd0} + 12'd128;
   wire read_last = (beat_end >= read_bytes);
 
@@ -112,7 +118,7 @@ module bbk_egress_buffer #(
   reg [1:0] inflight_reg;
   reg stage1_valid_reg;
   wire out_ready_unused;  // credits keep the queue from filling
-  wire read_go = (full_reg[read_frame_reg] | bypass) &&
+  wire read_go = (full_reg[read_frame] | bypass) &&
       (({1'b0, out_count} + {2'b00, inflight_reg}) < OUT_DEPTH);
 
   assign frame_free = ~full_reg;
@@ -134,12 +140,10 @@ module bbk_egress_buffer #(
     end else begin
       if (read_go) begin
         beat_reg <= read_last ? {BEAT_IDX_W{1'b0}} : beat_reg + 1'b1;
-        if (read_last) begin
-          read_frame_reg <= ~read_frame_reg;
-        end
       end
+      read_frame_reg <= (read_go & read_last) ? ~read_frame : read_frame;
       full_reg <= (full_reg | ({1'b0, commit_valid} << commit_frame)) &
-          ~({1'b0, read_go & read_last} << read_frame_reg);
+          ~({1'b0, read_go & read_last} << read_frame);
     end
   end
 
@@ -167,7 +171,7 @@ module bbk_egress_buffer #(
           .wr_addr({wr_frame, seg_wr_word}),
           .wr_data(seg_wr_data[SEG_W*seg+:SEG_W]),
           .rd_en  (read_go),
-          .rd_addr({read_frame_reg, rd_word}),
+          .rd_addr({read_frame, rd_word}),
           .rd_data(seg_rd_data[SEG_W*seg+:SEG_W])
       );
     end
@@ -188,10 +192,10 @@ module bbk_egress_buffer #(
     stage1_first_reg <= (beat_reg == {BEAT_IDX_W{1'b0}});
     stage1_odd_reg <= beat_reg[0];
     stage1_last_reg <= read_last;
-    stage1_header_reg <= bypass ? commit_header : header_reg[read_frame_reg];
-    stage1_hlen_reg <= bypass ? commit_hlen : hlen_reg[read_frame_reg];
+    stage1_header_reg <= bypass ? commit_header : header_reg[read_frame];
+    stage1_hlen_reg <= bypass ? commit_hlen : hlen_reg[read_frame];
     stage1_keep_bytes_reg <= read_last ? left_bytes[7:0] : 8'd128;
-    stage1_tuser_reg <= bypass ? commit_tuser : tuser_reg[read_frame_reg];
+    stage1_tuser_reg <= bypass ? commit_tuser : tuser_reg[read_frame];
   end
 
   wire [BEAT_BITS-1:0] even_data = seg_rd_data[0+:BEAT_BITS];

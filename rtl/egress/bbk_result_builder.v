@@ -1,7 +1,8 @@
-// Result builder: converts a round's lines, frames them and writes the egress buffer.
+// Build context: converts a round's lines, frames them and writes its egress buffer frame.
 module bbk_result_builder #(
-    parameter PORT  = 0,
-    parameter LANES = 64
+    parameter PORT    = 0,
+    parameter CONTEXT = 0,
+    parameter LANES   = 64
 ) (
     clk,
     rst,
@@ -10,6 +11,7 @@ module bbk_result_builder #(
     cfg_ipv6,
     cfg_udp_port,
     rsv_ready,
+    rsv_block,
     rsv_valid,
     rsv_data,
     dl_valid,
@@ -61,6 +63,7 @@ module bbk_result_builder #(
     wr_line,
     wr_half,
     wr_data,
+    commit_hold,
     commit_valid,
     commit_frame,
     commit_header,
@@ -73,7 +76,10 @@ module bbk_result_builder #(
     discard_job,
     rel_valid,
     rel_index,
-    answer_wait
+    answer_wait,
+    offer_claim,
+    offer_build,
+    direct_build
 );
 
   `include "bbk_defs.vh"
@@ -91,6 +97,7 @@ module bbk_result_builder #(
   localparam WORDS = LINE_W / 16;
   localparam GROUPS = WORDS / 8;
   localparam PIPE = CVT_OUT_LATENCY + 2;  // lines in flight from the converter to the sum
+  localparam [0:0] FRAME = CONTEXT;  // egress buffer frame of this context
 
   // REQUESTER ADDRESS FIELDS
   localparam A_IPV6 = Q_ADDR;
@@ -120,6 +127,7 @@ module bbk_result_builder #(
   input wire [IP_W-1:0] cfg_ipv6;
   input wire [UDP_W-1:0] cfg_udp_port;
   output wire rsv_ready;
+  input wire rsv_block;
   input wire rsv_valid;
   input wire [DONE_W-1:0] rsv_data;
   input wire dl_valid;
@@ -171,6 +179,7 @@ module bbk_result_builder #(
   output reg [LINE_IDX_W-1:0] wr_line;
   output wire wr_half;
   output reg [LINE_W-1:0] wr_data;
+  input wire commit_hold;
   output wire commit_valid;
   output wire commit_frame;
   output wire [HDR_W-1:0] commit_header;
@@ -184,6 +193,9 @@ module bbk_result_builder #(
   output reg rel_valid;
   output wire [INDEX_W-1:0] rel_index;
   output wire answer_wait;
+  output wire offer_claim;
+  output wire offer_build;
+  output wire direct_build;
 
   integer word;
   integer stage;
@@ -197,7 +209,6 @@ module bbk_result_builder #(
   integer seq_byte;
 
   reg [3:0] state_reg;
-  reg frame_reg;
   reg [1:0] wait_reg;
   reg chk_valid_reg;
   reg chk_wait_reg;
@@ -220,13 +231,13 @@ module bbk_result_builder #(
   reg copy_reg;
   reg pin_reg;
 
-  wire frame_ok = frame_free[frame_reg];
+  wire frame_ok = frame_free[FRAME];
   wire idle = (state_reg == B_IDLE);
   // A reservation can only follow a cycle with rsv_ready high. After any other
   // cycle an offered descriptor is taken at once instead of through B_GRANT.
   reg rsv_last_reg;
   wire take_now = idle & ~rsv_valid & ~rsv_last_reg & offer_valid & frame_ok;
-  assign rsv_ready = idle & frame_ok & ~result_waiting & ~rst & ~take_now;
+  assign rsv_ready = idle & frame_ok & ~result_waiting & ~rst & ~take_now & ~rsv_block;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -237,6 +248,11 @@ module bbk_result_builder #(
   end
 
   wire direct_start = rsv_valid & ((state_reg == B_IDLE) | (state_reg == B_GRANT));
+
+  // BUILD KIND
+  assign offer_claim  = idle & offer_valid & frame_ok;
+  assign offer_build  = (state_reg == B_GRANT) | (~idle & ~direct_reg);
+  assign direct_build = ~idle & (state_reg != B_GRANT) & direct_reg;
   assign offer_take = take_now | ((state_reg == B_GRANT) & ~rsv_valid & offer_valid);
   wire start = direct_start | offer_take;
 
@@ -512,7 +528,7 @@ module bbk_result_builder #(
     wr_data <= masked_line;
   end
 
-  assign wr_frame = frame_reg;
+  assign wr_frame = FRAME;
   assign wr_half  = half_reg;
 
   // PAYLOAD CHECKSUM
@@ -655,7 +671,7 @@ module bbk_result_builder #(
     header[8*(agg_at+14)+:8] = reason_reg;
   end
 
-  assign commit_frame = frame_reg;
+  assign commit_frame = FRAME;
   assign commit_hlen = hlen_reg;
   assign commit_bytes = bytes_reg;
   assign commit_tuser = tuser_reg;
@@ -668,7 +684,7 @@ module bbk_result_builder #(
   wire check_decide = (state_reg == B_CHECK) & chk_done_reg;
   wire check_fail = check_decide & ~chk_pass_reg;
   wire nack_ready = (state_reg == B_SUM) & (wait_reg == 2'd0);
-  wire do_commit = (state_reg == B_COMMIT);
+  wire do_commit = (state_reg == B_COMMIT) & ~commit_hold;
 
   assign commit_valid  = do_commit;
   assign commit_header = header;
@@ -703,7 +719,6 @@ module bbk_result_builder #(
   always @(posedge clk) begin
     if (rst) begin
       state_reg <= B_IDLE;
-      frame_reg <= 1'b0;
       wait_reg <= 2'd0;
       pin_reg <= 1'b0;
       cost_valid <= 1'b0;
@@ -720,9 +735,6 @@ module bbk_result_builder #(
       res_sent_valid <= do_commit & (is_result | (kind_reg == KIND_PARTIAL));
       discard_valid <= check_fail;
       rel_valid <= (do_commit | check_fail) & reply_reg;
-      if (do_commit) begin
-        frame_reg <= ~frame_reg;
-      end
 
       if (chk_wait_reg && chk_resp_valid && chk_ok) begin
         pin_reg   <= 1'b1;
@@ -796,6 +808,12 @@ module bbk_result_builder #(
         end
         B_FOLD: begin
           state_reg <= B_COMMIT;
+        end
+        B_COMMIT: begin
+          if (!commit_hold) begin
+            state_reg <= B_IDLE;
+            pin_reg   <= 1'b0;
+          end
         end
         default: begin
           state_reg <= B_IDLE;

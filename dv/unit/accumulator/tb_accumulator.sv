@@ -54,10 +54,11 @@ module tb_accumulator #(
   logic [JOBS-1:0] job_down;
   logic m_done_valid;
   logic [DONE_W-1:0] m_done_data;
-  logic [PORTS-1:0] rsv_ready;
+  logic [2*PORTS-1:0] rsv_ready;
   logic [PORTS-1:0] rsv_valid;
   logic [PORTS*DONE_W-1:0] rsv_data;
   logic [PORTS-1:0] dl_valid;
+  logic [PORTS-1:0] dl_ctx;
   logic [PORTS*LINE_IDX_W-1:0] dl_line;
   logic [PORTS*LINE_W-1:0] dl_data;
   logic [PORTS-1:0] rr_valid;
@@ -104,6 +105,7 @@ module tb_accumulator #(
       .rsv_valid        (rsv_valid),
       .rsv_data         (rsv_data),
       .dl_valid         (dl_valid),
+      .dl_ctx           (dl_ctx),
       .dl_line          (dl_line),
       .dl_data          (dl_data),
       .rr_valid         (rr_valid),
@@ -579,6 +581,9 @@ module tb_accumulator #(
   build_t build_q[PORTS][$];
   bit builder_busy[PORTS];
   bit builder_direct[PORTS];
+  bit builder_ctx[PORTS];
+  bit ready_ctx[PORTS];
+  logic [2*PORTS-1:0] rsv_ready_last;  // as the scheduler saw it a cycle before rsv_valid
   build_t builder_job[PORTS];
   int builder_next[PORTS];
   int builder_expect[PORTS][$];
@@ -679,6 +684,7 @@ module tb_accumulator #(
       rsv_ready <= 0;
     end else begin
       cyc <= cyc + 1;
+      rsv_ready_last <= rsv_ready;
 
       // Work and close handshakes of the cycle just ended
       if (s_work_valid && s_work_ready) begin
@@ -751,8 +757,10 @@ module tb_accumulator #(
           check(!builder_busy[p], $sformatf("reservation of busy builder %0d", p));
           check(i >= 0 && r[R_DIRECT], "reservation matches a completing round");
           check(r[R_OUT_PORT+:PORT_W] == p, "reservation on the result port");
+          check(rsv_ready_last[2*p+r[R_CTX]], "reservation of a ready context");
           builder_busy[p] = 1;
           builder_direct[p] = 1;
+          builder_ctx[p] = r[R_CTX];
           if (i >= 0) begin
             builder_job[p].slot = expect_q[i].slot;
             builder_job[p].copy = expect_q[i].copy;
@@ -767,6 +775,7 @@ module tb_accumulator #(
         if (dl_valid[p]) begin
           automatic int l = dl_line[LINE_IDX_W*p+:LINE_IDX_W];
           check(builder_busy[p] && builder_direct[p], "direct line to a reserved builder");
+          check(dl_ctx[p] == builder_ctx[p], "direct line tagged with the reserved context");
           check(!builder_got[p][l], $sformatf("direct line %0d once", l));
           builder_got[p][l] = 1;
           if (!builder_job[p].err)
@@ -799,6 +808,7 @@ module tb_accumulator #(
             automatic bit all = 1;
             for (int l = 0; l < d.lines; l++) all &= builder_got[port][l];
             check(all && builder_busy[port] && builder_direct[port], "every direct line before round done");
+            check(m_done_data[R_CTX] == builder_ctx[port], "round done tagged with the reserved context");
             builder_busy[port] = 0;
             builder_direct[port] = 0;
             builder_gap[port] = $urandom_range(0, 6);
@@ -843,7 +853,7 @@ module tb_accumulator #(
       // Start a queued build when the builder is idle
       for (int p = 0; p < PORTS; p++) begin
         if (!builder_busy[p] && builder_gap[p] > 0) builder_gap[p]--;
-        else if (!builder_busy[p] && !rsv_ready[p] && build_q[p].size()) begin
+        else if (!builder_busy[p] && rsv_ready[2*p+:2] == 2'b00 && build_q[p].size()) begin
           automatic build_t b = build_q[p].pop_front();
           if (copy_gen[b.slot][b.copy] == b.gen) begin
             builder_busy[p] = 1;
@@ -884,8 +894,11 @@ module tb_accumulator #(
         pin_valid[p] <= builder_busy[p] && !builder_direct[p];
         pin_slot[SLOT_W*p+:SLOT_W] <= builder_job[p].slot;
         pin_copy[p] <= builder_job[p].copy;
-        rsv_ready[p] <= !builder_busy[p] && builder_gap[p] == 0 && build_q[p].size() == 0 &&
-            ($urandom_range(0, 2) != 0);
+        // One context a build, drawn at random, so both tags are exercised and the
+        // model's single builder is never offered twice
+        if (builder_busy[p]) ready_ctx[p] = 1'($urandom_range(0, 1));
+        rsv_ready[2*p+:2] <= (!builder_busy[p] && builder_gap[p] == 0 && build_q[p].size() == 0 &&
+            ($urandom_range(0, 2) != 0)) ? 2'(1 << ready_ctx[p]) : 2'b00;
       end
 
       // New frames with tlast in this cycle, in port order

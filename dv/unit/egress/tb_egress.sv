@@ -40,10 +40,11 @@ module tb_egress;
   reg [REPLY_W-1:0] s_reply_data = '0;
   reg s_done_valid = 1'b0;
   reg [DONE_W-1:0] s_done_data = '0;
-  wire [PORTS-1:0] rsv_ready;
+  wire [2*PORTS-1:0] rsv_ready;
   reg [PORTS-1:0] rsv_valid;
   reg [PORTS*DONE_W-1:0] rsv_data;
   reg [PORTS-1:0] dl_valid;
+  reg [PORTS-1:0] dl_ctx;
   reg [PORTS*LINE_IDX_W-1:0] dl_line;
   reg [PORTS*LINE_W-1:0] dl_data;
 
@@ -52,6 +53,7 @@ module tb_egress;
   logic port_rsv_valid[PORTS];
   logic [DONE_W-1:0] port_rsv_data[PORTS];
   logic port_dl_valid[PORTS];
+  logic port_dl_ctx[PORTS];
   logic [LINE_IDX_W-1:0] port_dl_line[PORTS];
   logic [LINE_W-1:0] port_dl_data[PORTS];
 
@@ -60,6 +62,7 @@ module tb_egress;
       rsv_valid[p] = port_rsv_valid[p];
       rsv_data[DONE_W*p+:DONE_W] = port_rsv_data[p];
       dl_valid[p] = port_dl_valid[p];
+      dl_ctx[p] = port_dl_ctx[p];
       dl_line[LINE_IDX_W*p+:LINE_IDX_W] = port_dl_line[p];
       dl_data[LINE_W*p+:LINE_W] = port_dl_data[p];
     end
@@ -127,6 +130,7 @@ module tb_egress;
       .rsv_valid     (rsv_valid),
       .rsv_data      (rsv_data),
       .dl_valid      (dl_valid),
+      .dl_ctx        (dl_ctx),
       .dl_line       (dl_line),
       .dl_data       (dl_data),
       .rr_valid      (rr_valid),
@@ -541,14 +545,18 @@ module tb_egress;
 
   task automatic direct_round(input int i, input bit together);
     int p, n, order[$];
-    logic [DONE_W-1:0] r;
+    bit ctx;
+    logic [DONE_W-1:0] r, done;
     p = b_port[i];
     r = done_record(i, 1'b1);
     r[R_ERROR] = 1'b0;
     r[R_SAT] = 1'b0;
-    // rsv_valid follows a cycle in which rsv_ready was high, as the accumulator registers it
+    // rsv_valid follows a cycle in which rsv_ready was high, as the accumulator registers it,
+    // and takes context 0 first when both are ready
     @(negedge clk);
-    while (!rsv_ready[p]) @(negedge clk);
+    while (rsv_ready[2*p+:2] == 2'b00) @(negedge clk);
+    ctx = !rsv_ready[2*p];
+    r[R_CTX] = ctx;
     @(posedge clk);
     port_rsv_valid[p] <= 1'b1;
     port_rsv_data[p] <= r;
@@ -560,6 +568,7 @@ module tb_egress;
     if (!together) order.shuffle();
     foreach (order[k]) begin
       port_dl_valid[p] <= 1'b1;
+      port_dl_ctx[p] <= ctx;
       port_dl_line[p] <= LINE_IDX_W'(order[k]);
       port_dl_data[p] <= b_lines[i][order[k]];
       @(posedge clk);
@@ -567,7 +576,9 @@ module tb_egress;
       if (!together) repeat ($urandom % 2) @(posedge clk);
     end
     if (!together) repeat ($urandom % 3) @(posedge clk);
-    send_done(done_record(i, 1'b1));
+    done = done_record(i, 1'b1);
+    done[R_CTX] = ctx;
+    send_done(done);
   endtask
 
   // Runs one build and waits until its frame has left or its descriptor was discarded.
@@ -880,6 +891,7 @@ module tb_egress;
       port_rsv_valid[p] = 1'b0;
       port_rsv_data[p] = '0;
       port_dl_valid[p] = 1'b0;
+      port_dl_ctx[p] = 1'b0;
       port_dl_line[p] = '0;
       port_dl_data[p] = '0;
       cur_build[p] = 0;
