@@ -197,10 +197,14 @@ Signal                    Dir   Width                        Meaning
                                                              payload freed
 ``m_done_valid``          out   1                            pulse: round done (``R_*`` layout), to the tracker and to
 ``m_done_data``           out   ``DONE_W``                   the egress of ``R_OUT_PORT``
-``rsv_ready``             in    ``PORTS``                    builder ``p`` can take a direct result now
-``rsv_valid``             out   ``PORTS``                    pulse: builder reserved at issue of a completing group
-``rsv_data``              out   ``PORTS*DONE_W``             the round (``R_DIRECT`` set, flags not yet final)
+``rsv_ready``             in    ``2*PORTS``                  build context ``c`` of port ``p`` (bit ``2p + c``) can
+                                                             take a direct result now
+``rsv_valid``             out   ``PORTS``                    pulse: a context of port ``p`` reserved at issue of a
+                                                             completing group
+``rsv_data``              out   ``PORTS*DONE_W``             the round (``R_DIRECT`` set, ``R_CTX`` names the context,
+                                                             flags not yet final)
 ``dl_valid``              out   ``PORTS``                    pulse: a completing line as the bank writes it
+``dl_ctx``                out   ``PORTS``                    the reserved context that takes the line
 ``dl_line``               out   ``PORTS*LINE_IDX_W``
 ``dl_data``               out   ``PORTS*LINE_W``
 ``rr_valid/ready``        in    ``PORTS``                    builder re-read of one line; bank reads win over issue
@@ -216,14 +220,40 @@ Signal                    Dir   Width                        Meaning
 ``job_busy``              out   ``JOBS``                     the job has groups waiting or in flight
 ========================= ===== ============================ ==========================================================
 
-``m_done`` of a reserved round follows its last ``dl_valid``. A round that
-reserved no builder is queued by the egress of its result port on ``m_done``.
+``m_done`` of a reserved round follows its last ``dl_valid`` and carries the
+same ``R_CTX``. A round that reserved no context is queued by the egress of its
+result port on ``m_done``.
+
+Each egress port has two build contexts, so a second completing round can
+reserve the port while the first is still being built or streamed. The
+scheduler takes context 0 when both are ready and keeps a busy bit for each
+context until the round done of its reservation. Lines of two reserved rounds
+can interleave, because groups of different slots issue together. The
+scheduler therefore issues at most one line a cycle from completing groups that
+use a port's direct channel, where a group that has not started counts when a
+context of its port is free. A group whose completing contribution has arrived
+is closed at once, because no later contribution can join its round.
 
 Egress
 ~~~~~~
 
 ``bbk_egress`` holds the reply descriptor pool and, for each port, the egress
-scheduler, the result builder and the egress buffer.
+scheduler, the result builder and the egress buffer. A port's result builder
+(``bbk_result_port``) holds two build contexts (``bbk_result_builder``). Context
+``c`` writes egress buffer frame ``c`` and has its own line conversion,
+checksum sums, header and state. The buffer streams frames in commit order.
+
+The two contexts share the port's channels as follows:
+
+- Either context can take a direct result, and both can build direct results at
+  the same time. When both commit in one cycle, context 0 goes first.
+- One context at a time takes descriptors from the scheduler (queued results,
+  replays, resend-ups and NACKs). It takes none while the other context builds a
+  direct result, and neither context is reserved while it builds one. Re-read
+  lines and direct lines therefore never meet on the buffer write port, and the
+  check, pin and re-read channels have a single user.
+- A direct result is still reserved only while no result waits in the
+  scheduler, so direct results never pass a queued one.
 
 ========================= ===== ============================ ==========================================================
 Signal                    Dir   Width                        Meaning

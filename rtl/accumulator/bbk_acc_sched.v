@@ -688,8 +688,10 @@ module bbk_acc_sched #(
       if (accept) begin
         window_reg <= w_window;
       end
+      // The completing contribution is the last one of its round, so the round's
+      // groups close at once instead of waiting for the window to close.
       for (g = 0; g < GROUPS; g = g + 1) begin
-        if (closing) begin
+        if (closing || (accept && w_complete && sc_match[g])) begin
           open_reg[g] <= 1'b0;
         end
         if (retire[g]) begin
@@ -704,7 +706,7 @@ module bbk_acc_sched #(
       end
       if (open_new) begin
         valid_reg[free_index] <= 1'b1;
-        open_reg[free_index] <= 1'b1;
+        open_reg[free_index] <= ~w_complete;
         newest_reg[free_index] <= 1'b1;
         started_reg[free_index] <= 1'b0;
       end

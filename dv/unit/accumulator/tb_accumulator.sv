@@ -565,6 +565,16 @@ module tb_accumulator #(
       grp.gen = copy_gen[it.slot][it.copy];
       open_groups.push_back(grp);
     end
+    // The completing contribution closes every group of its round at once.
+    if (it.complete) begin
+      for (int i = 0; i < open_groups.size(); i++) begin
+        if (open_groups[i].slot == it.slot && open_groups[i].copy == it.copy) begin
+          apply_group(open_groups[i]);
+          open_groups.delete(i);
+          i--;
+        end
+      end
+    end
   endfunction
 
   // BUILDERS
