@@ -253,7 +253,7 @@ module bbk_result_builder #(
   assign offer_claim  = idle & offer_valid & frame_ok;
   assign offer_build  = (state_reg == B_GRANT) | (~idle & ~direct_reg);
   assign direct_build = ~idle & (state_reg != B_GRANT) & direct_reg;
-  assign offer_take = take_now | ((state_reg == B_GRANT) & ~rsv_valid & offer_valid);
+  assign offer_take   = take_now | ((state_reg == B_GRANT) & ~rsv_valid & offer_valid);
   wire start = direct_start | offer_take;
 
   wire done_mine = s_done_valid & s_done_data[R_DIRECT] &

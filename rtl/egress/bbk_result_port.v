@@ -354,7 +354,7 @@ module bbk_result_port #(
   assign chk_seq = ctx_chk_valid[1] ? ctx_chk_seq[SEQ_W+:SEQ_W] : ctx_chk_seq[0+:SEQ_W];
 
   // The job stays on the read port after the enable, as it would from a single builder.
-  reg rd_owner_reg;
+  reg  rd_owner_reg;
   wire rd_owner = ctx_rd_en[1] | (~ctx_rd_en[0] & rd_owner_reg);
 
   always @(posedge clk) begin
