@@ -72,9 +72,10 @@ Each figure names the make target that measured it. Figures were taken on an
 | Figure | Result | Target |
 |---|---|---|
 | Unit tests | lanes 795,000 checks, ingress 6,925, tracker 509,349, accumulator 51,445, control 418,179, egress 741, none failed | `make test` |
-| Top-level tests | 6 of 17 pass; the other 11 are bit-exact but miss the latency target (see Known issues) | `make test` |
+| Top-level tests | 12 of 17 pass; the other 5 are bit-exact but miss the latency target (see Known issues) | `make test` |
 | Throughput, four ports of 512-element BF16 to 16-member groups | 400.1 Gb/s a port, no drops, ingress buffer peak 27 beats (3,456 bytes, target under 4 KB), no ingress stall cycle | `make top-throughput_bf16` |
-| Latency, four rounds completing together on four ports | 65 cycles worst, 63.5 mean (target 64) | `make top-latency_four_ports` |
+| Latency, four rounds completing together on four ports | 61 cycles worst, 59.5 mean (target 64) | `make top-latency_four_ports` |
+| Latency, one FP32 job on one port | 55 cycles worst (target 64) | `make top-fp32_single_port` |
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, no extra ingress stall cycle, every teardown finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
 | One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis | `make synth-lane-alu` |
 | Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error | `make model` |
@@ -84,16 +85,22 @@ Each figure names the make target that measured it. Figures were taken on an
 
 ## Known issues
 
-- Result latency misses 64 cycles when two rounds complete close together on
-  one result port, because each port takes one direct result at a time and the
-  second round is read back from its copy (up to 329 cycles measured). The
-  eleven tests in `dv/known_failing.txt` fail on this check alone.
-- Four rounds completing together on four ports reach 65 cycles against 64. The
-  ingress verdict (8 cycles against 3 budgeted) and the tracker (10 against 8)
-  run over their share of the budget.
+- Result latency still misses 64 cycles when more than two rounds complete
+  close together on one result port, because each port has two direct build
+  contexts and a third round is read back from its copy (121 to 695 cycles
+  measured). The five tests in `dv/known_failing.txt` fail on this check alone.
+  The ingress verdict (8 cycles against 3 budgeted) and the tracker (10 against
+  8) also run over their share of the latency budget.
 - Admission of two-beat frames that all hit one accumulator line from four
-  ports reaches about 0.33 frames a cycle against one a cycle. No test in the
-  suite checks this case yet.
+  ports reaches about 0.33 frames a cycle against one a cycle
+  (`make top-reconfig_live` runs such traffic). No test checks the admission
+  rate on its own yet.
+- The two build contexts a port change the architecture and have not been
+  through a design review yet. They double each port's output converter and
+  checksum tree, and the egress unit testbench does not yet run two direct
+  builds on one port at once (only the top-level tests do).
+- Seven mutants survive their unit tests with no killing test or equivalence
+  proof yet (status `open` in `dv/mutants/mutants.tsv`), and one is waived.
 - A parent's result frame overwrites an inner node's copy without its ``ERROR``
   and ``SAT`` flags, because the work item does not carry frame flags.
 - The accumulator's issue scheduler decides over its 24-entry group table in one
