@@ -72,11 +72,11 @@ Each figure names the make target that measured it. Figures were taken on an
 | Figure | Result | Target |
 |---|---|---|
 | Unit tests | lanes 795,000 checks, ingress 6,925, tracker 509,349, accumulator 51,445, control 418,179, egress 741, none failed | `make test` |
-| Top-level tests | 12 of 17 pass; the other 5 are bit-exact but miss the latency target (see Known issues) | `make test` |
+| Top-level tests | 13 of 17 pass; the other 4 are bit-exact but miss the latency target (see Known issues) | `make test` |
 | Throughput, four ports of 512-element BF16 to 16-member groups | 400.1 Gb/s a port, no drops, ingress buffer peak 27 beats (3,456 bytes, target under 4 KB), no ingress stall cycle | `make top-throughput_bf16` |
 | Latency, four rounds completing together on four ports | 61 cycles worst, 59.5 mean (target 64) | `make top-latency_four_ports` |
 | Latency, one FP32 job on one port | 55 cycles worst (target 64) | `make top-fp32_single_port` |
-| Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, no extra ingress stall cycle, every teardown finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
+| Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact (325 rounds), no ingress stall cycle with or without the commits, every teardown finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
 | One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis | `make synth-lane-alu` |
 | Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error | `make model` |
 | Proofs | job table commit atomicity (unbounded), tracker no double count, completion once and no slot leak (bounded, depth 16), bank forwarding equals sequential read-modify-write (bounded, depth 20), bank drain (unbounded) | `make formal` |
@@ -87,14 +87,14 @@ Each figure names the make target that measured it. Figures were taken on an
 
 - Result latency still misses 64 cycles when more than two rounds complete
   close together on one result port, because each port has two direct build
-  contexts and a third round is read back from its copy (121 to 695 cycles
-  measured). The five tests in `dv/known_failing.txt` fail on this check alone.
+  contexts and a third round is read back from its copy (121 to 406 cycles
+  measured). The four tests in `dv/known_failing.txt` fail on this check alone.
   The ingress verdict (8 cycles against 3 budgeted) and the tracker (10 against
   8) also run over their share of the latency budget.
 - Admission of two-beat frames that all hit one accumulator line from four
-  ports reaches about 0.33 frames a cycle against one a cycle
-  (`make top-reconfig_live` runs such traffic). No test checks the admission
-  rate on its own yet.
+  ports reached about 0.33 frames a cycle against one a cycle in an early run of
+  the live reconfiguration test. No test in the suite checks the admission rate
+  yet.
 - The two build contexts a port change the architecture and have not been
   through a design review yet. They double each port's output converter and
   checksum tree, and the egress unit testbench does not yet run two direct
