@@ -99,8 +99,9 @@ Each figure names the make target that measured it. Figures were taken on an
   through a design review yet. They double each port's output converter and
   checksum tree, and the egress unit testbench does not yet run two direct
   builds on one port at once (only the top-level tests do).
-- Seven mutants survive their unit tests with no killing test or equivalence
-  proof yet (status `open` in `dv/mutants/mutants.tsv`), and one is waived.
+- Six mutants survive their unit tests with no killing test or equivalence
+  proof yet (status `open` in `dv/mutants/mutants.tsv`), and one is waived. Of
+  the 30, 22 are killed and one is proved equivalent with eqy (`make mutants`).
 - A parent's result frame overwrites an inner node's copy without its ``ERROR``
   and ``SAT`` flags, because the work item does not carry frame flags.
 - The accumulator's issue scheduler decides over its 24-entry group table in one
