@@ -79,7 +79,7 @@ Each figure names the make target that measured it. Figures were taken on an
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact (325 rounds), no ingress stall cycle with or without the commits, every teardown finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
 | One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis | `make synth-lane-alu` |
 | Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error | `make model` |
-| Proofs | job table commit atomicity (unbounded), tracker no double count, completion once and no slot leak (bounded, depth 16), bank forwarding equals sequential read-modify-write (bounded, depth 20), bank drain (unbounded) | `make formal` |
+| Proofs, each run on its own from its `.sby` file | job table commit atomicity (unbounded), tracker no double count, completion once and no slot leak (bounded, depth 16), bank forwarding equals sequential read-modify-write (bounded, depth 20), bank drain (unbounded); `make formal` as a whole has not been run since the last RTL changes | `make formal` runs the same files |
 
 `make synth` (the full-size design) and `make pnr` have not been run yet.
 
