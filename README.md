@@ -71,13 +71,13 @@ Each figure names the make target that measured it. Figures were taken on an
 
 | Figure | Result | Target |
 |---|---|---|
-| Unit tests | lanes 795,000 checks, ingress 6,925, tracker 509,349, accumulator 51,445, control 418,179, egress 741, none failed | `make test` |
+| Unit tests | lanes 795,000 checks, ingress 6,925, tracker 509,349, accumulator 53,542, control 418,179, egress 741, none failed | `make test` |
 | Top-level tests | 13 of 17 pass; the other 4 are bit-exact but miss the latency target (see Known issues) | `make test` |
 | Throughput, four ports of 512-element BF16 to 16-member groups | 400.1 Gb/s a port, no drops, ingress buffer peak 27 beats (3,456 bytes, target under 4 KB), no ingress stall cycle | `make top-throughput_bf16` |
 | Latency, four rounds completing together on four ports | 61 cycles worst, 59.5 mean (target 64) | `make top-latency_four_ports` |
 | Latency, one FP32 job on one port | 55 cycles worst (target 64) | `make top-fp32_single_port` |
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact (325 rounds), no ingress stall cycle with or without the commits, every teardown finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
-| One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis | `make synth-lane-alu` |
+| One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis | the flow on `syn/lane_alu/config.mk`, which `make synth-lane-alu` runs (the target itself has not been run) |
 | Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error | `make model` |
 | Proofs, each run on its own from its `.sby` file | job table commit atomicity (unbounded), tracker no double count, completion once and no slot leak (bounded, depth 16), bank forwarding equals sequential read-modify-write (bounded, depth 20), bank drain (unbounded); `make formal` as a whole has not been run since the last RTL changes | `make formal` runs the same files |
 
@@ -102,12 +102,12 @@ Each figure names the make target that measured it. Figures were taken on an
 - Six mutants survive their unit tests with no killing test or equivalence
   proof yet (status `open` in `dv/mutants/mutants.tsv`), and one is waived. Of
   the 30, 22 are killed and one is proved equivalent with eqy (`make mutants`).
-- A parent's result frame overwrites an inner node's copy without its ``ERROR``
-  and ``SAT`` flags, because the work item does not carry frame flags.
+- A parent's result frame overwrites an inner node's copy without its `ERROR`
+  and `SAT` flags, because the work item does not carry frame flags.
 - The accumulator's issue scheduler decides over its 24-entry group table in one
   cycle and has not been timed. It is unlikely to meet 575 MHz as written. No
   unit other than the lane ALU has been synthesized.
-- Lint at ``PORTS = 2`` gives width warnings in the accumulator, so the reduced
+- Lint at `PORTS = 2` gives width warnings in the accumulator, so the reduced
   layout build does not lint yet.
 - `make synth`, `make pnr` and the gate-level run from unknown values have not
   been run.
