@@ -762,8 +762,16 @@ These are the block's targets at 575 MHz.
   buffer peak under 4 KB.
 - Latency: at most 64 cycles from the acceptance of the last contribution's
   ``tlast`` (for an inner node's result sent down, the parent's result frame) to
-  the first beat of its result on ``m_axis``, for every round, without egress
-  backpressure.
+  the first beat of its result or partial on ``m_axis``, for every round, without
+  egress backpressure. Cycles in which the result's port transfers a beat of
+  another frame are not counted, so a result that waits behind other frames on
+  its port is held to the same figure. A result alone on its port gets no
+  allowance.
+- Back-to-back frames: without egress backpressure, a port never leaves a cycle
+  idle while a frame for it (of any kind) whose trigger was accepted 64 or more
+  cycles earlier has not started. The trigger is the ``tlast`` of the frame that
+  caused it: the last contribution of a result or partial, the parent's result
+  frame of a result sent down, and the request of a replay, resend-up or NACK.
 - Admission: one frame a cycle over all ports. Shorter frames beyond that rate
   are held off by ``s_axis_tready``.
 - Reconfiguration: commits on other jobs add no ingress stall cycles and leave

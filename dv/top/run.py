@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 import fcntl
+import glob
 import hashlib
+import importlib
 import os
 import random
 import shutil
@@ -19,6 +21,7 @@ import regmap as rm  # noqa: E402
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 DUT_LIST = os.environ.get("BBK_DUT_F", "rtl/bbk_sim.f")
 BUILD_DIR = os.environ.get("BBK_TOP_BUILD", os.path.join(ROOT, "build", "top", "_build"))
+BUILD_JOBS = os.environ.get("BBK_BUILD_JOBS", str(min(os.cpu_count() or 1, 8)))
 LATENCY_TARGET = 64
 
 ENGINE = {"mac": 0x02BB00000001, "ipv4": 0x0A000001, "ipv6": 0xFD0000000000000000000000000000E1,
@@ -49,7 +52,7 @@ def build():
         command = [VERILATOR, "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-WIDTH",
                    "--timescale", "1ns/1ps", "--x-assign", "unique", "--x-initial", "unique",
                    "+incdir+" + os.path.join(ROOT, "rtl"), "-f", dut_list] + sources + [
-                   "--top-module", "tb_top", "-Mdir", BUILD_DIR, "-j", str(min(os.cpu_count() or 1, 8))]
+                   "--top-module", "tb_top", "-Mdir", BUILD_DIR, "-j", BUILD_JOBS]
         lint_waivers = os.path.join(ROOT, "rtl", "lint.vlt")
         if os.path.exists(lint_waivers) and DUT_LIST == "rtl/bbk_sim.f":
             command.insert(1, lint_waivers)
@@ -1076,6 +1079,18 @@ TESTS = {
 }
 
 
+def feature_tests():
+    """Tests of each feature area live in dv/top/tests_<area>.py, each with a TESTS table of its own."""
+    tests = {}
+    for path in sorted(glob.glob(os.path.join(os.path.dirname(os.path.abspath(__file__)), "tests_*.py"))):
+        module = importlib.import_module(os.path.splitext(os.path.basename(path))[0])
+        clashes = set(module.TESTS) & (set(TESTS) | set(tests))
+        if clashes:
+            raise RuntimeError(f"{path} defines tests that already exist: {sorted(clashes)}")
+        tests.update(module.TESTS)
+    return tests
+
+
 # LOG AND COMPARISON
 
 
@@ -1348,6 +1363,7 @@ def main():
         return 2
     name, seed, outdir = sys.argv[1], int(sys.argv[2]), sys.argv[3]
     extra_plusargs = sys.argv[4:]
+    TESTS.update(feature_tests())
     if name not in TESTS:
         print(f"unknown test {name}")
         print("0 passed, 1 failed")
