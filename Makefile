@@ -6,6 +6,8 @@ YOSYS ?= yosys
 RUMUR ?= rumur
 CC ?= cc
 FLOW_HOME ?= /opt/orfs/flow
+STA ?= sta
+PYTHON_SYS ?= python3
 
 SEED ?= 1
 JOBS ?= $(shell nproc)
@@ -38,7 +40,7 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall +incdir+rtl rtl/lint.vlt
 SLANG_WAIVERS := $(shell sed -n 's|^// slang: *||p' rtl/lint.vlt)
 SLANG_LINT := $(SLANG) -q --std 1364-2005 -Wextra -Werror $(SLANG_WAIVERS) +incdir+rtl
 
-.PHONY: all ci lint test elab mutants formal model synth synth-lane-alu pnr clean
+.PHONY: all ci lint test elab mutants formal model synth synth-timing synth-lane-alu pnr clean
 all: ci
 
 # CI
@@ -221,10 +223,22 @@ formal:
 # SYNTHESIS AND LAYOUT
 ORFS = $(MAKE) -C $(FLOW_HOME) --no-print-directory TMPDIR=/tmp
 
+SYNTH_ORFS = $(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/synth
+
 synth:
 	@[ -f rtl/bbk_syn.f ] || { echo "synth: FAILED, rtl/bbk_syn.f does not exist"; exit 1; }
-	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/synth synth
+	$(SYNTH_ORFS) synth
 	@cat build/synth/reports/asap7/bbk_top/base/synth_stat.txt
+	@$(MAKE) --no-print-directory synth-timing
+
+# The synthesized netlist at the slow corner, with the SDC's reset exception.
+synth-timing:
+	@libs=$$($(SYNTH_ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p'); \
+	[ -n "$$libs" ] || { echo "timing: FAILED, the flow gave no Liberty files"; exit 1; }; \
+	STA_LIB_FILES="$$libs" STA_NETLIST=build/synth/results/asap7/bbk_top/base/1_2_yosys.v STA_DESIGN=bbk_top \
+	  STA_SDC=syn/constraint.sdc $(STA) -no_init -no_splash -exit syn/sta.tcl > build/synth/timing.rpt 2>&1 \
+	  || { tail -n 20 build/synth/timing.rpt; echo "timing: FAILED, OpenSTA exited with an error"; exit 1; }
+	@$(PYTHON_SYS) syn/timing_summary.py build/synth/timing.rpt
 
 # One lane ALU alone, through clock tree synthesis, to track the arithmetic's area and timing.
 synth-lane-alu:
