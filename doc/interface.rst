@@ -555,7 +555,10 @@ partials leave on the job's ``OUT_PORT``.
 
 A slot has at most one result or partial waiting to be sent. A replay, resend-up
 or NACK waits in a pool of 32 reply descriptors. A reply that finds the pool
-full is dropped and counted in ``REPLY_DROPS``. Before a waiting result, replay
+full is dropped and counted in ``REPLY_DROPS``. A descriptor leaves the pool when
+its frame starts to be built, and a port has at most four frames that have
+started to be built and are not yet wholly sent. A frame that has started is
+always sent whole, even when its job is torn down. Before a waiting result, replay
 or resend-up is built, the block checks that the slot still holds that round of
 that job and that it is result-ready. A descriptor that fails the check is
 discarded and counted in the job's ``DISCARDS``.
@@ -732,7 +735,9 @@ Per-port drop counters are at ``0x0400 + 0x40 * port + 4 * reason`` for the
 reason codes 1 to 10 of Ingress checks. The register at
 ``0x0400 + 0x40 * port + 0x3C`` (``PAYLOAD_PEAK``) holds the highest occupancy of
 the port's payload buffer in beats of 128 bytes since reset or since it was last
-written, and any write sets it to the current occupancy.
+written, and any write sets it to the current occupancy. The payload of every
+frame that passes the ingress checks is held in the buffer, so the peak is at
+least one beat once such a frame with elements has been received.
 
 Per-job counters are at ``0x1000 + 0x40 * job + 4 * kind``:
 

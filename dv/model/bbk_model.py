@@ -46,6 +46,12 @@ TIMEOUT_QUEUE = 16
 REPLY_RACE = 512
 TIMEOUT_SLACK = 2 * 1024
 
+# Replies wait in a pool of 32 descriptors. A descriptor leaves the pool when its
+# frame starts to be built, and a port has at most four frames started and not
+# wholly sent.
+REPLY_POOL = 32
+STARTED_PER_PORT = 4
+
 JOB_FREE = 0
 JOB_LIVE = 1
 JOB_DOWN = 2
@@ -325,6 +331,14 @@ class Model:
         self.four_port_groups = 0
         self.timeout_queue = []
         self.now = 0
+        # With egress_held set the switch accepts no egress beat in the whole segment,
+        # so the pool and the teardown discards can be counted without egress timing.
+        self.egress_held = False
+        self.replies = []
+        self.reply_drops = [0, 0]
+        self.irq_history = []
+        self.port_beats = [0] * self.ports
+        self.peak = [[0, 0] for _ in range(self.ports)]
 
     # COUNTERS
 
@@ -350,6 +364,8 @@ class Model:
                 if name.startswith("JOB_"):
                     value = self._job_bits(name)
                     return value, value, 0
+                if name == "REPLY_DROPS":
+                    return self.reply_drops[0] & 0xFFFFFFFF, self.reply_drops[1] & 0xFFFFFFFF, 0
                 value = self.regs[name]
                 return value, value, 0
         if rm.DROP_BASE <= addr < rm.DROP_BASE + rm.DROP_PORT_STRIDE * self.ports:
@@ -359,7 +375,8 @@ class Model:
                 value = self.drops[port][field // 4] & 0xFFFFFFFF
                 return value, value, 0
             if field == rm.PAYLOAD_PEAK:
-                return 0, 0xFFFFFFFF, 0
+                low, high = self.peak[port]
+                return low, high, 0
         if rm.JOB_COUNTER_BASE <= addr < rm.JOB_COUNTER_BASE + rm.JOB_COUNTER_STRIDE * self.jobs:
             job = (addr - rm.JOB_COUNTER_BASE) // rm.JOB_COUNTER_STRIDE
             kind = (addr - rm.JOB_COUNTER_BASE) % rm.JOB_COUNTER_STRIDE // 4
@@ -393,6 +410,9 @@ class Model:
                 return 0
             if rm.DROP_BASE <= addr < rm.DROP_BASE + rm.DROP_PORT_STRIDE * self.ports \
                     and (addr - rm.DROP_BASE) % rm.DROP_PORT_STRIDE == rm.PAYLOAD_PEAK:
+                # the peak restarts from the current occupancy, which is at most every beat received
+                port = (addr - rm.DROP_BASE) // rm.DROP_PORT_STRIDE
+                self.peak[port] = [0, self.port_beats[port]]
                 return 0
             if rm.JOB_COUNTER_BASE <= addr < rm.JOB_COUNTER_BASE + rm.JOB_COUNTER_STRIDE * self.jobs \
                     and (addr - rm.JOB_COUNTER_BASE) % rm.JOB_COUNTER_STRIDE < 4 * len(rm.COUNTER_KINDS):
@@ -408,11 +428,14 @@ class Model:
             return 0
         if name == "INT_STATUS":
             self.regs[name] &= ~(data & mask) & 0xFFFFFFFF
+            self.irq_history.append((cycle, self.irq()))
             return 0
         if name in ("ID", "PARAMS", "CMD_STATUS", "ECC_CORRECTED", "ECC_UNCORRECTABLE", "REPLY_DROPS",
                     "TIMEOUT_EVENT", "TIMEOUT_LOST") or name.startswith("JOB_"):
             return 0
         self.regs[name] = (self.regs[name] & ~mask | data & mask) & 0xFFFFFFFF
+        if name == "INT_ENABLE":
+            self.irq_history.append((cycle, self.irq()))
         return 0
 
     def irq(self):
@@ -441,6 +464,7 @@ class Model:
                         self.slot[slot] = None
 
     def command(self, cycle, data):
+        self._release_pending(cycle)
         self.advance(cycle)
         opcode = data & 0x7
         job = (data >> 16) & 0x3F
@@ -520,6 +544,8 @@ class Model:
                 mask |= 1 << (job - 32)
         if down and addr == rm.GLOBAL_REGS["INT_STATUS"]:
             mask |= rm.INT_TEARDOWN_DONE
+        if addr == rm.GLOBAL_REGS["INT_STATUS"] and self.reply_drops[0] == 0 < self.reply_drops[1]:
+            mask |= rm.INT_REPLY_DROP
         return mask
 
     def observe(self, cycle, addr, data):
@@ -549,6 +575,8 @@ class Model:
                 if self.slot[slot] is not None and self.slot[slot]["job"] == job:
                     self._free_held(self.slot[slot], cycle)
                     self.slot[slot] = None
+            if self.egress_held:
+                self._discard_held(job)
             row["state"] = JOB_DOWN
             row["down_since"] = cycle
             self.teardowns.append({"job": job, "command": cycle, "done": None, "seen": False})
@@ -603,9 +631,13 @@ class Model:
         self._release_pending(cycle)
         self.advance(cycle)
         reason, fields, data = check_frame(beats, self.regs["CTRL"] & 1, self.regs["UDP_PORT"] & 0xFFFF)
+        self.port_beats[port] += len(beats)
+        self.peak[port][1] = max(self.peak[port][1], self.port_beats[port])
         if reason:
             self.drops[port][reason] += 1
             return ("drop", reason)
+        if fields["payload"]:
+            self.peak[port][0] = max(self.peak[port][0], 1)
         fields["port"] = port
         fields["tuser"] = tuser & 0xFF
         fields["cycle"] = cycle
@@ -784,7 +816,7 @@ class Model:
             self._send_partial(state, entry, cycle, kind="partial")
         else:
             self._send_result(state, entry, cycle)
-        self.count(state["job"], "RESULTS")
+        self._count_result(state["job"])
 
     def _overwrite(self, state, entry, fields, cycle):
         values, sat = self._elements(entry, fields)
@@ -795,7 +827,7 @@ class Model:
         held["state"] = HELD_DONE
         held["ready"] = cycle
         self._send_result(state, entry, cycle)
-        self.count(state["job"], "RESULTS")
+        self._count_result(state["job"])
 
     # EGRESS
 
@@ -828,6 +860,39 @@ class Model:
     def _emit(self, kind, port, tuser, frame, trigger=None, optional=False):
         self.egress.append({"kind": kind, "port": port, "tuser": tuser, "bytes": frame,
                             "trigger": trigger, "optional": optional})
+        if self.egress_held and kind in ("replay", "resend-up", "nack"):
+            self._pool_reply(self.egress[-1])
+
+    # HELD EGRESS
+
+    def _count_result(self, job):
+        """RESULTS counts frames sent, which a held port may not have done by a read."""
+        self.count(job, "RESULTS", 0 if self.egress_held else 1, 1)
+
+    def _pool_reply(self, item):
+        """A reply on held egress is dropped for a full pool unless up to four frames of each
+        port in use have left the pool, so the drop count is a range."""
+        self.replies.append(item)
+        waiting = len(self.replies)
+        ports = {reply["port"] for reply in self.replies}
+        self.reply_drops[1] += waiting > REPLY_POOL
+        self.reply_drops[0] += waiting > REPLY_POOL + STARTED_PER_PORT * len(ports)
+        if waiting > REPLY_POOL:
+            item["optional"] = True
+        if self.reply_drops[0]:
+            self.regs["INT_STATUS"] |= rm.INT_REPLY_DROP
+
+    def _discard_held(self, job):
+        """A teardown on held egress discards the job's waiting frames except those a port has
+        already started."""
+        mine = [item for item in self.egress if item["kind"] in ("result", "partial", "replay", "resend-up")
+                and not item.get("discarded") and fr.parse_agg(item["bytes"])["job"] == job]
+        ports = {item["port"] for item in mine}
+        for item in mine:
+            item["discarded"] = True
+            item["optional"] = True
+        self.count(job, "DISCARDS", max(0, len(mine) - STARTED_PER_PORT * len(ports)), len(mine))
+        self.replies = [item for item in self.replies if item not in mine]
 
     def _send_result(self, state, entry, cycle):
         held = state["held"]
@@ -844,8 +909,7 @@ class Model:
                                entry["parent_rank"], out_type, entry["op"], held["seq"], entry["count"])
         frame = self._template_frame(entry, entry["par_mac"], entry["par_ip"], entry["par_udp"],
                                      header + self._payload(entry, held, out_type))
-        self._emit(kind, entry["out_port"], entry["parent_port"], frame,
-                   trigger=cycle if kind == "partial" else None)
+        self._emit(kind, entry["out_port"], entry["parent_port"], frame, trigger=cycle)
 
     def _replay(self, state, entry, fields, optional):
         held = state["held"]
@@ -859,7 +923,7 @@ class Model:
                                held["epoch"], fields["rank"], entry["out_type"], entry["op"], held["seq"],
                                entry["count"])
         frame = self._reply_frame(fields, header + self._payload(entry, held, entry["out_type"]))
-        self._emit("replay", fields["port"], fields["tuser"], frame, optional=optional)
+        self._emit("replay", fields["port"], fields["tuser"], frame, trigger=fields["cycle"], optional=optional)
         held.setdefault("replies", []).append((fields["cycle"], self.egress[-1]))
 
     def _free_held(self, state, cycle):
@@ -878,7 +942,7 @@ class Model:
     def _send_nack(self, fields, reason, epoch):
         header = fr.agg_header(fr.FLAG_NACK, fields["job"], epoch, fields["rank"], fields["type"], fields["op"],
                                fields["seq"], 0, reason)
-        self._emit("nack", fields["port"], fields["tuser"], self._reply_frame(fields, header))
+        self._emit("nack", fields["port"], fields["tuser"], self._reply_frame(fields, header), trigger=fields["cycle"])
 
 
 # NORMALIZED COMPARISON

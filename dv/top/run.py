@@ -1110,7 +1110,7 @@ class Checks:
 
 def read_log(path):
     """Split the log into reset segments of events."""
-    segments = [{"events": [], "egress": [], "irq": [], "cut": False}]
+    segments = [{"events": [], "egress": [], "irq": [], "gaps": {}, "cut": False, "cut_at": None}]
     tail = {}
     with open(path) as log:
         for line in log:
@@ -1133,10 +1133,13 @@ def read_log(path):
                                           if len(parts) > 6 else b""})
             elif kind == "Q":
                 current["irq"].append((int(parts[1]), int(parts[2])))
+            elif kind == "H":
+                current["gaps"].setdefault(int(parts[1]), set()).add(int(parts[2]))
             elif kind == "X":
                 current["cut"] = True
+                current["cut_at"] = int(parts[1])
             elif kind == "Z":
-                segments.append({"events": [], "egress": [], "irq": [], "cut": False})
+                segments.append({"events": [], "egress": [], "irq": [], "gaps": {}, "cut": False, "cut_at": None})
             elif kind == "T":
                 tail["unresolved"] = int(parts[1])
             elif kind == "B":
@@ -1154,6 +1157,7 @@ def read_log(path):
 
 def run_model(stim, segment, checks, label):
     model = bm.Model()
+    model.egress_held = getattr(stim, "egress_held", False)
     for event in sorted(segment["events"], key=lambda item: (item[0], item[1], item[3] if item[2] == "frame" else 0)):
         cycle, _, kind = event[:3]
         model.advance(cycle)
@@ -1180,25 +1184,25 @@ def run_model(stim, segment, checks, label):
 
 
 def compare_egress(model, segment, checks, label, complete, latency_bound):
+    """Match the seen frames to the model's and apply the egress timing rules.
+
+    Returns (extra frames, missing frames, latencies). A latency leaves out the
+    cycles in which the port carried beats of other frames.
+    """
     expected = {}
-    optional = Counter()
+    optional = {}
     for item in model.egress:
         key = bm.compare_key(item["port"], item["tuser"], item["bytes"])
-        if item["optional"]:
-            optional[key] += 1
-        else:
-            expected.setdefault(key, []).append(item)
-    latencies = []
+        (optional if item["optional"] else expected).setdefault(key, []).append(item)
+    matched = []
     extra = 0
     for seen in segment["egress"]:
         key = bm.compare_key(seen["port"], seen["tuser"], seen["bytes"])
         if expected.get(key):
-            item = expected[key].pop(0)
+            matched.append((seen, expected[key].pop(0)))
             checks.check(True, "")
-            if item["trigger"] is not None:
-                latencies.append(seen["first"] - item["trigger"])
-        elif optional[key]:
-            optional[key] -= 1
+        elif optional.get(key):
+            matched.append((seen, optional[key].pop(0)))
         else:
             extra += 1
             checks.check(False, f"{label}: unexpected egress frame on port {seen['port']} tuser 0x{seen['tuser']:08x} "
@@ -1208,13 +1212,79 @@ def compare_egress(model, segment, checks, label, complete, latency_bound):
         for item in missing:
             checks.check(False, f"{label}: missing {item['kind']} on port {item['port']} tuser 0x{item['tuser']:08x} "
                          f"({bm.describe(item['bytes'])})")
+    timing = egress_timing(segment, checks, label, latency_bound)
+    latencies = []
+    raw = []
+    for seen, item in matched:
+        if item["kind"] in ("result", "partial") and item["trigger"] is not None:
+            raw.append(seen["first"] - item["trigger"])
+            latencies.append(raw[-1] - timing.other_beats(seen, item["trigger"]))
     if latencies:
         worst = max(latencies)
-        print(f"{label}: latency from last contribution to first result beat: max {worst}, "
-              f"mean {sum(latencies) / len(latencies):.1f} cycles over {len(latencies)} frames")
+        print(f"{label}: latency from trigger to first beat of a result or partial: max {worst}, "
+              f"mean {sum(latencies) / len(latencies):.1f} cycles over {len(latencies)} frames, not counting "
+              f"beats of other frames (max {max(raw)} counting them)")
         if latency_bound:
             checks.check(worst <= LATENCY_TARGET, f"{label}: latency {worst} cycles exceeds {LATENCY_TARGET}")
+    if latency_bound:
+        waiting = [(seen["port"], item["trigger"], seen["first"]) for seen, item in matched
+                   if item["trigger"] is not None]
+        if segment["cut"]:
+            end = segment["cut_at"]
+            waiting += [(item["port"], item["trigger"], end) for item in missing
+                        if item["trigger"] is not None and end is not None]
+        idle = timing.idle_while_waiting(waiting)
+        print(f"{label}: {len(idle)} idle egress cycles while a frame waited {LATENCY_TARGET} cycles or more")
+        for port, cycle, trigger in idle[:5]:
+            checks.check(False, f"{label}: port {port} idle in cycle {cycle} while a frame triggered in cycle "
+                         f"{trigger} had not started")
+        if len(idle) > 5:
+            checks.check(False, f"{label}: {len(idle) - 5} more idle egress cycles")
+    else:
+        print(f"{label}: egress backpressure on, latency and idle-cycle rules not applied")
     return extra, missing, latencies
+
+
+class EgressTiming:
+    """Cycles in which each egress port transferred a beat, and of which frame."""
+
+    def __init__(self, segment):
+        self.beat_owner = {}
+        for index, seen in enumerate(segment["egress"]):
+            gaps = segment["gaps"].get(seen["port"], set())
+            owner = self.beat_owner.setdefault(seen["port"], {})
+            for cycle in range(seen["first"], seen["last"] + 1):
+                if cycle not in gaps:
+                    owner[cycle] = index
+        self.index = {id(seen): index for index, seen in enumerate(segment["egress"])}
+
+    def other_beats(self, seen, trigger):
+        owner = self.beat_owner.get(seen["port"], {})
+        mine = self.index[id(seen)]
+        return sum(1 for cycle in range(trigger + 1, seen["first"]) if owner.get(cycle, mine) != mine)
+
+    def idle_while_waiting(self, waiting):
+        idle = {}
+        for port, trigger, first in waiting:
+            owner = self.beat_owner.get(port, {})
+            for cycle in range(trigger + LATENCY_TARGET, first):
+                if cycle not in owner and (port, cycle) not in idle:
+                    idle[(port, cycle)] = trigger
+        return sorted((port, cycle, trigger) for (port, cycle), trigger in idle.items())
+
+
+def egress_timing(segment, checks, label, latency_bound):
+    """Beat timing per port. Without backpressure every beat of a frame is
+    accounted for, which checks that the log's gap records are complete."""
+    timing = EgressTiming(segment)
+    if latency_bound:
+        for seen in segment["egress"]:
+            beats = -(-len(seen["bytes"]) // fr.BEAT_BYTES)
+            gaps = segment["gaps"].get(seen["port"], set())
+            cycles = sum(1 for cycle in range(seen["first"], seen["last"] + 1) if cycle not in gaps)
+            checks.check(cycles == beats, f"{label}: frame on port {seen['port']} from cycle {seen['first']} took "
+                         f"{cycles} beat cycles for {beats} beats")
+    return timing
 
 
 def closest(model, seen):

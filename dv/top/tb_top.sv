@@ -415,6 +415,8 @@ module tb_top;
     logic [KEEP-1:0] keep;
     if (rst) begin
       out_bytes[p].delete();
+    end else if (!m_axis_tvalid[p] && out_bytes[p].size() != 0) begin
+      $fdisplay(log_fd, "H %0d %0d", p, cycle);  // gap inside a frame
     end else if (m_axis_tvalid[p] && out_ready[p]) begin
       keep = m_axis_tkeep[p*KEEP+:KEEP];
       egress_idle = 0;
