@@ -567,6 +567,9 @@ class Model:
                 for name, value in row["entry"]["shadow"].items():
                     self.regs[name] = value
                 self.regs["SH_EPOCH"] = row["entry"]["epoch"] | row["entry"]["parent_epoch"] << 16
+            else:
+                for name in rm.SHADOW_NAMES:
+                    self.regs[name] = 0
             return rm.RES_OK
         if opcode == rm.CMD_TEARDOWN:
             if row["state"] != JOB_LIVE:

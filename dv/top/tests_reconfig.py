@@ -35,12 +35,12 @@ def late(stim, worker, tag, epoch, seq, not_before, count=24, wait_seq=-1):
     return len(stim.frames) - 1
 
 
-def chunks(stim, tag, job, workers, epoch, sequences, not_before, gap=10):
+def chunks(stim, tag, job, workers, epoch, sequences, not_before, gap=90):
     for seq in sequences:
         for worker in workers:
             data = fr.worker_frame(worker, ENGINE, 0, tag, epoch, seq, job["in_type"], job["op"],
                                    values(stim.random, job))
-            stim.frame(worker, data, not_before=not_before, gap=stim.random.randint(0, gap), job=tag, seq=seq,
+            stim.frame(worker, data, not_before=not_before, gap=stim.random.randint(max(gap - 10, 0), gap), job=tag, seq=seq,
                        wait_seq=seq - job["range"] if seq >= job["range"] else -1)
 
 
@@ -121,6 +121,9 @@ def test_reconfig_quota(stim):
     chunks(stim, 30, released, newcomers, 1, range(6), 20)
     chunks(stim, 4, shrunk, workers, 3, range(28, 30), 20)
     stim.drain()
+    for _ in range(3):
+        stim.read("TIMEOUT_EVENT")
+        stim.write("TIMEOUT_POP", 1)
     stim.final_reads()
     stim.plusargs.update(watchdog=120000)
 
@@ -181,10 +184,12 @@ def test_reconfig_commit_in_flight(stim):
     for worker in pair:
         stim.groups.append((inner["group"], worker["id"]))
     chunks(stim, 9, inner, pair, 1, range(4), 20, gap=0)
+    first = len(stim.frames)
     chunks(stim, 8, root, workers, 1, range(16), 50, gap=0)
+    epoch_one = range(first, len(stim.frames))
     for seq in range(4):
         parent_answer(stim, parent, 9, inner, seq)
-        stim.frames[-1]["not_before"] = 245
+        stim.frames[-1]["not_before"] = 320
     stim.delay(230)
     bump_epoch(stim, 8, 2)
     bump_epoch(stim, 9, 2, inner["parent_epoch"])
@@ -208,8 +213,7 @@ def test_reconfig_commit_in_flight(stim):
         checks.check(set(commits) == {8, 9}, f"commit in flight: commits decided {commits}")
         if set(commits) != {8, 9}:
             return
-        old = [event[0] for event in segment["events"] if event[2] == "frame"
-               and stim.frames[event[4]]["job"] == 8 and stim.frames[event[4]]["seq"] < 16]
+        old = [event[0] for event in segment["events"] if event[2] == "frame" and event[4] in epoch_one]
         results = [frame for frame in segment["egress"] if frame["port"] == 2
                    and (fr.parse_agg(frame["bytes"]) or {}).get("job") == 8
                    and (fr.parse_agg(frame["bytes"]) or {}).get("flags", 0) & fr.FLAG_RESULT

@@ -116,11 +116,11 @@ def test_stats_counters(stim):
     stim.frame(outsider, small(stim, outsider, 10, 1, 3), not_before=900)
     stim.frame(workers[1], small(stim, workers[1], 10, 1, 9, count=21), not_before=900)
     stim.frame(workers[2], small(stim, workers[2], 10, 2, 4), not_before=910)
-    stim.frame(workers[2], small(stim, workers[2], 10, 1, 1), not_before=920, wait_seq=3)
+    stim.frame(workers[2], small(stim, workers[2], 10, 1, 1), not_before=920, job=10, wait_seq=3)
     # a replay, a RESULT_LOST and a STALE_EPOCH NACK
-    stim.frame(workers[1], values[(workers[1]["id"], 3)], not_before=1000, wait_seq=3)
-    stim.frame(workers[0], small(stim, workers[0], 10, 0, 0), not_before=1000, wait_seq=3)
-    stim.frame(workers[0], small(stim, workers[0], 10, 0, 10), not_before=1020, wait_seq=3)
+    stim.frame(workers[1], values[(workers[1]["id"], 3)], not_before=1000, job=10, wait_seq=3)
+    stim.frame(workers[0], small(stim, workers[0], 10, 0, 0), not_before=1000, job=10, wait_seq=3)
+    stim.frame(workers[0], small(stim, workers[0], 10, 0, 10), not_before=1020, job=10, wait_seq=3)
     # a NO_JOB NACK counted for the torn-down job
     stim.frame(workers[2], small(stim, workers[2], 12, 1, 0), not_before=1000)
     # a round that ages past its timeout
@@ -193,7 +193,9 @@ def test_stats_reply_pool(stim):
             stim.frame(worker, sent[(worker["id"], seq)], not_before=20 + 10 * seq, job=14, seq=seq)
     for seq in range(3):
         stim.frame(workers[0], sent[(workers[0]["id"], seq)], not_before=400, job=14, seq=seq)
+    # Held egress leaves the drain nothing to wait for, so the decisions get time of their own.
     stim.drain()
+    stim.delay(500)
     stim.read(rm.job_counter(14, "RESULTS"))
     stim.read(rm.job_counter(14, "REPLAYS"))
     stim.command(rm.CMD_TEARDOWN, 14)
@@ -208,6 +210,7 @@ def test_stats_reply_pool(stim):
         worker = askers[index % 8]
         stim.frame(worker, small(stim, worker, 40 + index % 8, 1, index, count=4), not_before=10)
     stim.drain()
+    stim.delay(500)
     stim.read("REPLY_DROPS")
     stim.read("INT_STATUS")
     stim.write("INT_ENABLE", rm.INT_REPLY_DROP)
