@@ -560,8 +560,9 @@ its frame starts to be built, and a port has at most four frames that have
 started to be built and are not yet wholly sent. A frame that has started is
 always sent whole, even when its job is torn down. Before a waiting result, replay
 or resend-up is built, the block checks that the slot still holds that round of
-that job and that it is result-ready. A descriptor that fails the check is
-discarded and counted in the job's ``DISCARDS``.
+that job and that it is result-ready, and for a resend-up that the round is still
+partial-sent. A descriptor that fails the check is discarded and counted in the
+job's ``DISCARDS``.
 
 The order of frames on one egress port is free. Jobs share each port by deficit
 round robin with the job's ``QUANTUM`` in bytes.

@@ -824,6 +824,7 @@ class Model:
     def _overwrite(self, state, entry, fields, cycle):
         values, sat = self._elements(entry, fields)
         held = state["held"]
+        self._drop_resend_ups(state, cycle)
         held["values"] = values
         held["sat"] = sat | (1 if fields["flags"] & fr.FLAG_SAT else 0)
         held["error"] = 1 if fields["flags"] & fr.FLAG_ERROR else 0
@@ -928,6 +929,16 @@ class Model:
         frame = self._reply_frame(fields, header + self._payload(entry, held, entry["out_type"]))
         self._emit("replay", fields["port"], fields["tuser"], frame, trigger=fields["cycle"], optional=optional)
         held.setdefault("replies", []).append((fields["cycle"], self.egress[-1]))
+
+    def _drop_resend_ups(self, state, cycle):
+        """The round leaves partial-sent, so a resend-up still waiting fails its build-start check.
+        Egress backpressure can hold a resend-up for any time, so every earlier one is optional."""
+        for requested, item in state["held"].get("replies", []):
+            if item["kind"] == "resend-up" and not item["optional"]:
+                item["optional"] = True
+                self.count(state["job"], "DISCARDS", 0, 1)
+                self.notes.append(f"cycle {cycle}: parent result {cycle - requested} cycles after a resend-up "
+                                  "request, the resend-up is optional")
 
     def _free_held(self, state, cycle):
         """The held round leaves the slot. Replies to it that may still wait become optional."""
