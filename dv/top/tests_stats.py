@@ -77,7 +77,7 @@ def test_stats_counters(stim):
     rng = stim.random
     stim.configure_engine(enable=False)
     main = fp32_job(None, 10, members=3, count=20, out_port=0, rng_range=2, base=40)
-    aged = fp32_job(None, 11, members=2, count=20, out_port=1, rng_range=2, base=50, timeout=1)
+    aged = fp32_job(None, 11, members=2, count=20, out_port=1, rng_range=20, base=100, timeout=1)
     gone = fp32_job(None, 12, members=2, count=20, out_port=2, rng_range=2, base=60)
     for tag, job in ((10, main), (11, aged), (12, gone)):
         stim.create(tag, job)
@@ -123,8 +123,9 @@ def test_stats_counters(stim):
     stim.frame(workers[0], small(stim, workers[0], 10, 0, 10), not_before=1020, job=10, wait_seq=3)
     # a NO_JOB NACK counted for the torn-down job
     stim.frame(workers[2], small(stim, workers[2], 12, 1, 0), not_before=1000)
-    # a round that ages past its timeout
-    stim.frame(workers[0], small(stim, workers[0], 11, 1, 0), not_before=1100)
+    # eighteen rounds that age past their timeout, two more than the event queue holds
+    for seq in range(18):
+        stim.frame(workers[0], small(stim, workers[0], 11, 1, seq), not_before=1100)
     stim.groups.append((aged["group"], workers[0]["id"]))
     stim.drain()
 
@@ -163,7 +164,7 @@ def test_stats_counters(stim):
                    for kind in ("FRAMES", "DUPLICATES", "DROPS", "REPLAYS", "NACKS", "RESULTS")]
         wanted += [("job 11 TIMEOUTS", rm.job_counter(11, "TIMEOUTS")), ("job 12 NACKS", rm.job_counter(12, "NACKS"))]
         wanted += [(f"port {port} PAYLOAD_PEAK", peak_register(port)) for port in range(4)]
-        wanted += [("TIMEOUT_EVENT", rm.GLOBAL_REGS["TIMEOUT_EVENT"])]
+        wanted += [("TIMEOUT_EVENT", rm.GLOBAL_REGS["TIMEOUT_EVENT"]), ("TIMEOUT_LOST", rm.GLOBAL_REGS["TIMEOUT_LOST"])]
         check_nonzero(checks, result, "stats", wanted)
         model = result["models"][-1]
         for port in range(4):
