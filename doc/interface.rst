@@ -143,8 +143,13 @@ its fields from ``wdata`` whatever the strobes.
 
 An access to an unmapped address gets SLVERR, a read of it returns zero, and a
 write to it has no effect. A write to a read-only register is ignored and gets
-OKAY, and a read of a write-only register returns zero with OKAY. A read accepted in the same cycle as a write to the same register returns
-the value before the write.
+OKAY, and a read of a write-only register returns zero with OKAY.
+
+A read returns the register as it stood in the cycle in which its address was
+accepted. A write that takes effect in that cycle or later is not seen, so a read
+accepted while a write to the same register still waits for its address or its
+data, or in the cycle in which the write takes effect, returns the value before
+the write.
 
 Frames
 ------
@@ -502,12 +507,32 @@ once to nearest even.
 Poisoned rounds
 ~~~~~~~~~~~~~~~
 
-Each accumulator word is protected by SECDED. A single-bit error is corrected,
-and each line read with one is counted in ``ECC_CORRECTED``. An uncorrectable error in a line that a round
-adds to poisons the round. Its frames carry ``ERROR``, the event is counted in
-``ECC_UNCORRECTABLE``, and ``INT_STATUS.ECC_UNCORRECTABLE`` is set. The data of a
-poisoned round is unspecified. An error in a line that a round's first group
-overwrites has no effect.
+Each accumulator word of two lanes (64 bits) is protected by SECDED. A line is
+read when a group other than the round's first adds to it, and when a replay or
+resend-up is built from a held copy. A result or partial is built either from
+the lines as they are written or from a read of them while it waits, and which
+one is free.
+
+A single-bit error found by a read is corrected in the data read. Each line read
+with one is counted in ``ECC_CORRECTED`` and sets ``INT_STATUS.ECC_CORRECTED``.
+The corrected word is not written back, so an error in a held copy is counted
+again at every read until the line is written. Every write of a line stores
+fresh check bits.
+
+An uncorrectable error in a line that a round adds to poisons the round, and
+every frame of the round carries ``ERROR`` from then on. A replay or resend-up
+that reads a line with an uncorrectable error also carries ``ERROR``. Each line
+read with an uncorrectable error is counted in ``ECC_UNCORRECTABLE`` and sets
+``INT_STATUS.ECC_UNCORRECTABLE``. The payload of a frame that carries ``ERROR``
+is unspecified. An error in a line that a round's first group or an overwrite
+(row 2) writes has no effect, because the line is written without being read.
+
+The layout below matters only to a testbench that writes errors into the bank
+RAMs. A slot copy is ``L = 512 / LANES`` lines. Lane ``k`` of line ``l`` of copy
+``c`` of slot ``s`` holds element ``LANES * l + k`` of the round, and the line
+address is ``a = (2s + c) * L + l``. The line is row ``a / BANKS`` of bank
+``a mod BANKS``, and bits 0 to 63 of a row all belong to the word of lanes 0 and 1.
+Which copy the first round of an invalid slot uses is free.
 
 Egress frames
 -------------
@@ -772,8 +797,10 @@ These are the block's targets at 575 MHz.
   cycles earlier has not started. The trigger is the ``tlast`` of the frame that
   caused it: the last contribution of a result or partial, the parent's result
   frame of a result sent down, and the request of a replay, resend-up or NACK.
-- Admission: one frame a cycle over all ports. Shorter frames beyond that rate
-  are held off by ``s_axis_tready``.
+- Admission: one frame a cycle over all ports, whatever the slots and lines that
+  the frames address. Shorter frames beyond that rate are held off by
+  ``s_axis_tready``. Four ports that each offer two-beat frames back to back to
+  one line are therefore admitted at one frame a cycle in total.
 - Reconfiguration: commits on other jobs add no ingress stall cycles and leave
   running jobs bit-exact. A torn-down job's slots are all free within 4,096
   cycles.

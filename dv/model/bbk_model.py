@@ -46,6 +46,12 @@ TIMEOUT_QUEUE = 16
 REPLY_RACE = 512
 TIMEOUT_SLACK = 2 * 1024
 
+# An injected error must reach a line that no update of its slot has touched in
+# this many cycles, and a result or replay of the slot must not be on its way,
+# so that the read which finds it is the next one that the model predicts.
+ECC_QUIET = 200
+ECC_WORD_BITS = 64
+
 JOB_FREE = 0
 JOB_LIVE = 1
 JOB_DOWN = 2
@@ -325,6 +331,12 @@ class Model:
         self.four_port_groups = 0
         self.timeout_queue = []
         self.now = 0
+        self.line_errors = {}
+        self.injections = []
+        self.unpaired = []
+        self.ecc_problems = []
+        self.slot_touched = {}
+        self.irq_history = [(0, 0)]
 
     # COUNTERS
 
@@ -378,6 +390,11 @@ class Model:
         return value
 
     def write(self, cycle, addr, data, strb):
+        resp = self._write(cycle, addr, data, strb)
+        self._track_irq(cycle)
+        return resp
+
+    def _write(self, cycle, addr, data, strb):
         addr &= 0xFFFC
         mask = 0
         for byte in range(4):
@@ -412,11 +429,16 @@ class Model:
         if name in ("ID", "PARAMS", "CMD_STATUS", "ECC_CORRECTED", "ECC_UNCORRECTABLE", "REPLY_DROPS",
                     "TIMEOUT_EVENT", "TIMEOUT_LOST") or name.startswith("JOB_"):
             return 0
+        mask &= rm.FIELD_MASKS.get(name, 0xFFFFFFFF)
         self.regs[name] = (self.regs[name] & ~mask | data & mask) & 0xFFFFFFFF
         return 0
 
     def irq(self):
         return int((self.regs["INT_STATUS"] & self.regs["INT_ENABLE"]) != 0)
+
+    def _track_irq(self, cycle):
+        if self.irq() != self.irq_history[-1][1]:
+            self.irq_history.append((cycle, self.irq()))
 
     # COMMANDS
 
@@ -609,7 +631,14 @@ class Model:
         fields["port"] = port
         fields["tuser"] = tuser & 0xFF
         fields["cycle"] = cycle
-        return self._decide_frame(cycle, fields)
+        decision = self._decide_frame(cycle, fields)
+        if decision[0] == "row" and decision[1] in (1, 2, 5, 10, 12) and fields["job"] < self.jobs \
+                and self.table[fields["job"]]["state"] == JOB_LIVE:
+            entry = self.table[fields["job"]]["entry"]
+            epoch = entry["epoch"] if decision[1] in (1, 2) else fields["epoch"]
+            self.slot_touched[self._slot_of(self.table[fields["job"]], {"epoch": epoch, "seq": fields["seq"]})] = cycle
+        self._track_irq(cycle)
+        return decision
 
     def _held_matches(self, state, fields):
         return state is not None and state["job"] == fields["job"] and state["held"] is not None \
@@ -630,7 +659,8 @@ class Model:
                         and state["held"]["seq"] == fields["seq"] and state["held"]["state"] == HELD_PARTIAL_SENT:
                     entry["parent_epoch"] = fields["epoch"]
                     self.count(job, "REPLAYS")
-                    self._send_partial(state, entry, cycle, kind="resend-up")
+                    read_error = self._read_held(state, entry, cycle, False)
+                    self._send_partial(state, entry, cycle, kind="resend-up", read_error=read_error)
                     return ("row", 1)
             self.count(job, "DROPS")
             return ("row", 1)
@@ -756,7 +786,8 @@ class Model:
         if start:
             state["acc"] = {"open": True, "opened": cycle, "reported": False, "epoch": fields["epoch"],
                             "seq": fields["seq"], "bitmap": 0,
-                            "count": 0, "groups": [], "sat": 0, "trigger": cycle}
+                            "count": 0, "groups": [], "sat": 0, "trigger": cycle, "error": 0}
+            state["acc_label"] = 1 - state["held_label"] if state.get("held") is not None else 0
         acc = state["acc"]
         acc["bitmap"] |= 1 << fields["rank"]
         acc["count"] += 1
@@ -767,6 +798,7 @@ class Model:
             groups[-1]["members"][port] = values
         else:
             groups.append({"window": window, "members": {port: values}})
+            self._group_lines(state, entry, cycle, start)
         if len(groups[-1]["members"]) == 4:
             self.four_port_groups += 1
         if acc["count"] == popcount(entry["members"]):
@@ -778,8 +810,9 @@ class Model:
         acc["open"] = False
         self._free_held(state, cycle)
         state["held"] = {"epoch": acc["epoch"], "seq": acc["seq"], "values": value,
-                         "sat": acc["sat"] | sat, "error": 0, "ready": cycle,
+                         "sat": acc["sat"] | sat, "error": acc.get("error", 0), "ready": cycle,
                          "state": HELD_PARTIAL_SENT if entry["inner"] else HELD_DONE}
+        state["held_label"] = state["acc_label"]
         if entry["inner"]:
             self._send_partial(state, entry, cycle, kind="partial")
         else:
@@ -794,8 +827,82 @@ class Model:
         held["error"] = 1 if fields["flags"] & fr.FLAG_ERROR else 0
         held["state"] = HELD_DONE
         held["ready"] = cycle
+        self._write_lines(state, state["held_label"], entry)
         self._send_result(state, entry, cycle)
         self.count(state["job"], "RESULTS")
+
+    # ACCUMULATOR ERRORS
+    # Errors are kept per slot, line and copy label. Label 0 is the copy of the slot's
+    # first round, which the block may place in either copy, so an injection is taken
+    # only as a pair that hits both copies of a line alike.
+
+    def inject(self, cycle, bank, row, bits):
+        self.advance(cycle)
+        lines = ELEMENTS // self.lanes
+        address = row * self.banks + bank
+        record = {"cycle": cycle, "slot": address // (2 * lines), "copy": address // lines % 2,
+                  "line": address % lines, "bits": frozenset(bits)}
+        self.injections.append(record)
+        touched = self.slot_touched.get(record["slot"])
+        if touched is not None and cycle - touched < ECC_QUIET:
+            self.ecc_problems.append(f"cycle {cycle}: injection into slot {record['slot']} only "
+                                     f"{cycle - touched} cycles after a frame used it")
+        for other in self.unpaired:
+            if all(other[key] == record[key] for key in ("cycle", "slot", "line", "bits")) \
+                    and other["copy"] != record["copy"]:
+                self.unpaired.remove(other)
+                for label in (0, 1):
+                    key = (record["slot"], label, record["line"])
+                    self.line_errors[key] = self.line_errors.get(key, frozenset()) ^ record["bits"]
+                return
+        self.unpaired.append(record)
+
+    def _lines(self, entry):
+        return -(-entry["count"] // self.lanes)
+
+    def _read_lines(self, state, label, entry, cycle):
+        """Read every line of a copy; returns (corrected, uncorrectable) line counts."""
+        for record in self.unpaired:
+            if record["slot"] == state["slot"]:
+                self.ecc_problems.append(f"cycle {cycle}: slot {record['slot']} read with an injection into one "
+                                         "copy only, whose round is not predictable")
+        corrected = uncorrectable = 0
+        for line in range(self._lines(entry)):
+            bits = self.line_errors.get((state["slot"], label, line), frozenset())
+            low = [bit for bit in bits if bit < ECC_WORD_BITS]
+            if len(bits) > 2 or (len(bits) == 2 and len(low) != 2):
+                self.ecc_problems.append(f"cycle {cycle}: slot {state['slot']} line {line} holds bits "
+                                         f"{sorted(bits)}, not one error or two in word 0")
+            if len(low) >= 2:
+                uncorrectable += 1
+            elif bits:
+                corrected += 1
+        self.regs["ECC_CORRECTED"] = (self.regs["ECC_CORRECTED"] + corrected) & 0xFFFFFFFF
+        self.regs["ECC_UNCORRECTABLE"] = (self.regs["ECC_UNCORRECTABLE"] + uncorrectable) & 0xFFFFFFFF
+        if corrected:
+            self.regs["INT_STATUS"] |= rm.INT_ECC_CORRECTED
+        if uncorrectable:
+            self.regs["INT_STATUS"] |= rm.INT_ECC_UNCORRECTABLE
+        return corrected, uncorrectable
+
+    def _write_lines(self, state, label, entry):
+        for line in range(self._lines(entry)):
+            self.line_errors.pop((state["slot"], label, line), None)
+
+    def _group_lines(self, state, entry, cycle, first):
+        """A group reads its lines unless it is the round's first, then writes them."""
+        label = state["acc_label"]
+        if not first and self._read_lines(state, label, entry, cycle)[1]:
+            state["acc"]["error"] = 1
+        self._write_lines(state, label, entry)
+
+    def _read_held(self, state, entry, cycle, optional):
+        if state.get("held_label") is None:
+            return 0
+        if optional and any(key[0] == state["slot"] for key in self.line_errors):
+            self.ecc_problems.append(f"cycle {cycle}: a replay that may or may not be sent reads slot "
+                                     f"{state['slot']}, which holds an injected error")
+        return 1 if self._read_lines(state, state["held_label"], entry, cycle)[1] else 0
 
     # EGRESS
 
@@ -808,8 +915,8 @@ class Model:
     def _mac(self):
         return (self.regs["MAC_HI"] & 0xFFFF) << 32 | self.regs["MAC_LO"]
 
-    def _flags(self, held):
-        return (fr.FLAG_SAT if held["sat"] else 0) | (fr.FLAG_ERROR if held["error"] else 0)
+    def _flags(self, held, read_error=0):
+        return (fr.FLAG_SAT if held["sat"] else 0) | (fr.FLAG_ERROR if held["error"] or read_error else 0)
 
     def _payload(self, entry, held, out_type):
         out = convert_out(entry, held["values"], out_type)
@@ -837,10 +944,11 @@ class Model:
                                      header + self._payload(entry, held, entry["out_type"]))
         self._emit("result", entry["out_port"], 1 << 24 | entry["group"] << 8, frame, trigger=cycle)
 
-    def _send_partial(self, state, entry, cycle, kind):
+    def _send_partial(self, state, entry, cycle, kind, read_error=0):
         held = state["held"]
         out_type = fr.TYPE_FIX32 if entry["op"] == fr.OP_EXACT else entry["out_type"]
-        header = fr.agg_header(fr.FLAG_PARTIAL | self._flags(held), entry["parent_tag"], entry["parent_epoch"],
+        header = fr.agg_header(fr.FLAG_PARTIAL | self._flags(held, read_error), entry["parent_tag"],
+                               entry["parent_epoch"],
                                entry["parent_rank"], out_type, entry["op"], held["seq"], entry["count"])
         frame = self._template_frame(entry, entry["par_mac"], entry["par_ip"], entry["par_udp"],
                                      header + self._payload(entry, held, out_type))
@@ -849,13 +957,14 @@ class Model:
 
     def _replay(self, state, entry, fields, optional):
         held = state["held"]
+        read_error = self._read_held(state, entry, fields["cycle"], optional)
         if held["state"] == HELD_PARTIAL_SENT:
             if optional:
                 self.notes.append("optional resend-up is not modelled, expect none")
-            self._send_partial(state, entry, fields["cycle"], kind="resend-up")
+            self._send_partial(state, entry, fields["cycle"], kind="resend-up", read_error=read_error)
             held.setdefault("replies", []).append((fields["cycle"], self.egress[-1]))
             return
-        header = fr.agg_header(fr.FLAG_RESULT | fr.FLAG_REPLAY | self._flags(held), state["job"],
+        header = fr.agg_header(fr.FLAG_RESULT | fr.FLAG_REPLAY | self._flags(held, read_error), state["job"],
                                held["epoch"], fields["rank"], entry["out_type"], entry["op"], held["seq"],
                                entry["count"])
         frame = self._reply_frame(fields, header + self._payload(entry, held, entry["out_type"]))
@@ -893,6 +1002,11 @@ def compare_key(port, tuser, frame):
     """
     data = bytearray(frame)
     fields = fr.parse_agg(bytes(data))
+    if fields is not None and fields["flags"] & fr.FLAG_ERROR:
+        # the payload of a poisoned frame is unspecified, and so is its UDP checksum
+        _, udp, agg, _, _ = fr.header_offsets(data)
+        data[udp + 6:udp + 8] = b"\x00\x00"
+        data[agg + fr.AGG_BYTES:] = bytes(len(data) - agg - fr.AGG_BYTES)
     if fields is not None and fields["flags"] & (fr.FLAG_REPLAY | fr.FLAG_NACK):
         ip = fr.header_offsets(data)[0]
         if fields["ipv6"]:

@@ -55,6 +55,22 @@ GLOBAL_REGS = {
 
 SHADOW_NAMES = [name for name in GLOBAL_REGS if name.startswith("SH_")]
 
+# Bits that hold a field in the read-write registers; the rest read as zero.
+FIELD_MASKS = {
+    "CTRL": 0x00000001,
+    "UDP_PORT": 0x0000FFFF,
+    "MAC_HI": 0x0000FFFF,
+    "INT_ENABLE": 0x0000003F,
+    "SH_SLOTS": 0x07FF07FF,
+    "SH_FORMAT": 0xB3FF0FFF,
+    "SH_TIMING": 0xFFFF00FF,
+    "SH_PARENT": 0xFF3FFFFF,
+    "SH_GRP_MAC_HI": 0x0000FFFF,
+    "SH_GRP_UDP": 0x0000FFFF,
+    "SH_PAR_MAC_HI": 0x0000FFFF,
+    "SH_PAR_UDP": 0x0000FFFF,
+}
+
 DROP_BASE = 0x0400
 DROP_PORT_STRIDE = 0x40
 PAYLOAD_PEAK = 0x3C

@@ -34,7 +34,8 @@ ENGINE = {"mac": 0x02BB00000001, "ipv4": 0x0A000001, "ipv6": 0xFD000000000000000
 def build():
     """Build the simulation once; concurrent runs wait on the lock."""
     os.makedirs(BUILD_DIR, exist_ok=True)
-    sources = [os.path.join(ROOT, "dv", "top", "tb_top.sv"), os.path.join(ROOT, "dv", "sva", "bbk_top_sva.sv")]
+    # every bound checker of the units runs at the top as well
+    sources = [os.path.join(ROOT, "dv", "top", "tb_top.sv")] + sorted(glob.glob(os.path.join(ROOT, "dv", "sva", "*.sv")))
     dut_list = os.path.join(ROOT, DUT_LIST)
     digest = hashlib.sha256()
     try:
@@ -1133,6 +1134,9 @@ def read_log(path):
                                           if len(parts) > 6 else b""})
             elif kind == "Q":
                 current["irq"].append((int(parts[1]), int(parts[2])))
+            elif kind == "J":
+                current["events"].append((int(parts[1]), 3, "inject", int(parts[2]), int(parts[3]),
+                                          [int(bit) for bit in parts[4:6] if int(bit) >= 0]))
             elif kind == "X":
                 current["cut"] = True
             elif kind == "Z":
@@ -1160,6 +1164,8 @@ def run_model(stim, segment, checks, label):
         if kind == "frame":
             port, frame_id, tuser = event[3:]
             model.frame(cycle, port, tuser, stim.frames[frame_id]["beats"])
+        elif kind == "inject":
+            model.inject(cycle, *event[3:])
         elif kind == "write":
             addr, data, strb, resp = event[3:]
             expected = model.write(cycle, addr, data, strb)

@@ -448,8 +448,9 @@ module tb_top;
   int reg_state = 0;
   int reg_wait = 0;
   int reg_zero_delay = 0;
-  int aw_done, w_done, aw_cycle, w_cycle, ar_cycle;
-  int aw_delay, w_delay, resp_delay;
+  int back_to_back = 0;
+  int aw_done, w_done, ar_done, b_done, r_done, aw_cycle, w_cycle, ar_cycle;
+  int aw_delay, w_delay, ar_delay, resp_delay;
   int reset_left = 0;
   bit finished = 0;
 
@@ -467,7 +468,7 @@ module tb_top;
   endtask
 
   function automatic int pick_delay();
-    if (reg_zero_delay > 0 || axil_delay == 0) return 0;
+    if (reg_zero_delay > 0 || back_to_back > 0 || axil_delay == 0) return 0;
     return $urandom % (axil_delay + 1);
   endfunction
 
@@ -475,17 +476,113 @@ module tb_top;
     reg_op_t op = reg_ops[reg_pc];
     aw_done = 0;
     w_done = 0;
+    ar_done = 0;
+    b_done = 0;
+    r_done = 0;
     aw_delay = pick_delay();
     w_delay = pick_delay();
     resp_delay = pick_delay();
+    ar_delay = aw_delay;
+    if (op.op == "M") begin
+      aw_delay = op.c[15:8];
+      w_delay = op.c[23:16];
+      ar_delay = op.c[31:24];
+      resp_delay = 0;
+    end
+  endtask
+
+  // BACKDOOR ERROR INJECTION
+  // Flips one bit of an accumulator bank RAM row. The flip is a blocking write from
+  // the testbench, so the test keeps it clear of any access to that row.
+  task automatic flip_bit(int bank, int row, int bit_index);
+    case (bank)
+      0: dut.u_accumulator.g_bank[0].u_bank.u_ram.mem[row][bit_index] ^= 1'b1;
+      1: dut.u_accumulator.g_bank[1].u_bank.u_ram.mem[row][bit_index] ^= 1'b1;
+      2: dut.u_accumulator.g_bank[2].u_bank.u_ram.mem[row][bit_index] ^= 1'b1;
+      3: dut.u_accumulator.g_bank[3].u_bank.u_ram.mem[row][bit_index] ^= 1'b1;
+      default: $fatal(1, "no bank %0d to inject into", bank);
+    endcase
+  endtask
+
+  task automatic inject(reg_op_t op);
+    int bank = op.a >>> 16;
+    int row = op.a & 16'hFFFF;
+    if (BANKS != 4) $fatal(1, "error injection expects 4 banks");
+    flip_bit(bank, row, op.b);
+    if (op.c >= 0) flip_bit(bank, row, op.c);
+    $fdisplay(log_fd, "J %0d %0d %0d %0d %0d", cycle, bank, row, op.b, op.c);
+  endtask
+
+  // WRITE AND READ CHANNELS
+  // One write (address and data on their own delays) and one read of the same
+  // address, both optional, run side by side until their responses are taken.
+  task automatic drive_channels(reg_op_t op, bit do_write, bit do_read);
+    if (do_write && !b_done) begin
+      if (!rst && s_axil_awvalid && s_axil_awready) begin
+        aw_done = 1;
+        aw_cycle = cycle;
+      end
+      if (!rst && s_axil_wvalid && s_axil_wready) begin
+        w_done = 1;
+        w_cycle = cycle;
+      end
+      if (aw_done && w_done && s_axil_bready && s_axil_bvalid) begin
+        $fdisplay(log_fd, "W %0d %h %h %h %0d", (aw_cycle > w_cycle ? aw_cycle : w_cycle) + 1, op.a, op.b,
+                  op.c[3:0], s_axil_bresp);
+        b_done = 1;
+      end else begin
+        if (!aw_done) begin
+          if (aw_delay > 0) aw_delay--;
+          else begin
+            s_axil_awvalid <= 1'b1;
+            s_axil_awaddr  <= op.a[15:0];
+          end
+        end
+        if (!w_done) begin
+          if (w_delay > 0) w_delay--;
+          else begin
+            s_axil_wvalid <= 1'b1;
+            s_axil_wdata  <= op.b;
+            s_axil_wstrb  <= op.c[3:0];
+          end
+        end
+        if (aw_done && w_done) begin
+          if (resp_delay > 0) resp_delay--;
+          else s_axil_bready <= 1'b1;
+        end
+      end
+    end
+    if (do_read && !r_done) begin
+      if (!rst && s_axil_arvalid && s_axil_arready) begin
+        ar_done = 1;
+        ar_cycle = cycle;
+      end
+      if (ar_done && s_axil_rready && s_axil_rvalid) begin
+        $fdisplay(log_fd, "R %0d %0d %h %h %0d", ar_cycle, cycle, op.a, s_axil_rdata, s_axil_rresp);
+        r_done = 1;
+      end else begin
+        if (!ar_done) begin
+          if (ar_delay > 0) ar_delay--;
+          else begin
+            s_axil_arvalid <= 1'b1;
+            s_axil_araddr  <= op.a[15:0];
+          end
+        end else if (resp_delay > 0 && !do_write) resp_delay--;
+        else s_axil_rready <= 1'b1;
+      end
+    end
   endtask
 
   // The register script runs one operation at a time: W writes, R reads, P polls
   // until (data & b) == c, D waits, S starts the workers, Q waits for the traffic
   // to drain, X resets for a cycles and E ends the run. S and X each begin a new
-  // phase of the frame schedule.
+  // phase of the frame schedule. M writes a with data b and strobes c[3:0], its
+  // address and data after c[15:8] and c[23:16] cycles, and reads a after c[31:24]
+  // cycles unless that is 255. T runs the next a operations back to back, each
+  // starting in the cycle after the previous one ended, with no delays. J flips
+  // bits b and c (c negative for none) of row a[15:0] of bank a[31:16], and takes
+  // no cycle of its own.
   task automatic control_tick();
-    reg_op_t op;
     s_axil_awvalid <= 1'b0;
     s_axil_wvalid <= 1'b0;
     s_axil_arvalid <= 1'b0;
@@ -496,109 +593,97 @@ module tb_top;
       if (reset_left == 0) reg_zero_delay = 1;
       return;
     end
-    if (reg_pc >= reg_ops.size() || finished) return;
-    op = reg_ops[reg_pc];
-    case (op.op)
-      "W": begin
-        if (reg_state == 0) begin
-          start_op();
-          reg_state = 1;
-        end
-        if (reg_state == 1) begin
-          if (!rst && s_axil_awvalid && s_axil_awready) begin
-            aw_done = 1;
-            aw_cycle = cycle;
-          end
-          if (!rst && s_axil_wvalid && s_axil_wready) begin
-            w_done = 1;
-            w_cycle = cycle;
-          end
-          if (!aw_done) begin
-            if (aw_delay > 0) aw_delay--;
-            else begin
-              s_axil_awvalid <= 1'b1;
-              s_axil_awaddr <= op.a[15:0];
-            end
-          end
-          if (!w_done) begin
-            if (w_delay > 0) w_delay--;
-            else begin
-              s_axil_wvalid <= 1'b1;
-              s_axil_wdata <= op.b;
-              s_axil_wstrb <= op.c[3:0];
-            end
-          end
-          if (aw_done && w_done) reg_state = 2;
-        end
-        if (reg_state == 2) begin
-          if (s_axil_bready && s_axil_bvalid) begin
-            $fdisplay(log_fd, "W %0d %h %h %h %0d", (aw_cycle > w_cycle ? aw_cycle : w_cycle) + 1,
-                      op.a, op.b, op.c, s_axil_bresp);
-            reg_state = 0;
-            reg_pc++;
-            reg_zero_delay = 0;
-          end else if (resp_delay > 0) resp_delay--;
-          else s_axil_bready <= 1'b1;
-        end
+    for (int pass = 0; pass < 2; pass++) begin
+      bit ended;
+      reg_op_t op;
+      ended = 0;
+      while (reg_pc < reg_ops.size() && !finished && reg_ops[reg_pc].op == "J") begin
+        inject(reg_ops[reg_pc]);
+        reg_pc++;
       end
-      "R", "P": begin
-        if (reg_state == 0) begin
-          start_op();
-          reg_state = 1;
-        end
-        if (reg_state == 1) begin
-          if (!rst && s_axil_arvalid && s_axil_arready) begin
-            ar_cycle = cycle;
-            reg_state = 2;
-          end else if (aw_delay > 0) aw_delay--;
-          else begin
-            s_axil_arvalid <= 1'b1;
-            s_axil_araddr <= op.a[15:0];
+      if (reg_pc >= reg_ops.size() || finished) return;
+      op = reg_ops[reg_pc];
+      case (op.op)
+        "W", "M": begin
+          if (reg_state == 0) begin
+            start_op();
+            reg_state = 1;
           end
+          drive_channels(op, 1, op.op == "M" && op.c[31:24] != 8'hFF);
+          if (b_done && (op.op == "W" || op.c[31:24] == 8'hFF || r_done)) ended = 1;
         end
-        if (reg_state == 2) begin
-          if (s_axil_rready && s_axil_rvalid) begin
+        "R", "P": begin
+          if (reg_state == 0) begin
+            start_op();
+            reg_state = 1;
+          end
+          if (!rst && s_axil_arvalid && s_axil_arready) begin
+            ar_done = 1;
+            ar_cycle = cycle;
+          end
+          if (ar_done && s_axil_rready && s_axil_rvalid) begin
             $fdisplay(log_fd, "%s %0d %0d %h %h %0d", op.op, ar_cycle, cycle, op.a, s_axil_rdata,
                       s_axil_rresp);
-            reg_state = 0;
-            reg_zero_delay = 0;
-            if (op.op == "R" || (s_axil_rdata & op.b) == op.c) reg_pc++;
+            if (op.op == "R" || (s_axil_rdata & op.b) == op.c) ended = 1;
+            else begin
+              reg_state = 0;
+              reg_zero_delay = 0;
+            end
+          end else if (!ar_done) begin
+            if (ar_delay > 0) ar_delay--;
+            else begin
+              s_axil_arvalid <= 1'b1;
+              s_axil_araddr  <= op.a[15:0];
+            end
           end else if (resp_delay > 0) resp_delay--;
           else s_axil_rready <= 1'b1;
         end
-      end
-      "D": begin
-        if (reg_state == 0) begin
-          reg_wait = op.a;
-          reg_state = 1;
+        "T": begin
+          back_to_back = op.a;
+          reg_pc++;
+          continue;
         end
-        if (reg_wait > 0) reg_wait--;
-        else begin
-          reg_state = 0;
+        "D": begin
+          if (reg_state == 0) begin
+            reg_wait = op.a;
+            reg_state = 1;
+          end
+          if (reg_wait > 0) reg_wait--;
+          else begin
+            reg_state = 0;
+            reg_pc++;
+          end
+        end
+        "S": begin
+          phase++;
+          phase_start = cycle;
+          for (int p = 0; p < PORTS; p++) port_next_start[p] = longint'(cycle + port_offset[p]) * 100;
           reg_pc++;
         end
-      end
-      "S": begin
-        phase++;
-        phase_start = cycle;
-        for (int p = 0; p < PORTS; p++) port_next_start[p] = longint'(cycle + port_offset[p]) * 100;
-        reg_pc++;
-      end
-      "Q": begin
-        if (traffic_done() && egress_idle >= quiet_cycles) reg_pc++;
-      end
-      "X": begin
-        reset_left = op.a;
-        phase++;
-        phase_start = 0;
-        reg_pc++;
-      end
-      "E": begin
-        finished = 1;
-        reg_pc++;
-      end
-      default: $fatal(1, "unknown register operation %s", op.op);
-    endcase
+        "Q": begin
+          if (traffic_done() && egress_idle >= quiet_cycles) reg_pc++;
+        end
+        "X": begin
+          reset_left = op.a;
+          phase++;
+          phase_start = 0;
+          reg_pc++;
+        end
+        "E": begin
+          finished = 1;
+          reg_pc++;
+        end
+        default: $fatal(1, "unknown register operation %s", op.op);
+      endcase
+      if (!ended) return;
+      reg_state = 0;
+      reg_pc++;
+      reg_zero_delay = 0;
+      // an access in a back-to-back run is followed at once by the next one
+      if (back_to_back == 0) return;
+      back_to_back--;
+      if (back_to_back == 0) return;
+    end
   endtask
 
   // IRQ LOG
