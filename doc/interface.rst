@@ -146,10 +146,10 @@ write to it has no effect. A write to a read-only register is ignored and gets
 OKAY, and a read of a write-only register returns zero with OKAY.
 
 A read returns the register as it stood in the cycle in which its address was
-accepted. A write that takes effect in that cycle or later is not seen, so a read
-accepted while a write to the same register still waits for its address or its
-data, or in the cycle in which the write takes effect, returns the value before
-the write.
+accepted. A read accepted while a write to the same register still waits for its
+address or its data, or in the cycle in which the last of the two is accepted,
+therefore returns the value before the write. A read accepted in the next cycle,
+in which the write takes effect, returns the new value.
 
 Frames
 ------

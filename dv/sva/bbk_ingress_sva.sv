@@ -36,13 +36,24 @@ module bbk_ingress_sva #(
   wire ordered = !have_last || (cycle_step != 0 && !cycle_step[11])
                || (cycle_step == 0 && m_desc_port > last_port);
 
+  // The stamps are 12 bits and compare as serial numbers, so the order is only known
+  // between descriptors close in time. The checker forgets the last descriptor after
+  // 1,024 cycles without one, to avoid a false failure after an idle gap.
+  logic [9:0] quiet;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       have_last <= 1'b0;
+      quiet <= '0;
     end else if (m_desc_valid && m_desc_ready) begin
       have_last  <= 1'b1;
       last_cycle <= desc_cycle;
       last_port  <= m_desc_port;
+      quiet <= '0;
+    end else if (&quiet) begin
+      have_last <= 1'b0;
+    end else begin
+      quiet <= quiet + 10'd1;
     end
   end
 

@@ -1123,7 +1123,8 @@ def read_log(path):
             if kind == "I":
                 current["events"].append((int(parts[1]), 2, "frame", int(parts[2]), int(parts[3]), int(parts[4])))
             elif kind == "W":
-                current["events"].append((int(parts[1]), 1, "write", int(parts[2], 16), int(parts[3], 16),
+                # a write is seen by a read accepted in the cycle in which the write takes effect
+                current["events"].append((int(parts[1]), -1, "write", int(parts[2], 16), int(parts[3], 16),
                                           int(parts[4], 16), int(parts[5])))
             elif kind in ("R", "P"):
                 current["events"].append((int(parts[1]), 0, "read" if kind == "R" else "poll", int(parts[3], 16),

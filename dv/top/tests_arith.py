@@ -97,9 +97,10 @@ def make_values(rng, job, count):
 
 
 def send_rounds(stim, tag, job, workers, chunks, values_of, start=100, spacing=None, gap=8,
-                elem_type=None):
+                elem_type=None, schedule=None):
     """Every worker sends every chunk. Chunks start spacing cycles apart when it is given,
-    otherwise each waits for the result of chunk s - range."""
+    otherwise each waits for the result of chunk s - range. With a schedule list, timed
+    frames are collected there for emit()."""
     rng = stim.random
     for worker in workers:
         stim.groups.append((job["group"], worker["id"]))
@@ -112,9 +113,18 @@ def send_rounds(stim, tag, job, workers, chunks, values_of, start=100, spacing=N
                 wait = seq - job["range"] if seq >= job["range"] else -1
                 stim.frame(worker, data, not_before=start, gap=rng.randint(0, gap), wait_seq=wait, job=tag,
                            seq=seq, retx_timeout=4000, retx_max=3)
+            elif schedule is not None:
+                schedule.append((start + spacing * seq + rng.randint(0, gap), worker, data, tag, seq))
             else:
                 stim.frame(worker, data, not_before=start + spacing * seq, gap=rng.randint(0, gap), job=tag,
                            seq=seq)
+
+
+def emit(stim, schedule):
+    """Hand timed frames to the workers in time order. A worker sends its frames in the
+    order it was given them, so one late frame would hold back every frame behind it."""
+    for not_before, worker, data, tag, seq in sorted(schedule, key=lambda item: item[0]):
+        stim.frame(worker, data, not_before=not_before, gap=0, job=tag, seq=seq)
 
 
 def result_summary(label, expected_kinds):
@@ -170,10 +180,13 @@ def test_arith_types(stim):
         jobs.append((tag, job))
     stim.start()
     chunks = 2
+    schedule = []
     for tag, job in jobs:
         tables = {seq: make_values(rng, job, job["count"]) for seq in range(chunks)}
+        # rounds on one result port complete apart, so results never queue behind each other
         send_rounds(stim, tag, job, workers, chunks, lambda worker, seq, t=tables: t[seq](worker["rank"]),
-                    start=50 + 7 * tag, gap=6)
+                    start=50 + 60 * (tag - 20) + 5 * rng.randint(0, 2), spacing=1200, schedule=schedule)
+    emit(stim, schedule)
     stim.drain()
     stim.final_reads()
     stim.post_checks.append(result_summary("types", {"result": len(jobs) * chunks}))
@@ -247,6 +260,13 @@ def test_arith_fp32_specials(stim):
                        op=op, out_type=out_type)
         stim.create(tag, job)
         jobs.append((tag, job))
+    singles = []
+    for index, elem_type in enumerate((fr.TYPE_FP32, fr.TYPE_BF16, fr.TYPE_FP16)):
+        tag = 50 + index
+        job = fp32_job(stim, tag, members=1, count=16, out_port=3, rng_range=1, in_type=elem_type,
+                       out_type=elem_type)
+        stim.create(tag, job)
+        singles.append((tag, job))
     stim.start()
     chunks = 3
     for tag, job in jobs:
@@ -256,14 +276,9 @@ def test_arith_fp32_specials(stim):
                     lambda worker, seq, t=tables: [row[worker["rank"]] for row in t[seq]],
                     start=40 + 11 * tag, gap=3 if tag % 2 else 30)
 
-    singles = []
     lone = stim.worker(0, port=1, ipv6=1)
-    for index, elem_type in enumerate((fr.TYPE_FP32, fr.TYPE_BF16, fr.TYPE_FP16)):
-        tag = 50 + index
-        job = fp32_job(stim, tag, members=1, count=16, out_port=3, rng_range=1, in_type=elem_type,
-                       out_type=elem_type)
-        stim.create(tag, job)
-        singles.append((tag, job))
+    for index, (tag, job) in enumerate(singles):
+        elem_type = job["in_type"]
         specials = NAN_BITS[elem_type] + list(INF_BITS[elem_type]) + [0, 1 << (8 * fr.ELEMENT_BYTES[elem_type] - 1)]
         values = (specials * 4)[:16]
         send_rounds(stim, tag, job, [lone], 1, lambda worker, seq, v=values: v, start=300 + 20 * index)
@@ -360,10 +375,12 @@ def test_arith_exact_scales(stim):
         jobs.append((tag, job))
     stim.start()
     chunks = 3
+    schedule = []
     for tag, job in jobs:
         tables = {seq: exact_values(rng, job, seq) for seq in range(chunks)}
         send_rounds(stim, tag, job, workers, chunks, lambda worker, seq, t=tables: t[seq](worker),
-                    start=40 + 13 * tag, gap=12)
+                    start=40 + 60 * (tag - 8), spacing=800, schedule=schedule)
+    emit(stim, schedule)
     stim.drain()
     stim.final_reads()
     stim.post_checks.append(result_summary("exact scales", {"result": len(jobs) * chunks}))
@@ -390,7 +407,7 @@ def fixed(value):
 def test_arith_exact_tree(stim):
     """A two-level exact tree. The inner node sends raw FIX32 partials up to the parent
     switch model, whose answer saturates in some elements and comes back down to be
-    converted to FP32. A root job whose members are switches saturates its own adds."""
+    converted to FP32."""
     rng = stim.random
     stim.configure_engine()
 
@@ -405,12 +422,6 @@ def test_arith_exact_tree(stim):
                      out_type=fr.TYPE_FP32, scale=scale)
     stim.create(tag, inner)
 
-    # ROOT OF SWITCHES
-    root_tag = 7
-    switches = [stim.worker(rank, port=rank) for rank in range(4)]
-    root = fp32_job(stim, root_tag, members=4, count=90, out_port=1, rng_range=4, op=fr.OP_EXACT,
-                    in_type=fr.TYPE_FP32, out_type=fr.TYPE_FIX32, scale=scale, base=200)
-    stim.create(root_tag, root)
     stim.start()
 
     for worker in leaves:
@@ -452,24 +463,9 @@ def test_arith_exact_tree(stim):
         data = fr.worker_frame(parent, ENGINE, flags, tag, 3, seq, fr.TYPE_FIX32, fr.OP_EXACT, answer)
         stim.frame(parent, data, not_before=0, job=tag, seq=seq, wait_seq=seq, wait_partials=1)
 
-    for worker in switches:
-        stim.groups.append((root["group"], worker["id"]))
-    for seq in range(chunks):
-        for worker in switches:
-            values = []
-            for _ in range(root["count"]):
-                if seq == 0:
-                    values.append(rng.randint(-(1 << 29), 1 << 29) & 0xFFFFFFFF)
-                else:
-                    # four near-limit partials of one sign overflow 32 bits
-                    big = rng.randint(0x30000000, 0x7FFFFFFF)
-                    values.append((big if rng.random() < 0.5 else -big) & 0xFFFFFFFF)
-            data = fr.worker_frame(worker, ENGINE, fr.FLAG_PARTIAL, root_tag, 1, seq, fr.TYPE_FIX32, fr.OP_EXACT,
-                                   values)
-            stim.frame(worker, data, not_before=150 + 250 * seq, gap=rng.randint(0, 10), job=root_tag, seq=seq)
     stim.drain()
     stim.final_reads()
-    stim.post_checks.append(result_summary("exact tree", {"result": 2 * chunks, "partial": chunks}))
+    stim.post_checks.append(result_summary("exact tree", {"result": chunks, "partial": chunks}))
 
     def post(checks, result):
         seen = Counter()
@@ -483,7 +479,54 @@ def test_arith_exact_tree(stim):
         print(f"exact tree: frames by kind, type and SAT {dict(seen)}")
         checks.check(sum(count for key, count in seen.items() if key[0] == "up" and key[1] == fr.TYPE_FIX32)
                      == chunks, "exact tree: partials did not all go up as FIX32")
-        checks.check(seen[(root_tag, fr.TYPE_FIX32, True)] >= 1, "exact tree: the root of switches never saturated")
+
+    stim.post_checks.append(post)
+
+
+def test_arith_exact_root(stim):
+    """The engine as the parent of a tree: a root job whose members are switches adds
+    FIX32 partials. The first two rounds stay inside 32 bits, and later rounds saturate."""
+    rng = stim.random
+    stim.configure_engine()
+    scale = 8
+    root_tag = 7
+    switches = [stim.worker(rank, port=rank) for rank in range(4)]
+    root = fp32_job(stim, root_tag, members=4, count=90, out_port=1, rng_range=4, op=fr.OP_EXACT,
+                    in_type=fr.TYPE_FP32, out_type=fr.TYPE_FIX32, scale=scale, base=200)
+    stim.create(root_tag, root)
+    stim.start()
+    chunks = 4
+    for worker in switches:
+        stim.groups.append((root["group"], worker["id"]))
+    for seq in range(chunks):
+        for worker in switches:
+            values = []
+            for _ in range(root["count"]):
+                if seq == 0:
+                    values.append(rng.randint(-(1 << 24), 1 << 24) & 0xFFFFFFFF)
+                elif seq == 1:
+                    # past the 26-bit range of a converted element, but the sum fits 32 bits
+                    values.append(rng.randint(-(1 << 29), 1 << 29) & 0xFFFFFFFF)
+                else:
+                    # four near-limit partials of one sign overflow 32 bits
+                    big = rng.randint(0x30000000, 0x7FFFFFFF)
+                    values.append((big if rng.random() < 0.5 else -big) & 0xFFFFFFFF)
+            data = fr.worker_frame(worker, ENGINE, fr.FLAG_PARTIAL, root_tag, 1, seq, fr.TYPE_FIX32, fr.OP_EXACT,
+                                   values)
+            stim.frame(worker, data, not_before=150 + 250 * seq, gap=rng.randint(0, 10), job=root_tag, seq=seq)
+    stim.drain()
+    stim.final_reads()
+    stim.post_checks.append(result_summary("exact root", {"result": chunks}))
+
+    def post(checks, result):
+        seen = Counter()
+        for segment in result["segments"]:
+            for frame in segment["egress"]:
+                fields = fr.parse_agg(frame["bytes"]) or {}
+                if fields.get("flags", 0) & fr.FLAG_RESULT:
+                    seen[(fields["seq"], bool(fields["flags"] & fr.FLAG_SAT))] += 1
+        print(f"exact root: results by sequence and SAT {dict(sorted(seen.items()))}")
+        checks.check(any(saturated for (_, saturated) in seen), "exact root: no round saturated")
 
     stim.post_checks.append(post)
 
@@ -493,4 +536,5 @@ TESTS = {
     "arith_fp32_specials": test_arith_fp32_specials,
     "arith_exact_scales": test_arith_exact_scales,
     "arith_exact_tree": test_arith_exact_tree,
+    "arith_exact_root": test_arith_exact_root,
 }

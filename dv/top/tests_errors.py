@@ -195,7 +195,7 @@ def test_axil_orders(stim):
     stim.start()
     workers = [stim.worker(rank, port=rank + 1) for rank in range(2)]
     send_rounds(stim, tag, job, workers, 12, lambda worker, seq: [random_fp32(rng) for _ in range(40)],
-                start=20, gap=40)
+                start=20, spacing=150, gap=40)
 
     # unmapped addresses: SLVERR, zero, and no effect
     unmapped = [0x001C, 0x0038, 0x003C, 0x0058, 0x007C, 0x00DC, 0x0200, 0x0400, 0x042C, 0x0500, 0x1020, 0x103C,
@@ -204,8 +204,8 @@ def test_axil_orders(stim):
         stim.write(addr, 0xDEADBEEF)
         stim.read(addr)
 
-    # partial strobes
-    mac_lo = rm.GLOBAL_REGS["MAC_LO"]
+    # partial strobes, on registers that the running job does not use
+    mac_lo = rm.GLOBAL_REGS["SH_GRP_MAC_LO"]
     stim.write(mac_lo, 0xFFFFFFFF)
     for data, strb in ((0x11223344, 0x1), (0x55667788, 0x6), (0x99AABBCC, 0x8), (0x01020304, 0x0), (0x0A0B0C0D, 0x9)):
         stim.write(mac_lo, data, strb)
@@ -236,8 +236,8 @@ def test_axil_orders(stim):
     stim.read("CMD")
     stim.read("TIMEOUT_POP")
     stim.read(0x0003)
-    stim.write(rm.GLOBAL_REGS["MAC_HI"] | 0x2, 0x00001234)
-    stim.read(rm.GLOBAL_REGS["MAC_HI"] | 0x1)
+    stim.write(rm.GLOBAL_REGS["SH_PAR_MAC_HI"] | 0x2, 0x00001234)
+    stim.read(rm.GLOBAL_REGS["SH_PAR_MAC_HI"] | 0x1)
 
     # channel orders: (address delay, data delay, read delay or 255 for none)
     orders = [(0, 6, 255), (6, 0, 255), (0, 10, 3), (8, 0, 2), (0, 0, 0), (0, 0, 1), (0, 0, 2), (3, 3, 0),
@@ -255,8 +255,8 @@ def test_axil_orders(stim):
            ("R", rm.GLOBAL_REGS["SH_PAR_UDP"], 0, 0), ("R", rm.GLOBAL_REGS["ID"], 0, 0),
            ("R", rm.GLOBAL_REGS["PARAMS"], 0, 0), ("W", 0x001C, 5, 0xF), ("R", 0x001C, 0, 0),
            ("W", rm.GLOBAL_REGS["INT_ENABLE"], 0x3F, 0xF), ("R", rm.GLOBAL_REGS["INT_ENABLE"], 0, 0),
-           ("R", rm.job_counter(tag, "FRAMES"), 0, 0), ("W", mac_lo, ENGINE["mac"] & 0xFFFFFFFF, 0xF),
-           ("R", mac_lo, 0, 0), ("W", rm.GLOBAL_REGS["MAC_HI"], ENGINE["mac"] >> 32, 0xF),
+           ("R", rm.GLOBAL_REGS["SH_EPOCH"], 0, 0), ("W", mac_lo, 0x00C0FFEE, 0xF),
+           ("R", mac_lo, 0, 0), ("W", rm.GLOBAL_REGS["SH_PAR_MAC_HI"], 0x4321, 0xF),
            ("R", rm.GLOBAL_REGS["CTRL"], 0, 0)]
     for _ in range(2):
         stim.ops.append(("T", len(run), 0, 0))

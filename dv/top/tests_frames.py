@@ -1,8 +1,9 @@
 from collections import Counter
 
-from run import ENGINE, check_no_drops, fp32_job, random_fp32
+from run import ENGINE, check_no_drops, fp32_job, random_fp32, reads_of
 import frames as fr
-from tests_arith import float_element, int_element, send_rounds
+import regmap as rm
+from tests_arith import emit, float_element, int_element, send_rounds
 
 ENCAPSULATIONS = [(0, None), (0, 0x2005), (1, None), (1, 0x6011)]  # (IPv6, 802.1Q TCI)
 OFFSETS = {66, 70, 86, 90}
@@ -67,11 +68,13 @@ def test_frames_encap(stim):
         jobs.append((tag, job))
     stim.start()
     values = {}
+    schedule = []
     for tag, job in jobs:
         def value_of(worker, seq, tag=tag, job=job):
             values[(tag, worker["id"], seq)] = random_elements(rng, job)
             return values[(tag, worker["id"], seq)]
-        send_rounds(stim, tag, job, workers, 3, value_of, start=30 + 10 * tag, gap=15)
+        send_rounds(stim, tag, job, workers, 3, value_of, start=30 + 10 * tag, spacing=250, schedule=schedule)
+    emit(stim, schedule)
     stim.drain()
 
     # a replay of a held round to every encapsulation, and a NACK for a tag with no job
@@ -119,9 +122,11 @@ def test_frames_sizes(stim):
         members = [worker for worker in workers if (worker["ipv6"], worker["vlan"]) == (ipv6, tci)]
         jobs.append((tag, job, members))
     stim.start()
+    schedule = []
     for tag, job, members in jobs:
         send_rounds(stim, tag, job, members, 2, lambda worker, seq, job=job: random_elements(rng, job),
-                    start=30 + 25 * (tag - 30), gap=20)
+                    start=30 + 60 * (tag - 30), spacing=1000, schedule=schedule)
+    emit(stim, schedule)
     stim.drain()
     stim.final_reads()
 
@@ -149,7 +154,8 @@ ADMISSION_TARGET = 1.0  # frames a cycle over all ports, from the specification'
 def test_frames_admission_rate(stim):
     """Sixty-four ranks, sixteen on each port, send two-beat frames to one line of one
     slot. Each round's frames wait at the ports at once, so the ports offer two frames a
-    cycle, and the admitted rate is measured from the tlast times of each round."""
+    cycle. The ports' buffers take a whole round in, so the admitted rate is measured from
+    the job's FRAMES counter, read back to back while the rounds run."""
     rng = stim.random
     stim.configure_engine()
     tag = 0
@@ -157,7 +163,7 @@ def test_frames_admission_rate(stim):
     stim.create(tag, job)
     stim.start()
     workers = [stim.worker(rank, port=rank % 4) for rank in range(64)]
-    rounds = 8
+    rounds = 4
     for worker in workers:
         stim.groups.append((job["group"], worker["id"]))
     for seq in range(rounds):
@@ -165,6 +171,14 @@ def test_frames_admission_rate(stim):
             data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, fr.TYPE_FP32, fr.OP_SUM,
                                    [random_fp32(rng) for _ in range(job["count"])])
             stim.frame(worker, data, not_before=100, wait_seq=seq - 1 if seq else -1, job=tag, seq=seq)
+
+    # The samples are polls that end at once, because a counter read while frames are
+    # still being decided has no single expected value.
+    frames_counter = rm.job_counter(tag, "FRAMES")
+    samples = 400
+    stim.delay(60)
+    stim.ops.append(("T", samples, 0, 0))
+    stim.ops += [("P", frames_counter, 0, 0)] * samples
     stim.drain()
     stim.final_reads()
     stim.plusargs.update(gap=0, beat_gap=0)
@@ -178,19 +192,32 @@ def test_frames_admission_rate(stim):
             for event in segment["events"]:
                 if event[2] == "frame":
                     times.setdefault(stim.frames[event[4]]["seq"], []).append(event[0])
-        frames_total = spans = 0
-        figures = []
+        accepted = []
         for seq in range(rounds):
             seen = sorted(times.get(seq, []))
-            if not checks.check(len(seen) == 64, f"admission: round {seq} had {len(seen)} frames accepted"):
+            checks.check(len(seen) == 64, f"admission: round {seq} had {len(seen)} frames accepted")
+            if len(seen) > 1 and seen[-1] > seen[0]:
+                accepted.append((len(seen) - 1) / (seen[-1] - seen[0]))
+        print(f"admission: the ports took each round in at {', '.join(f'{rate:.2f}' for rate in accepted)} "
+              "frames a cycle")
+
+        # decided frames from the counter samples taken inside each round
+        polls = [(cycle, data) for cycle, data in reads_of(result, frames_counter)]
+        frames_total = cycles_total = 0
+        figures = []
+        for seq in range(rounds):
+            inside = [(cycle, data) for cycle, data in polls if 64 * seq < data < 64 * (seq + 1)]
+            if not checks.check(len(inside) >= 2, f"admission: round {seq} was sampled {len(inside)} times"):
                 continue
-            span = seen[-1] - seen[0]
-            frames_total += len(seen) - 1
-            spans += span
-            figures.append(f"{(len(seen) - 1) / span:.2f}" if span else "all in one cycle")
-        rate = frames_total / spans if spans else float("inf")
+            (first_cycle, first), (last_cycle, last) = inside[0], inside[-1]
+            if last_cycle == first_cycle:
+                continue
+            frames_total += last - first
+            cycles_total += last_cycle - first_cycle
+            figures.append(f"{(last - first) / (last_cycle - first_cycle):.2f}")
+        rate = frames_total / cycles_total if cycles_total else 0.0
         stalls = sum(figures_port["stall"] for figures_port in result["tail"].get("ports", {}).values())
-        print(f"admission: rounds admitted at {', '.join(figures)} frames a cycle")
+        print(f"admission: rounds decided at {', '.join(figures)} frames a cycle")
         print(f"admission: measured {rate:.3f} frames a cycle over all ports for two-beat frames from four ports "
               f"to one line (target {ADMISSION_TARGET:.1f}), {stalls} ingress stall cycles")
         checks.check(rate >= ADMISSION_TARGET, f"admission: {rate:.3f} frames a cycle, below the "
