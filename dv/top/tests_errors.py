@@ -40,7 +40,7 @@ def ecc_post(label, corrected, uncorrectable, errors_seen):
             for problem in model.ecc_problems:
                 checks.check(False, f"{label}: injection not predictable: {problem}")
             checks.check(len(model.unpaired) == 0, f"{label}: {len(model.unpaired)} injections hit one copy only")
-            print(f"{label}: {len(model.injections)} bit flips injected, model counts "
+            print(f"{label}: {len(model.injections)} rows written with errors, model counts "
                   f"ECC_CORRECTED {model.regs['ECC_CORRECTED']} ECC_UNCORRECTABLE {model.regs['ECC_UNCORRECTABLE']}")
             checks.check((model.regs["ECC_CORRECTED"], model.regs["ECC_UNCORRECTABLE"]) == (corrected, uncorrectable),
                          f"{label}: model counted {model.regs['ECC_CORRECTED']} and {model.regs['ECC_UNCORRECTABLE']}"
@@ -178,6 +178,8 @@ def test_errors_secded_held(stim):
     again(workers[1], 4, 20)
     again(workers[2], 5, 300)
     stim.drain()
+    for name in ("ECC_CORRECTED", "ECC_UNCORRECTABLE", "INT_STATUS"):
+        stim.read(name)
     stim.final_reads()
     stim.plusargs.update(axil_delay=0)
     stim.post_checks.append(ecc_post("held", 2, 2, {("replay", 1): 2}))

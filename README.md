@@ -72,7 +72,8 @@ Each figure names the make target that measured it. Figures were taken on an
 | Figure | Result | Target |
 |---|---|---|
 | Unit tests | lanes 795,000 checks, ingress 6,925, tracker 509,349, accumulator 53,542, control 418,179, egress 741, none failed | `make test` |
-| Top-level tests | 13 of 17 pass; the other 4 are bit-exact but miss the latency target (see Known issues) | `make test` |
+| Top-level tests, every unit checker bound | 19 of 28 pass; 4 are bit-exact but miss the latency target, and 5 fail on the faults under Known issues | `make test` |
+| Admission, two-beat frames from four ports to one line | 0.909 frames a cycle decided (target 1), ports take each 64-frame round in at 2.10 frames a cycle | `make top-frames_admission_rate` |
 | Throughput, four ports of 512-element BF16 to 16-member groups | 400.1 Gb/s a port, no drops, ingress buffer peak 27 beats (3,456 bytes, target under 4 KB), no ingress stall cycle | `make top-throughput_bf16` |
 | Latency, four rounds completing together on four ports | 61 cycles worst, 59.5 mean (target 64) | `make top-latency_four_ports` |
 | Latency, one FP32 job on one port | 55 cycles worst (target 64) | `make top-fp32_single_port` |
@@ -91,10 +92,15 @@ Each figure names the make target that measured it. Figures were taken on an
   measured). The four tests in `dv/known_failing.txt` fail on this check alone.
   The ingress verdict (8 cycles against 3 budgeted) and the tracker (10 against
   8) also run over their share of the latency budget.
-- Admission of two-beat frames that all hit one accumulator line from four
-  ports reached about 0.33 frames a cycle against one a cycle in an early run of
-  the live reconfiguration test. No test in the suite checks the admission rate
-  yet.
+- Two-beat frames that all hit one accumulator line from four ports are decided
+  at 0.909 frames a cycle against one a cycle. The ports buffer a whole round of
+  64 such frames, so its last frame waits for the decisions ahead of it and the
+  result comes 123 cycles after its `tlast`.
+- Results of isolated rounds take 65 to 69 cycles when the next job's frames
+  arrive while the round completes (`top-arith_types`, `top-arith_exact_scales`).
+- Exact mode sets `SAT` where nothing saturates: on every round of a root fed
+  `FIX32` partials, and on an FP32 round at `SCALE` -20 whose elements all
+  convert inside the 26-bit range. The payloads are bit-exact.
 - The two build contexts a port change the architecture and have not been
   through a design review yet. They double each port's output converter and
   checksum tree, and the egress unit testbench does not yet run two direct
