@@ -34,7 +34,8 @@ ENGINE = {"mac": 0x02BB00000001, "ipv4": 0x0A000001, "ipv6": 0xFD000000000000000
 def build():
     """Build the simulation once; concurrent runs wait on the lock."""
     os.makedirs(BUILD_DIR, exist_ok=True)
-    sources = [os.path.join(ROOT, "dv", "top", "tb_top.sv"), os.path.join(ROOT, "dv", "sva", "bbk_top_sva.sv")]
+    # every bound checker of the units runs at the top as well
+    sources = [os.path.join(ROOT, "dv", "top", "tb_top.sv")] + sorted(glob.glob(os.path.join(ROOT, "dv", "sva", "*.sv")))
     dut_list = os.path.join(ROOT, DUT_LIST)
     digest = hashlib.sha256()
     try:
@@ -1122,7 +1123,8 @@ def read_log(path):
             if kind == "I":
                 current["events"].append((int(parts[1]), 2, "frame", int(parts[2]), int(parts[3]), int(parts[4])))
             elif kind == "W":
-                current["events"].append((int(parts[1]), 1, "write", int(parts[2], 16), int(parts[3], 16),
+                # a write is seen by a read accepted in the cycle in which the write takes effect
+                current["events"].append((int(parts[1]), -1, "write", int(parts[2], 16), int(parts[3], 16),
                                           int(parts[4], 16), int(parts[5])))
             elif kind in ("R", "P"):
                 current["events"].append((int(parts[1]), 0, "read" if kind == "R" else "poll", int(parts[3], 16),
@@ -1135,6 +1137,9 @@ def read_log(path):
                 current["irq"].append((int(parts[1]), int(parts[2])))
             elif kind == "H":
                 current["gaps"].setdefault(int(parts[1]), set()).add(int(parts[2]))
+            elif kind == "J":
+                current["events"].append((int(parts[1]), 3, "inject", int(parts[2]), int(parts[3]),
+                                          [int(bit) for bit in parts[4:6] if int(bit) >= 0]))
             elif kind == "X":
                 current["cut"] = True
                 current["cut_at"] = int(parts[1])
@@ -1164,6 +1169,8 @@ def run_model(stim, segment, checks, label):
         if kind == "frame":
             port, frame_id, tuser = event[3:]
             model.frame(cycle, port, tuser, stim.frames[frame_id]["beats"])
+        elif kind == "inject":
+            model.inject(cycle, *event[3:])
         elif kind == "write":
             addr, data, strb, resp = event[3:]
             expected = model.write(cycle, addr, data, strb)

@@ -52,7 +52,7 @@ def check_irq_follows(checks, result, label):
     """After every write of INT_ENABLE or INT_STATUS the pin settles to the model's level."""
     compared = 0
     for segment, model in zip(result["segments"], result["models"]):
-        for cycle, level in model.irq_history:
+        for cycle, level in model.irq_writes:
             seen = irq_level(segment, cycle + 2)
             compared += 1
             checks.check(seen == level, f"{label}: irq {seen} two cycles after the write at cycle {cycle}, "
