@@ -10,6 +10,7 @@ module bbk_ingress_sva #(
     input logic [PORTS-1:0] s_axis_tvalid,
     input logic [PORTS-1:0] s_axis_tready,
     input logic [PORTS-1:0] s_axis_tlast,
+    input logic [PORTS-1:0] head_push,
     input logic [PORTS-1:0] head_valid,
     input logic [PORTS-1:0] head_pop,
     input logic [PORTS*7-1:0] pay_level,
@@ -25,6 +26,7 @@ module bbk_ingress_sva #(
 );
 
   localparam BUFFER_BEATS = 64;
+  localparam PUSH_DELAY = 2;  // tlast acceptance to the descriptor queue push, every format
 
   // MERGE ORDER
   logic have_last;
@@ -78,6 +80,15 @@ module bbk_ingress_sva #(
       a_no_ready_in_reset :
       assert property (@(posedge clk) rst |-> !s_axis_tready[p]);
 
+      // FIXED VERDICT LATENCY
+      a_push_after_tlast :
+      assert property (@(posedge clk) disable iff (rst)
+          s_axis_tvalid[p] && s_axis_tready[p] && s_axis_tlast[p] |-> ##PUSH_DELAY head_push[p]);
+
+      a_push_only_after_tlast :
+      assert property (@(posedge clk) disable iff (rst)
+          head_push[p] |-> $past(s_axis_tvalid[p] && s_axis_tready[p] && s_axis_tlast[p], PUSH_DELAY));
+
       // DESCRIPTOR QUEUE
       a_no_pop_when_empty :
       assert property (@(posedge clk) disable iff (rst) head_pop[p] |-> head_valid[p]);
@@ -108,6 +119,7 @@ bind bbk_ingress bbk_ingress_sva #(
     .s_axis_tvalid (s_axis_tvalid),
     .s_axis_tready (s_axis_tready),
     .s_axis_tlast  (s_axis_tlast),
+    .head_push     (head_push),
     .head_valid    (head_valid),
     .head_pop      (head_pop),
     .pay_level     (pay_level),

@@ -12,6 +12,11 @@ module bbk_acc_done #(
     alloc_index,
     alloc_data,
     alloc_lines,
+    work_valid,
+    work_kind,
+    work_sc,
+    work_error,
+    work_sat,
     wr_valid,
     wr_line,
     wr_value,
@@ -51,6 +56,11 @@ module bbk_acc_done #(
   input wire [REC_W-1:0] alloc_index;
   input wire [DONE_W-1:0] alloc_data;
   input wire [NLINE_W-1:0] alloc_lines;
+  input wire work_valid;  // work item accepted
+  input wire [WORK_W-1:0] work_kind;
+  input wire [SC_W-1:0] work_sc;
+  input wire work_error;  // flags of the frame
+  input wire work_sat;
   input wire [BANKS-1:0] wr_valid;
   input wire [BANKS*LINE_IDX_W-1:0] wr_line;
   input wire [BANKS*LINE_W-1:0] wr_value;
@@ -93,9 +103,29 @@ module bbk_acc_done #(
     end
   end
 
+  // An overwrite starts its round with the ERROR and SAT flags of the parent's
+  // frame. They are kept by copy from the work item until the round starts,
+  // and a first group of the copy drops them, because no round can start in a
+  // copy before the older round in it is done.
+  reg [COPIES-1:0] frame_error_reg;
+  reg [COPIES-1:0] frame_sat_reg;
+
+  wire work_overwrite = work_valid & (work_kind == WORK_OVERWRITE);
+  wire work_first = work_valid & (work_kind == WORK_FIRST);
+
   always @(posedge clk) begin
-    error_reg <= (error_reg & ~hit_start) | hit_error;
-    sat_reg   <= (sat_reg & ~hit_start) | hit_sat;
+    if (work_overwrite) begin
+      frame_error_reg[work_sc] <= work_error;
+      frame_sat_reg[work_sc]   <= work_sat;
+    end else if (work_first) begin
+      frame_error_reg[work_sc] <= 1'b0;
+      frame_sat_reg[work_sc]   <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    error_reg <= (error_reg & ~hit_start) | (frame_error_reg & hit_start) | hit_error;
+    sat_reg   <= (sat_reg & ~hit_start) | (frame_sat_reg & hit_start) | hit_sat;
   end
 
   // COMPLETION RECORDS

@@ -1,59 +1,78 @@
-// Pipelined sum of the 64 big-endian 16-bit words of one beat.
-module bbk_csum_tree (
-    clk,
-    in_data,
-    out_sum
+// Carry-save compressor of 16-bit words in ones' complement arithmetic.
+module bbk_csum_tree #(
+    parameter IN_WORDS  = 66,
+    parameter OUT_WORDS = 4
+) (
+    in_words,
+    out_words
 );
 
-  `include "bbk_defs.vh"
+  localparam LEVELS = 12;  // enough for 3,000 input words
 
-  localparam WORDS = BEAT_BITS / 16;
-  localparam QUADS = WORDS / 4;
-  localparam GROUPS = QUADS / 4;
-  localparam QUAD_SUM_W = 18;
-  localparam GROUP_SUM_W = 20;
-  localparam SUM_W = 22;
+  input wire [16*IN_WORDS-1:0] in_words;
+  output wire [16*OUT_WORDS-1:0] out_words;
 
-  input wire clk;
-  input wire [BEAT_BITS-1:0] in_data;
-  output wire [SUM_W-1:0] out_sum;
-
-  reg [QUAD_SUM_W-1:0] quad_reg[0:QUADS-1];
-  reg [GROUP_SUM_W-1:0] group_reg[0:GROUPS-1];
-  reg [SUM_W-1:0] sum_reg;
-
-  function [QUAD_SUM_W-1:0] word;
-    input [BEAT_BITS-1:0] data;
-    input integer index;
+  // words left after a level of three-to-two compressors
+  function integer words_after;
+    input integer level;
+    integer count;
+    integer step;
     begin
-      word = {{(QUAD_SUM_W - 16) {1'b0}}, data[16*index+:8], data[16*index+8+:8]};
+      count = IN_WORDS;
+      for (step = 0; step < level; step = step + 1) begin
+        if (count > OUT_WORDS) begin
+          count = 2 * (count / 3) + count % 3;
+        end
+      end
+      words_after = count;
     end
   endfunction
 
-  // FOUR WORDS A QUAD
-  always @(posedge clk) begin : sum_quads
-    integer i;
-    for (i = 0; i < QUADS; i = i + 1) begin
-      quad_reg[i] <= word(in_data, 4 * i) + word(in_data, 4 * i + 1) + word(in_data, 4 * i + 2) +
-          word(in_data, 4 * i + 3);
+  // LEVELS
+  // Each compressor turns three words into a sum and a carry word. The carry
+  // out of bit 15 weighs 2^16, which is 1 modulo 2^16 - 1, so it wraps round
+  // into bit 0 and every word stays 16 bits wide.
+  genvar level;
+  genvar group;
+  generate
+    for (level = 0; level <= LEVELS; level = level + 1) begin : g_level
+      localparam COUNT = words_after(level);
+      wire [16*COUNT-1:0] vec;
+
+      if (level == 0) begin : g_in
+        assign vec = in_words;
+      end else begin : g_step
+        localparam PREV = words_after(level - 1);
+        localparam PREV_GROUPS = PREV / 3;
+        wire [16*PREV-1:0] prev = g_level[level-1].vec;
+
+        if (PREV == COUNT) begin : g_pass
+          assign vec = prev;
+        end else begin : g_compress
+          for (group = 0; group < PREV_GROUPS; group = group + 1) begin : g_group
+            wire [15:0] a = prev[16*(3*group)+:16];
+            wire [15:0] b = prev[16*(3*group+1)+:16];
+            wire [15:0] c = prev[16*(3*group+2)+:16];
+            wire [15:0] carry = (a & b) | (a & c) | (b & c);
+            assign vec[16*(2*group)+:16] = a ^ b ^ c;
+            assign vec[16*(2*group+1)+:16] = {carry[14:0], carry[15]};
+          end
+          if (PREV % 3 != 0) begin : g_rest
+            assign vec[16*(2*PREV_GROUPS)+:16*(PREV%3)] = prev[16*(3*PREV_GROUPS)+:16*(PREV%3)];
+          end
+        end
+      end
     end
-  end
+  endgenerate
 
-  // FOUR QUADS A GROUP
-  always @(posedge clk) begin : sum_groups
-    integer i;
-    for (i = 0; i < GROUPS; i = i + 1) begin
-      group_reg[i] <= {2'b00, quad_reg[4*i]} + {2'b00, quad_reg[4*i+1]}
-                    + {2'b00, quad_reg[4*i+2]} + {2'b00, quad_reg[4*i+3]};
+  localparam LAST = words_after(LEVELS);
+
+  generate
+    if (LAST < OUT_WORDS) begin : g_pad
+      assign out_words = {{(16 * (OUT_WORDS - LAST)) {1'b0}}, g_level[LEVELS].vec};
+    end else begin : g_out
+      assign out_words = g_level[LEVELS].vec;
     end
-  end
-
-  // BEAT SUM
-  always @(posedge clk) begin
-    sum_reg <= {2'b00, group_reg[0]} + {2'b00, group_reg[1]}
-             + {2'b00, group_reg[2]} + {2'b00, group_reg[3]};
-  end
-
-  assign out_sum = sum_reg;
+  endgenerate
 
 endmodule

@@ -34,8 +34,8 @@ module bbk_ingress #(
 
   `include "bbk_defs.vh"
 
-  // cycles from tlast acceptance to the descriptor at the head of its queue
-  localparam PARSE_LATENCY = 7;
+  // cycles from tlast acceptance to the descriptor at the merge output
+  localparam VERDICT_LATENCY = 3;
   localparam DESC_DEPTH = 32;
   localparam DESC_COUNT_W = 6;
 
@@ -68,6 +68,7 @@ module bbk_ingress #(
   output wire [PORTS*DROP_W-1:0] drop_reason;
   output wire [PORTS*7-1:0] pay_level;
 
+  wire [PORTS-1:0] head_push;
   wire [PORTS-1:0] head_valid;
   wire [PORTS*DESC_W-1:0] head_data;
   wire [PORTS-1:0] head_pop;
@@ -92,6 +93,7 @@ module bbk_ingress #(
           .cfg_udp_port  (cfg_udp_port),
           .now_cycle     (now_cycle),
           .now_window    (now_window),
+          .head_push     (head_push[port]),
           .head_valid    (head_valid[port]),
           .head_data     (head_data[port*DESC_W+:DESC_W]),
           .head_pop      (head_pop[port]),
@@ -109,14 +111,15 @@ module bbk_ingress #(
 
   // MERGE
   bbk_admit_merge #(
-      .PORTS  (PORTS),
-      .LATENCY(PARSE_LATENCY)
+      .PORTS     (PORTS),
+      .LATENCY   (VERDICT_LATENCY),
+      .DESC_DEPTH(DESC_DEPTH)
   ) u_merge (
       .clk           (clk),
       .rst           (rst),
-      .now_cycle     (now_cycle),
       .now_window    (now_window),
       .now_phase     (now_phase),
+      .s_head_push   (head_push),
       .s_head_valid  (head_valid),
       .s_head_data   (head_data),
       .s_head_pop    (head_pop),

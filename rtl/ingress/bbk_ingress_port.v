@@ -15,6 +15,7 @@ module bbk_ingress_port #(
     cfg_udp_port,
     now_cycle,
     now_window,
+    head_push,
     head_valid,
     head_data,
     head_pop,
@@ -42,6 +43,7 @@ module bbk_ingress_port #(
   input wire [UDP_W-1:0] cfg_udp_port;
   input wire [CYCLE_W-1:0] now_cycle;
   input wire [WINDOW_W-1:0] now_window;
+  output wire head_push;  // a descriptor enters the queue
   output wire head_valid;
   output wire [DESC_W-1:0] head_data;
   input wire head_pop;
@@ -65,7 +67,9 @@ module bbk_ingress_port #(
   wire [DESC_W-1:0] desc_data;
   wire desc_pop = head_valid & head_pop;
   wire [DESC_COUNT_W-1:0] desc_count;
-  wire unused_queue = &{1'b0, desc_ready, desc_count};
+  wire unused_queue = &{1'b0, desc_ready, desc_count, buf_wr_ptr};
+
+  assign head_push = desc_valid;
 
   bbk_ingress_parser #(
       .DESC_DEPTH  (DESC_DEPTH),
@@ -85,7 +89,6 @@ module bbk_ingress_port #(
       .now_window   (now_window),
       .buf_room     (buf_room),
       .buf_rsv_beats(buf_rsv_beats),
-      .buf_wr_ptr   (buf_wr_ptr),
       .cand_valid   (cand_valid),
       .cand_write   (cand_write),
       .cand_data    (cand_data),

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/ingress/bbk_csum_tree.v
+rtl/ingress/bbk_ingress_header.v
 rtl/ingress/bbk_ingress_parser.v
 rtl/ingress/bbk_payload_buffer.v
 rtl/ingress/bbk_ingress_port.v

@@ -606,6 +606,8 @@ module bbk_slot_tracker #(
     work[W_EPOCH+:EPOCH_W] = work_epoch;
     work[W_SEQ+:SEQ_W] = work_seq;
     work[W_OUT_PORT+:PORT_W] = info[I_OUT_PORT+:PORT_W];
+    work[W_ERROR] = desc[D_FLAGS+FLAG_ERROR];
+    work[W_SAT] = desc[D_FLAGS+FLAG_SAT];
     if (is_close) begin
       work = {WORK_ITEM_W{1'b0}};
       work[WINDOW_W-1:0] = desc[D_WINDOW+:WINDOW_W];

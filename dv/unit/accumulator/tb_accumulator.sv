@@ -309,6 +309,8 @@ module tb_accumulator #(
     bit complete;
     int res_kind;
     int seq;
+    bit frame_err;  // ERROR and SAT flags of the frame
+    bit frame_sat;
   } item_t;
 
   item_t admit_q[$];
@@ -344,6 +346,9 @@ module tb_accumulator #(
     it.res_kind = $urandom_range(0, 1);
     it.copy = 0;
     it.seq = 0;
+    // Every frame carries random flags, and only an overwrite may take them.
+    it.frame_err = 1'($urandom);
+    it.frame_sat = 1'($urandom);
     if (free_only) begin
       it.kind = WORK_FREE;
     end else if (overwrite) begin
@@ -398,6 +403,8 @@ module tb_accumulator #(
     w[W_EPOCH+:EPOCH_W] = 16'h100 + it.job;
     w[W_SEQ+:SEQ_W] = it.seq;
     w[W_OUT_PORT+:PORT_W] = job_out[it.job];
+    w[W_ERROR] = it.frame_err;
+    w[W_SAT] = it.frame_sat;
     return w;
   endfunction
 
@@ -414,6 +421,8 @@ module tb_accumulator #(
     int res_kind;
     int seq;
     int gen;
+    bit frame_err;
+    bit frame_sat;
   } group_t;
 
   group_t open_groups[$];
@@ -438,6 +447,7 @@ module tb_accumulator #(
   } done_t;
 
   done_t expect_q[$];
+  int overwrite_flags[4];  // overwrites by the frame's ERROR and SAT flags
   bit [31:0] final_store[$];
   int completions = 0;
   int done_seen = 0;
@@ -495,6 +505,10 @@ module tb_accumulator #(
     end
     if (grp.kind == WORK_ADD) begin
       mflag_sat[grp.slot][grp.copy] |= group_sat;
+    end else if (grp.kind == WORK_OVERWRITE) begin
+      mflag_sat[grp.slot][grp.copy] = group_sat | grp.frame_sat;
+      mflag_err[grp.slot][grp.copy] = grp.frame_err;
+      overwrite_flags[{grp.frame_err, grp.frame_sat}]++;
     end else begin
       mflag_sat[grp.slot][grp.copy] = group_sat;
       mflag_err[grp.slot][grp.copy] = 0;
@@ -563,6 +577,8 @@ module tb_accumulator #(
       grp.res_kind = it.res_kind;
       grp.seq = it.seq;
       grp.gen = copy_gen[it.slot][it.copy];
+      grp.frame_err = it.frame_err;
+      grp.frame_sat = it.frame_sat;
       open_groups.push_back(grp);
     end
     // The completing contribution closes every group of its round at once.
@@ -1122,6 +1138,9 @@ module tb_accumulator #(
     check(expect_q.size() == 0, "every round done arrived");
     check(frames_freed == frames_made, "every frame freed");
     check(completions > 20, "enough rounds completed");
+    check(overwrite_flags[0] > 0 && overwrite_flags[1] > 0 && overwrite_flags[2] > 0 && overwrite_flags[3] > 0,
+          $sformatf("overwrites with every pair of frame flags: %0d %0d %0d %0d", overwrite_flags[0],
+                    overwrite_flags[1], overwrite_flags[2], overwrite_flags[3]));
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);

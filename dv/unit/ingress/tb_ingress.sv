@@ -10,6 +10,7 @@ module tb_ingress;
   localparam WATCHDOG_CYCLES = 400000;
   localparam PHASE_CYCLES = 100000;
   localparam REPORT_LIMIT = 30;
+  localparam VERDICT_CYCLES = 3;  // tlast acceptance to the earliest merge output
 
   localparam MODE_RANDOM = 0;
   localparam MODE_ALIGNED = 1;
@@ -269,6 +270,9 @@ module tb_ingress;
   int ties_seen;
   int closes_seen;
   int stalls_seen[PORTS];
+  int verdict_min;
+  int verdict_seen;  // descriptors taken
+  int verdict_least;  // descriptors taken at the least latency
 
   // CONSUMER STATE
   int read_queue[PORTS][$];
@@ -312,6 +316,11 @@ module tb_ingress;
     check_int({what, " reason"}, int'(m_desc_data[D_DROP+:DROP_W]), frame.reason);
     check_int({what, " addr"}, int'(m_desc_data[D_ADDR+:BEAT_ADDR_W]), frame.addr);
     check_int({what, " nbeats"}, int'(m_desc_data[D_NBEATS+:NBEATS_W]), frame.nbeats);
+    if (cycle - frame.tlast_cycle < VERDICT_CYCLES)
+      fail($sformatf("%s: descriptor %0d cycles after tlast", what, cycle - frame.tlast_cycle));
+    if (cycle - frame.tlast_cycle < verdict_min) verdict_min = cycle - frame.tlast_cycle;
+    if (cycle - frame.tlast_cycle == VERDICT_CYCLES) verdict_least++;
+    verdict_seen++;
     if (frame.reason == 0) begin
       check({what, " header fields"}, BEAT_BITS'(m_desc_data[DESC_W-1:D_TAG]),
             BEAT_BITS'(frame.fields[DESC_W-1:D_TAG]));
@@ -540,6 +549,9 @@ module tb_ingress;
     open_flag = 0;
     ties_seen = 0;
     closes_seen = 0;
+    verdict_min = 1 << 30;
+    verdict_seen = 0;
+    verdict_least = 0;
     rst_seen = 0;
     rst = 1'b1;
     cfg_enable = 1'b0;
@@ -604,6 +616,9 @@ module tb_ingress;
       if (stalls_seen[p] == 0) fail($sformatf("port %0d never held off", p));
     end
     $display("%0d tlast ties, %0d close markers", ties_seen, closes_seen);
+    $display("verdict latency: %0d cycles from tlast to the merge output at the least, %0d of %0d descriptors",
+             verdict_min, verdict_least, verdict_seen);
+    check_int("least verdict latency", verdict_min, VERDICT_CYCLES);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "ingress test failed");
     $finish;
