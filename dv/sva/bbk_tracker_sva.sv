@@ -78,8 +78,8 @@ module bbk_tracker_sva #(
   input logic [RANGE_W-1:0] clr_range;
   input logic clr_done;
 
-  // The mapping registers sit five stages ahead of the decision.
-  localparam MAP_TO_DECIDE = 5;
+  // The selected base and range sit four stages ahead of the decision.
+  localparam MAP_TO_DECIDE = 4;
   localparam IDX_W = $clog2(SLOTS);
 
   // DECISION EVENTS
@@ -228,8 +228,8 @@ bind bbk_slot_tracker bbk_tracker_sva #(
     .m_close_valid (m_close_valid),
     .m_close_ready (m_close_ready),
     .m_close_window(m_close_window),
-    .push_valid    (push_valid_reg),
-    .push_ready    (push_ready_unused),
+    .push_valid    (push_valid),
+    .push_ready    (u_out.push_ready_unused),
     .is_desc       (is_desc),
     .slot          (slot_reg),
     .job           (job),
@@ -241,8 +241,8 @@ bind bbk_slot_tracker bbk_tracker_sva #(
     .set_valid     (decide_set_valid),
     .job_state     (info[I_STATE+:2]),
     .nmembers      (info[I_NMEMBERS+:NMEMBERS_W]),
-    .map_base      (map_base_reg),
-    .map_range     (map_range_reg),
+    .map_base      (u_map.base1_reg),
+    .map_range     (u_map.range1_reg),
     .valid         (valid_reg),
     .clr_valid     (clr_valid),
     .clr_base      (clr_base),

@@ -7,11 +7,12 @@ module bbk_slot_age #(
     rst,
     scan_take,
     scan_slot,
-    slot_valid,
-    slot_state,
+    base_state,
+    prev_state,
     job_timeout,
     now_unit,
-    expired
+    base_aged,
+    prev_aged
 );
 
   `include "bbk_defs.vh"
@@ -24,11 +25,12 @@ module bbk_slot_age #(
   input wire rst;
   input wire scan_take;  // the scan read port was used this cycle
   output wire [SLOT_W-1:0] scan_slot;
-  input wire slot_valid;
-  input wire [SLOT_STATE_W-1:0] slot_state;
+  input wire [SLOT_STATE_W-1:0] base_state;
+  input wire [SLOT_STATE_W-1:0] prev_state;
   input wire [JOBS*TIMEOUT_W-1:0] job_timeout;
   input wire [UNIT_W-1:0] now_unit;
-  output wire expired;
+  output wire base_aged;  // the round is older than its job's timeout
+  output wire prev_aged;
 
   // SCAN POINTER
   reg [SLOT_W-1:0] pointer_reg;
@@ -43,13 +45,27 @@ module bbk_slot_age #(
 
   assign scan_slot = pointer_reg;
 
-  // AGE TEST
-  wire [JOB_W-1:0] owner = slot_state[S_JOB+:JOB_W];
-  wire owner_ok = ({1'b0, owner} < JOB_LIMIT);
-  wire [TIMEOUT_W-1:0] limit = owner_ok ? job_timeout[owner*TIMEOUT_W+:TIMEOUT_W] : {TIMEOUT_W{1'b0}};
-  wire [UNIT_W-1:0] age = now_unit - slot_state[S_A_START+:UNIT_W];
+  // only the owner and start time are aged
+  wire unused_fields = &{1'b0, base_state, prev_state};
 
-  assign expired = slot_valid & slot_state[S_A_OPEN] & ~slot_state[S_A_REPORTED] & (limit != {TIMEOUT_W{1'b0}}) &
-                   (age > limit);
+  // AGE TESTS
+  // The decision stage takes one of the two, so the subtraction stays out of
+  // its loop.
+  function automatic aged;
+    input [JOB_W-1:0] owner;
+    input [UNIT_W-1:0] start;
+    input [JOBS*TIMEOUT_W-1:0] timeouts;
+    input [UNIT_W-1:0] now;
+    reg [TIMEOUT_W-1:0] limit;
+    reg [UNIT_W-1:0] age;
+    begin
+      limit = ({1'b0, owner} < JOB_LIMIT) ? timeouts[owner*TIMEOUT_W+:TIMEOUT_W] : {TIMEOUT_W{1'b0}};
+      age = now - start;
+      aged = (limit != {TIMEOUT_W{1'b0}}) & (age > limit);
+    end
+  endfunction
+
+  assign base_aged = aged(base_state[S_JOB+:JOB_W], base_state[S_A_START+:UNIT_W], job_timeout, now_unit);
+  assign prev_aged = aged(prev_state[S_JOB+:JOB_W], prev_state[S_A_START+:UNIT_W], job_timeout, now_unit);
 
 endmodule

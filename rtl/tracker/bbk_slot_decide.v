@@ -24,6 +24,7 @@ module bbk_slot_decide #(
     slot_valid,
     slot_ready,
     slot_state,
+    slot_match,
     now_unit,
     row,
     next_state,
@@ -74,6 +75,7 @@ module bbk_slot_decide #(
   input wire slot_valid;
   input wire slot_ready;
   input wire [SLOT_STATE_W-1:0] slot_state;
+  input wire [MATCH_W-1:0] slot_match;  // frame against slot_state, from the compare stage
   input wire [UNIT_W-1:0] now_unit;
   output reg [ROW_W-1:0] row;
   output reg [SLOT_STATE_W-1:0] next_state;
@@ -95,19 +97,7 @@ module bbk_slot_decide #(
   output reg [STAT_W-1:0] stat_kind;
   output reg pe_valid;
 
-  // Serial order: a is newer than b when (a - b) mod 2^n is 1 to 2^(n-1) - 1.
-  function newer_seq;
-    input [SEQ_W-1:0] a;
-    input [SEQ_W-1:0] b;
-    reg [SEQ_W-1:0] diff;
-    begin
-      diff = a - b;
-      newer_seq = ~diff[SEQ_W-1] & (|diff);
-    end
-  endfunction
-
   // SLOT FIELDS
-  wire [JOB_W-1:0] owner = slot_state[S_JOB+:JOB_W];
   wire [EPOCH_W-1:0] acc_epoch = slot_state[S_A_EPOCH+:EPOCH_W];
   wire [SEQ_W-1:0] acc_seq = slot_state[S_A_SEQ+:SEQ_W];
   wire [MEMBERS_W-1:0] acc_bitmap = slot_state[S_A_BITMAP+:MEMBERS_W];
@@ -115,7 +105,6 @@ module bbk_slot_decide #(
   wire acc_copy = slot_state[S_A_COPY];
   wire acc_open = slot_state[S_A_OPEN];
   wire [EPOCH_W-1:0] held_epoch = slot_state[S_H_EPOCH+:EPOCH_W];
-  wire [SEQ_W-1:0] held_seq = slot_state[S_H_SEQ+:SEQ_W];
   wire held_copy = slot_state[S_H_COPY];
   wire [1:0] held_state = slot_state[S_H_STATE+:2];
 
@@ -123,20 +112,18 @@ module bbk_slot_decide #(
   wire [JOB_W-1:0] job = frame_tag[JOB_W-1:0];
   wire tag_ok = ({1'b0, frame_tag} < JOB_LIMIT);
   wire live = tag_ok & (job_state == JOB_LIVE);
-  wire own = slot_valid & (owner == job);
+  wire own = slot_valid & slot_match[M_OWN];
   wire held_any = own & (held_state != HELD_NONE);
-  wire held_seq_match = held_any & (held_seq == frame_seq);
-  wire held_match = held_seq_match & (held_epoch == frame_epoch);
+  wire held_seq_match = held_any & slot_match[M_HELD_SEQ];
+  wire held_match = held_seq_match & slot_match[M_HELD_EPOCH];
   wire held_partial = held_state == HELD_PARTIAL;
-  wire acc_same_epoch = own & (acc_epoch == frame_epoch);
-  wire acc_match = acc_same_epoch & (acc_seq == frame_seq);
+  wire acc_same_epoch = own & slot_match[M_ACC_EPOCH];
+  wire acc_match = acc_same_epoch & slot_match[M_ACC_SEQ];
   wire rank_seen = acc_bitmap[frame_rank];
   wire type_ok = (frame_type == job_in_type) | ((job_op == BBK_OP_EXACT) & (frame_type == BBK_TYPE_FIX32));
   wire format_ok = job_members[frame_rank] & type_ok & (frame_op == job_op) & (frame_count == job_count);
-  wire lost = held_any & newer_seq(held_seq, frame_seq);
-  wire acc_stale = acc_same_epoch & ((acc_open & (acc_seq != frame_seq)) | ~newer_seq(
-      frame_seq, acc_seq
-  ));
+  wire lost = held_any & slot_match[M_HELD_OLDER];
+  wire acc_stale = acc_same_epoch & ((acc_open & ~slot_match[M_ACC_SEQ]) | ~slot_match[M_ACC_NEWER]);
 
   // ROUND UPDATES
   wire [NMEMBERS_W-1:0] count_next = acc_count + 1'b1;

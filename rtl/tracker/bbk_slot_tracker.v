@@ -59,34 +59,18 @@ module bbk_slot_tracker #(
   `include "bbk_slot_state.vh"
 
   localparam SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
-  localparam [PORT_W-1:0] LAST_PORT = PORTS[PORT_W-1:0] - 1'b1;
   localparam ROW_W = 4;
   localparam [TAG_W:0] JOB_LIMIT = JOBS[TAG_W:0];
 
-  // Pipeline stages: descriptors, close markers and checks enter at stage 0, the
-  // job entry arrives at stage 2, the slot is read at stage 7 and decided at
-  // stage 8, and the decision is registered at stage 9.
-  localparam DECIDE_STAGE = 8;
-  localparam READ_STAGE = DECIDE_STAGE - RAM_RD_LATENCY;
+  // Pipeline stages: descriptors, close markers and checks enter at stage 0,
+  // the job entry arrives at stage 2, the slot is known and read at stage 5,
+  // compared with the frame at stage 6 and decided at stage 7. The decision is
+  // written into the output queue, so a work item leaves eight cycles after its
+  // descriptor was accepted.
   localparam ENTRY_STAGE = JT_RD_LATENCY;
-
-  // Output queue. Admission holds a credit for each descriptor and close marker
-  // from acceptance until it leaves, so the pipeline never stalls and the queue
-  // never overflows.
-  localparam OUT_DEPTH = 16;
-  localparam OUT_COUNT_W = 5;
-  localparam OUT_W = 2 + JOB_W + WORK_ITEM_W;
-  localparam O_WORK = 0;
-  localparam O_JOB = WORK_ITEM_W;
-  localparam O_COUNTED = O_JOB + JOB_W;
-  localparam O_CLOSE = O_COUNTED + 1;
-
-  // OPERATION KINDS
-  localparam OPK_W = 2;
-  localparam [OPK_W-1:0] OPK_NONE = 2'd0;
-  localparam [OPK_W-1:0] OPK_DESC = 2'd1;
-  localparam [OPK_W-1:0] OPK_CLOSE = 2'd2;
-  localparam [OPK_W-1:0] OPK_CHECK = 2'd3;
+  localparam READ_STAGE = 5;
+  localparam COMPARE_STAGE = READ_STAGE + RAM_RD_LATENCY;
+  localparam DECIDE_STAGE = COMPARE_STAGE + 1;
 
   // JOB FIELDS KEPT FOR THE DECISION
   localparam I_STATE = 0;
@@ -167,102 +151,51 @@ module bbk_slot_tracker #(
   output wire clr_done;
   output wire [JOBS-1:0] job_busy;
 
-  integer request;
   integer stage;
-  integer shift;
-  integer job_number;
-  integer busy_job;
 
-  // OUTPUT QUEUE AND CREDITS
-  wire out_valid;
-  wire [OUT_W-1:0] out_data;
-  wire out_pop;
-  reg [OUT_COUNT_W-1:0] credit_reg;
-  wire credit_ok = (credit_reg != OUT_DEPTH[OUT_COUNT_W-1:0]);
+  // ADMISSION
+  wire credit_ok;
+  wire accept_desc;
+  wire accept_close;
+  wire [OPK_W-1:0] in_kind;
+  wire [PORT_W-1:0] in_port;
+  wire [DESC_W-1:0] in_desc;
+  wire [SLOT_W-1:0] in_check_slot;
 
-  // CHECK ARBITRATION
-  // Round robin: the lowest requesting port at or above the pointer, else the
-  // lowest requesting port.
-  reg [PORT_W-1:0] chk_pointer_reg;
-  reg [PORTS-1:0] chk_grant;
-  reg [PORT_W-1:0] chk_grant_port;
-  reg [PORT_W-1:0] chk_upper_port;
-  reg chk_found;
-  reg chk_upper_found;
-
-  always @* begin
-    chk_grant = {PORTS{1'b0}};
-    chk_grant_port = {PORT_W{1'b0}};
-    chk_upper_port = {PORT_W{1'b0}};
-    chk_found = 1'b0;
-    chk_upper_found = 1'b0;
-    for (request = PORTS - 1; request >= 0; request = request - 1) begin
-      if (chk_valid[request]) begin
-        chk_found = 1'b1;
-        chk_grant_port = request[PORT_W-1:0];
-        if (request[PORT_W:0] >= {1'b0, chk_pointer_reg}) begin
-          chk_upper_found = 1'b1;
-          chk_upper_port  = request[PORT_W-1:0];
-        end
-      end
-    end
-    if (chk_upper_found) begin
-      chk_grant_port = chk_upper_port;
-    end
-    for (request = 0; request < PORTS; request = request + 1) begin
-      chk_grant[request] = chk_found && (chk_grant_port == request[PORT_W-1:0]);
-    end
-  end
-
-  // Checks go ahead of descriptors, because a build waits on its answer.
-  wire accept_check = ~rst & chk_found;
-  assign chk_ready = rst ? {PORTS{1'b0}} : chk_grant;
-  assign s_desc_ready = ~rst & ~chk_found & credit_ok;
-  assign s_close_ready = ~rst & ~chk_found & credit_ok;
-  wire accept_desc = s_desc_valid & s_desc_ready;
-  wire accept_close = s_close_valid & s_close_ready;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      chk_pointer_reg <= {PORT_W{1'b0}};
-    end else if (accept_check) begin
-      chk_pointer_reg <= (chk_grant_port == LAST_PORT) ? {PORT_W{1'b0}} : chk_grant_port + 1'b1;
-    end
-  end
+  bbk_slot_admit #(
+      .PORTS(PORTS)
+  ) u_admit (
+      .clk           (clk),
+      .rst           (rst),
+      .s_desc_valid  (s_desc_valid),
+      .s_desc_ready  (s_desc_ready),
+      .s_desc_data   (s_desc_data),
+      .s_desc_port   (s_desc_port),
+      .s_close_valid (s_close_valid),
+      .s_close_ready (s_close_ready),
+      .s_close_window(s_close_window),
+      .chk_valid     (chk_valid),
+      .chk_ready     (chk_ready),
+      .chk_slot      (chk_slot),
+      .chk_job       (chk_job),
+      .chk_epoch     (chk_epoch),
+      .chk_seq       (chk_seq),
+      .credit_ok     (credit_ok),
+      .accept_desc   (accept_desc),
+      .accept_close  (accept_close),
+      .in_kind       (in_kind),
+      .in_port       (in_port),
+      .in_desc       (in_desc),
+      .in_check_slot (in_check_slot)
+  );
 
   // JOB TABLE READ
   wire [TAG_W-1:0] in_tag = s_desc_data[D_TAG+:TAG_W];
   assign trk_rd_en  = accept_desc;
   assign trk_rd_job = in_tag[JOB_W-1:0];
 
-  // STAGE 0 RECORD
-  reg [ OPK_W-1:0] in_kind;
-  reg [PORT_W-1:0] in_port;
-  reg [DESC_W-1:0] in_desc;
 
-  always @* begin
-    in_kind = OPK_NONE;
-    in_port = s_desc_port;
-    in_desc = s_desc_data;
-    if (accept_check) begin
-      in_kind = OPK_CHECK;
-      in_port = chk_grant_port;
-      in_desc = {DESC_W{1'b0}};
-      in_desc[D_TAG+:TAG_W] = {{(TAG_W - JOB_W) {1'b0}}, chk_job[chk_grant_port*JOB_W+:JOB_W]};
-      in_desc[D_EPOCH+:EPOCH_W] = chk_epoch[chk_grant_port*EPOCH_W+:EPOCH_W];
-      in_desc[D_SEQ+:SEQ_W] = chk_seq[chk_grant_port*SEQ_W+:SEQ_W];
-    end else if (accept_desc) begin
-      in_kind = OPK_DESC;
-    end else if (accept_close) begin
-      in_kind = OPK_CLOSE;
-      in_desc = {DESC_W{1'b0}};
-      in_desc[D_WINDOW+:WINDOW_W] = s_close_window;
-    end
-  end
-
-  wire [SLOT_W-1:0] in_check_slot = chk_slot[chk_grant_port*SLOT_W+:SLOT_W];
-
-  // STAGES 1 TO 8
+  // STAGES 1 TO 7
   reg [OPK_W-1:0] kind_reg[1:DECIDE_STAGE];
   reg [PORT_W-1:0] port_reg[1:DECIDE_STAGE];
   reg [SLOT_W-1:0] check_slot_reg[1:READ_STAGE];
@@ -286,15 +219,15 @@ module bbk_slot_tracker #(
     port_reg[1] <= in_port;
     desc_reg[1] <= in_desc;
     check_slot_reg[1] <= in_check_slot;
-    for (shift = 2; shift <= DECIDE_STAGE; shift = shift + 1) begin
-      port_reg[shift] <= port_reg[shift-1];
-      desc_reg[shift] <= desc_reg[shift-1];
+    for (stage = 2; stage <= DECIDE_STAGE; stage = stage + 1) begin
+      port_reg[stage] <= port_reg[stage-1];
+      desc_reg[stage] <= desc_reg[stage-1];
     end
-    for (shift = 2; shift <= READ_STAGE; shift = shift + 1) begin
-      check_slot_reg[shift] <= check_slot_reg[shift-1];
+    for (stage = 2; stage <= READ_STAGE; stage = stage + 1) begin
+      check_slot_reg[stage] <= check_slot_reg[stage-1];
     end
-    for (shift = ENTRY_STAGE + 2; shift <= DECIDE_STAGE; shift = shift + 1) begin
-      info_reg[shift] <= info_reg[shift-1];
+    for (stage = ENTRY_STAGE + 2; stage <= DECIDE_STAGE; stage = stage + 1) begin
+      info_reg[stage] <= info_reg[stage-1];
     end
   end
 
@@ -312,16 +245,7 @@ module bbk_slot_tracker #(
   wire use_previous = ~control_frame & (entry_frame_epoch != job_epoch) &
                       (entry_frame_epoch == trk_rd_entry[J_PREV_EPOCH+:EPOCH_W]);
 
-  reg [SEQ_W-1:0] map_seq_reg;
-  reg [RECIP_W-1:0] map_recip_reg;
-  reg [RANGE_W-1:0] map_range_reg;
-  reg [SLOT_W-1:0] map_base_reg;
-
   always @(posedge clk) begin
-    map_seq_reg <= desc_reg[ENTRY_STAGE][D_SEQ+:SEQ_W];
-    map_recip_reg <= use_previous ? trk_rd_entry[J_PREV_RECIP+:RECIP_W] : trk_rd_entry[J_RECIP+:RECIP_W];
-    map_range_reg <= use_previous ? trk_rd_entry[J_PREV_RANGE+:RANGE_W] : trk_rd_entry[J_RANGE+:RANGE_W];
-    map_base_reg <= use_previous ? trk_rd_entry[J_PREV_BASE+:SLOT_W] : trk_rd_entry[J_BASE+:SLOT_W];
     info_reg[ENTRY_STAGE+1] <= {
       frame_older,
       frame_newer,
@@ -341,12 +265,16 @@ module bbk_slot_tracker #(
   wire [SLOT_W-1:0] map_slot;
 
   bbk_slot_map u_map (
-      .clk     (clk),
-      .in_seq  (map_seq_reg),
-      .in_recip(map_recip_reg),
-      .in_range(map_range_reg),
-      .in_base (map_base_reg),
-      .out_slot(map_slot)
+      .clk          (clk),
+      .in_seq       (desc_reg[ENTRY_STAGE][D_SEQ+:SEQ_W]),
+      .in_previous  (use_previous),
+      .in_recip     (trk_rd_entry[J_RECIP+:RECIP_W]),
+      .in_range     (trk_rd_entry[J_RANGE+:RANGE_W]),
+      .in_base      (trk_rd_entry[J_BASE+:SLOT_W]),
+      .in_prev_recip(trk_rd_entry[J_PREV_RECIP+:RECIP_W]),
+      .in_prev_range(trk_rd_entry[J_PREV_RANGE+:RANGE_W]),
+      .in_prev_base (trk_rd_entry[J_PREV_BASE+:SLOT_W]),
+      .out_slot     (map_slot)
   );
 
   // SLOT READ
@@ -356,15 +284,20 @@ module bbk_slot_tracker #(
   wire [SLOT_W-1:0] read_slot = (read_kind == OPK_CHECK) ? check_slot_reg[READ_STAGE] :
                                 (read_kind == OPK_DESC) ? map_slot : scan_slot;
 
+  reg [SLOT_W-1:0] compare_slot_reg;
   reg [SLOT_W-1:0] slot_reg;  // slot of the decision stage
+  reg compare_scan_reg;
   reg scan_reg;
 
   always @(posedge clk) begin
-    slot_reg <= read_slot;
+    compare_slot_reg <= read_slot;
+    slot_reg <= compare_slot_reg;
     if (rst) begin
+      compare_scan_reg <= 1'b0;
       scan_reg <= 1'b0;
     end else begin
-      scan_reg <= read_scan;
+      compare_scan_reg <= read_scan;
+      scan_reg <= compare_scan_reg;
     end
   end
 
@@ -372,6 +305,9 @@ module bbk_slot_tracker #(
   reg wr_valid_reg;
   reg [SLOT_W-1:0] wr_slot_reg;
   reg [SLOT_STATE_W-1:0] wr_state_reg;
+  reg wr_started_reg;
+  reg wr_from_acc_reg;
+  reg wr_from_frame_reg;
   reg fwd_valid_reg;
   reg [SLOT_W-1:0] fwd_slot_reg;
   reg [SLOT_STATE_W-1:0] fwd_state_reg;
@@ -390,24 +326,73 @@ module bbk_slot_tracker #(
       .rd_data(ram_state)
   );
 
-  // PER-SLOT FLAGS
-  reg [SLOTS-1:0] valid_reg;
-  reg [SLOTS-1:0] ready_reg;
-  reg [SLOTS-1:0] held_copy_reg;
-  reg [SLOTS-1:0] error_reg;
-  reg [SLOTS-1:0] sat_reg;
-
-  // DECISION INPUTS
-  // The write stage holds the previous decision and the forward register the
-  // one before it, whose RAM write coincided with this slot's read.
-  wire [SLOT_IDX_W-1:0] slot_index = slot_reg[SLOT_IDX_W-1:0];
-  wire [SLOT_STATE_W-1:0] slot_state = (wr_valid_reg && wr_slot_reg == slot_reg) ? wr_state_reg :
-                                       (fwd_valid_reg && fwd_slot_reg == slot_reg) ? fwd_state_reg : ram_state;
-  wire slot_valid = valid_reg[slot_index];
-  wire slot_ready = ready_reg[slot_index];
-
-  wire [OPK_W-1:0] kind = kind_reg[DECIDE_STAGE];
+  // COMPARE STAGE
+  // The write register holds the decision two ahead of this one and the
+  // forward register the one three ahead, whose RAM write coincided with this
+  // slot's read. The decision one ahead is still being made, so its effect is
+  // picked at the decision stage from compares against what it can write.
+  wire [SLOT_STATE_W-1:0] base_state = (wr_valid_reg && wr_slot_reg == compare_slot_reg) ? wr_state_reg :
+                                       (fwd_valid_reg && fwd_slot_reg == compare_slot_reg) ? fwd_state_reg :
+                                       ram_state;
+  wire prev_hit = wr_valid_reg & (wr_slot_reg == slot_reg);
+  reg [SLOT_STATE_W-1:0] base_state_reg;
+  wire [SLOT_STATE_W-1:0] slot_state = prev_hit ? wr_state_reg : base_state_reg;
+  wire [JOB_W-1:0] compare_job = desc_reg[COMPARE_STAGE][D_TAG+:JOB_W];
+  wire [EPOCH_W-1:0] compare_epoch = desc_reg[COMPARE_STAGE][D_EPOCH+:EPOCH_W];
+  wire [SEQ_W-1:0] compare_seq = desc_reg[COMPARE_STAGE][D_SEQ+:SEQ_W];
   wire [DESC_W-1:0] desc = desc_reg[DECIDE_STAGE];
+  wire [MATCH_W-1:0] slot_match;
+
+  always @(posedge clk) begin
+    base_state_reg <= base_state;
+  end
+
+  bbk_slot_compare u_compare (
+      .clk            (clk),
+      .frame_job      (compare_job),
+      .frame_epoch    (compare_epoch),
+      .frame_seq      (compare_seq),
+      .base_state     (base_state),
+      .prev_state     (slot_state),
+      .prev_job       (desc[D_TAG+:JOB_W]),
+      .prev_epoch     (desc[D_EPOCH+:EPOCH_W]),
+      .prev_seq       (desc[D_SEQ+:SEQ_W]),
+      .prev_hit       (prev_hit),
+      .prev_started   (wr_started_reg),
+      .prev_from_acc  (wr_from_acc_reg),
+      .prev_from_frame(wr_from_frame_reg),
+      .match          (slot_match)
+  );
+
+  // AGING
+  wire base_aged;
+  wire prev_aged;
+  reg base_aged_reg;
+  reg prev_aged_reg;
+
+  bbk_slot_age #(
+      .JOBS (JOBS),
+      .SLOTS(SLOTS)
+  ) u_age (
+      .clk        (clk),
+      .rst        (rst),
+      .scan_take  (read_scan),
+      .scan_slot  (scan_slot),
+      .base_state (base_state),
+      .prev_state (slot_state),
+      .job_timeout(job_timeout),
+      .now_unit   (now_unit),
+      .base_aged  (base_aged),
+      .prev_aged  (prev_aged)
+  );
+
+  always @(posedge clk) begin
+    base_aged_reg <= base_aged;
+    prev_aged_reg <= prev_aged;
+  end
+
+  // DECISION STAGE
+  wire [OPK_W-1:0] kind = kind_reg[DECIDE_STAGE];
   wire [INFO_W-1:0] info = info_reg[DECIDE_STAGE];
   wire [PORT_W-1:0] port = port_reg[DECIDE_STAGE];
   wire is_desc = (kind == OPK_DESC);
@@ -415,6 +400,10 @@ module bbk_slot_tracker #(
   wire is_check = (kind == OPK_CHECK);
   wire [TAG_W-1:0] tag = desc[D_TAG+:TAG_W];
   wire [JOB_W-1:0] job = tag[JOB_W-1:0];
+  wire slot_valid;
+  wire slot_ready;
+  wire slot_error;
+  wire slot_sat;
 
   // DECISION TABLE
   wire [ROW_W-1:0] row_unused;  // observed by the bound checker
@@ -462,6 +451,7 @@ module bbk_slot_tracker #(
       .slot_valid     (slot_valid),
       .slot_ready     (slot_ready),
       .slot_state     (slot_state),
+      .slot_match     (slot_match),
       .now_unit       (now_unit),
       .row            (row_unused),
       .next_state     (decide_state),
@@ -484,34 +474,17 @@ module bbk_slot_tracker #(
       .pe_valid       (decide_pe)
   );
 
-  // AGING
-  wire expired;
-
-  bbk_slot_age #(
-      .JOBS (JOBS),
-      .SLOTS(SLOTS)
-  ) u_age (
-      .clk        (clk),
-      .rst        (rst),
-      .scan_take  (read_scan),
-      .scan_slot  (scan_slot),
-      .slot_valid (slot_valid),
-      .slot_state (slot_state),
-      .job_timeout(job_timeout),
-      .now_unit   (now_unit),
-      .expired    (expired)
-  );
-
-  wire timeout_hit = scan_reg & expired;
+  // A round that the previous decision started is new, so it has not aged.
+  wire aged = prev_hit ? (prev_aged_reg & ~wr_started_reg) : base_aged_reg;
+  wire timeout_hit = scan_reg & slot_valid & slot_state[S_A_OPEN] & ~slot_state[S_A_REPORTED] & aged;
 
   // BUILD-START CHECK
-  wire check_ok = slot_valid & slot_ready & (slot_state[S_JOB+:JOB_W] == job) &
-                  (slot_state[S_H_STATE+:2] != HELD_NONE) &
-                  (slot_state[S_H_EPOCH+:EPOCH_W] == desc[D_EPOCH+:EPOCH_W]) &
-                  (slot_state[S_H_SEQ+:SEQ_W] == desc[D_SEQ+:SEQ_W]);
+  wire check_ok = slot_valid & slot_ready & slot_match[M_OWN] & (slot_state[S_H_STATE+:2] != HELD_NONE) &
+                  slot_match[M_HELD_EPOCH] & slot_match[M_HELD_SEQ];
 
   // STATE WRITE-BACK
-  wire state_write = (is_desc & decide_write) | timeout_hit;
+  wire desc_write = is_desc & decide_write;
+  wire state_write = desc_write | timeout_hit;
   reg [SLOT_STATE_W-1:0] next_state;
 
   always @* begin
@@ -529,14 +502,18 @@ module bbk_slot_tracker #(
       wr_valid_reg  <= state_write;
       fwd_valid_reg <= wr_valid_reg;
     end
-    wr_slot_reg   <= slot_reg;
-    wr_state_reg  <= next_state;
-    fwd_slot_reg  <= wr_slot_reg;
+    wr_slot_reg <= slot_reg;
+    wr_state_reg <= next_state;
+    wr_started_reg <= desc_write & decide_set_valid;
+    wr_from_acc_reg <= desc_write & work_complete & (work_kind == WORK_ADD);
+    wr_from_frame_reg <= desc_write & work_complete & decide_set_valid;
+    fwd_slot_reg <= wr_slot_reg;
     fwd_state_reg <= wr_state_reg;
   end
 
-  // RANGE CLEAR
+  // SLOT FLAGS
   wire [SLOTS-1:0] clr_mask;
+  wire [SLOTS-1:0] valid_reg;  // observed by the bound checker and the proof
 
   bbk_slot_clear #(
       .SLOTS(SLOTS)
@@ -550,39 +527,25 @@ module bbk_slot_tracker #(
       .clr_done (clr_done)
   );
 
-  // SLOT FLAG UPDATES
-  // A round done sets result-ready only for the copy that is held, so a late
-  // done of an older round never marks a newer one. A decision in the same
-  // cycle wins.
-  wire [SLOT_IDX_W-1:0] done_index = done_data[R_SLOT+:SLOT_IDX_W];
-  wire done_match = done_valid & (held_copy_reg[done_index] == done_data[R_COPY]);
-  wire decide_flags = is_desc & decide_write;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      valid_reg <= {SLOTS{1'b0}};
-      ready_reg <= {SLOTS{1'b0}};
-    end else begin
-      valid_reg <= (valid_reg | ((is_desc & decide_set_valid) ? ({{(SLOTS - 1) {1'b0}}, 1'b1} << slot_index) :
-                                                                {SLOTS{1'b0}})) & ~clr_mask;
-      if (done_match) begin
-        ready_reg[done_index] <= 1'b1;
-      end
-      if (decide_flags && decide_clear_ready) begin
-        ready_reg[slot_index] <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (done_match) begin
-      error_reg[done_index] <= done_data[R_ERROR];
-      sat_reg[done_index]   <= done_data[R_SAT];
-    end
-    if (decide_flags) begin
-      held_copy_reg[slot_index] <= decide_state[S_H_COPY];
-    end
-  end
+  bbk_slot_flags #(
+      .SLOTS(SLOTS)
+  ) u_flags (
+      .clk         (clk),
+      .rst         (rst),
+      .slot        (slot_reg[SLOT_IDX_W-1:0]),
+      .slot_valid  (slot_valid),
+      .slot_ready  (slot_ready),
+      .slot_error  (slot_error),
+      .slot_sat    (slot_sat),
+      .decide_write(desc_write),
+      .set_valid   (decide_set_valid),
+      .clear_ready (decide_clear_ready),
+      .held_copy   (decide_state[S_H_COPY]),
+      .done_valid  (done_valid),
+      .done_data   (done_data),
+      .clr_mask    (clr_mask),
+      .valid       (valid_reg)
+  );
 
   // WORK ITEM
   reg [WORK_ITEM_W-1:0] work;
@@ -634,8 +597,6 @@ module bbk_slot_tracker #(
   end
 
   // REGISTERED OUTPUTS
-  reg push_valid_reg;
-  reg [OUT_W-1:0] push_data_reg;
   reg reply_valid_reg;
   reg [REPLY_W-1:0] reply_data_reg;
   reg stat_valid_reg;
@@ -653,25 +614,20 @@ module bbk_slot_tracker #(
   reg [PORTS*2-1:0] chk_flags_reg;
   reg [PORTS-1:0] chk_partial_reg;
 
-  wire counted = is_desc & ({1'b0, tag} < JOB_LIMIT);
-
   always @(posedge clk) begin
     if (rst) begin
-      push_valid_reg <= 1'b0;
       reply_valid_reg <= 1'b0;
       stat_valid_reg <= 1'b0;
       timeout_valid_reg <= 1'b0;
       pe_valid_reg <= 1'b0;
       chk_resp_reg <= {PORTS{1'b0}};
     end else begin
-      push_valid_reg <= is_desc | is_close;
       reply_valid_reg <= is_desc & reply_valid;
       stat_valid_reg <= is_desc & stat_valid;
       timeout_valid_reg <= timeout_hit;
       pe_valid_reg <= is_desc & decide_pe;
       chk_resp_reg <= is_check ? ({{(PORTS - 1) {1'b0}}, 1'b1} << port) : {PORTS{1'b0}};
     end
-    push_data_reg <= {is_close, counted, job, work};
     reply_data_reg <= reply;
     stat_job_reg <= job;
     stat_kind_reg <= stat_kind;
@@ -681,7 +637,7 @@ module bbk_slot_tracker #(
     pe_epoch_reg <= desc[D_EPOCH+:EPOCH_W];
     chk_ok_reg <= {PORTS{check_ok}};
     chk_copy_reg <= {PORTS{slot_state[S_H_COPY]}};
-    chk_flags_reg <= {PORTS{sat_reg[slot_index], error_reg[slot_index]}};
+    chk_flags_reg <= {PORTS{slot_sat, slot_error}};
     chk_partial_reg <= {PORTS{slot_state[S_H_STATE+:2] == HELD_PARTIAL}};
   end
 
@@ -703,67 +659,29 @@ module bbk_slot_tracker #(
   assign chk_partial = chk_partial_reg;
 
   // OUTPUT QUEUE
-  // The queue adds the cycle that keeps a work item two cycles behind the
-  // answer of any check decided before it.
-  wire [OUT_COUNT_W-1:0] out_count_unused;
-  wire push_ready_unused;  // credits keep the queue from filling
+  wire push_valid = is_desc | is_close;  // observed by the bound checker
 
-  bbk_fifo #(
-      .WIDTH  (OUT_W),
-      .DEPTH  (OUT_DEPTH),
-      .COUNT_W(OUT_COUNT_W)
+  bbk_slot_out #(
+      .JOBS(JOBS)
   ) u_out (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(push_valid_reg),
-      .s_ready(push_ready_unused),
-      .s_data (push_data_reg),
-      .m_valid(out_valid),
-      .m_ready(out_data[O_CLOSE] ? m_close_ready : m_work_ready),
-      .m_data (out_data),
-      .count  (out_count_unused)
+      .clk           (clk),
+      .rst           (rst),
+      .in_take       (accept_desc | accept_close),
+      .in_counted    (accept_desc & ({1'b0, in_tag} < JOB_LIMIT)),
+      .in_job        (in_tag[JOB_W-1:0]),
+      .credit_ok     (credit_ok),
+      .push_valid    (push_valid),
+      .push_close    (is_close),
+      .push_counted  (is_desc & ({1'b0, tag} < JOB_LIMIT)),
+      .push_job      (job),
+      .push_work     (work),
+      .m_work_valid  (m_work_valid),
+      .m_work_ready  (m_work_ready),
+      .m_work_data   (m_work_data),
+      .m_close_valid (m_close_valid),
+      .m_close_ready (m_close_ready),
+      .m_close_window(m_close_window),
+      .job_busy      (job_busy)
   );
-
-  assign m_work_valid = out_valid & ~out_data[O_CLOSE];
-  assign m_work_data = out_data[O_WORK+:WORK_ITEM_W];
-  assign m_close_valid = out_valid & out_data[O_CLOSE];
-  assign m_close_window = out_data[O_WORK+:WINDOW_W];
-  assign out_pop = out_valid & (out_data[O_CLOSE] ? m_close_ready : m_work_ready);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      credit_reg <= {OUT_COUNT_W{1'b0}};
-    end else begin
-      credit_reg <= credit_reg + {{(OUT_COUNT_W - 1) {1'b0}}, accept_desc | accept_close} -
-                    {{(OUT_COUNT_W - 1) {1'b0}}, out_pop};
-    end
-  end
-
-  // JOBS WITH DESCRIPTORS INSIDE
-  wire in_counted = accept_desc & ({1'b0, in_tag} < JOB_LIMIT);
-  wire out_counted = out_pop & out_data[O_COUNTED];
-  wire [JOB_W-1:0] out_job = out_data[O_JOB+:JOB_W];
-  reg [OUT_COUNT_W-1:0] busy_count_reg[0:JOBS-1];
-  reg [JOBS-1:0] busy;
-
-  always @(posedge clk) begin
-    for (job_number = 0; job_number < JOBS; job_number = job_number + 1) begin
-      if (rst) begin
-        busy_count_reg[job_number] <= {OUT_COUNT_W{1'b0}};
-      end else begin
-        busy_count_reg[job_number] <= busy_count_reg[job_number] +
-            {{(OUT_COUNT_W - 1) {1'b0}}, in_counted && (in_tag[JOB_W-1:0] == job_number[JOB_W-1:0])} -
-            {{(OUT_COUNT_W - 1) {1'b0}}, out_counted && (out_job == job_number[JOB_W-1:0])};
-      end
-    end
-  end
-
-  always @* begin
-    for (busy_job = 0; busy_job < JOBS; busy_job = busy_job + 1) begin
-      busy[busy_job] = (busy_count_reg[busy_job] != {OUT_COUNT_W{1'b0}});
-    end
-  end
-
-  assign job_busy = busy;
 
 endmodule

@@ -9,7 +9,7 @@ module bbk_tracker_formal (
   localparam PORTS = 1;
   localparam JOBS = 2;
   localparam SLOTS = 2;
-  localparam DECIDE_STAGE = 8;
+  localparam DECIDE_STAGE = 7;
   localparam ENTRY_DELAY = DECIDE_STAGE - JT_RD_LATENCY;
 
   // RESET IN THE FIRST CYCLE
@@ -199,7 +199,7 @@ module bbk_tracker_formal (
   );
 
   // DECISION OBSERVED AT THE DECIDE STAGE
-  // The entry of the decision is the one read six cycles earlier.
+  // The entry of the decision is the one read five cycles earlier.
   reg [JOB_ENTRY_W-1:0] entry_delay_reg[1:ENTRY_DELAY];
   integer i;
 

@@ -323,6 +323,10 @@ module tb_accumulator #(
   int held_copy[SLOTS];
   int held_seq[SLOTS];
   int copy_gen[SLOTS][2];
+  // Like the tracker, overwrite only a held round whose round done is in, and
+  // start no round in a slot whose overwrite is still outstanding.
+  bit held_ready[SLOTS];
+  bit overwrite_wait[SLOTS];
   bit discard_job[JOBS];
 
   // Decides a frame to a slot the way the tracker would; returns 0 if the buffer is full.
@@ -353,6 +357,8 @@ module tb_accumulator #(
       it.kind = WORK_FREE;
     end else if (overwrite) begin
       it.kind = WORK_OVERWRITE;
+      held_ready[slot] = 0;
+      overwrite_wait[slot] = 1;
       it.copy = held_copy[slot];
       it.seq = held_seq[slot];
       it.complete = 1;
@@ -377,6 +383,7 @@ module tb_accumulator #(
     end
     if (it.complete && !overwrite && !free_only) begin
       held_valid[slot] = 1;
+      held_ready[slot] = 0;
       held_copy[slot] = it.copy;
       held_seq[slot] = it.seq;
     end
@@ -821,6 +828,10 @@ module tb_accumulator #(
                                 m_done_data[R_SLOT+:SLOT_W], m_done_data[R_COPY], m_done_data[R_SEQ+:SEQ_W]));
         if (i >= 0) begin
           automatic done_t d = expect_q[i];
+          if (held_valid[d.slot] && held_copy[d.slot] == d.copy && held_seq[d.slot] == d.seq) begin
+            held_ready[d.slot] = 1;
+            overwrite_wait[d.slot] = 0;
+          end
           expect_q.delete(i);
           done_cycle_of_slot[d.slot] = cyc;
           check(m_done_data[R_JOB+:JOB_W] == d.job, "round done job");
@@ -938,7 +949,9 @@ module tb_accumulator #(
           automatic int slot = $urandom_range(0, hot_slots - 1);
           automatic int dice = $urandom_range(0, 99);
           if (dice < 5) void'(new_frame(p, slot, 1, 1, 0));
-          else if (dice < 8 && !round_open[slot] && held_valid[slot]) void'(new_frame(p, slot, 1, 0, 1));
+          else if (dice < 8 && !round_open[slot] && held_valid[slot] && held_ready[slot])
+            void'(new_frame(p, slot, 1, 0, 1));
+          else if (overwrite_wait[slot]) void'(new_frame(p, slot, 1, 1, 0));
           else void'(new_frame(p, slot, $urandom_range(1, 5), 0, 0));
         end
       end

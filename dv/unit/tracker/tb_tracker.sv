@@ -11,7 +11,8 @@ module tb_tracker;
 
   // Decisions are taken DECIDE_DELAY cycles after acceptance and their pulses
   // are seen one cycle later. Check answers confirm the figure.
-  localparam DECIDE_DELAY = 8;
+  localparam DECIDE_DELAY = 7;
+  localparam TRACKER_CYCLES = 8;  // acceptance to the earliest work item
   localparam UNIT_CYCLES = 32;  // time unit of this testbench
   localparam WATCHDOG_CYCLES = 1000000;
   localparam REPORT_LIMIT = 30;
@@ -371,6 +372,8 @@ module tb_tracker;
     o.item[W_EPOCH+:EPOCH_W] = f_epoch;
     o.item[W_SEQ+:SEQ_W] = f_seq;
     o.item[W_OUT_PORT+:PORT_W] = j.out_port;
+    o.item[W_ERROR] = flags[FLAG_ERROR];
+    o.item[W_SAT] = flags[FLAG_SAT];
 
     if (flags[FLAG_NACK]) begin
       o.row = 1;
@@ -511,12 +514,15 @@ module tb_tracker;
     bit close;
     logic [WORK_ITEM_W-1:0] item;
     int after_check;  // cycle of the last earlier check answer
+    int accepted;  // cycle the descriptor or close marker was taken
     int busy_job;  // job whose busy count the item holds, or -1
   } expected_work_t;
 
   int busy_count[JOBS];
 
   expected_work_t work_q[$];
+  int tracker_least = 1 << 30;  // least cycles from acceptance to a work item
+  int overwrite_flags_seen = 0;  // overwrites whose frame has ERROR or SAT
 
   typedef struct {
     int due;
@@ -805,6 +811,7 @@ module tb_tracker;
         w.item = '0;
         w.item[WINDOW_W-1:0] = op.data[D_WINDOW+:WINDOW_W];
         w.after_check = last_check_answer;
+        w.accepted = op.accepted;
         work_q.push_back(w);
         `EXPECT("idle pulses beside a close", {m_reply_valid, m_stat_valid, pe_valid}, 3'b000)
       end else begin
@@ -821,7 +828,10 @@ module tb_tracker;
           w.busy_job = (op.data[D_TAG+:TAG_W] < JOBS) ? int'(op.data[D_TAG+:JOB_W]) : -1;
           w.item = o.item;
           w.after_check = last_check_answer;
+          w.accepted = op.accepted;
           work_q.push_back(w);
+          if (o.item[W_KIND+:WORK_W] == WORK_OVERWRITE && (o.item[W_ERROR] || o.item[W_SAT]))
+            overwrite_flags_seen++;
           `EXPECT($sformatf("reply valid (row %0d)", o.row), m_reply_valid, o.reply);
           if (o.reply && m_reply_valid) begin
             `EXPECT($sformatf("reply (row %0d)", o.row), m_reply_data, o.reply_data);
@@ -881,6 +891,9 @@ module tb_tracker;
         if (w.busy_job >= 0) busy_count[w.busy_job]--;
         if (cycle < w.after_check + 2)
           fail("work item within two cycles of an earlier check answer");
+        if (cycle - w.accepted < TRACKER_CYCLES)
+          fail($sformatf("work item %0d cycles after its acceptance", cycle - w.accepted));
+        if (cycle - w.accepted < tracker_least) tracker_least = cycle - w.accepted;
         if (w.close) begin
           `EXPECT("close marker", {m_close_valid, m_close_window}, {1'b1, w.item[WINDOW_W-1:0]});
         end else if (!m_work_valid) begin
@@ -1316,7 +1329,7 @@ module tb_tracker;
              BBK_TYPE_FIX32,
              jobs[10+j].op,
              jobs[10+j].count,
-             8'(1 << FLAG_RESULT)
+             8'(1 << FLAG_RESULT) | 8'($urandom_range(0, 3) << FLAG_ERROR)
              ), $urandom_range(0, 1));
         1:
         send(make_desc(
@@ -1484,6 +1497,10 @@ module tb_tracker;
         cycle, decisions, completions_seen, replays_seen, nacks_seen, checks_ok_seen,
         timeouts_seen);
     for (int r = 0; r <= 12; r++) $display("row %0d: %0d", r, rows_seen[r]);
+    $display("tracker latency: %0d cycles from acceptance to the work item at the least", tracker_least);
+    if (tracker_least != TRACKER_CYCLES) fail($sformatf("least tracker latency %0d", tracker_least));
+    if (overwrite_flags_seen == 0) fail("no overwrite carried frame flags");
+    else $display("%0d overwrites carried ERROR or SAT from their frame", overwrite_flags_seen);
     for (int r = 1; r <= 12; r++)
     if (rows_seen[r] == 0) fail($sformatf("row %0d never decided", r));
     $display("%0d passed, %0d failed", passed, failed);

@@ -1,0 +1,128 @@
+// Frame against slot state compares, a cycle ahead of the decision.
+module bbk_slot_compare (
+    clk,
+    frame_job,
+    frame_epoch,
+    frame_seq,
+    base_state,
+    prev_state,
+    prev_job,
+    prev_epoch,
+    prev_seq,
+    prev_hit,
+    prev_started,
+    prev_from_acc,
+    prev_from_frame,
+    match
+);
+
+  `include "bbk_defs.vh"
+  `include "bbk_slot_state.vh"
+
+  input wire clk;
+
+  // COMPARE STAGE
+  input wire [JOB_W-1:0] frame_job;
+  input wire [EPOCH_W-1:0] frame_epoch;
+  input wire [SEQ_W-1:0] frame_seq;
+  input wire [SLOT_STATE_W-1:0] base_state;  // state without the decision now under way
+  input wire [SLOT_STATE_W-1:0] prev_state;  // input state of the decision now under way
+  input wire [JOB_W-1:0] prev_job;  // frame of the decision now under way
+  input wire [EPOCH_W-1:0] prev_epoch;
+  input wire [SEQ_W-1:0] prev_seq;
+
+  // DECISION STAGE
+  input wire prev_hit;  // the previous decision wrote this slot
+  input wire prev_started;  // it started a round with its frame
+  input wire prev_from_acc;  // it completed the accumulating round
+  input wire prev_from_frame;  // it completed a round its frame started
+  output wire [MATCH_W-1:0] match;
+
+  // Serial order: a is newer than b when (a - b) mod 2^n is 1 to 2^(n-1) - 1.
+  function automatic newer_seq;
+    input [SEQ_W-1:0] a;
+    input [SEQ_W-1:0] b;
+    reg [SEQ_W-1:0] diff;
+    begin
+      diff = a - b;
+      newer_seq = ~diff[SEQ_W-1] & (|diff);
+    end
+  endfunction
+
+  function automatic [MATCH_W-1:0] state_match;
+    input [JOB_W-1:0] owner;
+    input [EPOCH_W-1:0] acc_epoch;
+    input [SEQ_W-1:0] acc_seq;
+    input [EPOCH_W-1:0] held_epoch;
+    input [SEQ_W-1:0] held_seq;
+    input [JOB_W-1:0] job;
+    input [EPOCH_W-1:0] epoch;
+    input [SEQ_W-1:0] seq;
+    begin
+      state_match[M_OWN] = (owner == job);
+      state_match[M_ACC_EPOCH] = (acc_epoch == epoch);
+      state_match[M_ACC_SEQ] = (acc_seq == seq);
+      state_match[M_ACC_NEWER] = newer_seq(seq, acc_seq);
+      state_match[M_HELD_EPOCH] = (held_epoch == epoch);
+      state_match[M_HELD_SEQ] = (held_seq == seq);
+      state_match[M_HELD_OLDER] = newer_seq(held_seq, seq);
+    end
+  endfunction
+
+  wire [MATCH_W-1:0] base_fields = state_match(
+      base_state[S_JOB+:JOB_W],
+      base_state[S_A_EPOCH+:EPOCH_W],
+      base_state[S_A_SEQ+:SEQ_W],
+      base_state[S_H_EPOCH+:EPOCH_W],
+      base_state[S_H_SEQ+:SEQ_W],
+      frame_job,
+      frame_epoch,
+      frame_seq
+  );
+  wire [MATCH_W-1:0] prev_fields = state_match(
+      prev_state[S_JOB+:JOB_W],
+      prev_state[S_A_EPOCH+:EPOCH_W],
+      prev_state[S_A_SEQ+:SEQ_W],
+      prev_state[S_H_EPOCH+:EPOCH_W],
+      prev_state[S_H_SEQ+:SEQ_W],
+      frame_job,
+      frame_epoch,
+      frame_seq
+  );
+
+  // the rest of the state word is not compared
+  wire unused_fields = &{1'b0, base_state, prev_state};
+
+  // COMPARES
+  // The previous decision can write only three kinds of value into the fields
+  // compared here: its input state's own fields, its accumulating round moved
+  // to the held round, and its frame. Each is compared now and picked below.
+  reg [MATCH_W-1:0] base_reg;
+  reg [MATCH_W-1:0] prev_reg;
+  reg [MATCH_W-1:M_HELD_EPOCH] acc_reg;  // accumulating round of the previous input as a held round
+  reg [MATCH_W-1:0] frame_reg;  // the previous frame as both rounds
+
+  always @(posedge clk) begin
+    base_reg <= base_fields;
+    prev_reg <= prev_fields;
+    acc_reg[M_HELD_EPOCH] <= prev_fields[M_ACC_EPOCH];
+    acc_reg[M_HELD_SEQ] <= prev_fields[M_ACC_SEQ];
+    acc_reg[M_HELD_OLDER] <= newer_seq(prev_state[S_A_SEQ+:SEQ_W], frame_seq);
+    frame_reg[M_OWN] <= (prev_job == frame_job);
+    frame_reg[M_ACC_EPOCH] <= (prev_epoch == frame_epoch);
+    frame_reg[M_ACC_SEQ] <= (prev_seq == frame_seq);
+    frame_reg[M_ACC_NEWER] <= newer_seq(frame_seq, prev_seq);
+    frame_reg[M_HELD_EPOCH] <= (prev_epoch == frame_epoch);
+    frame_reg[M_HELD_SEQ] <= (prev_seq == frame_seq);
+    frame_reg[M_HELD_OLDER] <= newer_seq(prev_seq, frame_seq);
+  end
+
+  // PICK
+  wire [M_HELD_EPOCH-1:0] acc_part = prev_started ? frame_reg[M_HELD_EPOCH-1:0] : prev_reg[M_HELD_EPOCH-1:0];
+  wire [MATCH_W-1:M_HELD_EPOCH] held_part = prev_from_acc ? acc_reg[MATCH_W-1:M_HELD_EPOCH] :
+                                            prev_from_frame ? frame_reg[MATCH_W-1:M_HELD_EPOCH] :
+                                            prev_reg[MATCH_W-1:M_HELD_EPOCH];
+
+  assign match = prev_hit ? {held_part, acc_part} : base_reg;
+
+endmodule
