@@ -94,6 +94,39 @@ Beats of a frame are consecutive in its port's 64-beat circular buffer from
 good, so the consumer frees each port's frames in the order that port's
 descriptors left the merge.
 
+The descriptor of every frame reaches ``m_desc`` three cycles after its
+``tlast`` was accepted when the tracker is ready, whatever the encapsulation and
+length. We measured this in the ingress testbench, which takes every descriptor
+no earlier, and the bound checker holds each queue push to exactly two cycles
+after ``tlast``. The parser gets there as follows:
+
+- Beat 0 is decoded in the cycle after it is accepted: format, header fields,
+  the header checks and the IPv4 header sum (as two carry-save words) are
+  registered then. Sizes that only a frame of two or more beats needs follow a
+  cycle later.
+- Every beat is reduced to four 16-bit words by a carry-save tree in ones'
+  complement arithmetic, so the carry out of bit 15 wraps into bit 0 and no
+  word grows. Beat 0 adds from the pseudo header's addresses on, together with
+  the UDP length a second time and the protocol. The frame sum is kept as two
+  words.
+- In the cycle after that, the last beat's four words and the frame sum are
+  compressed to two words. A checksum is correct when these two add to a
+  multiple of ``2^16 - 1``, which needs no carry chain: the words are
+  complements, or both are all ones, or both are zero. The length checks use a
+  carry-free test of ``a + b == k``. The verdict and the descriptor are pushed
+  into the port's queue in the same cycle.
+- The beats a frame writes to the payload buffer follow from the beat count,
+  the last beat's bytes and the frame's write limit, so ``D_NBEATS`` and
+  ``D_ADDR`` are known at the verdict although the tail is written a cycle
+  later.
+
+The merge keeps a queue with one entry for each cycle in which any port pushed
+a descriptor, holding the ports that pushed. Because every push follows its
+``tlast`` by the same two cycles, the head entry names the oldest frames, and
+its lowest port not yet taken is the next descriptor. ``m_desc`` is driven
+straight from that port's queue head, so the merge adds no register and no
+compare of stamps.
+
 Job table
 ~~~~~~~~~
 
@@ -134,6 +167,36 @@ specification, and writes the slot state back, with back-to-back decisions on
 one slot forwarded. The slot is ``base + (seq mod range)``, computed as
 ``q = (seq * recip) >> 32`` with ``recip = floor(2^32 / range)`` (``J_RECIP``),
 ``r = seq - q * range``, and one subtraction of ``range`` when ``r >= range``.
+
+A work item leaves eight cycles after its descriptor was accepted, which we
+measured in the tracker testbench. The stages are:
+
+============ ================================================================
+Stage        Work
+============ ================================================================
+0 to 2       job table read (``JT_RD_LATENCY``)
+2            ``seq * recip`` partial products for both the current and the
+             previous mapping, while the epoch compare picks one
+3            sum of the picked partial products, quotient estimate
+4            ``base + r`` and ``base + r - range`` and the sign of
+             ``r - range``, three sums of products side by side, pick the slot
+5            slot state read
+6            compares of the frame with the slot state
+7            decision, written into the output queue
+============ ================================================================
+
+The 32-bit serial compares do not fit in the decision's loop with the state
+written back one cycle before, so they run a stage ahead. The compare stage
+forwards the states written two and three decisions earlier over the RAM word.
+The decision just ahead is still being made at that point, so the stage also
+compares the frame with that decision's input state, with its accumulating
+round taken as a held round, and with its frame. The decision stage picks among
+these by what the decision ahead wrote (a new round, a completed round, or
+neither), so its loop holds only a few multiplexers and the decision table.
+Aging is tested the same way.
+
+The cycle after a check takes no descriptor or close marker, which keeps the
+two-cycle spacing below now that the output queue adds no cycle.
 
 ============================ ===== ============================ ==========================================================
 Signal                       Dir   Width                        Meaning
@@ -181,6 +244,9 @@ a successful check leaves ``m_work`` at least two cycles after ``chk_resp_valid`
 and the builder raises its pin in the cycle after ``chk_resp_valid``, so a first
 write or overwrite into the checked copy always sees the pin.
 
+Work items carry the frame's ``ERROR`` and ``SAT`` flags (``W_ERROR``,
+``W_SAT``), which only an overwrite uses.
+
 Accumulator
 ~~~~~~~~~~~
 
@@ -219,6 +285,15 @@ Signal                       Dir   Width                        Meaning
 ``ecc_uncorrectable``        out   3                            lines read with an uncorrectable word this cycle
 ``job_busy``                 out   ``JOBS``                     the job has groups waiting or in flight
 ============================ ===== ============================ ==========================================================
+
+The round flags of a copy restart at the first line write of each round. An
+overwrite's round restarts them from the ``W_ERROR`` and ``W_SAT`` of its work
+item, which are kept for the copy from acceptance until then, and a first
+group's work item clears them. This relies on the tracker issuing an overwrite
+only after the round done of the round it overwrites (row 2 needs
+result-ready), so no older round of the copy is still to start, and on no
+first group of the copy being accepted before the overwrite starts, which the
+members' rules of the Decision table ensure.
 
 ``m_done`` of a reserved round follows its last ``dl_valid`` and carries the
 same ``R_CTX``. A round that reserved no context is queued by the egress of its

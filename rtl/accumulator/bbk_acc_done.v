@@ -176,8 +176,7 @@ module bbk_acc_done #(
     if (rst) begin
       rec_valid_reg <= {RECORDS{1'b0}};
     end else begin
-      rec_valid_reg <= (rec_valid_reg & ~emit) |
-          ({{(RECORDS - 1) {1'b0}}, alloc_valid} << alloc_index);
+      rec_valid_reg <= (rec_valid_reg & ~emit) | ({{(RECORDS - 1) {1'b0}}, alloc_valid} << alloc_index);
     end
   end
 

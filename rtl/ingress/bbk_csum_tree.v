@@ -14,12 +14,12 @@ module bbk_csum_tree #(
 
   // words left after a level of three-to-two compressors
   function integer words_after;
-    input integer level;
+    input integer levels;
     integer count;
     integer step;
     begin
       count = IN_WORDS;
-      for (step = 0; step < level; step = step + 1) begin
+      for (step = 0; step < levels; step = step + 1) begin
         if (count > OUT_WORDS) begin
           count = 2 * (count / 3) + count % 3;
         end
@@ -54,7 +54,7 @@ module bbk_csum_tree #(
             wire [15:0] b = prev[16*(3*group+1)+:16];
             wire [15:0] c = prev[16*(3*group+2)+:16];
             wire [15:0] carry = (a & b) | (a & c) | (b & c);
-            assign vec[16*(2*group)+:16] = a ^ b ^ c;
+            assign vec[16*(2*group)+:16]   = a ^ b ^ c;
             assign vec[16*(2*group+1)+:16] = {carry[14:0], carry[15]};
           end
           if (PREV % 3 != 0) begin : g_rest

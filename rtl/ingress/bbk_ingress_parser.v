@@ -292,7 +292,7 @@ module bbk_ingress_parser #(
   // beat, so both see the sizes of their own frame.
   assign cand_valid = c2_valid_reg;
   assign cand_write = c2_valid_reg & (c2_idx_reg < size_write_beats) & (~c2_tail_reg | c2_bytes_reg);
-  assign cand_data  = c2_data_reg;
+  assign cand_data = c2_data_reg;
 
   // BEAT CHECKSUM
   // Beat 0 adds from the pseudo header's addresses on, by format, together with
@@ -312,7 +312,7 @@ module bbk_ingress_parser #(
     tree_words[16*BEAT_WORDS+:16] = 16'd0;
     tree_words[16*BEAT_WORDS+16+:16] = 16'd0;
     if (first1_reg) begin
-      tree_words[16*BEAT_WORDS+:16] = tree_words[16*(UDP_LEN_WORD+(cur_vlan?2:0)+(cur_ipv6?10:0))+:16];
+      tree_words[16*BEAT_WORDS+:16] = tree_words[16*(UDP_LEN_WORD+(cur_vlan?2 : 0)+(cur_ipv6?10 : 0))+:16];
       tree_words[16*BEAT_WORDS+16+:16] = IP_UDP;
     end
   end
@@ -386,9 +386,11 @@ module bbk_ingress_parser #(
     known2_reg <= first1_reg ? dec_known : fmt_known_reg;
   end
 
+  wire keep_bad_frame = (first2_reg ? 1'b0 : keep_acc_reg) | keep_bad2_reg;
+
   // The frame sum is kept as two carry-save words, so the last beat needs only
   // a short compressor and a carry-free test for zero.
-  reg  [31:0] frame_sum_reg;
+  reg [31:0] frame_sum_reg;
   wire [95:0] sum_in = {first2_reg ? 32'd0 : frame_sum_reg, beat_sum2_reg};
   wire [31:0] frame_sum;
 
@@ -425,21 +427,26 @@ module bbk_ingress_parser #(
     input [SUM_W-1:0] k;
     reg [SUM_W-1:0] need;
     begin
-      need = {((a[SUM_W-2:0] & b[SUM_W-2:0]) | ((a[SUM_W-2:0] | b[SUM_W-2:0]) & ~k[SUM_W-2:0])), 1'b0};
+      need = {
+        ((a[SUM_W-2:0] & b[SUM_W-2:0]) | ((a[SUM_W-2:0] | b[SUM_W-2:0]) & ~k[SUM_W-2:0])), 1'b0
+      };
       sum_equals = ((a ^ b ^ k) == need);
     end
   endfunction
 
-  wire keep_bad_frame = (first2_reg ? 1'b0 : keep_acc_reg) | keep_bad2_reg;
   wire [6:0] vlan_bytes = vlan2_reg ? VLAN_BYTES : 7'd0;
   wire [6:0] ip_ofs = OFS_L3 + vlan_bytes + (ipv62_reg ? 7'd40 : 7'd0);
   wire [6:0] udp_ofs = OFS_UDP + vlan_bytes + (ipv62_reg ? IPV6_EXTRA : 7'd0);
   wire [6:0] pay_ofs = OFS_PAYLOAD + vlan_bytes + (ipv62_reg ? IPV6_EXTRA : 7'd0);
   wire [SUM_W-1:0] len_sum = {{(SUM_W - LEN_W) {1'b0}}, len2_reg};
 
-  wire len_bad = ~sum_equals({3'd0, hdr_ip_len}, {12'd0, ip_ofs}, len_sum) |
-      ~sum_equals({3'd0, hdr_udp_len}, {12'd0, udp_ofs}, len_sum) |
-      ~sum_equals({1'b0, hdr_count_bytes}, {12'd0, pay_ofs}, len_sum);
+  wire len_bad = ~sum_equals(
+      {3'd0, hdr_ip_len}, {12'd0, ip_ofs}, len_sum
+  ) | ~sum_equals(
+      {3'd0, hdr_udp_len}, {12'd0, udp_ofs}, len_sum
+  ) | ~sum_equals(
+      {1'b0, hdr_count_bytes}, {12'd0, pay_ofs}, len_sum
+  );
 
   // Beat 0 can never be oversize, and a later last beat comes after the sizes.
   wire [IDX_W-1:0] need_beats = hdr_parsed ? size_need_beats : MAX_BEATS;

@@ -27,7 +27,7 @@ module bbk_slot_admit #(
 );
 
   `include "bbk_defs.vh"
-  `include "bbk_slot_state.vh"
+  `include "bbk_slot_ops.vh"
 
   localparam [PORT_W-1:0] LAST_PORT = PORTS[PORT_W-1:0] - 1'b1;
 
@@ -93,7 +93,7 @@ module bbk_slot_admit #(
   // Checks go ahead of descriptors, because a build waits on its answer. The
   // cycle after a check takes no descriptor, so a work item decided after a
   // check leaves at least two cycles after its answer, when the pin is up.
-  reg check_last_reg;
+  reg  check_last_reg;
   wire accept_check = ~rst & chk_found;
   wire admit_open = ~rst & ~chk_found & ~check_last_reg & credit_ok;
   assign chk_ready = rst ? {PORTS{1'b0}} : chk_grant;

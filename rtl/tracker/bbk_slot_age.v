@@ -65,7 +65,11 @@ module bbk_slot_age #(
     end
   endfunction
 
-  assign base_aged = aged(base_state[S_JOB+:JOB_W], base_state[S_A_START+:UNIT_W], job_timeout, now_unit);
-  assign prev_aged = aged(prev_state[S_JOB+:JOB_W], prev_state[S_A_START+:UNIT_W], job_timeout, now_unit);
+  assign base_aged = aged(
+      base_state[S_JOB+:JOB_W], base_state[S_A_START+:UNIT_W], job_timeout, now_unit
+  );
+  assign prev_aged = aged(
+      prev_state[S_JOB+:JOB_W], prev_state[S_A_START+:UNIT_W], job_timeout, now_unit
+  );
 
 endmodule

@@ -18,6 +18,7 @@ module bbk_slot_compare (
 
   `include "bbk_defs.vh"
   `include "bbk_slot_state.vh"
+  `include "bbk_slot_match.vh"
 
   input wire clk;
 

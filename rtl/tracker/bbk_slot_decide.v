@@ -49,6 +49,7 @@ module bbk_slot_decide #(
 
   `include "bbk_defs.vh"
   `include "bbk_slot_state.vh"
+  `include "bbk_slot_match.vh"
 
   localparam ROW_W = 4;  // zero for a bad descriptor
   localparam [TAG_W:0] JOB_LIMIT = JOBS[TAG_W:0];

@@ -50,9 +50,9 @@ module bbk_slot_map (
   always @(posedge clk) begin : products
     integer m;
     for (m = 0; m < 2; m = m + 1) begin
-      pp_low_low_reg[m] <= in_seq[HALF_W-1:0] * recip[m][RLOW_W-1:0];
-      pp_high_low_reg[m] <= in_seq[SEQ_W-1:HALF_W] * recip[m][RLOW_W-1:0];
-      pp_low_high_reg[m] <= in_seq[HALF_W-1:0] * recip[m][RECIP_W-1:RLOW_W];
+      pp_low_low_reg[m]   <= in_seq[HALF_W-1:0] * recip[m][RLOW_W-1:0];
+      pp_high_low_reg[m]  <= in_seq[SEQ_W-1:HALF_W] * recip[m][RLOW_W-1:0];
+      pp_low_high_reg[m]  <= in_seq[HALF_W-1:0] * recip[m][RECIP_W-1:RLOW_W];
       pp_high_high_reg[m] <= in_seq[SEQ_W-1:HALF_W] * recip[m][RECIP_W-1:RLOW_W];
     end
     previous1_reg <= in_previous;
@@ -89,8 +89,7 @@ module bbk_slot_map (
   // SLOT_W bits, because the slot itself is below 2^SLOT_W.
   wire [REM_W-1:0] range_ext = {1'b0, range2_reg};
   wire [REM_W-1:0] over = seq2_reg - quotient2_reg * range_ext - range_ext;
-  wire [SLOT_W-1:0] slot_plain = base2_reg + seq2_reg[SLOT_W-1:0] -
-                                 quotient2_reg[SLOT_W-1:0] * range2_reg[SLOT_W-1:0];
+  wire [SLOT_W-1:0] slot_plain = base2_reg + seq2_reg[SLOT_W-1:0] - quotient2_reg[SLOT_W-1:0] * range2_reg[SLOT_W-1:0];
   wire [SLOT_W-1:0] slot_less = base2_reg + seq2_reg[SLOT_W-1:0] -
                                 quotient2_reg[SLOT_W-1:0] * range2_reg[SLOT_W-1:0] - range2_reg[SLOT_W-1:0];
   wire [REM_W-2:0] over_unused = over[REM_W-2:0];

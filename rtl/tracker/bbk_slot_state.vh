@@ -18,19 +18,3 @@ localparam S_H_COPY = S_H_SEQ + SEQ_W;
 localparam S_H_STATE = S_H_COPY + COPY_W;
 localparam SLOT_STATE_W = S_H_STATE + 2;
 
-// MATCHES OF A FRAME AGAINST A SLOT STATE
-localparam M_OWN = 0;  // the slot's job is the frame's
-localparam M_ACC_EPOCH = 1;
-localparam M_ACC_SEQ = 2;
-localparam M_ACC_NEWER = 3;  // the frame's sequence is newer than the accumulating round's
-localparam M_HELD_EPOCH = 4;
-localparam M_HELD_SEQ = 5;
-localparam M_HELD_OLDER = 6;  // the held round's sequence is newer than the frame's
-localparam MATCH_W = 7;
-
-// OPERATIONS IN THE TRACKER PIPELINE
-localparam OPK_W = 2;
-localparam [OPK_W-1:0] OPK_NONE = 2'd0;
-localparam [OPK_W-1:0] OPK_DESC = 2'd1;
-localparam [OPK_W-1:0] OPK_CLOSE = 2'd2;
-localparam [OPK_W-1:0] OPK_CHECK = 2'd3;

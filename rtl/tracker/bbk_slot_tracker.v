@@ -57,6 +57,8 @@ module bbk_slot_tracker #(
 
   `include "bbk_defs.vh"
   `include "bbk_slot_state.vh"
+  `include "bbk_slot_ops.vh"
+  `include "bbk_slot_match.vh"
 
   localparam SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam ROW_W = 4;
@@ -367,8 +369,8 @@ module bbk_slot_tracker #(
   // AGING
   wire base_aged;
   wire prev_aged;
-  reg base_aged_reg;
-  reg prev_aged_reg;
+  reg  base_aged_reg;
+  reg  prev_aged_reg;
 
   bbk_slot_age #(
       .JOBS (JOBS),

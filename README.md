@@ -89,8 +89,6 @@ Each figure names the make target that measured it. Figures were taken on an
   close together on one result port, because each port has two direct build
   contexts and a third round is read back from its copy (121 to 406 cycles
   measured). The four tests in `dv/known_failing.txt` fail on this check alone.
-  The ingress verdict (8 cycles against 3 budgeted) and the tracker (10 against
-  8) also run over their share of the latency budget.
 - Admission of two-beat frames that all hit one accumulator line from four
   ports reached about 0.33 frames a cycle against one a cycle in an early run of
   the live reconfiguration test. No test in the suite checks the admission rate
@@ -102,8 +100,6 @@ Each figure names the make target that measured it. Figures were taken on an
 - Six mutants survive their unit tests with no killing test or equivalence
   proof yet (status `open` in `dv/mutants/mutants.tsv`), and one is waived. Of
   the 30, 22 are killed and one is proved equivalent with eqy (`make mutants`).
-- A parent's result frame overwrites an inner node's copy without its `ERROR`
-  and `SAT` flags, because the work item does not carry frame flags.
 - The accumulator's issue scheduler decides over its 24-entry group table in one
   cycle and has not been timed. It is unlikely to meet 575 MHz as written. No
   unit other than the lane ALU has been synthesized.
