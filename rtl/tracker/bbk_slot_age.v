@@ -29,7 +29,7 @@ module bbk_slot_age #(
   input wire [SLOT_STATE_W-1:0] prev_state;
   input wire [JOBS*TIMEOUT_W-1:0] job_timeout;
   input wire [UNIT_W-1:0] now_unit;
-  output wire base_aged;  // the round is older than its job's timeout
+  output wire base_aged;  // a cycle later: the round is older than its job's timeout
   output wire prev_aged;
 
   // SCAN POINTER
@@ -49,27 +49,31 @@ module bbk_slot_age #(
   wire unused_fields = &{1'b0, base_state, prev_state};
 
   // AGE TESTS
-  // The decision stage takes one of the two, so the subtraction stays out of
-  // its loop.
-  function automatic aged;
+  // The age and the job's limit are taken at the compare stage and compared at
+  // the decision stage, which picks one of the two tests. Neither subtraction
+  // sits in the decision's loop.
+  function automatic [TIMEOUT_W-1:0] limit_of;
     input [JOB_W-1:0] owner;
-    input [UNIT_W-1:0] start;
     input [JOBS*TIMEOUT_W-1:0] timeouts;
-    input [UNIT_W-1:0] now;
-    reg [TIMEOUT_W-1:0] limit;
-    reg [UNIT_W-1:0] age;
     begin
-      limit = ({1'b0, owner} < JOB_LIMIT) ? timeouts[owner*TIMEOUT_W+:TIMEOUT_W] : {TIMEOUT_W{1'b0}};
-      age = now - start;
-      aged = (limit != {TIMEOUT_W{1'b0}}) & (age > limit);
+      limit_of = ({1'b0, owner} < JOB_LIMIT) ? timeouts[owner*TIMEOUT_W+:TIMEOUT_W] :
+          {TIMEOUT_W{1'b0}};
     end
   endfunction
 
-  assign base_aged = aged(
-      base_state[S_JOB+:JOB_W], base_state[S_A_START+:UNIT_W], job_timeout, now_unit
-  );
-  assign prev_aged = aged(
-      prev_state[S_JOB+:JOB_W], prev_state[S_A_START+:UNIT_W], job_timeout, now_unit
-  );
+  reg [UNIT_W-1:0] base_age_reg;
+  reg [UNIT_W-1:0] prev_age_reg;
+  reg [TIMEOUT_W-1:0] base_limit_reg;
+  reg [TIMEOUT_W-1:0] prev_limit_reg;
+
+  always @(posedge clk) begin
+    base_age_reg   <= now_unit - base_state[S_A_START+:UNIT_W];
+    prev_age_reg   <= now_unit - prev_state[S_A_START+:UNIT_W];
+    base_limit_reg <= limit_of(base_state[S_JOB+:JOB_W], job_timeout);
+    prev_limit_reg <= limit_of(prev_state[S_JOB+:JOB_W], job_timeout);
+  end
+
+  assign base_aged = (base_limit_reg != {TIMEOUT_W{1'b0}}) & (base_age_reg > base_limit_reg);
+  assign prev_aged = (prev_limit_reg != {TIMEOUT_W{1'b0}}) & (prev_age_reg > prev_limit_reg);
 
 endmodule

@@ -40,13 +40,26 @@ module bbk_slot_compare (
   output wire [MATCH_W-1:0] match;
 
   // Serial order: a is newer than b when (a - b) mod 2^n is 1 to 2^(n-1) - 1.
+  // The top bit of a - b takes the borrow out of the lower bits, which a tree
+  // of less-than and equal pairs gives in log2(n) steps instead of a carry
+  // chain.
   function automatic newer_seq;
     input [SEQ_W-1:0] a;
     input [SEQ_W-1:0] b;
-    reg [SEQ_W-1:0] diff;
+    reg [SEQ_W-1:0] less;
+    reg [SEQ_W-1:0] same;
+    integer span;
+    integer i;
     begin
-      diff = a - b;
-      newer_seq = ~diff[SEQ_W-1] & (|diff);
+      less = {1'b0, ~a[SEQ_W-2:0] & b[SEQ_W-2:0]};
+      same = {1'b1, ~(a[SEQ_W-2:0] ^ b[SEQ_W-2:0])};
+      for (span = SEQ_W / 2; span >= 1; span = span / 2) begin
+        for (i = 0; i < span; i = i + 1) begin
+          less[i] = less[2*i+1] | (same[2*i+1] & less[2*i]);
+          same[i] = same[2*i+1] & same[2*i];
+        end
+      end
+      newer_seq = ~(a[SEQ_W-1] ^ b[SEQ_W-1] ^ less[0]) & (a != b);
     end
   endfunction
 

@@ -369,8 +369,6 @@ module bbk_slot_tracker #(
   // AGING
   wire base_aged;
   wire prev_aged;
-  reg  base_aged_reg;
-  reg  prev_aged_reg;
 
   bbk_slot_age #(
       .JOBS (JOBS),
@@ -387,11 +385,6 @@ module bbk_slot_tracker #(
       .base_aged  (base_aged),
       .prev_aged  (prev_aged)
   );
-
-  always @(posedge clk) begin
-    base_aged_reg <= base_aged;
-    prev_aged_reg <= prev_aged;
-  end
 
   // DECISION STAGE
   wire [OPK_W-1:0] kind = kind_reg[DECIDE_STAGE];
@@ -477,7 +470,7 @@ module bbk_slot_tracker #(
   );
 
   // A round that the previous decision started is new, so it has not aged.
-  wire aged = prev_hit ? (prev_aged_reg & ~wr_started_reg) : base_aged_reg;
+  wire aged = prev_hit ? (prev_aged & ~wr_started_reg) : base_aged;
   wire timeout_hit = scan_reg & slot_valid & slot_state[S_A_OPEN] & ~slot_state[S_A_REPORTED] & aged;
 
   // BUILD-START CHECK
