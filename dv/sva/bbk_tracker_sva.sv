@@ -142,6 +142,9 @@ module bbk_tracker_sva #(
   assert property (@(posedge clk) disable iff (rst) $onehot0(
       {s_desc_valid && s_desc_ready, s_close_valid && s_close_ready, |(chk_valid & chk_ready)}
   ));
+  a_gap_after_check :
+  assert property (@(posedge clk) disable iff (rst)
+      |(chk_valid & chk_ready) |=> !(s_desc_valid && s_desc_ready) && !(s_close_valid && s_close_ready));
   a_one_check :
   assert property (@(posedge clk) disable iff (rst) $onehot0(chk_ready));
   a_check_grant :

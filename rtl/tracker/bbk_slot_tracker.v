@@ -196,7 +196,6 @@ module bbk_slot_tracker #(
   assign trk_rd_en  = accept_desc;
   assign trk_rd_job = in_tag[JOB_W-1:0];
 
-
   // STAGES 1 TO 7
   reg [OPK_W-1:0] kind_reg[1:DECIDE_STAGE];
   reg [PORT_W-1:0] port_reg[1:DECIDE_STAGE];

@@ -326,6 +326,7 @@ module tb_accumulator #(
   // Like the tracker, overwrite only a held round whose round done is in, and
   // start no round in a slot whose overwrite is still outstanding.
   bit held_ready[SLOTS];
+  int forced_flags = -1;  // flags of the next overwrite, when set
   bit overwrite_wait[SLOTS];
   bit discard_job[JOBS];
 
@@ -353,6 +354,7 @@ module tb_accumulator #(
     // Every frame carries random flags, and only an overwrite may take them.
     it.frame_err = 1'($urandom);
     it.frame_sat = 1'($urandom);
+    if (forced_flags >= 0) {it.frame_err, it.frame_sat} = 2'(forced_flags);
     if (free_only) begin
       it.kind = WORK_FREE;
     end else if (overwrite) begin
@@ -681,6 +683,7 @@ module tb_accumulator #(
     int port;
     int slot;
     int members;
+    int flags;  // an overwrite with these ERROR and SAT flags, or -1 for a contribution
   } plan_t;
 
   plan_t plan_q[$];
@@ -694,6 +697,17 @@ module tb_accumulator #(
     p.port = port;
     p.slot = slot;
     p.members = members;
+    p.flags = -1;
+    plan_q.push_back(p);
+  endfunction
+
+  function automatic void plan_overwrite(int at, int port, int slot, int flags);
+    plan_t p;
+    p.at = at;
+    p.port = port;
+    p.slot = slot;
+    p.members = 1;
+    p.flags = flags;
     plan_q.push_back(p);
   endfunction
 
@@ -942,7 +956,9 @@ module tb_accumulator #(
       for (int p = 0; p < PORTS; p++) begin
         foreach (plan_q[i]) begin
           if (plan_q[i].at == cyc && plan_q[i].port == p) begin
-            void'(new_frame(p, plan_q[i].slot, plan_q[i].members, 0, 0));
+            forced_flags = plan_q[i].flags;
+            void'(new_frame(p, plan_q[i].slot, plan_q[i].members, 0, plan_q[i].flags >= 0));
+            forced_flags = -1;
           end
         end
         if (random_on && admit_q.size() < 24 && $urandom_range(0, 99) < rate_percent) begin
@@ -1133,6 +1149,16 @@ module tb_accumulator #(
     t0 = next_window_start(cyc + 2);
     plan(t0, 3, 9, 1);
     drain("first write over an error");
+
+    // Overwrites take the ERROR and SAT flags of their frame
+    for (int f = 0; f < 4; f++) begin
+      t0 = next_window_start(cyc + 2);
+      plan(t0, 0, 12, 1);
+      drain("round before an overwrite");
+      t0 = next_window_start(cyc + 2);
+      plan_overwrite(t0, 1, 12, f);
+      drain("overwrite with frame flags");
+    end
 
     // Teardown: a waiting group of a job going down is discarded and freed
     discard_job[7] = 1;
