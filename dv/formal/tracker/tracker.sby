@@ -24,6 +24,8 @@ prep -top bbk_tracker_formal
 [files]
 ../../../rtl/bbk_defs.vh
 ../../../rtl/tracker/bbk_slot_state.vh
+../../../rtl/tracker/bbk_slot_match.vh
+../../../rtl/tracker/bbk_slot_ops.vh
 ../../../rtl/ram/bbk_ram_1r1w.v
 ../../../rtl/common/bbk_fifo.v
 ../../../rtl/tracker/bbk_slot_admit.v
