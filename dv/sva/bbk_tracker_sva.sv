@@ -246,7 +246,7 @@ bind bbk_slot_tracker bbk_tracker_sva #(
     .nmembers      (info[I_NMEMBERS+:NMEMBERS_W]),
     .map_base      (u_map.base1_reg),
     .map_range     (u_map.range1_reg),
-    .valid         (valid_reg),
+    .valid         (valid_unused),
     .clr_valid     (clr_valid),
     .clr_base      (clr_base),
     .clr_range     (clr_range),

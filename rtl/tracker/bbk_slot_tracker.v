@@ -507,7 +507,7 @@ module bbk_slot_tracker #(
 
   // SLOT FLAGS
   wire [SLOTS-1:0] clr_mask;
-  wire [SLOTS-1:0] valid_reg;  // observed by the bound checker and the proof
+  wire [SLOTS-1:0] valid_unused;  // observed by the bound checker and the proof
 
   bbk_slot_clear #(
       .SLOTS(SLOTS)
@@ -538,7 +538,7 @@ module bbk_slot_tracker #(
       .done_valid  (done_valid),
       .done_data   (done_data),
       .clr_mask    (clr_mask),
-      .valid       (valid_reg)
+      .valid       (valid_unused)
   );
 
   // WORK ITEM

@@ -135,7 +135,7 @@ module bbk_tracker_formal (
   wire [WORK_W-1:0] work_kind;
   wire work_complete;
   wire decide_set_valid;
-  wire [SLOTS-1:0] valid_reg;
+  wire [SLOTS-1:0] valid_unused;
   wire [SLOT_STATE_W-1:0] slot_state;
 
   bbk_slot_tracker dut (
@@ -145,7 +145,7 @@ module bbk_tracker_formal (
       .work_kind       (work_kind),
       .work_complete   (work_complete),
       .decide_set_valid(decide_set_valid),
-      .valid_reg       (valid_reg),
+      .valid_unused    (valid_unused),
       .slot_state      (slot_state),
       .clk             (clk),
       .rst             (rst),
@@ -303,14 +303,14 @@ module bbk_tracker_formal (
       // no slot of a cleared range is valid once clr_done is seen
       if (clr_done) begin
         assert (clear3_reg);
-        if (slot0_cleared) assert (!valid_reg[0]);
-        if (slot1_cleared) assert (!valid_reg[1]);
+        if (slot0_cleared) assert (!valid_unused[0]);
+        if (slot1_cleared) assert (!valid_unused[1]);
       end
 
       // reachability of the cases above
       cover (add_group && completes);
       cover (add_group && decide_entry[J_NMEMBERS+:NMEMBERS_W] == 7'd3 && completes);
-      cover (clr_done && valid_reg == 2'b00);
+      cover (clr_done && valid_unused == 2'b00);
       cover (overwrites);
 
       // a parent result overwrites only a partial-sent round
