@@ -71,7 +71,7 @@ Each figure names the make target that measured it. Figures were taken on an
 
 | Figure | Result | Target |
 |---|---|---|
-| Unit tests | lanes 795,000 checks, ingress 6,934, tracker 567,024, accumulator 53,542, control 418,179, egress 741, none failed | `make test` |
+| Unit tests | lanes 795,000 checks, ingress 6,934, tracker 567,024, accumulator 58,433, control 418,179, egress 741, none failed | `make test` |
 | Top-level tests | 13 of 17 pass; the other 4 are bit-exact but miss the latency target (see Known issues) | `make test` |
 | Throughput, four ports of 512-element BF16 to 16-member groups | 400.1 Gb/s a port, no drops, ingress buffer peak 27 beats (3,456 bytes, target under 4 KB), no ingress stall cycle | `make top-throughput_bf16` |
 | Ingress verdict and tracker, from `tlast` to the descriptor out of the merge and from its acceptance to the work item | 3 and 8 cycles (budget 3, and 8 for merge and tracker) | `make unit-ingress`, `make unit-tracker` |
