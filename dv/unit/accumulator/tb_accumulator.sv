@@ -309,6 +309,8 @@ module tb_accumulator #(
     bit complete;
     int res_kind;
     int seq;
+    bit frame_err;  // ERROR and SAT flags of the frame
+    bit frame_sat;
   } item_t;
 
   item_t admit_q[$];
@@ -321,6 +323,11 @@ module tb_accumulator #(
   int held_copy[SLOTS];
   int held_seq[SLOTS];
   int copy_gen[SLOTS][2];
+  // Like the tracker, overwrite only a held round whose round done is in, and
+  // start no round in a slot whose overwrite is still outstanding.
+  bit held_ready[SLOTS];
+  int forced_flags = -1;  // flags of the next overwrite, when set
+  bit overwrite_wait[SLOTS];
   bit discard_job[JOBS];
 
   // Decides a frame to a slot the way the tracker would; returns 0 if the buffer is full.
@@ -344,10 +351,16 @@ module tb_accumulator #(
     it.res_kind = $urandom_range(0, 1);
     it.copy = 0;
     it.seq = 0;
+    // Every frame carries random flags, and only an overwrite may take them.
+    it.frame_err = 1'($urandom);
+    it.frame_sat = 1'($urandom);
+    if (forced_flags >= 0) {it.frame_err, it.frame_sat} = 2'(forced_flags);
     if (free_only) begin
       it.kind = WORK_FREE;
     end else if (overwrite) begin
       it.kind = WORK_OVERWRITE;
+      held_ready[slot] = 0;
+      overwrite_wait[slot] = 1;
       it.copy = held_copy[slot];
       it.seq = held_seq[slot];
       it.complete = 1;
@@ -372,6 +385,7 @@ module tb_accumulator #(
     end
     if (it.complete && !overwrite && !free_only) begin
       held_valid[slot] = 1;
+      held_ready[slot] = 0;
       held_copy[slot] = it.copy;
       held_seq[slot] = it.seq;
     end
@@ -398,6 +412,8 @@ module tb_accumulator #(
     w[W_EPOCH+:EPOCH_W] = 16'h100 + it.job;
     w[W_SEQ+:SEQ_W] = it.seq;
     w[W_OUT_PORT+:PORT_W] = job_out[it.job];
+    w[W_ERROR] = it.frame_err;
+    w[W_SAT] = it.frame_sat;
     return w;
   endfunction
 
@@ -414,6 +430,8 @@ module tb_accumulator #(
     int res_kind;
     int seq;
     int gen;
+    bit frame_err;
+    bit frame_sat;
   } group_t;
 
   group_t open_groups[$];
@@ -438,6 +456,7 @@ module tb_accumulator #(
   } done_t;
 
   done_t expect_q[$];
+  int overwrite_flags[4];  // overwrites by the frame's ERROR and SAT flags
   bit [31:0] final_store[$];
   int completions = 0;
   int done_seen = 0;
@@ -495,6 +514,10 @@ module tb_accumulator #(
     end
     if (grp.kind == WORK_ADD) begin
       mflag_sat[grp.slot][grp.copy] |= group_sat;
+    end else if (grp.kind == WORK_OVERWRITE) begin
+      mflag_sat[grp.slot][grp.copy] = group_sat | grp.frame_sat;
+      mflag_err[grp.slot][grp.copy] = grp.frame_err;
+      overwrite_flags[{grp.frame_err, grp.frame_sat}]++;
     end else begin
       mflag_sat[grp.slot][grp.copy] = group_sat;
       mflag_err[grp.slot][grp.copy] = 0;
@@ -563,6 +586,8 @@ module tb_accumulator #(
       grp.res_kind = it.res_kind;
       grp.seq = it.seq;
       grp.gen = copy_gen[it.slot][it.copy];
+      grp.frame_err = it.frame_err;
+      grp.frame_sat = it.frame_sat;
       open_groups.push_back(grp);
     end
     // The completing contribution closes every group of its round at once.
@@ -658,6 +683,7 @@ module tb_accumulator #(
     int port;
     int slot;
     int members;
+    int flags;  // an overwrite with these ERROR and SAT flags, or -1 for a contribution
   } plan_t;
 
   plan_t plan_q[$];
@@ -671,6 +697,17 @@ module tb_accumulator #(
     p.port = port;
     p.slot = slot;
     p.members = members;
+    p.flags = -1;
+    plan_q.push_back(p);
+  endfunction
+
+  function automatic void plan_overwrite(int at, int port, int slot, int flags);
+    plan_t p;
+    p.at = at;
+    p.port = port;
+    p.slot = slot;
+    p.members = 1;
+    p.flags = flags;
     plan_q.push_back(p);
   endfunction
 
@@ -805,6 +842,10 @@ module tb_accumulator #(
                                 m_done_data[R_SLOT+:SLOT_W], m_done_data[R_COPY], m_done_data[R_SEQ+:SEQ_W]));
         if (i >= 0) begin
           automatic done_t d = expect_q[i];
+          if (held_valid[d.slot] && held_copy[d.slot] == d.copy && held_seq[d.slot] == d.seq) begin
+            held_ready[d.slot] = 1;
+            overwrite_wait[d.slot] = 0;
+          end
           expect_q.delete(i);
           done_cycle_of_slot[d.slot] = cyc;
           check(m_done_data[R_JOB+:JOB_W] == d.job, "round done job");
@@ -915,14 +956,18 @@ module tb_accumulator #(
       for (int p = 0; p < PORTS; p++) begin
         foreach (plan_q[i]) begin
           if (plan_q[i].at == cyc && plan_q[i].port == p) begin
-            void'(new_frame(p, plan_q[i].slot, plan_q[i].members, 0, 0));
+            forced_flags = plan_q[i].flags;
+            void'(new_frame(p, plan_q[i].slot, plan_q[i].members, 0, plan_q[i].flags >= 0));
+            forced_flags = -1;
           end
         end
         if (random_on && admit_q.size() < 24 && $urandom_range(0, 99) < rate_percent) begin
           automatic int slot = $urandom_range(0, hot_slots - 1);
           automatic int dice = $urandom_range(0, 99);
           if (dice < 5) void'(new_frame(p, slot, 1, 1, 0));
-          else if (dice < 8 && !round_open[slot] && held_valid[slot]) void'(new_frame(p, slot, 1, 0, 1));
+          else if (dice < 8 && !round_open[slot] && held_valid[slot] && held_ready[slot])
+            void'(new_frame(p, slot, 1, 0, 1));
+          else if (overwrite_wait[slot]) void'(new_frame(p, slot, 1, 1, 0));
           else void'(new_frame(p, slot, $urandom_range(1, 5), 0, 0));
         end
       end
@@ -1105,6 +1150,16 @@ module tb_accumulator #(
     plan(t0, 3, 9, 1);
     drain("first write over an error");
 
+    // Overwrites take the ERROR and SAT flags of their frame
+    for (int f = 0; f < 4; f++) begin
+      t0 = next_window_start(cyc + 2);
+      plan(t0, 0, 12, 1);
+      drain("round before an overwrite");
+      t0 = next_window_start(cyc + 2);
+      plan_overwrite(t0, 1, 12, f);
+      drain("overwrite with frame flags");
+    end
+
     // Teardown: a waiting group of a job going down is discarded and freed
     discard_job[7] = 1;
     job_down[7] = 1'b1;
@@ -1122,6 +1177,9 @@ module tb_accumulator #(
     check(expect_q.size() == 0, "every round done arrived");
     check(frames_freed == frames_made, "every frame freed");
     check(completions > 20, "enough rounds completed");
+    check(overwrite_flags[0] > 0 && overwrite_flags[1] > 0 && overwrite_flags[2] > 0 && overwrite_flags[3] > 0,
+          $sformatf("overwrites with every pair of frame flags: %0d %0d %0d %0d", overwrite_flags[0],
+                    overwrite_flags[1], overwrite_flags[2], overwrite_flags[3]));
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
