@@ -283,7 +283,11 @@ Reconfiguration and CSR
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``bbk_csr`` holds the registers, the shadow entry, the counters, the timeout
-event queue and the interrupt. ``bbk_reconfig`` runs commands. Between them:
+event queue and the interrupt. It is split into ``bbk_csr_axil`` (the AXI4-Lite
+channels), ``bbk_csr_regs`` (global registers, shadow entry, commands, payload
+peaks, the global counters, the timeout queue and the interrupt) and
+``bbk_csr_counters`` (per-job and per-port counters, built from
+``bbk_csr_count_bank``). ``bbk_reconfig`` runs commands. Between them:
 
 ========================= ===== ============================ ==========================================================
 Signal                    Dir   Width                        Meaning
@@ -312,17 +316,73 @@ pending ones), state to free.
 ``res_sent_*``, ``discard_*`` and ``reply_drop`` from egress, and ``job_live``
 and ``job_down`` from the job table, and drives ``cfg_*`` and ``irq``.
 
+Counters
+~~~~~~~~
+
+The per-job and per-port counters are kept in RAM, in one bank for each event
+source. In one cycle ``bbk_top`` can deliver one tracker event, one timeout,
+four result-sent, four discard and four drop events, a counter clear, up to
+four corrected and four uncorrectable ECC counts and a reply drop. The first
+fourteen sources each own a bank, so a bank takes at most one event a cycle and
+no event ever waits in a queue.
+
+============ ====== ===================== ============================================
+Bank         count  words x bits          events
+============ ====== ===================== ============================================
+tracker      1      64 x 160              ``m_stat``, kinds ``FRAMES`` to ``NACKS``
+timeouts     1      64 x 32               ``m_timeout``
+results      a port 64 x 32               ``res_sent`` of the port
+discards     a port 64 x 32               ``discard`` of the port
+drops        a port 16 x 32               ``drop`` of the port, reasons 1 to 10
+============ ====== ===================== ============================================
+
+A job's ``RESULTS`` and ``DISCARDS`` are the sums of its words in the four port
+banks. Ports that count one job in the same cycle therefore update different
+banks, and their events are merged when the register is read. The ECC,
+reply-drop and timeout-lost counters are single registers, so they stay in
+flops with their own adders, as do the ``PAYLOAD_PEAK`` registers.
+
+A bank runs a three-stage pipeline. The issue stage reads the event's row, the
+add stage adds the increment and the write stage writes the row back. The RAM
+read misses the two rows still in flight behind it, so the add stage takes the
+newer of the write stage and the last written row when either is the same row.
+Back-to-back events on one counter are therefore counted exactly.
+
+Each row has a valid bit in flops. Reset and ``stat_clear`` drop the valid bit,
+and the add stage takes zero for a row that is not valid, so the RAM is never
+swept. A clear also kills every operation on its row that is in the pipeline,
+including the event that arrives in the same cycle, so the clear wins.
+
+Updates need the RAM read port in every cycle at full rate, so a register read
+takes it from them:
+
+- A read takes the port from the event of that cycle, which is then kept as a
+  pending bit (one a counter, in flops) and added by the next update of its row.
+- A read may take the port only when the event of that cycle finds its own
+  counter not yet pending. Each refused cycle folds at least one pending bit and
+  no bit is set while the read waits, so the wait is bounded by the bank's
+  pending bits (320 in the tracker bank).
+- The read adds its row's pending bits and is forwarded like an update, so it
+  returns the count of every event before the cycle in which it was granted.
+- A read of ``RESULTS`` or ``DISCARDS`` is granted only when all four port banks
+  can give up the port in the same cycle, so the sum is a count that held at one
+  cycle. Two add stages sum the words.
+
+In the synthesis build the RAM wrapper keeps arrays of up to 4,096 bits in
+flops, so only the tracker bank maps to macros there. The other banks are flop
+arrays with one adder a bank instead of one a counter.
+
 RAMs
 ----
 
-================= ====== =================================== ==========
-RAM               count  words x bits                        owner
-================= ====== =================================== ==========
-accumulator bank  4      4,096 x 2,304 (32 SECDED words)     accumulator
-payload buffer    a port 64 beats x 1,024                    ingress
-slot state        1      1,024 x about 200                   tracker
-egress buffer     a port two frames of 17 beats x 1,024      egress
-job templates     1      64 x 416                            job table
-counters          few    jobs x kinds                        csr
-descriptor links  1      result and reply descriptors        egress
-================= ====== =================================== ==========
+================ ====== ======================================== ===========
+RAM              count  words x bits                             owner
+================ ====== ======================================== ===========
+accumulator bank 4      4,096 x 2,304 (32 SECDED words)          accumulator
+payload buffer   a port 64 beats x 1,024                         ingress
+slot state       1      1,024 x about 200                        tracker
+egress buffer    a port two frames of 17 beats x 1,024           egress
+job templates    1      64 x 416                                 job table
+counters         14     one 64 x 160, nine 64 x 32, four 16 x 32 csr
+descriptor links 1      result and reply descriptors             egress
+================ ====== ======================================== ===========

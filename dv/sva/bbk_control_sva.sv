@@ -20,11 +20,7 @@ module bbk_csr_sva (
     input logic [1:0] s_axil_rresp,
     input logic s_axil_rvalid,
     input logic s_axil_rready,
-    input logic irq,
-    input logic [4:0] queue_count,
-    input logic queue_ready,
-    input logic ev_timeout_reg,
-    input logic [31:0] timeout_lost_reg
+    input logic irq
 );
 
   // RESET
@@ -63,7 +59,18 @@ module bbk_csr_sva (
   assert property (@(posedge clk) disable iff (rst) !s_axil_bvalid && !s_axil_awready
       && !s_axil_wready |=> s_axil_bvalid);
 
-  // TIMEOUT QUEUE
+endmodule
+
+// TIMEOUT QUEUE
+module bbk_csr_regs_sva (
+    input logic clk,
+    input logic rst,
+    input logic [4:0] queue_count,
+    input logic queue_ready,
+    input logic ev_timeout_reg,
+    input logic [31:0] timeout_lost_reg
+);
+
   a_queue_bound :
   assert property (@(posedge clk) disable iff (rst) queue_count <= 5'd16);
   a_lost_only_when_full :
@@ -72,6 +79,56 @@ module bbk_csr_sva (
   a_full_event_counted :
   assert property (@(posedge clk) disable iff (rst)
       ev_timeout_reg && !queue_ready |=> timeout_lost_reg == $past(timeout_lost_reg) + 32'd1);
+
+endmodule
+
+// COUNTER BANK
+module bbk_csr_count_bank_sva #(
+    parameter ROWS   = 64,
+    parameter ROW_W  = 6,
+    parameter FIELDS = 1,
+    parameter WORD_W = 32
+) (
+    input logic clk,
+    input logic rst,
+    input logic ev_valid,
+    input logic rd_yield,
+    input logic rd_grant,
+    input logic rd_valid,
+    input logic wr_en,
+    input logic [ROW_W-1:0] wr_addr,
+    input logic issue_update,
+    input logic issue_defer,
+    input logic clear_valid,
+    input logic [ROW_W-1:0] clear_row,
+    input logic [ROWS-1:0] valid_reg
+);
+
+  // A read takes the port only from a bank that can defer its event.
+  a_grant_only_on_yield :
+  assert property (@(posedge clk) disable iff (rst) rd_grant |-> rd_yield);
+
+  // Every event is either issued or deferred, unless a clear of its row wins.
+  a_event_kept :
+  assert property (@(posedge clk) disable iff (rst) issue_update || issue_defer |-> ev_valid);
+  a_one_use :
+  assert property (@(posedge clk) disable iff (rst) !(issue_update && issue_defer));
+
+  // A read returns two cycles after its grant.
+  a_read_latency :
+  assert property (@(posedge clk) disable iff (rst) rd_grant |-> ##2 rd_valid);
+  a_read_answered :
+  assert property (@(posedge clk) disable iff (rst) rd_valid |-> $past(rd_grant, 2));
+
+  // A write marks its row valid, and a clear of the row in the same cycle wins.
+  a_write_marks_row :
+  assert property (@(posedge clk) disable iff (rst) wr_en && !(clear_valid && clear_row == wr_addr)
+      |=> valid_reg[$past(wr_addr)]);
+  a_clear_wins :
+  assert property (@(posedge clk) disable iff (rst) clear_valid |=> !valid_reg[$past(clear_row)]);
+
+  c_deferred :
+  cover property (@(posedge clk) disable iff (rst) issue_defer);
 
 endmodule
 
@@ -173,11 +230,37 @@ bind bbk_csr bbk_csr_sva u_csr_sva (
     .s_axil_rresp    (s_axil_rresp),
     .s_axil_rvalid   (s_axil_rvalid),
     .s_axil_rready   (s_axil_rready),
-    .irq             (irq),
+    .irq             (irq)
+);
+
+bind bbk_csr_regs bbk_csr_regs_sva u_csr_regs_sva (
+    .clk             (clk),
+    .rst             (rst),
     .queue_count     (queue_count),
     .queue_ready     (queue_ready),
     .ev_timeout_reg  (ev_timeout_reg),
     .timeout_lost_reg(timeout_lost_reg)
+);
+
+bind bbk_csr_count_bank bbk_csr_count_bank_sva #(
+    .ROWS  (ROWS),
+    .ROW_W (ROW_W),
+    .FIELDS(FIELDS),
+    .WORD_W(WORD_W)
+) u_count_bank_sva (
+    .clk         (clk),
+    .rst         (rst),
+    .ev_valid    (ev_valid),
+    .rd_yield    (rd_yield),
+    .rd_grant    (rd_grant),
+    .rd_valid    (rd_valid),
+    .wr_en       (wr_en),
+    .wr_addr     (wr_addr),
+    .issue_update(issue_update),
+    .issue_defer (issue_defer),
+    .clear_valid (clear_valid),
+    .clear_row   (clear_row),
+    .valid_reg   (valid_reg)
 );
 
 bind bbk_job_table bbk_job_table_sva #(
