@@ -117,11 +117,12 @@ module bbk_csr_count_bank #(
       : from_last ? last_value_reg
       : valid_reg[add_row_reg] ? ram_data : {WORD_W{1'b0}};
   reg [WORD_W-1:0] add_sum;
+  integer a;
 
   always @(*) begin
-    for (f = 0; f < FIELDS; f = f + 1) begin
-      add_sum[f*VALUE_W+:VALUE_W] = add_base[f*VALUE_W+:VALUE_W]
-          + {{(VALUE_W - DELTA_W) {1'b0}}, add_delta_reg[f*DELTA_W+:DELTA_W]};
+    for (a = 0; a < FIELDS; a = a + 1) begin
+      add_sum[a*VALUE_W+:VALUE_W] = add_base[a*VALUE_W+:VALUE_W]
+          + {{(VALUE_W - DELTA_W) {1'b0}}, add_delta_reg[a*DELTA_W+:DELTA_W]};
     end
   end
 

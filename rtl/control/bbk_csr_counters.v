@@ -276,8 +276,30 @@ module bbk_csr_counters #(
   // READ SUM
   // Results and discards are kept per port and summed on the way out, in two
   // add stages.
-  reg [SUM_PORTS*VALUE_W-1:0] operand;
+  reg [VALUE_W-1:0] tracker_word;
+  reg [VALUE_W-1:0] drop_word;
+  integer k;
   integer p;
+
+  always @(*) begin
+    tracker_word = {VALUE_W{1'b0}};
+    for (k = 0; k < TRACKER_KINDS; k = k + 1) begin
+      if (kind_reg == k[STAT_W-1:0]) begin
+        tracker_word = tracker_value[k*VALUE_W+:VALUE_W];
+      end
+    end
+  end
+
+  always @(*) begin
+    drop_word = {VALUE_W{1'b0}};
+    for (p = 0; p < PORTS; p = p + 1) begin
+      if (drops_want[p]) begin
+        drop_word = drops_value[p*VALUE_W+:VALUE_W];
+      end
+    end
+  end
+
+  reg [SUM_PORTS*VALUE_W-1:0] operand;
 
   always @(*) begin
     operand = {(SUM_PORTS * VALUE_W) {1'b0}};
@@ -288,17 +310,9 @@ module bbk_csr_counters #(
     end else if (want_timeout) begin
       operand[VALUE_W-1:0] = timeout_value;
     end else if (want_tracker) begin
-      for (p = 0; p < TRACKER_KINDS; p = p + 1) begin
-        if (kind_reg == p[STAT_W-1:0]) begin
-          operand[VALUE_W-1:0] = tracker_value[p*VALUE_W+:VALUE_W];
-        end
-      end
+      operand[VALUE_W-1:0] = tracker_word;
     end else begin
-      for (p = 0; p < PORTS; p = p + 1) begin
-        if (drops_want[p]) begin
-          operand[VALUE_W-1:0] = drops_value[p*VALUE_W+:VALUE_W];
-        end
-      end
+      operand[VALUE_W-1:0] = drop_word;
     end
   end
 

@@ -1,5 +1,4 @@
-// Register file: global registers, shadow job entry, commands, interrupt and
-// the global counters.
+// Register file: global registers, shadow entry, commands, interrupt and global counters.
 module bbk_csr_regs #(
     parameter PORTS = 4,
     parameter JOBS  = 64,
@@ -222,8 +221,7 @@ module bbk_csr_regs #(
         A_UDP_PORT:
         udp_port_reg <= ((udp_port_reg & ~wr_mask[15:0]) | (wr_data[15:0] & wr_mask[15:0]));
         A_MAC_LO: mac_lo_reg <= ((mac_lo_reg & ~wr_mask) | (wr_data & wr_mask));
-        A_MAC_HI:
-        mac_hi_reg <= ((mac_hi_reg & ~wr_mask[15:0]) | (wr_data[15:0] & wr_mask[15:0]));
+        A_MAC_HI: mac_hi_reg <= ((mac_hi_reg & ~wr_mask[15:0]) | (wr_data[15:0] & wr_mask[15:0]));
         A_IPV4: ipv4_reg <= ((ipv4_reg & ~wr_mask) | (wr_data & wr_mask));
         A_IPV6_0: ipv6_reg[0] <= ((ipv6_reg[0] & ~wr_mask) | (wr_data & wr_mask));
         A_IPV6_1: ipv6_reg[1] <= ((ipv6_reg[1] & ~wr_mask) | (wr_data & wr_mask));
@@ -401,7 +399,7 @@ module bbk_csr_regs #(
       ev_reply_drop_reg <= reply_drop;
       ev_teardown_reg <= teardown_done;
     end
-    ev_timeout_job_reg <= timeout_job;
+    ev_timeout_job_reg  <= timeout_job;
     ev_timeout_slot_reg <= timeout_slot;
   end
 
@@ -496,7 +494,7 @@ module bbk_csr_regs #(
   // Counters are read through the counter unit, so only flops are muxed here.
   wire [63:0] live_wide = {{(64 - JOBS) {1'b0}}, job_live};
   wire [63:0] down_wide = {{(64 - JOBS) {1'b0}}, job_down};
-  wire [1:0] rd_port = rd_word[7:6];
+  wire [ 1:0] rd_port = rd_word[7:6];
 
   always @(*) begin
     rd_value = 32'd0;

@@ -462,6 +462,16 @@ module tb_control;
     end
   end
 
+  // The shadow entry goes to the controller with its computed fields zero.
+  always @(posedge clk) begin
+    if (!rst && cmd_valid) begin
+      check(cmd_entry[J_STATE+:2] == 0 && cmd_entry[J_NMEMBERS+:NMEMBERS_W] == 0
+            && cmd_entry[J_RECIP+:RECIP_W] == 0 && cmd_entry[J_PREV_BASE+:SLOT_W] == 0
+            && cmd_entry[J_PREV_RANGE+:RANGE_W] == 0 && cmd_entry[J_PREV_RECIP+:RECIP_W] == 0
+            && cmd_entry[J_PREV_EPOCH+:EPOCH_W] == 0, "computed fields of cmd_entry are zero");
+    end
+  end
+
   // Decisions must come within the bound.
   longint cmd_start;
   int decide_worst = 0;
@@ -1147,6 +1157,238 @@ module tb_control;
     teardown(2, "job 2");
   endtask
 
+  // FULL-RATE COUNTERS
+  // Every source fires every cycle, mostly on four hot jobs so that ports meet
+  // on one counter and rows repeat back to back, while a reader races the
+  // updates and CREATE clears hot jobs under traffic. A read must return a
+  // count that held at some cycle from address acceptance to read data.
+  longint live_job[JOBS][8];
+  longint live_drop[PORTS][16];
+  longint live_corrected;
+  longint live_uncorrectable;
+  longint live_reply_drops;
+  bit rate_on = 1'b0;
+  bit window_open = 1'b0;
+  int window_addr;
+  longint window_values[$];
+  longint window_start;
+  int window_reads = 0;
+  int window_worst = 0;
+  int live_clears = 0;
+  int clear_hits = 0;
+
+  function automatic longint live_value(int addr);
+    if (addr >= H("BBK_JOB_BASE") + H("BBK_JOB_STRIDE") * JOBS) return 0;
+    if (addr >= H("BBK_JOB_BASE")) begin
+      return live_job[(addr - H("BBK_JOB_BASE")) / H("BBK_JOB_STRIDE")][(addr % 64) / 4];
+    end
+    if (addr >= H("BBK_PORT_BASE") + H("BBK_PORT_STRIDE") * PORTS) return 0;
+    if (addr >= H("BBK_PORT_BASE")) begin
+      return live_drop[(addr - H("BBK_PORT_BASE")) / H("BBK_PORT_STRIDE")][(addr % 64) / 4];
+    end
+    if (addr == H("BBK_ECC_CORRECTED")) return live_corrected;
+    if (addr == H("BBK_ECC_UNCORRECTABLE")) return live_uncorrectable;
+    return live_reply_drops;
+  endfunction
+
+  function automatic bit in_window(longint value);
+    foreach (window_values[i]) if (window_values[i][31:0] == value[31:0]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    longint prior;
+    bit cleared;
+    if (rst) begin
+      window_open = 1'b0;
+    end else if (rate_on) begin
+      prior = (arvalid && arready) ? live_value(araddr) : 0;
+      if (stat_clear_valid) begin
+        live_clears++;
+        for (int k = 0; k < 8; k++) live_job[stat_clear_job][k] = 0;
+      end
+      if (stat_valid && !(stat_clear_valid && stat_clear_job == stat_job)) begin
+        live_job[stat_job][stat_kind]++;
+      end
+      if (timeout_valid && !(stat_clear_valid && stat_clear_job == timeout_job)) begin
+        live_job[timeout_job][STAT_TIMEOUTS]++;
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        cleared = stat_clear_valid && stat_clear_job == res_sent_job[p*JOB_W+:JOB_W];
+        if (res_sent_valid[p] && !cleared) live_job[res_sent_job[p*JOB_W+:JOB_W]][STAT_RESULTS]++;
+        if (res_sent_valid[p] && cleared) clear_hits++;
+        cleared = stat_clear_valid && stat_clear_job == discard_job[p*JOB_W+:JOB_W];
+        if (discard_valid[p] && !cleared) live_job[discard_job[p*JOB_W+:JOB_W]][STAT_DISCARDS]++;
+        if (drop_valid[p] && drop_reason[p*DROP_W+:DROP_W] >= 1 && drop_reason[p*DROP_W+:DROP_W] <= 10)
+          live_drop[p][drop_reason[p*DROP_W+:DROP_W]]++;
+      end
+      live_corrected += ecc_corrected;
+      live_uncorrectable += ecc_uncorrectable;
+      live_reply_drops += reply_drop;
+
+      if (arvalid && arready) begin
+        window_open = 1'b1;
+        window_addr = araddr;
+        window_start = cycle;
+        window_values.delete();
+        window_values.push_back(prior);
+      end
+      if (window_open) window_values.push_back(live_value(window_addr));
+      if (window_open && rvalid && rready) begin
+        window_open = 1'b0;
+        window_reads++;
+        if (cycle - window_start > window_worst) window_worst = int'(cycle - window_start);
+        check(in_window(longint'(rdata)), $sformatf(
+              "read of 0x%04x returns 0x%08x, a count held during the read (%0d to %0d)",
+              window_addr, rdata, window_values[0], window_values[$]));
+      end
+    end
+  end
+
+  function automatic int hot_job();
+    return ($urandom_range(0, 1) == 0) ? $urandom_range(0, 3) : $urandom_range(0, JOBS - 1);
+  endfunction
+
+  task automatic drive_full_rate(int cycles);
+    int shared;
+    repeat (cycles) begin
+      @(negedge clk);
+      stat_valid = 1'b1;
+      stat_job = hot_job();
+      stat_kind = $urandom_range(0, 4);
+      timeout_valid = 1'b1;
+      timeout_job = hot_job();
+      timeout_slot = $urandom();
+      // all ports on one job in about half the cycles
+      shared = ($urandom_range(0, 1) == 0) ? hot_job() : -1;
+      for (int p = 0; p < PORTS; p++) begin
+        res_sent_valid[p] = 1'b1;
+        res_sent_job[p*JOB_W+:JOB_W] = (shared >= 0) ? shared : hot_job();
+        discard_valid[p] = 1'b1;
+        discard_job[p*JOB_W+:JOB_W] = (shared >= 0) ? shared : hot_job();
+        drop_valid[p] = 1'b1;
+        drop_reason[p*DROP_W+:DROP_W] = ($urandom_range(0, 7) == 0) ? $urandom_range(0, 15)
+            : $urandom_range(1, 3);
+      end
+      ecc_corrected = $urandom_range(0, 4);
+      ecc_uncorrectable = $urandom_range(0, 1);
+      reply_drop = 1'b1;
+    end
+    @(negedge clk);
+    stat_valid = 1'b0;
+    timeout_valid = 1'b0;
+    res_sent_valid = '0;
+    discard_valid = '0;
+    drop_valid = '0;
+    ecc_corrected = 0;
+    ecc_uncorrectable = 0;
+    reply_drop = 1'b0;
+  endtask
+
+  // Commands here only write, so the reader thread keeps the read channel.
+  int cmd_decided = 0;
+  always @(posedge clk) if (!rst && cmd_done) cmd_decided++;
+
+  task automatic cmd_no_read(int op, int job);
+    int decided = cmd_decided;
+    axi_write(H("BBK_CMD"), field(op, "BBK_CMD_OP") | field(job, "BBK_CMD_JOB"));
+    while (cmd_decided == decided) @(posedge clk);
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic churn_hot_jobs(int rounds);
+    job_t c;
+    for (int i = 0; i < rounds; i++) begin
+      for (int j = 0; j < 4; j++) begin
+        c = good_job(600 + 16 * j, 8);
+        write_shadow(c);
+        cmd_no_read(H("BBK_CMD_CREATE"), j);
+        check(job_live[j], $sformatf("hot job %0d created under traffic", j));
+      end
+      repeat ($urandom_range(20, 200)) @(posedge clk);
+      for (int j = 0; j < 4; j++) begin
+        cmd_no_read(H("BBK_CMD_TEARDOWN"), j);
+        while (job_live[j] || job_down[j]) @(posedge clk);
+      end
+    end
+  endtask
+
+  task automatic race_reads(ref bit stop);
+    int addr;
+    int value;
+    while (!stop) begin
+      case ($urandom_range(0, 5))
+        0, 1, 2: addr = job_reg($urandom_range(0, 3), $urandom_range(0, 7));
+        3: addr = job_reg($urandom_range(0, JOBS - 1), $urandom_range(0, 7));
+        4: addr = port_reg($urandom_range(0, PORTS - 1), 4 * $urandom_range(1, 10));
+        default: begin
+          case ($urandom_range(0, 2))
+            0: addr = H("BBK_ECC_CORRECTED");
+            1: addr = H("BBK_ECC_UNCORRECTABLE");
+            default: addr = H("BBK_REPLY_DROPS");
+          endcase
+        end
+      endcase
+      axi_read(addr, value);
+    end
+  endtask
+
+  task automatic test_counters_full_rate();
+    bit stop = 1'b0;
+    do_reset(3);
+    for (int j = 0; j < JOBS; j++) for (int k = 0; k < 8; k++) live_job[j][k] = 0;
+    for (int p = 0; p < PORTS; p++) for (int r = 0; r < 16; r++) live_drop[p][r] = 0;
+    live_corrected = 0;
+    live_uncorrectable = 0;
+    live_reply_drops = 0;
+    rate_on = 1'b1;
+    fork
+      begin
+        drive_full_rate(20000);
+        stop = 1'b1;
+      end
+      race_reads(stop);
+      churn_hot_jobs(6);
+    join
+    repeat (10) @(posedge clk);
+    check(window_reads > 500, $sformatf("%0d racing reads", window_reads));
+    check(live_clears >= 24 && clear_hits > 0, $sformatf(
+          "%0d clears under traffic, %0d of them met a result event on the job", live_clears,
+          clear_hits));
+    $display("full-rate counters: %0d racing reads, slowest %0d cycles, %0d clears",
+             window_reads, window_worst, live_clears);
+    for (int j = 0; j < JOBS; j++)
+      for (int k = 0; k < 8; k++)
+        expect_read(job_reg(j, k), live_job[j][k], $sformatf("full rate job %0d kind %0d", j, k));
+    for (int p = 0; p < PORTS; p++)
+      for (int r = 1; r <= 10; r++)
+        expect_read(port_reg(p, 4 * r), live_drop[p][r], $sformatf("full rate port %0d reason %0d",
+                                                                  p, r));
+    expect_read(H("BBK_ECC_CORRECTED"), live_corrected, "full rate ECC_CORRECTED");
+    expect_read(H("BBK_ECC_UNCORRECTABLE"), live_uncorrectable, "full rate ECC_UNCORRECTABLE");
+    expect_read(H("BBK_REPLY_DROPS"), live_reply_drops, "full rate REPLY_DROPS");
+    rate_on = 1'b0;
+  endtask
+
+  // A reset leaves no job with departing slots, so a range change right after
+  // it is not held back as pending.
+  task automatic test_modify_after_reset();
+    job_t c;
+    job_t d;
+    @(negedge clk);
+    now_unit = 16'd7;
+    do_reset(3);
+    c = good_job(200, 8);
+    create(c, 63, "job 63 after reset");
+    d = c;
+    d.base = 204;
+    d.range = 4;
+    d.epoch = (c.epoch + 1) & 16'hFFFF;
+    write_shadow(d);
+    expect_cmd(H("BBK_CMD_MODIFY"), 63, "BBK_RESULT_OK", "range change right after reset");
+    teardown(63, "job 63");
+  endtask
+
   task automatic test_peak();
     @(negedge clk);
     pay_level = {7'd5, 7'd60, 7'd17, 7'd3};
@@ -1307,6 +1549,8 @@ module tb_control;
     test_reciprocals();
     readers_on = 1'b0;
     test_mid_reset();
+    test_modify_after_reset();
+    test_counters_full_rate();
     check(decide_worst <= DECIDE_BOUND, $sformatf("worst decision %0d cycles", decide_worst));
     $display("worst decision %0d cycles", decide_worst);
     $display("%0d passed, %0d failed", passed, failed);
