@@ -71,7 +71,7 @@ Each figure names the make target that measured it. Figures were taken on an
 
 | Figure | Result | Target |
 |---|---|---|
-| Unit tests | lanes 795,000 checks, ingress 6,925, tracker 509,349, accumulator 53,542, control 418,179, egress 741, none failed | `make test` |
+| Unit tests | lanes 795,000 checks, ingress 6,925, tracker 509,349, accumulator 53,542, control 427,924, egress 741, none failed | `make test` |
 | Top-level tests | 13 of 17 pass; the other 4 are bit-exact but miss the latency target (see Known issues) | `make test` |
 | Throughput, four ports of 512-element BF16 to 16-member groups | 400.1 Gb/s a port, no drops, ingress buffer peak 27 beats (3,456 bytes, target under 4 KB), no ingress stall cycle | `make top-throughput_bf16` |
 | Latency, four rounds completing together on four ports | 61 cycles worst, 59.5 mean (target 64) | `make top-latency_four_ports` |
