@@ -69,6 +69,8 @@ module bbk_accumulator #(
   localparam RECORDS = 8;
   localparam PAIR_W = 2 * BEAT_BITS;
   localparam TOKEN_W = 5;
+  localparam LANE_COUNT_W = $clog2(LANES + 1);
+  localparam [LANE_COUNT_W-1:0] FULL_LINE = LANES;
 
   // PIPELINE TIMING, IN CYCLES AFTER THE REGISTERED ISSUE
   localparam TREE_AT = PAY_RD_LATENCY + 1 + CVT_IN_LATENCY;  // converted lines enter the tree
@@ -359,6 +361,7 @@ module bbk_accumulator #(
           .in_type  (line_type_reg),
           .in_exact (line_exact_reg),
           .in_scale (line_scale_reg),
+          .in_count (FULL_LINE),
           .in_line  (line_reg),
           .out_valid(unused_converted_valid),
           .out_line (cvt_line[LINE_W*port+:LINE_W]),

@@ -8,6 +8,7 @@ module bbk_cvt_in_line #(
     in_type,
     in_exact,
     in_scale,
+    in_count,
     in_line,
     out_valid,
     out_line,
@@ -16,12 +17,15 @@ module bbk_cvt_in_line #(
 
   `include "bbk_defs.vh"
 
+  localparam LANE_COUNT_W = $clog2(LANES + 1);
+
   input wire clk;
   input wire rst;
   input wire in_valid;
   input wire [3:0] in_type;
   input wire in_exact;
   input wire [SCALE_W-1:0] in_scale;
+  input wire [LANE_COUNT_W-1:0] in_count;  // lanes holding elements, from lane 0
   input wire [LANES*32-1:0] in_line;
   output wire out_valid;
   output wire [LANES*32-1:0] out_line;
@@ -39,8 +43,15 @@ module bbk_cvt_in_line #(
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [WORD_W-1:0] element = is_half ? {{(WORD_W - HALF_W) {1'b0}}, in_line[HALF_W*lane+:HALF_W]} :
-                                            in_line[WORD_W*lane+:WORD_W];
+      localparam [LANE_COUNT_W-1:0] INDEX = lane;
+
+      // A lane past the element count may hold a beat that is not part of the
+      // frame. It converts as zero, so it neither raises SAT nor overflows a
+      // later add.
+      wire present = (in_count > INDEX);
+      wire [WORD_W-1:0] field = is_half ? {{(WORD_W - HALF_W) {1'b0}}, in_line[HALF_W*lane+:HALF_W]} :
+                                          in_line[WORD_W*lane+:WORD_W];
+      wire [WORD_W-1:0] element = field & {WORD_W{present}};
 
       bbk_cvt_in u_cvt (
           .clk      (clk),

@@ -17,6 +17,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import lane_ref as ref  # noqa: E402
 
 BLOCK = 4  # lanes of the line instances in tb_lanes
+PART_LANES = 16  # lanes of the partial-line converter in tb_lanes
 
 ALU_COUNTS = {
     ref.ALU_FADD: 150000,
@@ -30,6 +31,7 @@ ALU_COUNTS = {
 }
 CVT_IN_BLOCKS = 30000
 CVT_OUT_BLOCKS = 30000
+PART_LINES = 6000
 
 FLOAT_TYPES = (ref.TYPE_FP32, ref.TYPE_BF16, ref.TYPE_FP16)
 ALL_TYPES = FLOAT_TYPES + (ref.TYPE_INT32, ref.TYPE_FIX32)
@@ -224,6 +226,55 @@ def narrowing_source(rng, out_type):
     return fp32(sign, exp, frac)
 
 
+def in_range_element(rng, elem_type):
+    """A float from 2^-27 to 4096 in magnitude, or an FP16 subnormal."""
+    sign = rng.getrandbits(1)
+    if elem_type == ref.TYPE_FP16:
+        if rng.randrange(8) == 0:
+            return (sign << 15) | (rng.getrandbits(10) or 1)
+        exp = rng.randrange(1, 28)
+        frac = 0 if exp == 27 else rng.getrandbits(10)
+        return (sign << 15) | (exp << 10) | frac
+    exp = rng.randrange(100, 140)
+    if elem_type == ref.TYPE_BF16:
+        frac = 0 if exp == 139 else rng.getrandbits(7)
+        return (sign << 15) | (exp << 7) | frac
+    frac = 0 if exp == 139 else rng.getrandbits(23)
+    return fp32(sign, exp, frac)
+
+
+def outside_word(rng, elem_type, fill):
+    """What a lane past the element count may hold: zero bytes or another beat."""
+    if fill == 0:
+        return 0
+    if elem_type in (ref.TYPE_BF16, ref.TYPE_FP16):
+        pattern = half_pattern(rng, 8, 7) if elem_type == ref.TYPE_BF16 else half_pattern(rng, 5, 10)
+        return rng.choice((pattern, 0x7F80, 0xFC00, 0x7FC0, 0x7BFF))
+    if fill == 1:
+        return rng.getrandbits(32)
+    return rng.choice((0x7F800000, 0xFF800000, 0x7FC00000, 0x7F7FFFFF, 0xCB000000,
+                       0x7FFFFFFF, 0x80000000, fp32_class(rng), int_operand(rng)))
+
+
+def part_line(rng):
+    elem_type = rng.choice((ref.TYPE_FP32,) * 4 + ALL_TYPES)
+    floating = elem_type in FLOAT_TYPES
+    exact = 1 if floating and rng.randrange(4) else rng.getrandbits(1)
+    scale = rng.choice((0, 8)) if rng.randrange(2) else pick_scale(rng)
+    count = rng.choice((8, rng.randrange(PART_LANES + 1), PART_LANES, 1))
+    fill = rng.randrange(3)
+    elements = []
+    for _ in range(count):
+        if floating and rng.randrange(4):
+            elements.append(in_range_element(rng, elem_type))
+        else:
+            data = cvt_in_element(rng, elem_type, exact, scale)
+            elements.append(data & 0xFFFF if elem_type in (ref.TYPE_BF16, ref.TYPE_FP16) else data)
+    words = elements + [outside_word(rng, elem_type, fill) for _ in range(PART_LANES - count)]
+    values, sat = ref.cvt_in_line(elem_type, exact, scale & 0xFF, elements, PART_LANES)
+    return elem_type, exact, scale & 0xFF, count, words, values, sat
+
+
 def pick_scale(rng):
     if rng.randrange(3) == 0:
         return rng.choice(SCALE_EDGES)
@@ -283,6 +334,17 @@ def write_cvt_out(rng, path):
     return CVT_OUT_BLOCKS * BLOCK
 
 
+def write_cvt_in_part(rng, path):
+    with open(path, "w") as out:
+        out.write("%d\n" % PART_LINES)
+        for _ in range(PART_LINES):
+            elem_type, exact, scale, count, words, values, sat = part_line(rng)
+            out.write("%x %x %02x %02x %s %s %x\n" % (
+                elem_type, exact, scale, count, " ".join("%08x" % word for word in words),
+                " ".join("%08x" % value for value in values), sat))
+    return PART_LINES
+
+
 def main():
     if len(sys.argv) != 3:
         sys.exit("usage: gen.py <outdir> <seed>")
@@ -292,7 +354,9 @@ def main():
     alu = write_alu(rng, os.path.join(outdir, "alu.txt"))
     cvt_in = write_cvt_in(rng, os.path.join(outdir, "cvt_in.txt"))
     cvt_out = write_cvt_out(rng, os.path.join(outdir, "cvt_out.txt"))
-    print("gen.py: %d ALU, %d cvt_in and %d cvt_out vectors in %s" % (alu, cvt_in, cvt_out, outdir))
+    part = write_cvt_in_part(rng, os.path.join(outdir, "cvt_in_part.txt"))
+    print("gen.py: %d ALU, %d cvt_in, %d cvt_out vectors and %d partial lines in %s"
+          % (alu, cvt_in, cvt_out, part, outdir))
 
 
 if __name__ == "__main__":

@@ -177,6 +177,20 @@ def cvt_in(elem_type, exact, scale, data):
     return int(rounded) & MASK32, 0
 
 
+def cvt_in_line(elem_type, exact, scale, elements, lanes):
+    """A line whose first len(elements) lanes hold elements; returns (values, sat).
+
+    Lanes past the elements are not part of the frame. They read as zero and
+    never set SAT.
+    """
+    values = [0] * lanes
+    sat = 0
+    for lane, data in enumerate(elements):
+        values[lane], lane_sat = cvt_in(elem_type, exact, scale, data)
+        sat |= lane_sat
+    return values, sat
+
+
 # OUTPUT CONVERSION
 
 

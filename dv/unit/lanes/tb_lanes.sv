@@ -4,6 +4,10 @@ module tb_lanes;
 
   localparam LANES = 4;  // lanes of each line instance, the BLOCK of gen.py
   localparam LINE_W = LANES * 32;
+  localparam LINE_COUNT_W = $clog2(LANES + 1);
+  localparam PART_LANES = 16;  // lanes of the partial-line converter, PART_LANES of gen.py
+  localparam PART_W = PART_LANES * 32;
+  localparam PART_COUNT_W = $clog2(PART_LANES + 1);
   localparam VALID_PERCENT = 85;
   localparam RESET_CYCLES = 4;
   localparam MID_RESET_CYCLE = 20011;
@@ -53,6 +57,18 @@ module tb_lanes;
     end
   endfunction
 
+  function automatic void check_part(string what, int index, logic [PART_W-1:0] got,
+                                     logic [PART_W-1:0] expected);
+    if (got === expected) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= REPORT_LIMIT) begin
+        $display("FAIL %s line %0d: got %h expected %h", what, index, got, expected);
+      end
+    end
+  endfunction
+
   function automatic void fail(string message);
     failed++;
     if (failed <= REPORT_LIMIT) $display("FAIL %s at cycle %0d", message, cycle);
@@ -63,6 +79,7 @@ module tb_lanes;
   int alu_count;
   int cvt_in_count;
   int cvt_out_count;
+  int part_count;
   logic [ALU_MODE_W-1:0] alu_mode[];
   logic [31:0] alu_a[];
   logic [31:0] alu_b[];
@@ -79,12 +96,19 @@ module tb_lanes;
   logic [SCALE_W-1:0] out_scale[];
   logic [31:0] out_data[];
   logic [31:0] out_result[];
+  logic [3:0] part_type[];
+  logic part_exact[];
+  logic [SCALE_W-1:0] part_scale[];
+  logic [PART_COUNT_W-1:0] part_elements[];
+  logic [PART_W-1:0] part_line[];
+  logic [PART_W-1:0] part_result[];
+  logic part_sat[];
 
-  function automatic int open_vectors(string name, output int count);
+  function automatic int open_vectors(string name, int multiple, output int count);
     int fd;
     fd = $fopen({outdir, "/", name}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/%s", outdir, name);
-    if ($fscanf(fd, "%d\n", count) != 1 || count <= 0 || count % LANES != 0) begin
+    if ($fscanf(fd, "%d\n", count) != 1 || count <= 0 || count % multiple != 0) begin
       $fatal(1, "bad vector count in %s", name);
     end
     return fd;
@@ -93,8 +117,9 @@ module tb_lanes;
   task automatic load_vectors();
     int fd;
     int fields;
+    logic [31:0] word;
 
-    fd = open_vectors("alu.txt", alu_count);
+    fd = open_vectors("alu.txt", LANES, alu_count);
     alu_mode = new[alu_count];
     alu_a = new[alu_count];
     alu_b = new[alu_count];
@@ -107,7 +132,7 @@ module tb_lanes;
     end
     $fclose(fd);
 
-    fd = open_vectors("cvt_in.txt", cvt_in_count);
+    fd = open_vectors("cvt_in.txt", LANES, cvt_in_count);
     in_type = new[cvt_in_count];
     in_exact = new[cvt_in_count];
     in_scale = new[cvt_in_count];
@@ -121,7 +146,7 @@ module tb_lanes;
     end
     $fclose(fd);
 
-    fd = open_vectors("cvt_out.txt", cvt_out_count);
+    fd = open_vectors("cvt_out.txt", LANES, cvt_out_count);
     out_type = new[cvt_out_count];
     out_exact = new[cvt_out_count];
     out_scale = new[cvt_out_count];
@@ -131,6 +156,30 @@ module tb_lanes;
       fields = $fscanf(fd, "%h %h %h %h %h\n", out_type[i], out_exact[i], out_scale[i],
                        out_data[i], out_result[i]);
       if (fields != 5) $fatal(1, "cvt_out.txt line %0d unparsed", i + 2);
+    end
+    $fclose(fd);
+
+    fd = open_vectors("cvt_in_part.txt", 1, part_count);
+    part_type = new[part_count];
+    part_exact = new[part_count];
+    part_scale = new[part_count];
+    part_elements = new[part_count];
+    part_line = new[part_count];
+    part_result = new[part_count];
+    part_sat = new[part_count];
+    for (int i = 0; i < part_count; i++) begin
+      fields = $fscanf(fd, "%h %h %h %h", part_type[i], part_exact[i], part_scale[i],
+                       part_elements[i]);
+      for (int lane = 0; lane < PART_LANES; lane++) begin
+        fields += $fscanf(fd, "%h", word);
+        part_line[i][32*lane+:32] = word;
+      end
+      for (int lane = 0; lane < PART_LANES; lane++) begin
+        fields += $fscanf(fd, "%h", word);
+        part_result[i][32*lane+:32] = word;
+      end
+      fields += $fscanf(fd, "%h\n", part_sat[i]);
+      if (fields != 5 + 2 * PART_LANES) $fatal(1, "cvt_in_part.txt line %0d unparsed", i + 2);
     end
     $fclose(fd);
   endtask
@@ -229,10 +278,37 @@ module tb_lanes;
       .in_type  (lin_in_type),
       .in_exact (lin_in_exact),
       .in_scale (lin_in_scale),
+      .in_count (LINE_COUNT_W'(LANES)),
       .in_line  (lin_in_line),
       .out_valid(lin_out_valid),
       .out_line (lin_out_line),
       .out_sat  (lin_out_sat)
+  );
+
+  logic                    part_in_valid;
+  logic [             3:0] part_in_type;
+  logic                    part_in_exact;
+  logic [     SCALE_W-1:0] part_in_scale;
+  logic [PART_COUNT_W-1:0] part_in_count;
+  logic [      PART_W-1:0] part_in_line;
+  logic                    part_out_valid;
+  logic [      PART_W-1:0] part_out_line;
+  logic                    part_out_sat;
+
+  bbk_cvt_in_line #(
+      .LANES(PART_LANES)
+  ) u_cvt_in_part (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (part_in_valid),
+      .in_type  (part_in_type),
+      .in_exact (part_in_exact),
+      .in_scale (part_in_scale),
+      .in_count (part_in_count),
+      .in_line  (part_in_line),
+      .out_valid(part_out_valid),
+      .out_line (part_out_line),
+      .out_sat  (part_out_sat)
   );
 
   logic               cout_in_valid;
@@ -280,13 +356,14 @@ module tb_lanes;
   // STREAM STATE
   // Each stream keeps the positions it has issued and their issue cycles. A
   // reset drops what is in flight and the stream resumes at the oldest one.
-  localparam STREAMS = 6;
+  localparam STREAMS = 7;
   localparam S_ALU = 0;
   localparam S_VEC = 1;
   localparam S_CIN = 2;
   localparam S_LIN = 3;
   localparam S_COUT = 4;
   localparam S_LOUT = 5;
+  localparam S_PART = 6;
 
   int stream_next[STREAMS];
   int stream_total[STREAMS];
@@ -451,6 +528,39 @@ module tb_lanes;
     end
   end
 
+  // PARTIAL INPUT CONVERTER LINE
+  // Lanes past the element count carry zero bytes or another beat, and a
+  // 16-bit line carries a random upper half.
+  always @(negedge clk) begin
+    int line;
+    logic [PART_W-1:0] data;
+    if (part_out_valid && !rst) begin
+      line = stream_retire(S_PART, "cvt_in_part", CVT_IN_LATENCY);
+      if (line >= 0) begin
+        check_part("cvt_in_part", line, part_out_line, part_result[line]);
+        check_part("cvt_in_part sat", line, PART_W'(part_out_sat), PART_W'(part_sat[line]));
+      end
+    end
+    line = stream_issue(S_PART);
+    part_in_valid <= (line >= 0);
+    part_in_count <= PART_COUNT_W'($urandom);
+    if (line >= 0) begin
+      data = {PART_LANES{$urandom}};
+      for (int lane = 0; lane < PART_LANES; lane++) begin
+        if (part_type[line] == BBK_TYPE_BF16 || part_type[line] == BBK_TYPE_FP16) begin
+          data[16*lane+:16] = part_line[line][32*lane+:16];
+        end else begin
+          data[32*lane+:32] = part_line[line][32*lane+:32];
+        end
+      end
+      part_in_type  <= part_type[line];
+      part_in_exact <= part_exact[line];
+      part_in_scale <= part_scale[line];
+      part_in_count <= part_elements[line];
+      part_in_line  <= data;
+    end
+  end
+
   // SCALAR OUTPUT CONVERTER
   always @(negedge clk) begin
     int position;
@@ -509,7 +619,7 @@ module tb_lanes;
   // VALID DURING AND JUST AFTER RESET
   always @(negedge clk) begin
     if (rst && (alu_out_valid || vec_out_valid || cin_out_valid || lin_out_valid ||
-                cout_out_valid || lout_out_valid)) begin
+                cout_out_valid || lout_out_valid || part_out_valid)) begin
       fail("output valid during reset");
     end
   end
@@ -524,6 +634,7 @@ module tb_lanes;
     lin_in_valid  = 1'b0;
     cout_in_valid = 1'b0;
     lout_in_valid = 1'b0;
+    part_in_valid = 1'b0;
     if (!$value$plusargs("outdir=%s", outdir)) $fatal(1, "+outdir=<folder> is required");
     load_vectors();
     stream_total[S_ALU] = alu_count;
@@ -532,12 +643,14 @@ module tb_lanes;
     stream_total[S_LIN] = cvt_in_count / LANES;
     stream_total[S_COUT] = cvt_out_count;
     stream_total[S_LOUT] = cvt_out_count / LANES;
+    stream_total[S_PART] = part_count;
     watchdog = 2 * (alu_count + cvt_in_count + cvt_out_count) + 1000;
-    $display("tb_lanes: %0d ALU, %0d cvt_in and %0d cvt_out vectors", alu_count, cvt_in_count,
-             cvt_out_count);
+    $display("tb_lanes: %0d ALU, %0d cvt_in and %0d cvt_out vectors, %0d partial lines", alu_count,
+             cvt_in_count, cvt_out_count, part_count);
 
     while (!(stream_done(S_ALU) && stream_done(S_VEC) && stream_done(S_CIN) &&
-             stream_done(S_LIN) && stream_done(S_COUT) && stream_done(S_LOUT))) begin
+             stream_done(S_LIN) && stream_done(S_COUT) && stream_done(S_LOUT) &&
+             stream_done(S_PART))) begin
       @(negedge clk);
     end
     repeat (ALU_LATENCY + 2) @(negedge clk);
