@@ -234,6 +234,178 @@ use a port's direct channel, where a group that has not started counts when a
 context of its port is free. A group whose completing contribution has arrived
 is closed at once, because no later contribution can join its round.
 
+Issue scheduler
+^^^^^^^^^^^^^^^
+
+The scheduler decides over two cycles. In cycle ``t`` the plan stage reads the
+group table and works out, for every group, the banks it may take in cycle
+``t + 1`` and the two groups that may start then. In cycle ``t + 1`` the issue
+stage corrects that plan for what cycle ``t`` issued, arbitrates banks and
+result ports by age, starts at most one group, and registers the issue outputs
+as before. Both stages run every cycle, so every cycle issues from a plan made
+one cycle earlier, and up to one line a bank issues each cycle.
+
+=================== ==========================================================
+Module              Contents
+=================== ==========================================================
+``bbk_acc_sched``   the three parts below and their wiring
+``bbk_acc_groups``  work items into groups, the 24-entry group table and its
+                    updates
+``bbk_acc_plan``    plan stage and the plan registers
+``bbk_acc_issue``   issue stage, issue history, context busy bits and the
+                    registered issue outputs
+=================== ==========================================================
+
+Registered state
+""""""""""""""""
+
+- Group table, one entry a group: valid, open, newest, started, complete,
+  kind, member ports with their payload addresses and free tokens, slot and
+  copy, job, element type, mode, scale, line count, lines left, the next line
+  to issue on each bank, the preferred bank, the round record, the record
+  index, the direct flag, and the matrices ``older[g][h]`` (``h`` was in the
+  table when ``g`` was formed) and ``dep[g][h]`` (``h`` is older and of the same
+  slot and copy).
+- Plan registers: for each group a first and a second bank with a valid bit
+  each, and two start candidates (one-hot over the table), each with its ports,
+  its result port and whether its job is tearing down.
+- Issue stage: the written addresses of the last five issues on each bank, the
+  bank each group issued on in the previous cycle (``last[g]``), the group
+  started in the previous cycle, and the busy bit of each build context.
+
+Plan stage
+""""""""""
+
+The plan of cycle ``t`` reads the fields that group formation writes (valid,
+open, ports, complete, record, and the new entry) as they will be at ``t + 1``,
+so the work item and close marker of cycle ``t`` are already in it. It reads the
+fields that the issue stage writes (started, next lines, lines left, preferred
+bank, and the valid bit that a retiring group clears) as they are at ``t``,
+without cycle ``t``'s issue.
+
+- A group may take bank ``b`` when it has a line left there, that line's
+  address is not among history entries 0 to 3 of bank ``b``, and no group in
+  ``dep[g]`` still has that line to issue (its next line on ``b`` is at or
+  below ``g``'s).
+- The first and second banks are the first two such banks in rotation from
+  the preferred bank.
+- A group is startable when it is valid, closed and not started, no older
+  unstarted group shares a port with it, no started group with more than one
+  line left shares a port with it, and either its job is tearing down, or it
+  is not held by its copy and it is not complete or a record is free. A first
+  write or overwrite is held by its copy while an older group of the copy is
+  valid, a record of the copy waits for its round done, or a builder pins the
+  copy.
+- The first candidate is the oldest startable group and the second candidate
+  the second oldest. A group formed in cycle ``t`` is the youngest. Its banks
+  and startability come from the work item: no line issued yet, rotation from
+  bank 0, history compared with the address of line 0, and ``dep`` taken from
+  the valid groups of its slot and copy.
+
+Issue stage
+"""""""""""
+
+- The start candidate is the first candidate, unless it started or left the
+  table in cycle ``t``, in which case it is the second. It starts only if it is
+  still valid and not started, none of its ports is held by a valid started
+  group as registered at ``t + 1``, and, when it is complete and its job is not
+  tearing down, a record is free at ``t + 1``.
+- A candidate of a job tearing down is discarded: it leaves the table without
+  issuing and its payload is freed.
+- The active groups are the valid started groups and the start candidate.
+- An active group uses its first bank unless it issued on that bank in cycle
+  ``t`` or a builder re-read takes the bank, and then its second bank under the
+  same two tests.
+- A complete group uses the direct channel of its result port when it started
+  with a reserved context, or, for the candidate, when a context of that port
+  is free and ready now.
+- Of the groups that want one bank, or one result port's direct channel, the
+  oldest wins. A winning candidate starts, takes the lowest free record, and
+  reserves context 0 of its port if it is free, else context 1.
+
+The issue outputs, the table updates (next line, lines left, preferred bank,
+started, record index, direct flag, retire) and the history are written at the
+end of cycle ``t + 1``, as in the single-cycle scheduler.
+
+Hazards of the pipelined decision
+"""""""""""""""""""""""""""""""""
+
+A line issued in cycle ``t`` advances its group's next line on that bank, goes
+into the history, and may retire the group or start it. The plan of cycle ``t``
+saw none of this, and the plan of ``t + 1`` sees all of it.
+
+- The issuing group's plan for bank ``b`` names the line it has just issued.
+  ``last[g]`` masks that bank, and the group takes its second bank, so a group
+  alone still issues a line every cycle.
+- Any other valid group that can want the same address is of the same slot
+  and copy, so one of the two is in the other's ``dep``. When the issuer is the
+  older, the younger's plan of ``t`` found the line still to issue and left
+  bank ``b`` out. From ``t + 1`` the address is in history entry 0, and the
+  plans of ``t + 1`` to ``t + 4`` find it in entries 0 to 3, so the earliest
+  issue of the same line again is ``t + 6``. This is the spacing of six cycles
+  that the single-cycle scheduler kept and that the bank's forwarding proof
+  assumes. When the issuer is the younger, the older had already issued the
+  line at least six cycles before and no longer wants it.
+- A group that retires in cycle ``t`` is invalid at ``t + 1``, which masks its
+  plan, and the ports it held are free in the issue stage's port check at
+  ``t + 1``.
+- A group that starts in cycle ``t`` is taken out of the start choice by the
+  consumed test above. Its ports are held at ``t + 1``, and its record and
+  context are seen as taken at ``t + 1``.
+
+Rules
+"""""
+
+- Bank rule. Each bank takes at most one line a cycle: re-reads first, then the
+  oldest group that wants the bank.
+- Same-line rule. Exact, as shown above: every older update to a line issues
+  first, and two issues of one line are at least six cycles apart.
+- Ports. Each member port reads one line a cycle, so at most one started group
+  holds a port. The issue stage checks the candidate's ports against every
+  started group, whatever its age. This also covers a case that the
+  single-cycle scheduler missed: an older open group joined by a frame from a
+  port that a younger started group holds could start while that group still
+  issued.
+- Tree rule. The adders a group uses follow from its member set. Groups that
+  issue together have disjoint ports, so a group of three or four members
+  issues only beside single members, and two two-member groups use the two
+  first-level adders, one with port 0 and one without. So at most one issuing
+  group spans both halves and no two issuing groups need one adder. The oldest
+  wins only in the sense that a younger group cannot start while an older
+  group shares its ports.
+- Start order. At most one group starts a cycle. It is the oldest startable
+  group in the plan's view (the table after cycle ``t``'s formation and before
+  cycle ``t``'s issue), or the second oldest when the oldest has just started.
+  A group that becomes startable only through cycle ``t``'s issue (an older
+  group of its copy retires, or a one-line group frees its port) is first seen
+  by the plan of ``t + 1``, so a younger candidate already planned can start
+  ahead of it once.
+- Teardown. The plan samples ``job_down``, so the candidate is discarded one
+  cycle after teardown reached the scheduler. A group that starts in that cycle
+  issues normally, and teardown waits for it through ``job_busy`` as for any
+  started group.
+- Full table. ``s_work_ready`` is low while all 24 entries are valid, and an
+  entry freed by a retire in cycle ``t`` can be written from ``t + 1``, as
+  before.
+- Direct channel. At most one line a cycle from completing groups that use a
+  port's direct channel. Exact, because the issue stage computes it from the
+  registered direct flags and context busy bits and from ``rsv_ready`` of the
+  cycle.
+
+Latency
+"""""""
+
+A completing group whose table is not contended issues in the same cycle as in
+the single-cycle scheduler. Its work item is accepted in cycle ``a``, the plan
+of ``a`` already sees it as the new or joined group, closed, so the group
+starts in cycle ``a + 1`` and its first issue leaves the output registers in
+``a + 2``. Four groups that complete in consecutive cycles start in
+consecutive cycles through the second candidate. A cycle is added only when a
+group waits on a change made by the previous cycle's issue: a port held by a
+one-line group, a first write behind an older group of its copy, a record
+freed in that cycle, or a group whose only free bank is the one it has just
+issued on.
+
 Egress
 ~~~~~~
 
