@@ -1,45 +1,135 @@
-// Issue checks: same-line spacing, closed windows, port order and disjoint ports.
+// Issue checks: one line a bank, same-line order and spacing, ports, tree and starts.
 module bbk_acc_issue_sva #(
     parameter BANKS       = 4,
     parameter PORTS       = 4,
     parameter GROUPS      = 24,
-    parameter BANK_ADDR_W = 8
+    parameter BANK_ADDR_W = 8,
+    parameter CNT_FULL_W  = 2,
+    parameter NLINE_W     = 4,
+    parameter LINE_IDX_W  = 3
 ) (
-    input logic                         clk,
-    input logic                         rst,
-    input logic [BANKS-1:0]             bank_valid,
-    input logic [BANKS-1:0]             bank_write,
-    input logic [BANKS*BANK_ADDR_W-1:0] bank_addr,
-    input logic [GROUPS-1:0]            win,
-    input logic [GROUPS-1:0]            open_reg,
-    input logic [GROUPS-1:0]            port_block,
-    input logic [PORTS-1:0]             ports_reg  [GROUPS]
+    input logic                                clk,
+    input logic                                rst,
+    input logic [BANKS-1:0]                    bank_valid,
+    input logic [BANKS-1:0]                    bank_write,
+    input logic [BANKS*BANK_ADDR_W-1:0]        bank_addr,
+    input logic [PORTS-1:0]                    rr_ready,
+    input logic [PORTS*LINE_IDX_W-1:0]         rr_line,
+    input logic [GROUPS-1:0]                   win,
+    input logic [GROUPS*BANKS-1:0]             win_bank,
+    input logic [GROUPS-1:0]                   valid_reg,
+    input logic [GROUPS-1:0]                   open_reg,
+    input logic [GROUPS-1:0]                   started_reg,
+    input logic [PORTS-1:0]                    ports_reg  [GROUPS],
+    input logic [GROUPS-1:0]                   older_reg  [GROUPS],
+    input logic [GROUPS-1:0]                   dep_reg    [GROUPS],
+    input logic [GROUPS*BANKS*CNT_FULL_W-1:0]  cnt,
+    input logic [GROUPS*NLINE_W-1:0]           lines
 );
 
   localparam SPACING = 6;
+  localparam BANK_W = $clog2(BANKS);
 
-  // PORTS OF THE GROUPS ISSUING TOGETHER
+  // PORTS OF THE GROUPS ISSUING TOGETHER AND OF THE STARTED GROUPS
   logic [PORTS-1:0] ports_union;
   int ports_total;
+  logic [PORTS-1:0] held_union;
+  int held_total;
   always_comb begin
     ports_union = '0;
     ports_total = 0;
+    held_union = '0;
+    held_total = 0;
     for (int g = 0; g < GROUPS; g++) begin
       if (win[g]) begin
         ports_union |= ports_reg[g];
         ports_total += $countones(ports_reg[g]);
       end
+      if (valid_reg[g] && started_reg[g]) begin
+        held_union |= ports_reg[g];
+        held_total += $countones(ports_reg[g]);
+      end
     end
   end
 
   p_disjoint_ports : assert property (@(posedge clk) disable iff (rst) $countones(ports_union) == ports_total);
+  p_disjoint_holders : assert property (@(posedge clk) disable iff (rst) $countones(held_union) == held_total);
   p_closed_window : assert property (@(posedge clk) disable iff (rst) (win & open_reg) == '0);
-  p_port_order : assert property (@(posedge clk) disable iff (rst) (win & port_block) == '0);
+  p_valid_winner : assert property (@(posedge clk) disable iff (rst) (win & ~valid_reg) == '0);
+  p_one_start : assert property (@(posedge clk) disable iff (rst) $countones(win & ~started_reg) <= 1);
 
-  // SAME-LINE SPACING
+  // STARTS IN PORT ORDER
+  logic [GROUPS-1:0] start_passes;
+  always_comb begin
+    start_passes = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int h = 0; h < GROUPS; h++) begin
+        if (win[g] && !started_reg[g] && older_reg[g][h] && valid_reg[h] && !started_reg[h] &&
+            (ports_reg[g] & ports_reg[h]) != '0)
+          start_passes[g] = 1'b1;
+      end
+    end
+  end
+
+  p_port_order : assert property (@(posedge clk) disable iff (rst) start_passes == '0);
+
+  // TREE ADDERS
+  // A two-member group takes the first-level adder of port 0's half when it has
+  // port 0, else the other one, and three or four members take all three.
+  logic [GROUPS-1:0] needs_a;
+  logic [GROUPS-1:0] needs_b;
+  logic [GROUPS-1:0] needs_c;
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      automatic int members = $countones(ports_reg[g]);
+      needs_c[g] = win[g] && members >= 3;
+      needs_a[g] = win[g] && (members >= 3 || (members == 2 && ports_reg[g][0]));
+      needs_b[g] = win[g] && (members >= 3 || (members == 2 && !ports_reg[g][0]));
+    end
+  end
+
+  p_tree_a : assert property (@(posedge clk) disable iff (rst) $countones(needs_a) <= 1);
+  p_tree_b : assert property (@(posedge clk) disable iff (rst) $countones(needs_b) <= 1);
+  p_tree_span : assert property (@(posedge clk) disable iff (rst) $countones(needs_c) <= 1);
+
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank++) begin : g_bank
+      // ONE LINE A BANK A CYCLE
+      logic [GROUPS-1:0] on_bank;
+      logic reread;
+      logic [GROUPS-1:0] line_pending;
+      always_comb begin
+        reread = 1'b0;
+        for (int p = 0; p < PORTS; p++) begin
+          if (rr_ready[p] && rr_line[LINE_IDX_W*p+:BANK_W] == bank) reread = 1'b1;
+        end
+        for (int g = 0; g < GROUPS; g++) on_bank[g] = win_bank[BANKS*g+bank];
+      end
+
+      p_one_line : assert property (@(posedge clk) disable iff (rst) $countones(on_bank) <= 1);
+      p_reread_first : assert property (@(posedge clk) disable iff (rst) reread |-> on_bank == '0);
+      p_winner_bank : assert property (@(posedge clk) disable iff (rst) (on_bank & ~win) == '0);
+
+      // SAME-LINE ORDER
+      // An older group of the same copy must not still hold the line issued.
+      always_comb begin
+        line_pending = '0;
+        for (int g = 0; g < GROUPS; g++) begin
+          for (int h = 0; h < GROUPS; h++) begin
+            automatic logic [CNT_FULL_W-1:0] cnt_g = cnt[CNT_FULL_W*(g*BANKS+bank)+:CNT_FULL_W];
+            automatic logic [CNT_FULL_W-1:0] cnt_h = cnt[CNT_FULL_W*(h*BANKS+bank)+:CNT_FULL_W];
+            automatic logic [CNT_FULL_W+BANK_W-1:0] line_h = {cnt_h, BANK_W'(bank)};
+            if (on_bank[g] && dep_reg[g][h] && valid_reg[h] && lines[NLINE_W*h+:NLINE_W] > line_h &&
+                cnt_h <= cnt_g)
+              line_pending[g] = 1'b1;
+          end
+        end
+      end
+
+      p_line_order : assert property (@(posedge clk) disable iff (rst) line_pending == '0);
+
+      // SAME-LINE SPACING
       logic [SPACING-2:0] seen_valid;
       logic [BANK_ADDR_W-1:0] seen_addr[SPACING-1];
       logic repeat_hit;
@@ -70,15 +160,26 @@ bind bbk_acc_sched bbk_acc_issue_sva #(
     .BANKS      (BANKS),
     .PORTS      (PORTS),
     .GROUPS     (GROUPS),
-    .BANK_ADDR_W(BANK_ADDR_W)
+    .BANK_ADDR_W(BANK_ADDR_W),
+    .CNT_FULL_W (CNT_FULL_W),
+    .NLINE_W    (NLINE_W),
+    .LINE_IDX_W (LINE_IDX_W)
 ) u_issue_sva (
-    .clk       (clk),
-    .rst       (rst),
-    .bank_valid(bank_valid),
-    .bank_write(bank_write),
-    .bank_addr (bank_addr),
-    .win       (win),
-    .open_reg  (open_reg),
-    .port_block(port_block),
-    .ports_reg (ports_reg)
+    .clk        (clk),
+    .rst        (rst),
+    .bank_valid (bank_valid),
+    .bank_write (bank_write),
+    .bank_addr  (bank_addr),
+    .rr_ready   (rr_ready),
+    .rr_line    (rr_line),
+    .win        (win),
+    .win_bank   (win_bank),
+    .valid_reg  (valid_reg),
+    .open_reg   (open_reg),
+    .started_reg(started_reg),
+    .ports_reg  (ports_reg),
+    .older_reg  (older_reg),
+    .dep_reg    (dep_reg),
+    .cnt        (cnt),
+    .lines      (lines)
 );
