@@ -44,7 +44,8 @@ module bbk_acc_issue #(
     start_ctx,
     start_completes,
     start_rec,
-    start_direct
+    start_direct,
+    context_busy
 );
 
   `include "bbk_defs.vh"
@@ -102,6 +103,7 @@ module bbk_acc_issue #(
   output wire start_completes;
   output reg [REC_W-1:0] start_rec;
   output wire start_direct;
+  output wire [2*PORTS-1:0] context_busy;
 
   // ISSUE STATE
   reg [GROUPS*BANKS-1:0] last_bank_reg;  // bank each group issued on last cycle
@@ -157,6 +159,7 @@ module bbk_acc_issue #(
   // Context 0 is taken first when both are free.
   wire [1:0] start_free = rsv_ready[{cand_out, 1'b0}+:2] & ~direct_busy_reg[{cand_out, 1'b0}+:2];
   assign start_ctx = ~start_free[0];
+  assign context_busy = direct_busy_reg;
   assign start_group = cand;
   assign start_out = cand_out;
 

@@ -12,6 +12,7 @@ module bbk_acc_plan #(
     open,
     started,
     complete,
+    direct,
     kind,
     ports,
     sc,
@@ -44,6 +45,8 @@ module bbk_acc_plan #(
     rec_sc,
     alloc_valid,
     alloc_index,
+    rsv_ready,
+    context_busy,
     copy_hold,
     plan_first,
     plan_second,
@@ -86,6 +89,7 @@ module bbk_acc_plan #(
   input wire [GROUPS-1:0] open;
   input wire [GROUPS-1:0] started;
   input wire [GROUPS-1:0] complete;
+  input wire [GROUPS-1:0] direct;
   input wire [GROUPS*WORK_W-1:0] kind;
   input wire [GROUPS*PORTS-1:0] ports;
   input wire [GROUPS*SC_W-1:0] sc;
@@ -120,6 +124,8 @@ module bbk_acc_plan #(
   input wire [RECORDS*SC_W-1:0] rec_sc;
   input wire alloc_valid;
   input wire [REC_W-1:0] alloc_index;
+  input wire [2*PORTS-1:0] rsv_ready;
+  input wire [2*PORTS-1:0] context_busy;
 
   output reg [GROUPS-1:0] copy_hold;
   output reg [GROUPS*BANKS-1:0] plan_first;  // one-hot bank of each group
@@ -308,29 +314,50 @@ module bbk_acc_plan #(
   reg [PORTS-1:0] ports_next[0:GROUPS-1];
   reg [PORTS-1:0] port_unstarted;
   reg [PORTS-1:0] port_busy;  // held by a started group beyond its last line
+  reg [PORTS-1:0] channel_busy;  // direct channel, likewise
+  reg [PORTS-1:0] context_free;
+  reg [PORT_W-1:0] out_next[0:GROUPS-1];
+  reg [GROUPS-1:0] channel_wait;
   reg [GROUPS-1:0] down;
   wire [GROUPS-1:0] complete_next = complete | (form_join & {GROUPS{form_complete}});
   wire [GROUPS-1:0] closed_next = ~open | form_close;
 
   always @(*) begin : port_owners
     integer g;
+    integer p;
     port_unstarted = {PORTS{1'b0}};
     port_busy = {PORTS{1'b0}};
+    channel_busy = {PORTS{1'b0}};
+    for (p = 0; p < PORTS; p = p + 1) begin
+      context_free[p] = |(rsv_ready[2*p+:2] & ~context_busy[2*p+:2]);
+    end
     for (g = 0; g < GROUPS; g = g + 1) begin
       ports_next[g] = ports[PORTS*g+:PORTS] | ({PORTS{form_join[g]}} & form_port);
+      out_next[g] = (form_join[g] & form_complete) ? form_out_port : record[DONE_W*g+R_OUT_PORT+:PORT_W];
+      if (form_new[g]) begin
+        out_next[g] = form_out_port;
+      end
       down[g] = job_down[job[JOB_W*g+:JOB_W]];
       if (valid[g] && !started[g]) begin
         port_unstarted = port_unstarted | ports_next[g];
       end
       if (valid[g] && started[g] && (left[NLINE_W*g+:NLINE_W] != {{(NLINE_W - 1) {1'b0}}, 1'b1})) begin
         port_busy = port_busy | ports[PORTS*g+:PORTS];
+        if (complete[g] && direct[g]) begin
+          channel_busy = channel_busy | ({{(PORTS - 1) {1'b0}}, 1'b1} << out_next[g]);
+        end
       end
+    end
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      channel_wait[g] = complete_next[g] & channel_busy[out_next[g]] & context_free[out_next[g]];
     end
   end
 
   // START CANDIDATES
-  // A started group on its last line does not hold its ports here. The issue
-  // stage checks the ports against the table of the cycle it starts in.
+  // A started group on its last line does not hold its ports or its direct
+  // channel here. The issue stage checks both in the cycle of the start. A group
+  // with no bank now, or that would take a busy direct channel, is passed over,
+  // so it cannot hold back the starts of younger groups.
   reg [GROUPS-1:0] startable;
   reg [GROUPS-1:0] sharing;
   reg [GROUPS-1:0] first_row;
@@ -344,7 +371,7 @@ module bbk_acc_plan #(
         sharing[h] = older[GROUPS*g+h] & valid[h] & ~started[h] & (|(ports_next[g] & ports_next[h]));
       end
       startable[g] = valid[g] & closed_next[g] & ~started[g] & ~(|sharing) & ~(|(ports_next[g] & port_busy)) &
-          (down[g] | (~copy_hold[g] & (~complete_next[g] | rec_available)));
+          (down[g] | (~copy_hold[g] & (~complete_next[g] | rec_available) & (|pick[g]) & ~channel_wait[g]));
     end
     for (g = 0; g < GROUPS; g = g + 1) begin
       first_row[g]  = startable[g] & ~(|(older[GROUPS*g+:GROUPS] & startable));
@@ -354,8 +381,9 @@ module bbk_acc_plan #(
   end
 
   wire down_new = job_down[form_job];
+  wire channel_wait_new = channel_busy[form_out_port] & context_free[form_out_port];
   wire startable_new = (|form_new) & form_complete & ~(|(form_port & (port_unstarted | port_busy))) &
-      (down_new | (~hold_new & rec_available));
+      (down_new | (~hold_new & rec_available & (|pick_new) & ~channel_wait_new));
   wire any_row = |startable;
   wire two_rows = |second_row;
 
@@ -367,7 +395,6 @@ module bbk_acc_plan #(
   reg [PORTS-1:0] second_ports;
   reg [PORT_W-1:0] first_out;
   reg [PORT_W-1:0] second_out;
-  reg [PORT_W-1:0] out_next;
   reg first_complete;
   reg second_complete;
   reg first_down;
@@ -384,19 +411,15 @@ module bbk_acc_plan #(
     first_down = 1'b0;
     second_down = 1'b0;
     for (g = 0; g < GROUPS; g = g + 1) begin
-      out_next = (form_join[g] & form_complete) ? form_out_port : record[DONE_W*g+R_OUT_PORT+:PORT_W];
-      if (form_new[g]) begin
-        out_next = form_out_port;
-      end
       if (first_next[g]) begin
         first_ports = first_ports | (form_new[g] ? form_port : ports_next[g]);
-        first_out = first_out | out_next;
+        first_out = first_out | out_next[g];
         first_complete = first_complete | (form_new[g] ? form_complete : complete_next[g]);
         first_down = first_down | (form_new[g] ? down_new : down[g]);
       end
       if (second_next[g]) begin
         second_ports = second_ports | (form_new[g] ? form_port : ports_next[g]);
-        second_out = second_out | out_next;
+        second_out = second_out | out_next[g];
         second_complete = second_complete | (form_new[g] ? form_complete : complete_next[g]);
         second_down = second_down | (form_new[g] ? down_new : down[g]);
       end

@@ -233,6 +233,7 @@ module bbk_acc_sched #(
   wire start_completes;
   wire [REC_W-1:0] start_rec;
   wire start_direct;
+  wire [2*PORTS-1:0] context_busy;
   wire [BANKS*HISTORY-1:0] hist_valid;
   wire [BANKS*HISTORY*BANK_ADDR_W-1:0] hist_addr;
 
@@ -306,6 +307,7 @@ module bbk_acc_sched #(
       .open                (open),
       .started             (started),
       .complete            (complete),
+      .direct              (direct),
       .kind                (kind),
       .ports               (ports),
       .sc                  (sc),
@@ -338,6 +340,8 @@ module bbk_acc_sched #(
       .rec_sc              (rec_sc),
       .alloc_valid         (alloc_valid),
       .alloc_index         (alloc_index),
+      .rsv_ready           (rsv_ready),
+      .context_busy        (context_busy),
       .copy_hold           (pin_block),
       .plan_first          (plan_first),
       .plan_second         (plan_second),
@@ -398,7 +402,8 @@ module bbk_acc_sched #(
       .start_ctx           (start_ctx),
       .start_completes     (start_completes),
       .start_rec           (start_rec),
-      .start_direct        (start_direct)
+      .start_direct        (start_direct),
+      .context_busy        (context_busy)
   );
 
   bbk_acc_route #(

@@ -998,6 +998,8 @@ module tb_accumulator #(
   int latency_dr10_split;
   int latency_dr10_one;
   int overlap_dr4;
+  int latency_alone;
+  int latency_behind;
 
   initial begin
     // Jobs: sum, exact, integer, bf16, min and max, one that is torn down
@@ -1114,6 +1116,50 @@ module tb_accumulator #(
     drain("teardown case");
     check(!job_busy[7], "torn-down job is idle");
     job_down[7] = 1'b0;
+
+    // An older open group joined from a port that a younger started group holds
+    // must wait for it: slot 13's second group holds port 1 behind the same-line
+    // rule while port 1's next frame completes slot 14's older group.
+    t0 = next_window_start(cyc + 2);
+    plan(t0 - 2, 2, 13, 2);
+    plan(t0, 0, 14, 2);
+    plan(t0 + 1, 1, 13, 2);
+    plan(t0 + 2, 1, 14, 2);
+    drain("port held by a younger group");
+
+    // A completing group formed while an older group of its copy is issuing, at
+    // every offset into the older group's lines
+    for (int offset = 1; offset <= 6; offset++) begin
+      t0 = next_window_start(cyc + 2);
+      plan(t0 - 2, 0, 14, 2);
+      plan(t0, 2, 12, 1);
+      plan(t0 + offset - 1, 1, 14, 2);
+      drain($sformatf("completing group %0d cycles into an older group", offset));
+    end
+
+    // Same-line spacing on banks left idle: the second group of slot 12 must
+    // still get lines 0 and 1 when nothing else issues
+    t0 = next_window_start(cyc + 2);
+    plan(t0 - 2, 0, 12, 2);
+    plan(t0 + 1, 1, 12, 2);
+    drain("same-line wait on idle banks");
+
+    // A startable group with no bank must not hold back younger starts: slot 13
+    // completes while slot 14's second group waits for the first one's lines
+    t0 = next_window_start(cyc + 2);
+    plan(t0, 2, 13, 1);
+    drain("slot 13 alone");
+    latency_alone = done_cycle_of_slot[13] - t0;
+    t0 = next_window_start(cyc + 2);
+    plan(t0 - 3, 0, 14, 3);
+    plan(t0 + 1, 1, 14, 3);
+    plan(t0 + 5, 2, 13, 1);
+    plan(t0 + 30, 3, 14, 3);
+    drain("slot 13 behind a group with no bank");
+    latency_behind = done_cycle_of_slot[13] - (t0 + 5);
+    $display("start behind a group with no bank: slot 13 done %0d cycles after tlast, %0d alone", latency_behind,
+             latency_alone);
+    check(latency_behind <= latency_alone + 2, "a group with no bank holds back no younger start");
 
     check(seen_corrected == expect_corrected,
           $sformatf("corrected lines %0d, expected %0d", seen_corrected, expect_corrected));
