@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second reading of the plan added the cases marked
-S. Each row gives the failing case on the old plan, its severity, the fix now in
+S. The design of the pipelined issue scheduler was reviewed the same way, with
+the specification, and added the cases marked P. Each row gives the failing case
+on the old plan, its severity, the fix now in
 the specification or the microarchitecture, and the test or run that covers it.
 A covering test named here that does not exist yet is marked "not written yet".
 
@@ -76,4 +78,28 @@ S6   With a range that is not a power of two, sequence 0      medium   Sequences
      after a wrap maps to the slot of 2^32 - 4 and frees its           and a member receives every outstanding      just below 2^32); top-level
      result while a member may still need it.                          result before it sends sequence 0 after a    sequence_wrap
                                                                        wrap.
+P1   A complete group is formed while an older group of its   high     Every bank's first line is compared with     accumulator unit test (completing group
+     copy issues lines 0 to 3, and its plan compares only              that bank's history, as for any group (the   one to six cycles into an older group)
+     line 0 with the history. Line 1 passes dependency (the            text named only line 0). The RTL already did
+     older group has issued it) and issues again two cycles            so.
+     later, so an update is lost.
+P2   Groups {0,2} and {1,3} issue together and both seem to   high     No change. The first-level adder inputs are  accumulator unit test (R4 case); issue
+     need the root adder of ((p0 + p1) + (p2 + p3)).                   multiplexed (S5), so a two-member group is   checker tree assertions
+                                                                       one add on adder A or B and never uses the
+                                                                       root. The text now says so.
+P3   The oldest startable group has no bank because its lines medium   A group with no bank in the plan is not a    accumulator unit test (slot 13 behind a
+     wait for an older group of its copy. It wins nothing,             start candidate, so younger groups start     group with no bank)
+     and no younger group of another slot starts until it              past it.
+     does, which adds cycles to their latency and fills the
+     table.
+P4   Two rounds complete on one result port. The younger, as  medium   A complete group that would take a direct    not written yet (the unit testbench
+     start candidate, loses the direct channel to the older            channel held by a started group with more    offers one context a port)
+     every cycle for eight cycles and holds back every other           than one line left is not a candidate. It
+     start.                                                            starts in the cycle after the holder's last
+                                                                       line.
+P5   The history, read as the last five issues of a bank,     high     The history has one entry a cycle, empty     accumulator unit test (same-line wait on
+     never ages on an idle bank, so a group behind an older            when the bank took no update, so an address  idle banks)
+     group of its copy waits forever.                                  leaves it five cycles after its issue. The
+                                                                       RTL already did so, and the text now says
+                                                                       it.
 ==== ======================================================== ======== ============================================ ========================================

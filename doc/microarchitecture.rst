@@ -252,8 +252,10 @@ Module              Contents
 ``bbk_acc_groups``  work items into groups, the 24-entry group table and its
                     updates
 ``bbk_acc_plan``    plan stage and the plan registers
-``bbk_acc_issue``   issue stage, issue history, context busy bits and the
-                    registered issue outputs
+``bbk_acc_issue``   issue stage: start choice, bank and result port
+                    arbitration, context busy bits
+``bbk_acc_route``   the winners' lines to the payload ports, tree and banks,
+                    the issue history and the registered issue outputs
 =================== ==========================================================
 
 Registered state
@@ -269,9 +271,13 @@ Registered state
 - Plan registers: for each group a first and a second bank with a valid bit
   each, and two start candidates (one-hot over the table), each with its ports,
   its result port and whether its job is tearing down.
-- Issue stage: the written addresses of the last five issues on each bank, the
-  bank each group issued on in the previous cycle (``last[g]``), the group
-  started in the previous cycle, and the busy bit of each build context.
+- Issue stage: the bank each group issued on in the previous cycle
+  (``last[g]``) and the busy bit of each build context.
+- Issue history: for each bank, one entry for each of the last five cycles,
+  holding the address written in that cycle. The history shifts every cycle,
+  and an entry is empty when the bank took no update in its cycle (an idle bank
+  or a re-read), so an address leaves it five cycles after its issue whatever
+  the bank does.
 
 Plan stage
 """"""""""
@@ -291,16 +297,21 @@ without cycle ``t``'s issue.
   the preferred bank.
 - A group is startable when it is valid, closed and not started, no older
   unstarted group shares a port with it, no started group with more than one
-  line left shares a port with it, and either its job is tearing down, or it
-  is not held by its copy and it is not complete or a record is free. A first
-  write or overwrite is held by its copy while an older group of the copy is
-  valid, a record of the copy waits for its round done, or a builder pins the
-  copy.
+  line left shares a port with it, and either its job is tearing down, or all
+  of the following hold: it is not held by its copy, it is not complete or a
+  record is free, it has a first bank, and it would not take a direct channel
+  that a started group with more than one line left holds. A first write or
+  overwrite is held by its copy while an older group of the copy is valid, a
+  record of the copy waits for its round done, or a builder pins the copy. A
+  complete group would take the direct channel of its result port when a
+  context of that port is free and ready.
 - The first candidate is the oldest startable group and the second candidate
   the second oldest. A group formed in cycle ``t`` is the youngest. Its banks
-  and startability come from the work item: no line issued yet, rotation from
-  bank 0, history compared with the address of line 0, and ``dep`` taken from
-  the valid groups of its slot and copy.
+  and startability come from the work item. It has issued nothing, so its line
+  on bank ``b`` is line ``b``, whose address is compared with history entries 0
+  to 3 of bank ``b`` as for any other group. Its ``dep`` is the valid groups of
+  its slot and copy, and bank ``b`` is left out while any of them still has line
+  ``b`` to issue. Its rotation starts at bank 0.
 
 Issue stage
 """""""""""
@@ -366,20 +377,25 @@ Rules
   single-cycle scheduler missed: an older open group joined by a frame from a
   port that a younger started group holds could start while that group still
   issued.
-- Tree rule. The adders a group uses follow from its member set. Groups that
-  issue together have disjoint ports, so a group of three or four members
-  issues only beside single members, and two two-member groups use the two
-  first-level adders, one with port 0 and one without. So at most one issuing
-  group spans both halves and no two issuing groups need one adder. The oldest
-  wins only in the sense that a younger group cannot start while an older
-  group shares its ports.
+- Tree rule. The adders a group uses follow from its member set. The inputs
+  of both first-level adders are multiplexed, so either takes any two ports. A
+  two-member group is one add on adder A when it has port 0 and on adder B
+  otherwise, and its value bypasses the root adder with the tree's one latency,
+  as the specification's "two members are one add, whichever ports they use"
+  requires. A group of three or four members uses A, B and the root. Groups
+  that issue together have disjoint ports, so a group of three or four members
+  issues only beside single members, and two two-member groups (for example
+  {0,2} and {1,3}) use A and B. So at most one issuing group spans both halves
+  and no two issuing groups need one adder. The oldest wins only in the sense
+  that a younger group cannot start while an older group shares its ports.
 - Start order. At most one group starts a cycle. It is the oldest startable
   group in the plan's view (the table after cycle ``t``'s formation and before
   cycle ``t``'s issue), or the second oldest when the oldest has just started.
-  A group that becomes startable only through cycle ``t``'s issue (an older
-  group of its copy retires, or a one-line group frees its port) is first seen
-  by the plan of ``t + 1``, so a younger candidate already planned can start
-  ahead of it once.
+  A group that waits for a bank or for a busy direct channel is not startable,
+  so it holds back no younger group of other ports. A group that becomes
+  startable only through cycle ``t``'s issue (an older group of its copy
+  retires, or a one-line group frees its port) is first seen by the plan of
+  ``t + 1``, so a younger candidate already planned can start ahead of it once.
 - Teardown. The plan samples ``job_down``, so the candidate is discarded one
   cycle after teardown reached the scheduler. A group that starts in that cycle
   issues normally, and teardown waits for it through ``job_busy`` as for any
@@ -399,12 +415,20 @@ A completing group whose table is not contended issues in the same cycle as in
 the single-cycle scheduler. Its work item is accepted in cycle ``a``, the plan
 of ``a`` already sees it as the new or joined group, closed, so the group
 starts in cycle ``a + 1`` and its first issue leaves the output registers in
-``a + 2``. Four groups that complete in consecutive cycles start in
-consecutive cycles through the second candidate. A cycle is added only when a
-group waits on a change made by the previous cycle's issue: a port held by a
-one-line group, a first write behind an older group of its copy, a record
-freed in that cycle, or a group whose only free bank is the one it has just
-issued on.
+``a + 2``. Four groups that complete in consecutive cycles on four result
+ports start in consecutive cycles through the second candidate.
+
+Two completing groups that take the direct channel of one result port issue
+one after the other, because the channel carries one line a cycle. The older
+keeps the channel until its last line, and the younger starts in the next
+cycle. Meanwhile the younger is not startable, so completions on other ports
+start past it.
+
+Otherwise a cycle is added only when a group waits on a change made by the
+previous cycle's issue: a port held by a one-line group, a first write behind
+an older group of its copy, a record freed in that cycle, a group whose only
+free bank is the one it has just issued on, or a first candidate whose bank a
+builder re-read takes.
 
 Egress
 ~~~~~~
