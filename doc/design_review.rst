@@ -6,8 +6,8 @@ requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second reading of the plan added the cases marked
 S. The design of the pipelined issue scheduler was reviewed the same way, with
 the specification, and added the cases marked P. Each row gives the failing case
-on the old plan, its severity, the fix now in
-the specification or the microarchitecture, and the test or run that covers it.
+on the old plan, its severity, the fix now in the specification or the
+microarchitecture, and the test or run that covers it.
 A covering test named here that does not exist yet is marked "not written yet".
 
 ==== ======================================================== ======== ============================================ ========================================
