@@ -107,11 +107,11 @@ module bbk_acc_groups #(
   output wire [PORT_W-1:0] form_out_port;
 
   // Table
-  output reg [GROUPS-1:0] valid;
-  output reg [GROUPS-1:0] open;
-  output reg [GROUPS-1:0] started;
-  output reg [GROUPS-1:0] complete;
-  output reg [GROUPS-1:0] direct;  // started with a reserved builder context
+  output wire [GROUPS-1:0] valid;
+  output wire [GROUPS-1:0] open;
+  output wire [GROUPS-1:0] started;
+  output wire [GROUPS-1:0] complete;
+  output wire [GROUPS-1:0] direct;
   output wire [GROUPS*WORK_W-1:0] kind;
   output wire [GROUPS*PORTS-1:0] ports;
   output wire [GROUPS*PORT_SLOTS*BEAT_ADDR_W-1:0] addr;
@@ -167,6 +167,11 @@ module bbk_acc_groups #(
   end
 
   // TABLE FIELDS
+  reg [GROUPS-1:0] valid_reg;
+  reg [GROUPS-1:0] open_reg;
+  reg [GROUPS-1:0] started_reg;
+  reg [GROUPS-1:0] complete_reg;
+  reg [GROUPS-1:0] direct_reg;  // started with a reserved builder context
   reg [GROUPS-1:0] newest_reg;
   reg [WORK_W-1:0] kind_reg[0:GROUPS-1];
   reg [PORTS-1:0] ports_reg[0:GROUPS-1];
@@ -208,13 +213,13 @@ module bbk_acc_groups #(
     join_index = {ENTRY_W{1'b0}};
     free_first = {GROUPS{1'b0}};
     for (g = GROUPS - 1; g >= 0; g = g - 1) begin
-      sc_match[g] = valid[g] & (sc_reg[g] == w_sc);
-      join_match[g] = sc_match[g] & open[g] & newest_reg[g] & ~item_later &
+      sc_match[g] = valid_reg[g] & (sc_reg[g] == w_sc);
+      join_match[g] = sc_match[g] & open_reg[g] & newest_reg[g] & ~item_later &
           ~ports_reg[g][w_port] & (kind_reg[g] != WORK_OVERWRITE);
       if (join_match[g]) begin
         join_index = g[ENTRY_W-1:0];
       end
-      if (!valid[g]) begin
+      if (!valid_reg[g]) begin
         free_index = g[ENTRY_W-1:0];
         free_first = {GROUPS{1'b0}};
         free_first[g] = 1'b1;
@@ -222,17 +227,17 @@ module bbk_acc_groups #(
     end
   end
 
-  wire any_free = ~&valid;
+  wire any_free = ~&valid_reg;
   wire join_group = accept & (w_kind == WORK_ADD) & (|join_match);
   wire open_new = accept & (w_kind != WORK_FREE) & ~join_group;
   wire [GROUPS-1:0] complete_hit = {GROUPS{accept & w_complete}} & sc_match;
 
-  assign s_work_ready  = any_free & free_ready;
+  assign s_work_ready = any_free & free_ready;
   assign s_close_ready = 1'b1;
 
   assign form_new = {GROUPS{open_new}} & free_first;
   assign form_join = {GROUPS{accept & (w_kind == WORK_ADD)}} & join_match;
-  assign form_close = open & ({GROUPS{closing}} | complete_hit);
+  assign form_close = open_reg & ({GROUPS{closing}} | complete_hit);
   assign form_match = sc_match;
   assign form_port = {{(PORTS - 1) {1'b0}}, 1'b1} << w_port;
   assign form_complete = w_complete;
@@ -259,10 +264,10 @@ module bbk_acc_groups #(
   always @(posedge clk) begin : table_state
     integer g;
     if (rst) begin
-      valid <= {GROUPS{1'b0}};
-      open <= {GROUPS{1'b0}};
+      valid_reg <= {GROUPS{1'b0}};
+      open_reg <= {GROUPS{1'b0}};
       newest_reg <= {GROUPS{1'b0}};
-      started <= {GROUPS{1'b0}};
+      started_reg <= {GROUPS{1'b0}};
       window_reg <= {WINDOW_W{1'b0}};
     end else begin
       if (accept) begin
@@ -272,23 +277,23 @@ module bbk_acc_groups #(
       // groups close at once instead of waiting for the window to close.
       for (g = 0; g < GROUPS; g = g + 1) begin
         if (closing || (accept && w_complete && sc_match[g])) begin
-          open[g] <= 1'b0;
+          open_reg[g] <= 1'b0;
         end
         if (issue_retire[g]) begin
-          valid[g] <= 1'b0;
+          valid_reg[g] <= 1'b0;
         end
         if (issue_win[g]) begin
-          started[g] <= 1'b1;
+          started_reg[g] <= 1'b1;
         end
         if (open_new && sc_match[g]) begin
           newest_reg[g] <= 1'b0;
         end
       end
       if (open_new) begin
-        valid[free_index] <= 1'b1;
-        open[free_index] <= ~w_complete;
+        valid_reg[free_index] <= 1'b1;
+        open_reg[free_index] <= ~w_complete;
         newest_reg[free_index] <= 1'b1;
-        started[free_index] <= 1'b0;
+        started_reg[free_index] <= 1'b0;
       end
     end
   end
@@ -302,9 +307,9 @@ module bbk_acc_groups #(
         cnt_reg[g*BANKS+b] <= cnt_reg[g*BANKS+b] + 1'b1;
         left_reg[g] <= left_reg[g] - 1'b1;
         pref_reg[g] <= win_index[g] + 1'b1;
-        if (!started[g]) begin
+        if (!started_reg[g]) begin
           rec_reg[g] <= issue_rec;
-          direct[g]  <= issue_direct;
+          direct_reg[g] <= issue_direct;
         end
       end
       if (open_new) begin
@@ -340,7 +345,7 @@ module bbk_acc_groups #(
       for (b = 0; b < BANKS; b = b + 1) begin
         cnt_reg[free_index*BANKS+b] <= {(CNT_W + 1) {1'b0}};
       end
-      older_reg[free_index] <= valid & ~free_first;
+      older_reg[free_index] <= valid_reg & ~free_first;
       dep_reg[free_index] <= sc_match;
       record_reg[free_index] <= {DONE_W{1'b0}};
       record_reg[free_index][R_SLOT+:SLOT_W] <= w_slot;
@@ -356,18 +361,24 @@ module bbk_acc_groups #(
   // The completing member can join an open group.
   always @(posedge clk) begin
     if (rst) begin
-      complete <= {GROUPS{1'b0}};
+      complete_reg <= {GROUPS{1'b0}};
     end else begin
       if (join_group && w_complete) begin
-        complete[join_index] <= 1'b1;
+        complete_reg[join_index] <= 1'b1;
       end
       if (open_new) begin
-        complete[free_index] <= w_complete;
+        complete_reg[free_index] <= w_complete;
       end
     end
   end
 
   // FLATTENED VIEW
+  assign valid = valid_reg;
+  assign open = open_reg;
+  assign started = started_reg;
+  assign complete = complete_reg;
+  assign direct = direct_reg;
+
   genvar entry;
   genvar port;
   genvar bank;

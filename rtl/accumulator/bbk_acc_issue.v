@@ -111,8 +111,8 @@ module bbk_acc_issue #(
 
   // RE-READS
   // A lower builder port wins a bank over a higher one.
-  reg [ BANKS-1:0] rr_take;
-  reg [ PORTS-1:0] rr_accept;
+  reg [BANKS-1:0] rr_take;
+  reg [PORTS-1:0] rr_accept;
   reg [BANK_W-1:0] rr_bank;
   always @(*) begin : reread_pick
     integer p;
@@ -247,7 +247,7 @@ module bbk_acc_issue #(
       last_bank_reg   <= {(GROUPS * BANKS) {1'b0}};
       direct_busy_reg <= {(2 * PORTS) {1'b0}};
     end else begin
-      last_bank_reg   <= win_bank;
+      last_bank_reg <= win_bank;
       direct_busy_reg <= (direct_busy_reg & ~direct_release) |
           ({{(2 * PORTS - 1) {1'b0}}, start_direct} << {cand_out, start_ctx});
     end

@@ -303,8 +303,9 @@ module bbk_acc_plan #(
     end
   end
 
-  wire hold_new = (form_kind != WORK_ADD) & ((|form_match) |
-      copy_busy(form_sc, rec_free, rec_sc, pin_valid, pin_slot, pin_copy));
+  wire hold_new = (form_kind != WORK_ADD) & ((|form_match) | copy_busy(
+      form_sc, rec_free, rec_sc, pin_valid, pin_slot, pin_copy
+  ));
 
   // The record allocated last cycle shows as taken one cycle later.
   wire [RECORDS-1:0] rec_open = rec_free & ~({{(RECORDS - 1) {1'b0}}, alloc_valid} << alloc_index);
@@ -374,9 +375,9 @@ module bbk_acc_plan #(
           (down[g] | (~copy_hold[g] & (~complete_next[g] | rec_available) & (|pick[g]) & ~channel_wait[g]));
     end
     for (g = 0; g < GROUPS; g = g + 1) begin
-      first_row[g]  = startable[g] & ~(|(older[GROUPS*g+:GROUPS] & startable));
-      second_row[g] = startable[g] & (|(older[GROUPS*g+:GROUPS] & startable)) &
-          ~several(older[GROUPS*g+:GROUPS] & startable);
+      first_row[g] = startable[g] & ~(|(older[GROUPS*g+:GROUPS] & startable));
+      second_row[g] = startable[g] &
+          (|(older[GROUPS*g+:GROUPS] & startable)) & ~several(older[GROUPS*g+:GROUPS] & startable);
     end
   end
 
@@ -436,7 +437,7 @@ module bbk_acc_plan #(
       cand_second <= {GROUPS{1'b0}};
     end else begin
       for (g = 0; g < GROUPS; g = g + 1) begin
-        plan_first[BANKS*g+:BANKS]  <= form_new[g] ? pick_new[BANKS-1:0] : pick[g][BANKS-1:0];
+        plan_first[BANKS*g+:BANKS] <= form_new[g] ? pick_new[BANKS-1:0] : pick[g][BANKS-1:0];
         plan_second[BANKS*g+:BANKS] <= form_new[g] ? pick_new[2*BANKS-1:BANKS] : pick[g][2*BANKS-1:BANKS];
       end
       cand_first  <= first_next;

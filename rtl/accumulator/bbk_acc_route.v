@@ -258,8 +258,8 @@ module bbk_acc_route #(
       half_line[g] = (elem_type[TYPE_W*g+:TYPE_W] == BBK_TYPE_BF16) | (elem_type[TYPE_W*g+:TYPE_W] == BBK_TYPE_FP16);
 
       // Tree resources follow from the member set alone.
-      members   = 3'd0;
-      low_port  = {PORT_W{1'b0}};
+      members = 3'd0;
+      low_port = {PORT_W{1'b0}};
       high_port = {PORT_W{1'b0}};
       for (p = PORTS - 1; p >= 0; p = p - 1) begin
         if (ports[PORTS*g+p]) begin
@@ -291,16 +291,16 @@ module bbk_acc_route #(
         uses_b[g] = ~mask[0];
         source[g] = mask[0] ? SRC_A : SRC_B;
       end else begin
-        uses_a[g] = 1'b1;
-        uses_b[g] = 1'b1;
-        uses_c[g] = 1'b1;
+        uses_a[g]  = 1'b1;
+        uses_b[g]  = 1'b1;
+        uses_c[g]  = 1'b1;
         a_sel_a[g] = mask[0] ? 2'd0 : 2'd1;
         a_sel_b[g] = 2'd1;
-        a_mode[g] = (mask[0] & mask[1]) ? group_mode : BBK_ALU_PASS;
+        a_mode[g]  = (mask[0] & mask[1]) ? group_mode : BBK_ALU_PASS;
         b_sel_a[g] = mask[2] ? 2'd2 : 2'd3;
         b_sel_b[g] = 2'd3;
-        b_mode[g] = (mask[2] & mask[3]) ? group_mode : BBK_ALU_PASS;
-        source[g] = SRC_C;
+        b_mode[g]  = (mask[2] & mask[3]) ? group_mode : BBK_ALU_PASS;
+        source[g]  = SRC_C;
       end
     end
   end
@@ -447,9 +447,9 @@ module bbk_acc_route #(
     tree_a_valid_next = |(win & uses_a);
     tree_b_valid_next = |(win & uses_b);
     tree_c_valid_next = |(win & uses_c);
-    tree_a_mode_next = tree_a_valid_next ? a_mode_or : BBK_ALU_PASS;
-    tree_b_mode_next = tree_b_valid_next ? b_mode_or : BBK_ALU_PASS;
-    tree_c_mode_next = tree_c_valid_next ? c_mode_or : BBK_ALU_PASS;
+    tree_a_mode_next  = tree_a_valid_next ? a_mode_or : BBK_ALU_PASS;
+    tree_b_mode_next  = tree_b_valid_next ? b_mode_or : BBK_ALU_PASS;
+    tree_c_mode_next  = tree_c_valid_next ? c_mode_or : BBK_ALU_PASS;
 
     // Member ports read the same line.
     for (p = 0; p < PORTS; p = p + 1) begin
