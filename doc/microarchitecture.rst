@@ -248,7 +248,7 @@ one cycle earlier, and up to one line a bank issues each cycle.
 =================== ==========================================================
 Module              Contents
 =================== ==========================================================
-``bbk_acc_sched``   the three parts below and their wiring
+``bbk_acc_sched``   the four parts below and their wiring
 ``bbk_acc_groups``  work items into groups, the 24-entry group table and its
                     updates
 ``bbk_acc_plan``    plan stage and the plan registers
@@ -270,7 +270,8 @@ Registered state
   slot and copy).
 - Plan registers: for each group a first and a second bank with a valid bit
   each, and two start candidates (one-hot over the table), each with its ports,
-  its result port and whether its job is tearing down.
+  its result port, whether it is complete and whether its job is tearing
+  down.
 - Issue stage: the bank each group issued on in the previous cycle
   (``last[g]``) and the busy bit of each build context.
 - Issue history: for each bank, one entry for each of the last five cycles,

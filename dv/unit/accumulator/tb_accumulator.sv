@@ -1118,12 +1118,11 @@ module tb_accumulator #(
     job_down[7] = 1'b0;
 
     // An older open group joined from a port that a younger started group holds
-    // must wait for it: slot 13's second group holds port 1 behind the same-line
-    // rule while port 1's next frame completes slot 14's older group.
+    // must wait for it: slot 8's single group starts on port 1 and issues its
+    // lines while port 1's next frame completes slot 14's older group.
     t0 = next_window_start(cyc + 2);
-    plan(t0 - 2, 2, 13, 2);
     plan(t0, 0, 14, 2);
-    plan(t0 + 1, 1, 13, 2);
+    plan(t0 + 1, 1, 8, 1);
     plan(t0 + 2, 1, 14, 2);
     drain("port held by a younger group");
 
