@@ -177,9 +177,10 @@ reads them, so a decision that read the slot word before a round done can never
 write back a stale bit (the protocol model's counterexample CE-2).
 
 The check is decided in the tracker's decision order. A work item decided after
-a successful check leaves ``m_work`` at least two cycles after ``chk_resp_valid``,
-and the builder raises its pin in the cycle after ``chk_resp_valid``, so a first
-write or overwrite into the checked copy always sees the pin.
+a successful check leaves ``m_work`` at least two cycles after ``chk_resp_valid``.
+The result pipeline raises the pin of a re-read no later than its check request,
+so a first write or overwrite into the checked copy that is decided after the
+check always sees the pin (see Egress).
 
 Accumulator
 ~~~~~~~~~~~
@@ -238,22 +239,14 @@ Egress
 ~~~~~~
 
 ``bbk_egress`` holds the reply descriptor pool and, for each port, the egress
-scheduler, the result builder and the egress buffer. A port's result builder
-(``bbk_result_port``) holds two build contexts (``bbk_result_builder``). Context
-``c`` writes egress buffer frame ``c`` and has its own line conversion,
-checksum sums, header and state. The buffer streams frames in commit order.
+scheduler (``bbk_egress_sched``), the result pipeline (``bbk_result_port``) and
+the egress buffer (``bbk_egress_buffer``). The result pipeline takes at most one
+frame a cycle, direct or queued, and gives it the next free buffer frame. Many
+frames are built at once, each in its own buffer frame with its own checksum,
+and they are committed to the buffer and sent in the order in which they were
+taken.
 
-The two contexts share the port's channels as follows:
-
-- Either context can take a direct result, and both can build direct results at
-  the same time. When both commit in one cycle, context 0 goes first.
-- One context at a time takes descriptors from the scheduler (queued results,
-  replays, resend-ups and NACKs). It takes none while the other context builds a
-  direct result, and neither context is reserved while it builds one. Re-read
-  lines and direct lines therefore never meet on the buffer write port, and the
-  check, pin and re-read channels have a single user.
-- A direct result is still reserved only while no result waits in the
-  scheduler, so direct results never pass a queued one.
+The ports of ``bbk_egress`` are:
 
 ============================== ====== ============================ ==========================================================
 Signal                         Dir    Width                        Meaning
@@ -278,6 +271,245 @@ Signal                         Dir    Width                        Meaning
 ``discard_job``                out    ``PORTS*JOB_W``
 ``reply_drop``                 out    1                            pulse: a reply found the pool full
 ============================== ====== ============================ ==========================================================
+
+Result pipeline
+^^^^^^^^^^^^^^^
+
+The buffer has ``FRAMES`` = 8 frames, used as a ring. A frame is taken in cycle
+``A`` and passes these stages:
+
+=========== ================== ============================================================
+Stage       Cycle              Work
+=========== ================== ============================================================
+take        ``A``              a reservation (``rsv_valid``) or a scheduler descriptor gets
+                               buffer frame ``f``, the job entry read is issued and the
+                               descriptor fields are stored for ``f``
+parameters  ``A + 2``          job entry and template arrive, and the line parameters of
+                               ``f`` (output type, exact mode, scale, lines, bytes of the
+                               last line), the header fields and the frame length for the
+                               scheduler are registered
+header sums ``A + 3``,         address, field and IPv4 header sums, then the header record
+            ``A + 4``          of ``f`` is written to the header RAM
+copy hint   from ``A + 1``     replays and resend-ups only: a build-start check whose
+                               answer gives the held copy
+re-read     from ``A + 4``     pin, build-start check and one line request a cycle
+lines       per line           conversion (2 cycles), masking, buffer write and line sum
+                               (2 cycles), then the line sum is added into the sum of ``f``
+commit      2 cycles           when ``f`` is complete and every older frame is committed:
+                               total sum, then fold, header and commit
+stream      from commit        the buffer sends committed frames back to back
+=========== ================== ============================================================
+
+A frame carries these through the pipeline:
+
+=================== =========================================================================
+State of frame f    Meaning
+=================== =========================================================================
+descriptor          kind, direct or queued, pool index of a reply, slot, copy, job, epoch,
+                    sequence
+line parameters     output type, exact mode, scale, 16-bit output, lines, bytes of the last
+                    line
+header record       the header fields and the address, field and IPv4 sums (header RAM)
+payload sum         32-bit sum of the 16-bit payload words written so far
+flags               ``ERROR`` and ``SAT`` of the round, from the round done record or the
+                    check answer, and any uncorrectable re-read line
+status bits         parameters ready, header ready, copy known, lines complete, checked,
+                    failed
+=================== =========================================================================
+
+Only the take stage and the commit stage are shared by all kinds, and each
+handles one frame a cycle. Direct frames do no check. NACKs read no lines and
+are complete when their header record is written. The ones' complement payload
+sum does not depend on line order, so lines of several frames can interleave on
+the line path.
+
+Taking frames
+^^^^^^^^^^^^^
+
+A port has the two build contexts that the accumulator sees. A context is a
+name for a direct frame whose lines are still to come, not a builder of its own.
+``rsv_ready[2p + c]`` is high while context ``c`` has no open reservation and
+at least two buffer frames are free. A reservation in cycle ``t`` takes a frame
+in ``t``. A scheduler descriptor is taken only in a cycle without
+``rsv_valid`` and with a free frame. The second free frame of the rule above
+covers a descriptor taken in the same cycle in which ``rsv_ready`` was high, so
+a reservation always finds its frame.
+
+A context maps ``dl_ctx`` to its frame until the round done record with its
+``R_CTX`` arrives, and is free again in the next cycle. Direct results do not
+wait for queued ones. The specification leaves the order of frames on a port
+free, and a queued result that waits behind direct frames waits while its port
+transfers their beats.
+
+Line path
+^^^^^^^^^
+
+Direct lines (``dl_*``) and re-read data (``rr_*``) share one converter and one
+buffer write port a port. A direct line always goes first, because it cannot be
+held. Re-read data goes through an eight-line queue, and the port has at most
+eight line requests outstanding or queued, so the queue never overflows. The
+re-read latency of the accumulator is five cycles, so eight credits keep one
+line a cycle flowing.
+
+Each line carries its frame, line index and source through the converter and
+the masking stage. The last line of a frame is masked to the frame's payload,
+and lines past it are masked to zero. The masked line is written to buffer frame
+``f`` and summed over two cycles, and the line sum is added to the payload sum
+of ``f``. Lines of a re-read frame come back in request order, so its last line
+marks it complete. Direct lines arrive in any order, so the round done record
+of a context puts a marker into a shift register as long as the line path. The
+marker leaves after every line of the round, because the record follows the
+round's last ``dl_valid``, and marks the frame complete.
+
+Re-reads, pins and checks
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Queued results, partials, replays and resend-ups re-read their copy. They do so
+in take order, one frame at a time on the port's re-read channel and one line
+request a cycle. The frame at the head of this order starts when its line
+parameters are ready and its copy is known:
+
+- In its first cycle it raises the pin (slot and copy), raises its build-start
+  check and requests line 0.
+- It keeps the pin up until the accumulator accepts its last line request.
+- The next frame raises its pin in the following cycle.
+
+The pins of consecutive frames therefore never overlap, and one pin a port is
+enough. A result or partial takes its copy from the round done record,
+which the scheduler keeps with the descriptor. A replay or resend-up does
+not know its copy, so it sends a first check (the copy hint) when it is taken.
+A hint that fails discards the frame before any line is read.
+
+The check does not come before the pin. It is raised with the pin and is
+decided at least eight cycles later in the tracker's decision order, while the
+lines are being read. This order is safe for these reasons:
+
+- A descriptor exists only once its round is result-ready. A queued result is
+  made by the round done record, which sets result-ready, and a replay or
+  resend-up is decided on a result-ready round. Until the copy is written again,
+  its lines are final.
+- A first write into the copy needs the round to have stopped being held. If it
+  is decided before the check, the check fails. If it is decided after the
+  check, it reaches the accumulator while the pin is up or after the last read,
+  because the pin rose before the check was decided.
+- An overwrite (row 2) turns a partial-sent round into a done one. If it is
+  decided before the check, the check sees the state change. If it is decided
+  after, the pin holds it back as above.
+- A group that the pin held back issues after the last re-read request of the
+  frame was accepted, and it reaches the bank more than ten cycles later
+  (payload read, conversion and tree), behind the re-read in the bank pipeline.
+
+A check passes when ``chk_ok`` is set, ``chk_copy`` equals the pinned copy, and
+``chk_partial`` is set exactly for partials and resend-ups. A frame that fails
+is retired in its turn at the commit stage without a commit, once its lines
+have come back. It is counted in ``DISCARDS`` and its pool entry is returned
+then. Its lines were written into its own buffer frame and are never sent.
+
+The check and copy hint requests of a port share ``chk_valid``. Checks of
+pinned frames go first, because they decide frames that are already reading.
+A request stays on the channel until it is accepted, answers come back in
+request order, and a queue of the outstanding requests matches each answer to
+its frame.
+
+Commit and buffer
+^^^^^^^^^^^^^^^^^
+
+The commit stage looks at the oldest uncommitted frame. When it is complete
+(header record written, lines complete, and checked or a direct round done) it
+reads the header record, adds the payload sum, the header sum and the flags in
+one cycle, and in the next cycle folds the sum, composes the header
+(``bbk_result_header``) and commits the frame. A failed frame is retired without
+a commit. One frame a cycle can commit.
+
+The buffer holds ``FRAMES`` frames of eight two-beat words and a header RAM of
+``FRAMES`` words. A committed frame index goes into a queue, and the reader
+sends the queue head beat by beat, so frames leave back to back. Beat 0 reads
+the header RAM in the same cycle as the payload. The frame is free again once
+its last beat has been read.
+
+Buffer frame count
+^^^^^^^^^^^^^^^^^^
+
+A port needs enough frames to cover the time from take to the end of streaming
+at line rate. The longest take-to-first-beat time is that of a re-read frame of
+``L`` lines, 17 + ``L`` cycles: four to the first request, ``L`` requests, five
+of re-read latency, five on the line path, and four through commit and the
+buffer. A 512-element BF16 frame has eight lines and nine beats, so it needs
+25 cycles before its first beat and three frames behind the one streaming to
+keep the port busy. A 512-element FP32 frame (16 lines, 17 beats) needs two.
+NACKs need one beat each, but the scheduler offers at most one every two cycles
+and a NACK starts 10 cycles after it is taken, so five frames cover them.
+The ring also holds back two frames for the direct reservations, so
+``FRAMES`` = 3 + 1 + 2 = 6 would do for BF16 results. We use 8, a power of two,
+so the ring index wraps without a compare. The buffer RAM per port is 8 x 8
+words of 2,048 bits.
+
+Order
+^^^^^
+
+Frames of a port are committed and sent in take order. Re-reads run in take
+order among re-read frames. Direct lines and re-read lines may interleave on
+the line path in any order, because each frame keeps its own sum and its own
+buffer frame. Frames of one job are taken in the scheduler's queue order, so
+they also leave in that order. A direct result may be taken ahead of a queued
+result that is still in the scheduler.
+
+Re-read bound
+^^^^^^^^^^^^^
+
+A re-read request of port ``p`` is accepted within ``PORTS - 1`` cycles. The
+accumulator gives re-reads the bank read port ahead of issue, and among
+re-reads the lower port wins, so only the re-reads of lower ports to the same
+bank can go first. Consecutive re-reads of one port walk through the banks one
+a cycle, so once two ports have collided they stay out of step. At the
+throughput target results are one sixteenth of the contributions, and most of
+them are direct, so re-reads take few bank cycles from issue.
+
+Purge, reset and backpressure
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+- A purge acts on the scheduler's lists only. A frame already taken is built to the
+  end. Its check is decided before the job's slots are cleared and passes or
+  fails on what the tracker holds then. Its pool entry and its ``DISCARDS``
+  count are handled at its commit stage.
+- Reset clears every valid and status bit, the ring pointers, the pin, the
+  check queues, the line queue and the buffer queue. Frames in flight are lost.
+  RAM contents are never cleared, and no frame is marked complete until it has
+  been taken again and rebuilt.
+- Backpressure stops the buffer reader. Frames stay committed, the ring fills,
+  ``rsv_ready`` falls and no descriptor is taken, so results wait in the
+  scheduler. Frames already taken finish their lines, because each owns its
+  buffer frame. A frame stopped in mid-stream continues where it stopped.
+
+Latency
+^^^^^^^
+
+============================================ ==========================================
+Frame                                        Cycles from take to the first beat
+============================================ ==========================================
+NACK                                         10
+re-read frame of ``L`` lines                 17 + ``L`` (25 for a BF16 result), when the
+                                             check answer is back by the last line
+replay or resend-up                          the above plus the copy hint, 8
+direct result                                9 after its last line or its round done
+                                             record, whichever is later
+============================================ ==========================================
+
+A round done record that finds the scheduler empty and the pipeline able to
+take it is offered in the same cycle and never linked. Otherwise it reaches the
+pipeline three cycles later at the earliest (list update, selection, RAM read).
+A result that takes this bypass is not charged to its job's deficit, because no
+other job was waiting. The scheduler waits for the frame length of a taken result or replay,
+which the parameters stage returns two cycles after the take, so it offers one
+descriptor every five cycles. It computes the length of a NACK from the
+descriptor and offers the next one two cycles later. A queued BF16 result
+therefore takes five scheduler cycles and nine wire cycles.
+
+The latency target leaves little room for a queued result. Its round done record
+leaves the accumulator with the round's last line, so a one-line result that
+takes the scheduler bypass sends its first beat 18 cycles later, and one of
+eight lines 25 cycles later. A direct result needs 9 cycles after its round
+done record.
 
 Reconfiguration and CSR
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -321,7 +553,9 @@ RAM               count  words x bits                        owner
 accumulator bank  4      4,096 x 2,304 (32 SECDED words)     accumulator
 payload buffer    a port 64 beats x 1,024                    ingress
 slot state        1      1,024 x about 200                   tracker
-egress buffer     a port two frames of 17 beats x 1,024      egress
+egress buffer     a port 8 frames of 16 beats x 1,024        egress
+egress headers    a port 8 x 720                             egress
+frame records     a port 8 x 477                             egress
 job templates     1      64 x 416                            job table
 counters          few    jobs x kinds                        csr
 descriptor links  1      result and reply descriptors        egress
