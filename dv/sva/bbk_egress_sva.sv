@@ -1,7 +1,6 @@
-// Bound checks of the egress unit: stream handshakes, the reply pool and pins.
+// Bound checks of the egress unit: stream handshakes, the reply pool and re-read pins.
 module bbk_egress_sva #(
     parameter PORTS = 4,
-    parameter SLOT_W = 10,
     parameter BEAT_BITS = 1024,
     parameter KEEP_W = 128,
     parameter TUSER_W = 32
@@ -17,15 +16,8 @@ module bbk_egress_sva #(
     input logic s_reply_valid,
     input logic reply_drop,
     input logic [5:0] pool_occupancy,
-    input logic [PORTS-1:0] chk_valid,
-    input logic [PORTS-1:0] chk_resp_valid,
-    input logic [PORTS-1:0] chk_ok,
     input logic [PORTS-1:0] rr_valid,
-    input logic [PORTS-1:0] rr_data_valid,
-    input logic [PORTS-1:0] pin_valid,
-    input logic [PORTS*SLOT_W-1:0] pin_slot,
-    input logic [PORTS-1:0] pin_copy,
-    input logic [PORTS-1:0] builder_answer
+    input logic [PORTS-1:0] pin_valid
 );
 
   // RESET
@@ -46,7 +38,6 @@ module bbk_egress_sva #(
       wire [BEAT_BITS-1:0] tdata = m_axis_tdata[BEAT_BITS*p+:BEAT_BITS];
       wire [KEEP_W-1:0] tkeep = m_axis_tkeep[KEEP_W*p+:KEEP_W];
       wire [TUSER_W-1:0] tuser = m_axis_tuser[TUSER_W*p+:TUSER_W];
-      wire [SLOT_W-1:0] slot = pin_slot[SLOT_W*p+:SLOT_W];
 
       // STREAM HANDSHAKE
       logic waiting;
@@ -69,38 +60,16 @@ module bbk_egress_sva #(
       assert property (@(posedge clk) disable iff (rst) m_axis_tvalid[p] |-> tkeep[0]);
 
       // PINS
-      // A pin rises in the cycle after a successful check and stays, unchanged,
-      // while the builder reads the copy.
-      a_pin_after_check :
-      assert property (@(posedge clk) disable iff (rst)
-          chk_resp_valid[p] && chk_ok[p] && builder_answer[p] |=> pin_valid[p]);
+      // Every line request is made under the pin of the copy it reads.
       a_reread_pinned :
       assert property (@(posedge clk) disable iff (rst) rr_valid[p] |-> pin_valid[p]);
-      a_data_pinned :
-      assert property (@(posedge clk) disable iff (rst) rr_data_valid[p] |-> pin_valid[p]);
-      logic pin_last;
-      logic copy_last;
-      logic [SLOT_W-1:0] slot_last;
-
-      always @(posedge clk) begin
-        pin_last  <= pin_valid[p] & ~rst;
-        copy_last <= pin_copy[p];
-        slot_last <= slot;
-      end
-
-      a_pin_stable :
-      assert property (@(posedge clk) disable iff (rst)
-          pin_valid[p] && pin_last |-> slot == slot_last && pin_copy[p] == copy_last);
-      a_no_pin_while_checking :
-      assert property (@(posedge clk) disable iff (rst) chk_valid[p] |-> !pin_valid[p]);
     end
   endgenerate
 
 endmodule
 
 bind bbk_egress bbk_egress_sva #(
-    .PORTS (PORTS),
-    .SLOT_W(SLOT_W)
+    .PORTS(PORTS)
 ) u_egress_sva (
     .clk            (clk),
     .rst            (rst),
@@ -113,13 +82,6 @@ bind bbk_egress bbk_egress_sva #(
     .s_reply_valid  (s_reply_valid),
     .reply_drop     (reply_drop),
     .pool_occupancy (occupancy_unused),
-    .chk_valid      (chk_valid),
-    .chk_resp_valid (chk_resp_valid),
-    .chk_ok         (chk_ok),
     .rr_valid       (rr_valid),
-    .rr_data_valid  (rr_data_valid),
-    .pin_valid      (pin_valid),
-    .pin_slot       (pin_slot),
-    .pin_copy       (pin_copy),
-    .builder_answer (answer_unused)
+    .pin_valid      (pin_valid)
 );

@@ -1,84 +1,212 @@
-// Bound checks of the two build contexts of one egress port.
-module bbk_result_port_sva (
+// Bound checks of one port's result pipeline: frame ring, take and commit order, pins and checks.
+module bbk_result_port_sva #(
+    parameter FRAMES = 8,
+    parameter FRAME_W = 3,
+    parameter SLOT_W = 10
+) (
     input logic clk,
     input logic rst,
+    input logic [FRAME_W:0] used,
+    input logic [FRAME_W:0] open_frames,
+    input logic take,
+    input logic take_direct,
+    input logic take_offer,
+    input logic [FRAME_W-1:0] take_frame,
+    input logic [1:0] rsv_ready,
+    input logic rsv_ctx,
+    input logic [1:0] ctx_busy,
     input logic dl_valid,
-    input logic [1:0] ctx_dl_valid,
-    input logic [1:0] ctx_rsv_valid,
-    input logic [1:0] ctx_offer_take,
-    input logic [1:0] ctx_offer_build,
-    input logic [1:0] ctx_direct_build,
-    input logic [1:0] ctx_wr_valid,
-    input logic [1:0] ctx_commit_valid,
-    input logic [1:0] ctx_rr_valid,
-    input logic [1:0] ctx_chk_valid,
-    input logic [1:0] ctx_pin_valid,
-    input logic [1:0] ctx_rd_en,
-    input logic [1:0] ctx_cost_valid,
-    input logic [1:0] ctx_res_sent_valid,
-    input logic [1:0] ctx_discard_valid,
-    input logic [1:0] ctx_rel_valid
+    input logic dl_ctx,
+    input logic [FRAMES-1:0] params_ready,
+    input logic [FRAME_W-1:0] dl_frame,
+    input logic commit_step,
+    input logic [FRAME_W-1:0] commit_ptr,
+    input logic [FRAMES-1:0] hdr_ready,
+    input logic [FRAMES-1:0] lines_done,
+    input logic [FRAMES-1:0] decided,
+    input logic commit_valid,
+    input logic [FRAME_W-1:0] commit_frame,
+    input logic c2_valid,
+    input logic [FRAME_W-1:0] c2_frame,
+    input logic rq_start,
+    input logic [FRAME_W-1:0] rq_frame,
+    input logic pin_valid,
+    input logic [SLOT_W-1:0] pin_slot,
+    input logic pin_copy,
+    input logic rr_valid,
+    input logic rr_ready,
+    input logic rr_last_accept,
+    input logic chk_valid,
+    input logic chk_ready,
+    input logic chk_pin_request,
+    input logic [FRAME_W-1:0] chk_frame,
+    input logic [SLOT_W-1:0] chk_slot,
+    input logic chk_resp_valid,
+    input logic [FRAME_W+1:0] answers,
+    input logic [3:0] tag_count,
+    input logic [3:0] data_count,
+    input logic line_in,
+    input logic [FRAME_W-1:0] line_frame,
+    input logic release_valid,
+    input logic [FRAME_W-1:0] release_frame
 );
 
-  // SHARED CHANNELS
-  a_one_writer :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(ctx_wr_valid));
-  a_one_commit :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(ctx_commit_valid));
-  a_one_reread :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(ctx_rr_valid));
-  a_one_check :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(ctx_chk_valid));
-  a_one_pin :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(ctx_pin_valid));
-  a_one_entry_read :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(ctx_rd_en));
-  a_one_cost :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(ctx_cost_valid));
-  a_one_sent :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(ctx_res_sent_valid));
-  a_one_discard :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(ctx_discard_valid));
-  a_one_release :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(ctx_rel_valid));
+  // FRAME RING
+  a_used_bound :
+  assert property (@(posedge clk) disable iff (rst) used <= FRAMES);
+  a_open_within_used :
+  assert property (@(posedge clk) disable iff (rst) open_frames <= used);
+  a_take_has_frame :
+  assert property (@(posedge clk) disable iff (rst) take |-> used < FRAMES);
   a_one_take :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(ctx_offer_take));
+  assert property (@(posedge clk) disable iff (rst) !(take_direct && take_offer));
 
-  // BUILD KINDS
-  // Descriptor builds and direct builds never overlap, so re-read lines never
-  // meet direct lines on the buffer write port.
-  a_offer_apart_0 :
-  assert property (@(posedge clk) disable iff (rst) !(ctx_offer_build[0] && ctx_direct_build[1]));
-  a_offer_apart_1 :
-  assert property (@(posedge clk) disable iff (rst) !(ctx_offer_build[1] && ctx_direct_build[0]));
-  a_one_offer_build :
-  assert property (@(posedge clk) disable iff (rst) !(&ctx_offer_build));
+  // RESERVATIONS
+  // The accumulator reserves a context only after rsv_ready showed it free.
+  logic [1:0] rsv_ready_last;
 
-  // DIRECT LINES
-  a_line_to_direct_build :
-  assert property (@(posedge clk) disable iff (rst) dl_valid |-> |(ctx_dl_valid & ctx_direct_build));
+  always @(posedge clk) rsv_ready_last <= rsv_ready;
+
+  a_reserve_after_ready :
+  assert property (@(posedge clk) disable iff (rst) take_direct |-> rsv_ready_last[rsv_ctx]);
   a_reserve_free_context :
-  assert property (@(posedge clk) disable iff (rst) |(ctx_rsv_valid & ctx_direct_build) == 1'b0);
+  assert property (@(posedge clk) disable iff (rst) take_direct |-> !ctx_busy[rsv_ctx]);
+  a_line_to_open_context :
+  assert property (@(posedge clk) disable iff (rst) dl_valid |-> ctx_busy[dl_ctx]);
+  a_line_after_parameters :
+  assert property (@(posedge clk) disable iff (rst) dl_valid |-> params_ready[dl_frame]);
+  a_reread_after_parameters :
+  assert property (@(posedge clk) disable iff (rst) line_in |-> params_ready[line_frame]);
+
+  // COMMIT ORDER
+  // Frames leave the commit stage in take order, one a cycle, and only complete.
+  logic [FRAME_W-1:0] expect_commit;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      expect_commit <= '0;
+    end else if (c2_valid) begin
+      expect_commit <= expect_commit + 1'b1;
+    end
+  end
+
+  a_commit_in_order :
+  assert property (@(posedge clk) disable iff (rst) c2_valid |-> c2_frame == expect_commit);
+  a_commit_frame :
+  assert property (@(posedge clk) disable iff (rst) commit_valid |-> c2_valid && commit_frame == c2_frame);
+  a_commit_complete :
+  assert property (@(posedge clk) disable iff (rst)
+      commit_step |-> hdr_ready[commit_ptr] && lines_done[commit_ptr] && decided[commit_ptr]);
+  a_commit_open :
+  assert property (@(posedge clk) disable iff (rst) commit_step |-> open_frames != 0);
+
+  // PINS AND CHECKS
+  // A frame's check is requested no earlier than its pin, and its line requests
+  // are made under the pin. A pin changes only when the next frame starts.
+  logic [FRAMES-1:0] pinned;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pinned <= '0;
+    end else begin
+      if (take) pinned[take_frame] <= 1'b0;
+      if (rq_start) pinned[rq_frame] <= 1'b1;
+    end
+  end
+
+  a_check_after_pin :
+  assert property (@(posedge clk) disable iff (rst) chk_valid && chk_pin_request |-> pinned[chk_frame]);
+  a_reread_pinned :
+  assert property (@(posedge clk) disable iff (rst) rr_valid |-> pin_valid);
+  a_pin_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      pin_valid && $past(pin_valid) && !$past(rq_start) |-> $stable(pin_slot) && $stable(pin_copy));
+  a_pin_released :
+  assert property (@(posedge clk) disable iff (rst)
+      rr_last_accept && !rq_start |=> !pin_valid);
+  a_pin_handover :
+  assert property (@(posedge clk) disable iff (rst) rq_start |-> !pin_valid || rr_last_accept);
+  a_check_held :
+  assert property (@(posedge clk) disable iff (rst)
+      chk_valid && !chk_ready |=> chk_valid && $stable(chk_frame) && $stable(chk_slot));
+  a_answer_expected :
+  assert property (@(posedge clk) disable iff (rst) chk_resp_valid |-> answers != 0);
+
+  // LINE QUEUES
+  a_tag_bound :
+  assert property (@(posedge clk) disable iff (rst) tag_count <= 4'd8);
+  a_data_behind_tags :
+  assert property (@(posedge clk) disable iff (rst) data_count <= tag_count);
+  a_request_credit :
+  assert property (@(posedge clk) disable iff (rst) rr_valid && rr_ready |-> tag_count < 4'd8);
+
+  // BUFFER RELEASES
+  logic [FRAMES-1:0] committed;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      committed <= '0;
+    end else begin
+      if (commit_valid) committed[commit_frame] <= 1'b1;
+      if (release_valid) committed[release_frame] <= 1'b0;
+    end
+  end
+
+  a_release_committed :
+  assert property (@(posedge clk) disable iff (rst) release_valid |-> committed[release_frame]);
+  a_no_take_of_committed :
+  assert property (@(posedge clk) disable iff (rst) take |-> !committed[take_frame]);
 
 endmodule
 
-bind bbk_result_port bbk_result_port_sva u_result_port_sva (
-    .clk               (clk),
-    .rst               (rst),
-    .dl_valid          (dl_valid),
-    .ctx_dl_valid      (ctx_dl_valid),
-    .ctx_rsv_valid     (ctx_rsv_valid),
-    .ctx_offer_take    (ctx_offer_take),
-    .ctx_offer_build   (ctx_offer_build),
-    .ctx_direct_build  (ctx_direct_build),
-    .ctx_wr_valid      (ctx_wr_valid),
-    .ctx_commit_valid  (ctx_commit_valid),
-    .ctx_rr_valid      (ctx_rr_valid),
-    .ctx_chk_valid     (ctx_chk_valid),
-    .ctx_pin_valid     (ctx_pin_valid),
-    .ctx_rd_en         (ctx_rd_en),
-    .ctx_cost_valid    (ctx_cost_valid),
-    .ctx_res_sent_valid(ctx_res_sent_valid),
-    .ctx_discard_valid (ctx_discard_valid),
-    .ctx_rel_valid     (ctx_rel_valid)
+bind bbk_result_port bbk_result_port_sva #(
+    .FRAMES (FRAMES),
+    .FRAME_W(FRAME_W),
+    .SLOT_W (SLOT_W)
+) u_result_port_sva (
+    .clk            (clk),
+    .rst            (rst),
+    .used           (used_reg),
+    .open_frames    (open_reg),
+    .take           (take),
+    .take_direct    (take_direct),
+    .take_offer     (take_offer),
+    .take_frame     (take_frame),
+    .rsv_ready      (rsv_ready),
+    .rsv_ctx        (take_ctx),
+    .ctx_busy       (ctx_busy_reg),
+    .dl_valid       (dl_valid),
+    .dl_ctx         (dl_ctx),
+    .params_ready   (params_ready_reg),
+    .dl_frame       (in_frame),
+    .commit_step    (c1_step),
+    .commit_ptr     (commit_ptr_reg),
+    .hdr_ready      (hdr_ready_reg),
+    .lines_done     (lines_done_reg),
+    .decided        (decided_reg),
+    .commit_valid   (commit_valid),
+    .commit_frame   (commit_frame),
+    .c2_valid       (c2_valid_reg),
+    .c2_frame       (c2_frame_reg),
+    .rq_start       (rq_start),
+    .rq_frame       (rq_frame),
+    .pin_valid      (pin_valid),
+    .pin_slot       (pin_slot),
+    .pin_copy       (pin_copy),
+    .rr_valid       (rr_valid),
+    .rr_ready       (rr_ready),
+    .rr_last_accept (rr_last_accept),
+    .chk_valid      (chk_valid),
+    .chk_ready      (chk_ready),
+    .chk_pin_request(select_pin),
+    .chk_frame      (chk_frame),
+    .chk_slot       (chk_slot),
+    .chk_resp_valid (chk_resp_valid),
+    .answers        (answer_count_unused),
+    .tag_count      (rr_tag_count),
+    .data_count     (data_q_count_unused),
+    .line_in        (reread_in),
+    .line_frame     (in_frame),
+    .release_valid  (release_valid),
+    .release_frame  (release_frame)
 );

@@ -75,6 +75,8 @@ module bbk_egress #(
   localparam HDR_W = 90 * 8;
   localparam HLEN_W = 7;
   localparam BYTES_W = 12;
+  localparam FRAMES = 8;
+  localparam FRAME_W = 3;
 
   input wire clk;
   input wire rst;
@@ -159,10 +161,6 @@ module bbk_egress #(
   wire [2*PORTS-1:0] rel_valid;
   wire [2*PORTS*INDEX_W-1:0] rel_index;
   wire [INDEX_W:0] occupancy_unused;  // observed by the bound checker
-  wire [PORTS-1:0] answer_unused;  // observed by the bound checker
-
-  // The descriptor kind already says whether a build goes up to the parent.
-  wire [PORTS-1:0] chk_partial_unused = chk_partial;
 
   bbk_reply_pool #(
       .PORTS(PORTS)
@@ -211,20 +209,22 @@ module bbk_egress #(
       wire [KIND_W-1:0] offer_kind;
       wire [EPOCH_W-1:0] offer_epoch;
       wire [SEQ_W-1:0] offer_seq;
+      wire offer_copy;
+      wire offer_charge;
       wire [REPLY_W-1:0] offer_data;
       wire cost_valid;
       wire [BYTES_W-1:0] cost_bytes;
-      wire result_waiting;
       wire bld_discard_valid;
       wire [JOB_W-1:0] bld_discard_job;
-      wire [1:0] frame_free;
+      wire release_valid;
+      wire [FRAME_W-1:0] release_frame;
       wire wr_valid;
-      wire wr_frame;
+      wire [FRAME_W-1:0] wr_frame;
       wire [LINE_IDX_W-1:0] wr_line;
       wire wr_half;
       wire [LINE_W-1:0] wr_data;
       wire commit_valid;
-      wire commit_frame;
+      wire [FRAME_W-1:0] commit_frame;
       wire [HDR_W-1:0] commit_header;
       wire [HLEN_W-1:0] commit_hlen;
       wire [BYTES_W-1:0] commit_bytes;
@@ -256,10 +256,11 @@ module bbk_egress #(
           .offer_kind       (offer_kind),
           .offer_epoch      (offer_epoch),
           .offer_seq        (offer_seq),
+          .offer_copy       (offer_copy),
+          .offer_charge     (offer_charge),
           .offer_data       (offer_data),
           .cost_valid       (cost_valid),
           .cost_bytes       (cost_bytes),
-          .result_waiting   (result_waiting),
           .bld_discard_valid(bld_discard_valid),
           .bld_discard_job  (bld_discard_job),
           .discard_valid    (discard_valid[p]),
@@ -269,8 +270,10 @@ module bbk_egress #(
       );
 
       bbk_result_port #(
-          .PORT (p),
-          .LANES(LANES)
+          .PORT   (p),
+          .LANES  (LANES),
+          .FRAMES (FRAMES),
+          .FRAME_W(FRAME_W)
       ) u_builder (
           .clk           (clk),
           .rst           (rst),
@@ -308,6 +311,7 @@ module bbk_egress #(
           .chk_ok        (chk_ok[p]),
           .chk_copy      (chk_copy[p]),
           .chk_flags     (chk_flags[2*p+:2]),
+          .chk_partial   (chk_partial[p]),
           .egr_rd_en     (egr_rd_en[p]),
           .egr_rd_job    (egr_rd_job[JOB_W*p+:JOB_W]),
           .egr_rd_entry  (egr_rd_entry[JOB_ENTRY_W*p+:JOB_ENTRY_W]),
@@ -321,11 +325,11 @@ module bbk_egress #(
           .offer_kind    (offer_kind),
           .offer_epoch   (offer_epoch),
           .offer_seq     (offer_seq),
+          .offer_copy    (offer_copy),
+          .offer_charge  (offer_charge),
           .offer_data    (offer_data),
           .cost_valid    (cost_valid),
           .cost_bytes    (cost_bytes),
-          .result_waiting(result_waiting),
-          .frame_free    (frame_free),
           .wr_valid      (wr_valid),
           .wr_frame      (wr_frame),
           .wr_line       (wr_line),
@@ -337,17 +341,20 @@ module bbk_egress #(
           .commit_hlen   (commit_hlen),
           .commit_bytes  (commit_bytes),
           .commit_tuser  (commit_tuser),
+          .release_valid (release_valid),
+          .release_frame (release_frame),
           .res_sent_valid(res_sent_valid[p]),
           .res_sent_job  (res_sent_job[JOB_W*p+:JOB_W]),
           .discard_valid (bld_discard_valid),
           .discard_job   (bld_discard_job),
           .rel_valid     (rel_valid[p]),
-          .rel_index     (rel_index[INDEX_W*p+:INDEX_W]),
-          .answer_wait   (answer_unused[p])
+          .rel_index     (rel_index[INDEX_W*p+:INDEX_W])
       );
 
       bbk_egress_buffer #(
-          .LANES(LANES)
+          .LANES  (LANES),
+          .FRAMES (FRAMES),
+          .FRAME_W(FRAME_W)
       ) u_buffer (
           .clk          (clk),
           .rst          (rst),
@@ -362,7 +369,8 @@ module bbk_egress #(
           .commit_hlen  (commit_hlen),
           .commit_bytes (commit_bytes),
           .commit_tuser (commit_tuser),
-          .frame_free   (frame_free),
+          .release_valid(release_valid),
+          .release_frame(release_frame),
           .m_axis_tdata (m_axis_tdata[BEAT_BITS*p+:BEAT_BITS]),
           .m_axis_tkeep (m_axis_tkeep[KEEP_W*p+:KEEP_W]),
           .m_axis_tlast (m_axis_tlast[p]),

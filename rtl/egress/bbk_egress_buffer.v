@@ -1,6 +1,8 @@
-// Two-frame egress buffer that realigns payload behind the header as it streams.
+// Egress buffer of one port: frames stream back to back in commit order, payload realigned behind the header.
 module bbk_egress_buffer #(
-    parameter LANES = 64
+    parameter LANES   = 64,
+    parameter FRAMES  = 8,
+    parameter FRAME_W = 3
 ) (
     clk,
     rst,
@@ -15,7 +17,8 @@ module bbk_egress_buffer #(
     commit_hlen,
     commit_bytes,
     commit_tuser,
-    frame_free,
+    release_valid,
+    release_frame,
     m_axis_tdata,
     m_axis_tkeep,
     m_axis_tlast,
@@ -39,25 +42,27 @@ module bbk_egress_buffer #(
   localparam HALF_SEGS = SEGS / 2;
   localparam SEG_IDX_W = $clog2(SEGS);
   localparam WORD_IDX_W = 3;  // eight two-beat words hold 2,048 payload bytes
-  localparam RAM_ADDR_W = WORD_IDX_W + 1;
+  localparam RAM_ADDR_W = FRAME_W + WORD_IDX_W;
   localparam BEAT_IDX_W = 5;
   localparam OUT_W = BEAT_BITS + KEEP_W + 1 + TUSER_W;
   localparam OUT_DEPTH = 4;
+  localparam QCOUNT_W = FRAME_W + 1;
 
   input wire clk;
   input wire rst;
   input wire wr_valid;
-  input wire wr_frame;
+  input wire [FRAME_W-1:0] wr_frame;
   input wire [LINE_IDX_W-1:0] wr_line;
   input wire wr_half;
   input wire [LINE_W-1:0] wr_data;
   input wire commit_valid;
-  input wire commit_frame;
+  input wire [FRAME_W-1:0] commit_frame;
   input wire [HDR_W-1:0] commit_header;
   input wire [HLEN_W-1:0] commit_hlen;
   input wire [BYTES_W-1:0] commit_bytes;
   input wire [TUSER_W-1:0] commit_tuser;
-  output wire [1:0] frame_free;
+  output reg release_valid;
+  output reg [FRAME_W-1:0] release_frame;
   output wire [BEAT_BITS-1:0] m_axis_tdata;
   output wire [KEEP_W-1:0] m_axis_tkeep;
   output wire m_axis_tlast;
@@ -93,58 +98,68 @@ module bbk_egress_buffer #(
   end
 
   // FRAME STATE
-  reg [1:0] full_reg;
-  reg [HDR_W-1:0] header_reg[0:1];
-  reg [HLEN_W-1:0] hlen_reg[0:1];
-  reg [BYTES_W-1:0] bytes_reg[0:1];
-  reg [TUSER_W-1:0] tuser_reg[0:1];
-  reg read_frame_reg;
+  reg [HLEN_W-1:0] hlen_reg[0:FRAMES-1];
+  reg [BYTES_W-1:0] bytes_reg[0:FRAMES-1];
+  reg [TUSER_W-1:0] tuser_reg[0:FRAMES-1];
   reg [BEAT_IDX_W-1:0] beat_reg;
 
-  // Frames stream in commit order. An idle reader turns to the other frame when
-  // that one is full, and otherwise to a frame committed in this cycle, which
-  // can start streaming at once.
-  wire read_idle = ~full_reg[read_frame_reg];
-  wire other_full = full_reg[~read_frame_reg];
-  wire read_frame = (read_idle & (other_full | commit_valid)) ? (other_full ? ~read_frame_reg : commit_frame) :
-      read_frame_reg;
-  wire bypass = commit_valid & read_idle & ~other_full;
-  wire [BYTES_W-1:0] read_bytes = bypass ? commit_bytes : bytes_reg[read_frame];
+  always @(posedge clk) begin
+    if (commit_valid) begin
+      hlen_reg[commit_frame]  <= commit_hlen;
+      bytes_reg[commit_frame] <= commit_bytes;
+      tuser_reg[commit_frame] <= commit_tuser;
+    end
+  end
+
+  // COMMIT ORDER
+  wire queue_valid;
+  wire [FRAME_W-1:0] read_frame;
+  wire [QCOUNT_W-1:0] queue_count_unused;
+  wire queue_ready_unused;  // a port has at most FRAMES frames committed
+  wire read_go;
+  wire read_last;
+
+  bbk_fifo #(
+      .WIDTH  (FRAME_W),
+      .DEPTH  (FRAMES),
+      .COUNT_W(QCOUNT_W)
+  ) u_order (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(commit_valid),
+      .s_ready(queue_ready_unused),
+      .s_data (commit_frame),
+      .m_valid(queue_valid),
+      .m_ready(read_go & read_last),
+      .m_data (read_frame),
+      .count  (queue_count_unused)
+  );
+
+  wire [BYTES_W-1:0] read_bytes = bytes_reg[read_frame];
   wire [BYTES_W-1:0] beat_end = {beat_reg, 7'd0} + 12'd128;
-  wire read_last = (beat_end >= read_bytes);
+  assign read_last = (beat_end >= read_bytes);
 
   // OUTPUT CREDIT
   wire [2:0] out_count;
   reg [1:0] inflight_reg;
   reg stage1_valid_reg;
   wire out_ready_unused;  // credits keep the queue from filling
-  wire read_go = (full_reg[read_frame] | bypass) &&
-      (({1'b0, out_count} + {2'b00, inflight_reg}) < OUT_DEPTH);
-
-  assign frame_free = ~full_reg;
-
-  always @(posedge clk) begin
-    if (commit_valid) begin
-      header_reg[commit_frame] <= commit_header;
-      hlen_reg[commit_frame]   <= commit_hlen;
-      bytes_reg[commit_frame]  <= commit_bytes;
-      tuser_reg[commit_frame]  <= commit_tuser;
-    end
-  end
+  assign read_go = queue_valid && (({1'b0, out_count} + {2'b00, inflight_reg}) < OUT_DEPTH);
 
   always @(posedge clk) begin
     if (rst) begin
-      full_reg <= 2'b00;
-      read_frame_reg <= 1'b0;
       beat_reg <= {BEAT_IDX_W{1'b0}};
+      release_valid <= 1'b0;
     end else begin
       if (read_go) begin
         beat_reg <= read_last ? {BEAT_IDX_W{1'b0}} : beat_reg + 1'b1;
       end
-      read_frame_reg <= (read_go & read_last) ? ~read_frame : read_frame;
-      full_reg <= (full_reg | ({1'b0, commit_valid} << commit_frame)) &
-          ~({1'b0, read_go & read_last} << read_frame);
+      release_valid <= read_go & read_last;
     end
+  end
+
+  always @(posedge clk) begin
+    release_frame <= read_frame;
   end
 
   // SEGMENT READS
@@ -163,7 +178,7 @@ module bbk_egress_buffer #(
           odd_chunk[1+:WORD_IDX_W];
       bbk_ram_1r1w #(
           .WIDTH (SEG_W),
-          .DEPTH (2 << WORD_IDX_W),
+          .DEPTH (FRAMES << WORD_IDX_W),
           .ADDR_W(RAM_ADDR_W)
       ) u_ram (
           .clk    (clk),
@@ -177,11 +192,29 @@ module bbk_egress_buffer #(
     end
   endgenerate
 
+  // HEADERS
+  // A frame is committed at least one cycle before its first beat is read, so
+  // the header read never meets its own write.
+  wire [HDR_W-1:0] header_rd_data;
+
+  bbk_ram_1r1w #(
+      .WIDTH (HDR_W),
+      .DEPTH (FRAMES),
+      .ADDR_W(FRAME_W)
+  ) u_header_ram (
+      .clk    (clk),
+      .wr_en  (commit_valid),
+      .wr_addr(commit_frame),
+      .wr_data(commit_header),
+      .rd_en  (read_go & (beat_reg == {BEAT_IDX_W{1'b0}})),
+      .rd_addr(read_frame),
+      .rd_data(header_rd_data)
+  );
+
   // BEAT ASSEMBLY
   reg stage1_first_reg;
   reg stage1_odd_reg;
   reg stage1_last_reg;
-  reg [HDR_W-1:0] stage1_header_reg;
   reg [HLEN_W-1:0] stage1_hlen_reg;
   reg [7:0] stage1_keep_bytes_reg;
   reg [TUSER_W-1:0] stage1_tuser_reg;
@@ -192,10 +225,9 @@ module bbk_egress_buffer #(
     stage1_first_reg <= (beat_reg == {BEAT_IDX_W{1'b0}});
     stage1_odd_reg <= beat_reg[0];
     stage1_last_reg <= read_last;
-    stage1_header_reg <= bypass ? commit_header : header_reg[read_frame];
-    stage1_hlen_reg <= bypass ? commit_hlen : hlen_reg[read_frame];
+    stage1_hlen_reg <= hlen_reg[read_frame];
     stage1_keep_bytes_reg <= read_last ? left_bytes[7:0] : 8'd128;
-    stage1_tuser_reg <= bypass ? commit_tuser : tuser_reg[read_frame];
+    stage1_tuser_reg <= tuser_reg[read_frame];
   end
 
   wire [BEAT_BITS-1:0] even_data = seg_rd_data[0+:BEAT_BITS];
@@ -204,7 +236,7 @@ module bbk_egress_buffer #(
   wire [BEAT_BITS-1:0] tail_chunk = stage1_odd_reg ? even_data : odd_data;
   wire [2*BEAT_BITS-1:0] window = {head_chunk, tail_chunk};
   wire [2*BEAT_BITS-1:0] window_unused = window;
-  wire [BEAT_BITS-1:0] header_beat = {{(BEAT_BITS - HDR_W) {1'b0}}, stage1_header_reg};
+  wire [BEAT_BITS-1:0] header_beat = {{(BEAT_BITS - HDR_W) {1'b0}}, header_rd_data};
 
   reg [BEAT_BITS-1:0] beat_data;
   reg [KEEP_W-1:0] beat_keep;

@@ -25,10 +25,11 @@ module bbk_egress_sched #(
     offer_kind,
     offer_epoch,
     offer_seq,
+    offer_copy,
+    offer_charge,
     offer_data,
     cost_valid,
     cost_bytes,
-    result_waiting,
     bld_discard_valid,
     bld_discard_job,
     discard_valid,
@@ -46,10 +47,9 @@ module bbk_egress_sched #(
   localparam ID_W = SLOT_IDX_W + 1;  // [SLOT_IDX_W] set for a reply entry
   localparam LINK_DEPTH = SLOTS + ENTRIES;
   localparam LINK_ADDR_W = SLOT_IDX_W + 1;
-  localparam RES_W = JOB_W + KIND_W + EPOCH_W + SEQ_W;
+  localparam RES_W = JOB_W + KIND_W + EPOCH_W + SEQ_W + 1;
   localparam DEF_W = QUANTUM_W + 2;
   localparam COST_W = 12;
-  localparam RCOUNT_W = SLOT_IDX_W + 1;
 
   // DRR STATES
   localparam [1:0] S_IDLE = 2'd0;
@@ -78,10 +78,11 @@ module bbk_egress_sched #(
   output wire [KIND_W-1:0] offer_kind;
   output wire [EPOCH_W-1:0] offer_epoch;
   output wire [SEQ_W-1:0] offer_seq;
+  output wire offer_copy;
+  output wire offer_charge;
   output wire [REPLY_W-1:0] offer_data;
   input wire cost_valid;
   input wire [COST_W-1:0] cost_bytes;
-  output wire result_waiting;
   input wire bld_discard_valid;
   input wire [JOB_W-1:0] bld_discard_job;
   output wire discard_valid;
@@ -107,7 +108,6 @@ module bbk_egress_sched #(
   reg [ID_W-1:0] tail_reg[0:JOBS-1];
   reg [JOBS-1:0] nonempty_reg;
   reg [SLOTS-1:0] queued_reg;
-  reg [RCOUNT_W-1:0] result_count_reg;
   reg [ENTRIES-1:0] nack_reg;
   reg [JOB_W-1:0] entry_job_reg[0:ENTRIES-1];
   reg signed [DEF_W-1:0] deficit_reg[0:JOBS-1];
@@ -134,9 +134,11 @@ module bbk_egress_sched #(
       (s_done_data[R_OUT_PORT+:PORT_W] == PORT[PORT_W-1:0]);
   wire done_drop = done_hit & job_down[done_job];
   wire done_replace = done_hit & ~done_drop & queued_reg[done_slot];
-  wire done_link = done_hit & ~done_drop & ~queued_reg[done_slot];
+  wire done_bypass_taken;
+  wire done_link = done_hit & ~done_drop & ~queued_reg[done_slot] & ~done_bypass_taken;
   wire done_write = done_replace | done_link;
   wire [RES_W-1:0] done_record = {
+    s_done_data[R_COPY],
     s_done_data[R_SEQ+:SEQ_W],
     s_done_data[R_EPOCH+:EPOCH_W],
     s_done_data[R_KIND+:KIND_W],
@@ -261,21 +263,32 @@ module bbk_egress_sched #(
   end
 
   // OFFER
+  // A round done record that finds every list empty goes straight to the
+  // builder, and is linked only if the builder does not take it at once.
   wire offer_stale = done_replace & ~cur_head[SLOT_IDX_W] & (cur_head[SLOT_IDX_W-1:0] == done_slot);
-  assign offer_valid = (state_reg == S_OFFER) & ~purge_hold & ~offer_stale;
-  assign offer_reply = cur_head[SLOT_IDX_W];
+  wire list_offer = (state_reg == S_OFFER) & ~purge_hold & ~offer_stale;
+  wire done_bypass = done_hit & ~done_drop & ~queued_reg[done_slot] & ~(|nonempty_reg) & ~rq_valid &
+      (state_reg == S_IDLE) & ~purge_hold;
+  wire list_reply = cur_head[SLOT_IDX_W];
+  assign done_bypass_taken = done_bypass & offer_take;
+  assign offer_valid = list_offer | done_bypass;
+  assign offer_reply = ~done_bypass & list_reply;
   assign offer_index = cur_head[INDEX_W-1:0];
-  assign offer_slot = offer_reply ? reply_rd_data[Q_SLOT+:SLOT_W] :
-      {{(SLOT_W - SLOT_IDX_W) {1'b0}}, cur_head[SLOT_IDX_W-1:0]};
-  assign offer_job = offer_reply ? reply_rd_data[Q_JOB+:JOB_W] : res_rd_data[0+:JOB_W];
-  assign offer_kind = offer_reply ? reply_rd_data[Q_KIND+:KIND_W] : res_rd_data[JOB_W+:KIND_W];
-  assign offer_epoch = offer_reply ? reply_rd_data[Q_EPOCH+:EPOCH_W] :
-      res_rd_data[JOB_W+KIND_W+:EPOCH_W];
-  assign offer_seq = offer_reply ? reply_rd_data[Q_SEQ+:SEQ_W] :
-      res_rd_data[JOB_W+KIND_W+EPOCH_W+:SEQ_W];
+  assign offer_charge = ~done_bypass;
+  assign offer_slot = done_bypass ? {{(SLOT_W - SLOT_IDX_W) {1'b0}}, done_slot} :
+      (list_reply ? reply_rd_data[Q_SLOT+:SLOT_W] : {{(SLOT_W - SLOT_IDX_W) {1'b0}}, cur_head[SLOT_IDX_W-1:0]});
+  assign offer_job = done_bypass ? s_done_data[R_JOB+:JOB_W] :
+      (list_reply ? reply_rd_data[Q_JOB+:JOB_W] : res_rd_data[0+:JOB_W]);
+  assign offer_kind = done_bypass ? s_done_data[R_KIND+:KIND_W] :
+      (list_reply ? reply_rd_data[Q_KIND+:KIND_W] : res_rd_data[JOB_W+:KIND_W]);
+  assign offer_epoch = done_bypass ? s_done_data[R_EPOCH+:EPOCH_W] :
+      (list_reply ? reply_rd_data[Q_EPOCH+:EPOCH_W] : res_rd_data[JOB_W+KIND_W+:EPOCH_W]);
+  assign offer_seq = done_bypass ? s_done_data[R_SEQ+:SEQ_W] :
+      (list_reply ? reply_rd_data[Q_SEQ+:SEQ_W] : res_rd_data[JOB_W+KIND_W+EPOCH_W+:SEQ_W]);
+  assign offer_copy = done_bypass ? s_done_data[R_COPY] : res_rd_data[RES_W-1];
   assign offer_data = reply_rd_data;
 
-  wire pop_go = offer_valid & offer_take;
+  wire pop_go = list_offer & offer_take;
   wire [ID_W-1:0] pop_next = bypass_valid_reg ? bypass_id_reg : link_rd_data;
 
   // LIST UPDATE
@@ -334,7 +347,6 @@ module bbk_egress_sched #(
   always @(posedge clk) begin
     if (rst) begin
       queued_reg <= {SLOTS{1'b0}};
-      result_count_reg <= {RCOUNT_W{1'b0}};
     end else begin
       if (done_link) begin
         queued_reg[done_slot] <= 1'b1;
@@ -345,13 +357,8 @@ module bbk_egress_sched #(
       if (walk_result_gone) begin
         queued_reg[walk_id_reg[SLOT_IDX_W-1:0]] <= 1'b0;
       end
-      result_count_reg <= result_count_reg + {{(RCOUNT_W - 1) {1'b0}}, done_link} -
-          {{(RCOUNT_W - 1) {1'b0}}, pop_go & ~cur_head[SLOT_IDX_W]} -
-          {{(RCOUNT_W - 1) {1'b0}}, walk_result_gone};
     end
   end
-
-  assign result_waiting = (result_count_reg != {RCOUNT_W{1'b0}});
 
   // DEFICIT ROUND ROBIN
   reg pick_found;
@@ -384,13 +391,22 @@ module bbk_egress_sched #(
   wire pick_serve = (pick_deficit > 0) | (pick_quantum == {QUANTUM_W{1'b0}});
   wire turn_start = (state_reg == S_IDLE) & pick_found & ~purge_hold;
 
+  // A NACK's length is known from its descriptor, so its turn goes on without
+  // waiting for the builder.
+  wire offer_nack = list_reply & (reply_rd_data[Q_KIND+:KIND_W] == KIND_NACK);
+  wire [COST_W-1:0] nack_bytes = 12'd66 + (reply_rd_data[Q_ADDR+D_VLAN-D_IPV6] ? 12'd4 : 12'd0) +
+      (reply_rd_data[Q_ADDR] ? 12'd20 : 12'd0);
+  wire nack_go = pop_go & offer_nack;
+  wire cost_go = ((state_reg == S_COST) & cost_valid) | nack_go;
+  wire [COST_W-1:0] charge_bytes = nack_go ? nack_bytes : cost_bytes;
+  wire cur_left = nack_go ? (~pop_single | pop_enq_same) : nonempty_reg[cur_reg];
+
   wire [QUANTUM_W-1:0] cur_quantum = job_quantum[QUANTUM_W*cur_reg+:QUANTUM_W];
   wire signed [DEF_W-1:0] cost_deficit = (cur_quantum == {QUANTUM_W{1'b0}}) ? {DEF_W{1'b0}} :
       deficit_reg[cur_reg] - $signed(
-      {{(DEF_W - COST_W) {1'b0}}, cost_bytes}
+      {{(DEF_W - COST_W) {1'b0}}, charge_bytes}
   );
-  wire cost_go = (state_reg == S_COST) & cost_valid;
-  wire turn_continue = nonempty_reg[cur_reg] & (cost_deficit > 0) & ~purge_hold;
+  wire turn_continue = cur_left & (cost_deficit > 0) & ~purge_hold;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -404,7 +420,7 @@ module bbk_egress_sched #(
         end else if (turn_start && (pick_job == update_job[JOB_IDX_W-1:0])) begin
           deficit_reg[update_job] <= (pick_quantum == {QUANTUM_W{1'b0}}) ? {DEF_W{1'b0}} : pick_deficit;
         end else if (cost_go && (cur_reg == update_job[JOB_IDX_W-1:0])) begin
-          deficit_reg[update_job] <= nonempty_reg[update_job] ? cost_deficit : {DEF_W{1'b0}};
+          deficit_reg[update_job] <= cur_left ? cost_deficit : {DEF_W{1'b0}};
         end
       end
     end
@@ -435,6 +451,13 @@ module bbk_egress_sched #(
             state_reg <= S_IDLE;
           end else if (offer_stale) begin
             state_reg <= S_READ;
+          end else if (nack_go) begin
+            if (turn_continue) begin
+              state_reg <= S_READ;
+            end else begin
+              state_reg   <= S_IDLE;
+              pointer_reg <= cur_reg + 1'b1;
+            end
           end else if (pop_go) begin
             state_reg <= S_COST;
           end

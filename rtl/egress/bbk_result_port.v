@@ -1,7 +1,9 @@
-// Two build contexts of one egress port, one for each egress buffer frame.
+// Result pipeline of one egress port: builds several frames at once and commits them in take order.
 module bbk_result_port #(
-    parameter PORT  = 0,
-    parameter LANES = 64
+    parameter PORT    = 0,
+    parameter LANES   = 64,
+    parameter FRAMES  = 8,
+    parameter FRAME_W = 3
 ) (
     clk,
     rst,
@@ -39,6 +41,7 @@ module bbk_result_port #(
     chk_ok,
     chk_copy,
     chk_flags,
+    chk_partial,
     egr_rd_en,
     egr_rd_job,
     egr_rd_entry,
@@ -52,11 +55,11 @@ module bbk_result_port #(
     offer_kind,
     offer_epoch,
     offer_seq,
+    offer_copy,
+    offer_charge,
     offer_data,
     cost_valid,
     cost_bytes,
-    result_waiting,
-    frame_free,
     wr_valid,
     wr_frame,
     wr_line,
@@ -68,13 +71,14 @@ module bbk_result_port #(
     commit_hlen,
     commit_bytes,
     commit_tuser,
+    release_valid,
+    release_frame,
     res_sent_valid,
     res_sent_job,
     discard_valid,
     discard_job,
     rel_valid,
-    rel_index,
-    answer_wait
+    rel_index
 );
 
   `include "bbk_defs.vh"
@@ -82,12 +86,57 @@ module bbk_result_port #(
   localparam LINE_W = LANES * 32;
   localparam LINES = MAX_ELEMENTS / LANES;
   localparam LINE_IDX_W = $clog2(LINES);
+  localparam NLINE_W = LINE_IDX_W + 1;
+  localparam LINE_BYTES = LANES * 4;
+  localparam LAST_W = $clog2(LINE_BYTES) + 1;
   localparam HDR_BYTES = 90;
   localparam HDR_W = HDR_BYTES * 8;
   localparam HLEN_W = 7;
   localparam BYTES_W = 12;
   localparam INDEX_W = 5;
   localparam CONTEXTS = 2;
+  localparam COUNT_F_W = FRAME_W + 1;
+  localparam RR_DEPTH = 8;  // re-read lines outstanding or queued
+  localparam RR_COUNT_W = 4;
+  localparam ANSWERS = 2 * FRAMES;  // a frame sends at most two checks
+  localparam ANSWER_COUNT_W = FRAME_W + 2;
+  localparam MARK_DEPTH = CVT_OUT_LATENCY + 2;  // line path from input to sum
+  localparam TAG_W_RR = FRAME_W + LINE_IDX_W + 1;
+
+  // REQUESTER ADDRESS FIELDS
+  localparam A_IPV6 = Q_ADDR;
+  localparam A_VLAN = Q_ADDR + D_VLAN - D_IPV6;
+  localparam A_TCI = Q_ADDR + D_TCI - D_IPV6;
+  localparam A_MAC = Q_ADDR + D_MAC - D_IPV6;
+  localparam A_IP = Q_ADDR + D_IP - D_IPV6;
+  localparam A_UDP = Q_ADDR + D_UDP - D_IPV6;
+  localparam A_SWPORT = Q_ADDR + D_SWPORT - D_IPV6;
+
+  // HEADER RECORD FIELDS
+  localparam H_IPV6 = 0;
+  localparam H_VLAN = H_IPV6 + 1;
+  localparam H_TCI = H_VLAN + 1;
+  localparam H_DSCP = H_TCI + TCI_W;
+  localparam H_TTL = H_DSCP + 6;
+  localparam H_MAC = H_TTL + 8;
+  localparam H_IP = H_MAC + MAC_W;
+  localparam H_UDP = H_IP + IP_W;
+  localparam H_TUSER = H_UDP + UDP_W;
+  localparam H_FLAGS = H_TUSER + TUSER_W;
+  localparam H_TAG = H_FLAGS + 8;
+  localparam H_EPOCH = H_TAG + TAG_W;
+  localparam H_RANK = H_EPOCH + EPOCH_W;
+  localparam H_TYPE_OP = H_RANK + 8;
+  localparam H_COUNT = H_TYPE_OP + 8;
+  localparam H_REASON = H_COUNT + COUNT_W;
+  localparam H_HLEN = H_REASON + NACK_W;
+  localparam H_BYTES = H_HLEN + HLEN_W;
+  localparam H_UDP_LEN = H_BYTES + BYTES_W;
+  localparam H_SEQ = H_UDP_LEN + 16;
+  localparam H_FIELDS_W = H_SEQ + SEQ_W;
+  localparam H_IP4_CSUM = H_FIELDS_W;
+  localparam H_SUM = H_IP4_CSUM + 16;
+  localparam REC_W = H_SUM + 21;
 
   input wire clk;
   input wire rst;
@@ -106,8 +155,8 @@ module bbk_result_port #(
   input wire [DONE_W-1:0] s_done_data;
   output wire rr_valid;
   input wire rr_ready;
-  output wire [SLOT_W-1:0] rr_slot;
-  output wire rr_copy;
+  output reg [SLOT_W-1:0] rr_slot;
+  output reg rr_copy;
   output wire [LINE_IDX_W-1:0] rr_line;
   input wire rr_data_valid;
   input wire [LINE_W-1:0] rr_data;
@@ -125,6 +174,7 @@ module bbk_result_port #(
   input wire chk_ok;
   input wire chk_copy;
   input wire [1:0] chk_flags;
+  input wire chk_partial;
   output wire egr_rd_en;
   output wire [JOB_W-1:0] egr_rd_job;
   input wire [JOB_ENTRY_W-1:0] egr_rd_entry;
@@ -138,258 +188,844 @@ module bbk_result_port #(
   input wire [KIND_W-1:0] offer_kind;
   input wire [EPOCH_W-1:0] offer_epoch;
   input wire [SEQ_W-1:0] offer_seq;
+  input wire offer_copy;
+  input wire offer_charge;
   input wire [REPLY_W-1:0] offer_data;
-  output wire cost_valid;
-  output wire [BYTES_W-1:0] cost_bytes;
-  input wire result_waiting;
-  input wire [1:0] frame_free;
+  output reg cost_valid;
+  output reg [BYTES_W-1:0] cost_bytes;
   output wire wr_valid;
-  output wire wr_frame;
+  output wire [FRAME_W-1:0] wr_frame;
   output wire [LINE_IDX_W-1:0] wr_line;
   output wire wr_half;
   output wire [LINE_W-1:0] wr_data;
   output wire commit_valid;
-  output wire commit_frame;
+  output wire [FRAME_W-1:0] commit_frame;
   output wire [HDR_W-1:0] commit_header;
   output wire [HLEN_W-1:0] commit_hlen;
   output wire [BYTES_W-1:0] commit_bytes;
   output wire [TUSER_W-1:0] commit_tuser;
-  output wire res_sent_valid;
-  output wire [JOB_W-1:0] res_sent_job;
-  output wire discard_valid;
-  output wire [JOB_W-1:0] discard_job;
-  output wire rel_valid;
-  output wire [INDEX_W-1:0] rel_index;
-  output wire answer_wait;
+  input wire release_valid;
+  input wire [FRAME_W-1:0] release_frame;
+  output reg res_sent_valid;
+  output reg [JOB_W-1:0] res_sent_job;
+  output reg discard_valid;
+  output reg [JOB_W-1:0] discard_job;
+  output reg rel_valid;
+  output reg [INDEX_W-1:0] rel_index;
 
-  // CONTEXT OUTPUTS
-  wire [CONTEXTS-1:0] ctx_rsv_valid;
-  wire [CONTEXTS-1:0] ctx_rsv_block;
-  wire [CONTEXTS-1:0] ctx_dl_valid;
-  wire [CONTEXTS-1:0] ctx_done_valid;
-  wire [CONTEXTS-1:0] ctx_offer_valid;
-  wire [CONTEXTS-1:0] ctx_offer_take;
-  wire [CONTEXTS-1:0] ctx_offer_claim;
-  wire [CONTEXTS-1:0] ctx_offer_build;
-  wire [CONTEXTS-1:0] ctx_direct_build;
-  wire [CONTEXTS-1:0] ctx_commit_hold;
-  wire [CONTEXTS-1:0] ctx_rr_valid;
-  wire [CONTEXTS*SLOT_W-1:0] ctx_rr_slot;
-  wire [CONTEXTS-1:0] ctx_rr_copy;
-  wire [CONTEXTS*LINE_IDX_W-1:0] ctx_rr_line;
-  wire [CONTEXTS-1:0] ctx_pin_valid;
-  wire [CONTEXTS*SLOT_W-1:0] ctx_pin_slot;
-  wire [CONTEXTS-1:0] ctx_pin_copy;
-  wire [CONTEXTS-1:0] ctx_chk_valid;
-  wire [CONTEXTS*SLOT_W-1:0] ctx_chk_slot;
-  wire [CONTEXTS*JOB_W-1:0] ctx_chk_job;
-  wire [CONTEXTS*EPOCH_W-1:0] ctx_chk_epoch;
-  wire [CONTEXTS*SEQ_W-1:0] ctx_chk_seq;
-  wire [CONTEXTS-1:0] ctx_rd_en;
-  wire [CONTEXTS*JOB_W-1:0] ctx_rd_job;
-  wire [CONTEXTS-1:0] ctx_cost_valid;
-  wire [CONTEXTS*BYTES_W-1:0] ctx_cost_bytes;
-  wire [CONTEXTS-1:0] ctx_wr_valid;
-  wire [CONTEXTS-1:0] ctx_wr_frame;
-  wire [CONTEXTS*LINE_IDX_W-1:0] ctx_wr_line;
-  wire [CONTEXTS-1:0] ctx_wr_half;
-  wire [CONTEXTS*LINE_W-1:0] ctx_wr_data;
-  wire [CONTEXTS-1:0] ctx_commit_valid;
-  wire [CONTEXTS-1:0] ctx_commit_frame;
-  wire [CONTEXTS*HDR_W-1:0] ctx_commit_header;
-  wire [CONTEXTS*HLEN_W-1:0] ctx_commit_hlen;
-  wire [CONTEXTS*BYTES_W-1:0] ctx_commit_bytes;
-  wire [CONTEXTS*TUSER_W-1:0] ctx_commit_tuser;
-  wire [CONTEXTS-1:0] ctx_res_sent_valid;
-  wire [CONTEXTS*JOB_W-1:0] ctx_res_sent_job;
-  wire [CONTEXTS-1:0] ctx_discard_valid;
-  wire [CONTEXTS*JOB_W-1:0] ctx_discard_job;
-  wire [CONTEXTS-1:0] ctx_rel_valid;
-  wire [CONTEXTS*INDEX_W-1:0] ctx_rel_index;
-  wire [CONTEXTS-1:0] ctx_answer_wait;
+  integer f;
+  integer word;
+  integer stage;
 
-  // OFFER OWNER
-  // Only one context at a time takes descriptors from the scheduler, and never
-  // while the other one builds a direct result. Re-read lines and direct lines
-  // then never meet on the egress buffer write port, and the check, pin and
-  // re-read channels have one user.
-  reg offer_sel_reg;
-  wire [CONTEXTS-1:0] ctx_idle = ~ctx_offer_build & ~ctx_direct_build;
-  wire [CONTEXTS-1:0] ctx_avail = ctx_idle & frame_free;
-  wire sel_other = ~offer_sel_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      offer_sel_reg <= 1'b0;
-    end else if (!ctx_offer_build[offer_sel_reg] && !ctx_avail[offer_sel_reg] && ctx_avail[sel_other]) begin
-      offer_sel_reg <= sel_other;
+  function [15:0] fold16;
+    input [31:0] value;
+    reg [16:0] first;
+    reg [16:0] second;
+    begin
+      first  = {1'b0, value[15:0]} + {1'b0, value[31:16]};
+      second = {1'b0, first[15:0]} + {16'd0, first[16]};
+      fold16 = second[15:0] + {15'd0, second[16]};
     end
-  end
+  endfunction
+
+  // FRAME RING
+  reg [FRAME_W-1:0] alloc_ptr_reg;
+  reg [FRAME_W-1:0] retire_ptr_reg;
+  reg [FRAME_W-1:0] commit_ptr_reg;
+  reg [COUNT_F_W-1:0] used_reg;  // taken and not yet retired
+  reg [COUNT_F_W-1:0] open_reg;  // taken and not yet through the commit stage
+  reg [FRAMES-1:0] released_reg;
+  wire [COUNT_F_W-1:0] free_count = FRAMES[COUNT_F_W-1:0] - used_reg;
+
+  // FRAME STATUS
+  reg [FRAMES-1:0] reply_reg;
+  reg [FRAMES-1:0] params_ready_reg;
+  reg [FRAMES-1:0] hdr_ready_reg;
+  reg [FRAMES-1:0] copy_known_reg;
+  reg [FRAMES-1:0] lines_done_reg;
+  reg [FRAMES-1:0] decided_reg;
+  reg [FRAMES-1:0] failed_reg;
+  reg [FRAMES-1:0] error_reg;
+  reg [FRAMES-1:0] sat_reg;
+  reg [FRAMES-1:0] copy_reg;
+
+  // FRAME DESCRIPTORS
+  reg [KIND_W-1:0] kind_reg[0:FRAMES-1];
+  reg [INDEX_W-1:0] index_reg[0:FRAMES-1];
+  reg [SLOT_W-1:0] slot_reg[0:FRAMES-1];
+  reg [JOB_W-1:0] job_reg[0:FRAMES-1];
+  reg [EPOCH_W-1:0] epoch_reg[0:FRAMES-1];
+  reg [SEQ_W-1:0] seq_reg[0:FRAMES-1];
+  reg [31:0] payload_sum_reg[0:FRAMES-1];
+
+  // LINE PARAMETERS
+  reg [TYPE_W-1:0] type_reg[0:FRAMES-1];
+  reg [FRAMES-1:0] exact_reg;
+  reg [FRAMES-1:0] half_reg;
+  reg [SCALE_W-1:0] scale_reg[0:FRAMES-1];
+  reg [NLINE_W-1:0] lines_reg[0:FRAMES-1];
+  reg [LAST_W-1:0] last_bytes_reg[0:FRAMES-1];
+
+  // DIRECT CONTEXTS
+  reg [CONTEXTS-1:0] ctx_busy_reg;
+  reg [FRAME_W-1:0] ctx_frame_reg[0:CONTEXTS-1];
+
+  // TAKE
+  // A reservation always finds a frame, because rsv_ready asks for two free
+  // frames and at most one frame is taken a cycle.
+  wire take_direct = rsv_valid;
+  wire take_offer = offer_valid & ~rsv_valid & (free_count != {COUNT_F_W{1'b0}}) & ~rst;
+  wire take = take_direct | take_offer;
+  wire [FRAME_W-1:0] take_frame = alloc_ptr_reg;
+  wire take_ctx = rsv_data[R_CTX];
+  wire [KIND_W-1:0] take_kind = take_direct ? rsv_data[R_KIND+:KIND_W] : offer_kind;
+  wire [JOB_W-1:0] take_job = take_direct ? rsv_data[R_JOB+:JOB_W] : offer_job;
+  wire take_nack = take_offer & (offer_kind == KIND_NACK);
+  wire take_hint = take_offer & ((offer_kind == KIND_REPLAY) | (offer_kind == KIND_RESEND));
+  wire take_reread = take_offer & (offer_kind != KIND_NACK);
+
+  assign offer_take = take_offer;
+  assign egr_rd_en  = take;
+  assign egr_rd_job = take_job;
 
   genvar c;
   generate
-    for (c = 0; c < CONTEXTS; c = c + 1) begin : g_ctx
-      localparam [0:0] SELF = c;
-      localparam [0:0] OTHER = 1 - c;
-
-      // A context is reserved while the other one takes or builds a descriptor
-      // only if that build needs no lines, so both are simply kept apart.
-      assign ctx_rsv_block[c] = ctx_offer_claim[OTHER] | ctx_offer_build[OTHER];
-      assign ctx_offer_valid[c] = offer_valid & (offer_sel_reg == SELF) & ~ctx_direct_build[OTHER] &
-          ~ctx_rsv_valid[OTHER];
-      assign ctx_rsv_valid[c] = rsv_valid & (rsv_data[R_CTX] == SELF);
-      assign ctx_dl_valid[c] = dl_valid & (dl_ctx == SELF);
-      assign ctx_done_valid[c] = s_done_valid & (s_done_data[R_CTX] == SELF);
-
-      // Context 0 commits first when both finish in one cycle.
-      if (c == 0) begin : g_first
-        assign ctx_commit_hold[c] = 1'b0;
-      end else begin : g_later
-        assign ctx_commit_hold[c] = ctx_commit_valid[0];
-      end
-
-      bbk_result_builder #(
-          .PORT   (PORT),
-          .CONTEXT(c),
-          .LANES  (LANES)
-      ) u_context (
-          .clk           (clk),
-          .rst           (rst),
-          .cfg_mac       (cfg_mac),
-          .cfg_ipv4      (cfg_ipv4),
-          .cfg_ipv6      (cfg_ipv6),
-          .cfg_udp_port  (cfg_udp_port),
-          .rsv_ready     (rsv_ready[c]),
-          .rsv_block     (ctx_rsv_block[c]),
-          .rsv_valid     (ctx_rsv_valid[c]),
-          .rsv_data      (rsv_data),
-          .dl_valid      (ctx_dl_valid[c]),
-          .dl_line       (dl_line),
-          .dl_data       (dl_data),
-          .s_done_valid  (ctx_done_valid[c]),
-          .s_done_data   (s_done_data),
-          .rr_valid      (ctx_rr_valid[c]),
-          .rr_ready      (rr_ready),
-          .rr_slot       (ctx_rr_slot[SLOT_W*c+:SLOT_W]),
-          .rr_copy       (ctx_rr_copy[c]),
-          .rr_line       (ctx_rr_line[LINE_IDX_W*c+:LINE_IDX_W]),
-          .rr_data_valid (rr_data_valid),
-          .rr_data       (rr_data),
-          .rr_err        (rr_err),
-          .pin_valid     (ctx_pin_valid[c]),
-          .pin_slot      (ctx_pin_slot[SLOT_W*c+:SLOT_W]),
-          .pin_copy      (ctx_pin_copy[c]),
-          .chk_valid     (ctx_chk_valid[c]),
-          .chk_ready     (chk_ready),
-          .chk_slot      (ctx_chk_slot[SLOT_W*c+:SLOT_W]),
-          .chk_job       (ctx_chk_job[JOB_W*c+:JOB_W]),
-          .chk_epoch     (ctx_chk_epoch[EPOCH_W*c+:EPOCH_W]),
-          .chk_seq       (ctx_chk_seq[SEQ_W*c+:SEQ_W]),
-          .chk_resp_valid(chk_resp_valid),
-          .chk_ok        (chk_ok),
-          .chk_copy      (chk_copy),
-          .chk_flags     (chk_flags),
-          .egr_rd_en     (ctx_rd_en[c]),
-          .egr_rd_job    (ctx_rd_job[JOB_W*c+:JOB_W]),
-          .egr_rd_entry  (egr_rd_entry),
-          .egr_rd_tpl    (egr_rd_tpl),
-          .offer_valid   (ctx_offer_valid[c]),
-          .offer_take    (ctx_offer_take[c]),
-          .offer_reply   (offer_reply),
-          .offer_index   (offer_index),
-          .offer_slot    (offer_slot),
-          .offer_job     (offer_job),
-          .offer_kind    (offer_kind),
-          .offer_epoch   (offer_epoch),
-          .offer_seq     (offer_seq),
-          .offer_data    (offer_data),
-          .cost_valid    (ctx_cost_valid[c]),
-          .cost_bytes    (ctx_cost_bytes[BYTES_W*c+:BYTES_W]),
-          .result_waiting(result_waiting),
-          .frame_free    (frame_free),
-          .wr_valid      (ctx_wr_valid[c]),
-          .wr_frame      (ctx_wr_frame[c]),
-          .wr_line       (ctx_wr_line[LINE_IDX_W*c+:LINE_IDX_W]),
-          .wr_half       (ctx_wr_half[c]),
-          .wr_data       (ctx_wr_data[LINE_W*c+:LINE_W]),
-          .commit_hold   (ctx_commit_hold[c]),
-          .commit_valid  (ctx_commit_valid[c]),
-          .commit_frame  (ctx_commit_frame[c]),
-          .commit_header (ctx_commit_header[HDR_W*c+:HDR_W]),
-          .commit_hlen   (ctx_commit_hlen[HLEN_W*c+:HLEN_W]),
-          .commit_bytes  (ctx_commit_bytes[BYTES_W*c+:BYTES_W]),
-          .commit_tuser  (ctx_commit_tuser[TUSER_W*c+:TUSER_W]),
-          .res_sent_valid(ctx_res_sent_valid[c]),
-          .res_sent_job  (ctx_res_sent_job[JOB_W*c+:JOB_W]),
-          .discard_valid (ctx_discard_valid[c]),
-          .discard_job   (ctx_discard_job[JOB_W*c+:JOB_W]),
-          .rel_valid     (ctx_rel_valid[c]),
-          .rel_index     (ctx_rel_index[INDEX_W*c+:INDEX_W]),
-          .answer_wait   (ctx_answer_wait[c]),
-          .offer_claim   (ctx_offer_claim[c]),
-          .offer_build   (ctx_offer_build[c]),
-          .direct_build  (ctx_direct_build[c])
-      );
+    for (c = 0; c < CONTEXTS; c = c + 1) begin : g_ready
+      assign rsv_ready[c] = ~rst & ~ctx_busy_reg[c] & ~(rsv_valid & (take_ctx == c[0])) &
+          (free_count >= 2);
     end
   endgenerate
 
-  // SHARED CHANNELS
-  // Each channel below has at most one context driving it in a cycle, so the
-  // valid of context 1 selects the fields.
-  assign offer_take = |ctx_offer_take;
-
-  assign rr_valid = |ctx_rr_valid;
-  assign rr_slot = ctx_rr_valid[1] ? ctx_rr_slot[SLOT_W+:SLOT_W] : ctx_rr_slot[0+:SLOT_W];
-  assign rr_copy = ctx_rr_valid[1] ? ctx_rr_copy[1] : ctx_rr_copy[0];
-  assign rr_line = ctx_rr_valid[1] ? ctx_rr_line[LINE_IDX_W+:LINE_IDX_W] : ctx_rr_line[0+:LINE_IDX_W];
-
-  assign pin_valid = |ctx_pin_valid;
-  assign pin_slot = ctx_pin_valid[1] ? ctx_pin_slot[SLOT_W+:SLOT_W] : ctx_pin_slot[0+:SLOT_W];
-  assign pin_copy = ctx_pin_valid[1] ? ctx_pin_copy[1] : ctx_pin_copy[0];
-
-  assign chk_valid = |ctx_chk_valid;
-  assign chk_slot = ctx_chk_valid[1] ? ctx_chk_slot[SLOT_W+:SLOT_W] : ctx_chk_slot[0+:SLOT_W];
-  assign chk_job = ctx_chk_valid[1] ? ctx_chk_job[JOB_W+:JOB_W] : ctx_chk_job[0+:JOB_W];
-  assign chk_epoch = ctx_chk_valid[1] ? ctx_chk_epoch[EPOCH_W+:EPOCH_W] : ctx_chk_epoch[0+:EPOCH_W];
-  assign chk_seq = ctx_chk_valid[1] ? ctx_chk_seq[SEQ_W+:SEQ_W] : ctx_chk_seq[0+:SEQ_W];
-
-  // The job stays on the read port after the enable, as it would from a single builder.
-  reg  rd_owner_reg;
-  wire rd_owner = ctx_rd_en[1] | (~ctx_rd_en[0] & rd_owner_reg);
-
   always @(posedge clk) begin
-    if (rst) begin
-      rd_owner_reg <= 1'b0;
-    end else begin
-      rd_owner_reg <= rd_owner;
+    if (take) begin
+      kind_reg[take_frame] <= take_kind;
+      job_reg[take_frame]  <= take_job;
+      index_reg[take_frame] <= offer_index;
+      slot_reg[take_frame] <= take_direct ? rsv_data[R_SLOT+:SLOT_W] : offer_slot;
+      epoch_reg[take_frame] <= take_direct ? rsv_data[R_EPOCH+:EPOCH_W] : offer_epoch;
+      seq_reg[take_frame] <= take_direct ? rsv_data[R_SEQ+:SEQ_W] : offer_seq;
     end
   end
 
-  assign egr_rd_en = |ctx_rd_en;
-  assign egr_rd_job = rd_owner ? ctx_rd_job[JOB_W+:JOB_W] : ctx_rd_job[0+:JOB_W];
+  // ROUND DONE OF A CONTEXT
+  wire done_mine = s_done_valid & s_done_data[R_DIRECT] &
+      (s_done_data[R_OUT_PORT+:PORT_W] == PORT[PORT_W-1:0]);
+  wire [FRAME_W-1:0] done_frame = ctx_frame_reg[s_done_data[R_CTX]];
 
-  assign cost_valid = |ctx_cost_valid;
-  assign cost_bytes = ctx_cost_valid[1] ? ctx_cost_bytes[BYTES_W+:BYTES_W] : ctx_cost_bytes[0+:BYTES_W];
+  always @(posedge clk) begin
+    if (rst) begin
+      ctx_busy_reg <= {CONTEXTS{1'b0}};
+    end else begin
+      if (done_mine) begin
+        ctx_busy_reg[s_done_data[R_CTX]] <= 1'b0;
+      end
+      if (take_direct) begin
+        ctx_busy_reg[take_ctx] <= 1'b1;
+      end
+    end
+  end
 
-  assign wr_valid = |ctx_wr_valid;
-  assign wr_frame = ctx_wr_valid[1] ? ctx_wr_frame[1] : ctx_wr_frame[0];
-  assign wr_line = ctx_wr_valid[1] ? ctx_wr_line[LINE_IDX_W+:LINE_IDX_W] : ctx_wr_line[0+:LINE_IDX_W];
-  assign wr_half = ctx_wr_valid[1] ? ctx_wr_half[1] : ctx_wr_half[0];
-  assign wr_data = ctx_wr_valid[1] ? ctx_wr_data[LINE_W+:LINE_W] : ctx_wr_data[0+:LINE_W];
+  always @(posedge clk) begin
+    if (take_direct) begin
+      ctx_frame_reg[take_ctx] <= take_frame;
+    end
+  end
 
-  assign commit_valid = |ctx_commit_valid;
-  assign commit_frame = ctx_commit_valid[1] ? ctx_commit_frame[1] : ctx_commit_frame[0];
-  assign commit_header = ctx_commit_valid[1] ? ctx_commit_header[HDR_W+:HDR_W] : ctx_commit_header[0+:HDR_W];
-  assign commit_hlen = ctx_commit_valid[1] ? ctx_commit_hlen[HLEN_W+:HLEN_W] : ctx_commit_hlen[0+:HLEN_W];
-  assign commit_bytes = ctx_commit_valid[1] ? ctx_commit_bytes[BYTES_W+:BYTES_W] : ctx_commit_bytes[0+:BYTES_W];
-  assign commit_tuser = ctx_commit_valid[1] ? ctx_commit_tuser[TUSER_W+:TUSER_W] : ctx_commit_tuser[0+:TUSER_W];
+  // ENTRY STAGES
+  reg e1_valid_reg;
+  reg e2_valid_reg;
+  reg [FRAME_W-1:0] e1_frame_reg;
+  reg [FRAME_W-1:0] e2_frame_reg;
+  reg [KIND_W-1:0] e1_kind_reg;
+  reg [KIND_W-1:0] e2_kind_reg;
+  reg [JOB_W-1:0] e1_job_reg;
+  reg [JOB_W-1:0] e2_job_reg;
+  reg [EPOCH_W-1:0] e1_epoch_reg;
+  reg [EPOCH_W-1:0] e2_epoch_reg;
+  reg [SEQ_W-1:0] e1_seq_reg;
+  reg [SEQ_W-1:0] e2_seq_reg;
+  reg e1_charge_reg;
+  reg e2_charge_reg;
+  reg [REPLY_W-1:0] e1_reply_reg;
+  reg [REPLY_W-1:0] e2_reply_reg;
 
-  assign res_sent_valid = |ctx_res_sent_valid;
-  assign res_sent_job = ctx_res_sent_valid[1] ? ctx_res_sent_job[JOB_W+:JOB_W] : ctx_res_sent_job[0+:JOB_W];
-  assign discard_valid = |ctx_discard_valid;
-  assign discard_job = ctx_discard_valid[1] ? ctx_discard_job[JOB_W+:JOB_W] : ctx_discard_job[0+:JOB_W];
-  assign rel_valid = |ctx_rel_valid;
-  assign rel_index = ctx_rel_valid[1] ? ctx_rel_index[INDEX_W+:INDEX_W] : ctx_rel_index[0+:INDEX_W];
-  assign answer_wait = |ctx_answer_wait;
+  always @(posedge clk) begin
+    if (rst) begin
+      e1_valid_reg <= 1'b0;
+      e2_valid_reg <= 1'b0;
+    end else begin
+      e1_valid_reg <= take;
+      e2_valid_reg <= e1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    e1_frame_reg  <= take_frame;
+    e1_kind_reg   <= take_kind;
+    e1_job_reg    <= take_job;
+    e1_epoch_reg  <= take_direct ? rsv_data[R_EPOCH+:EPOCH_W] : offer_epoch;
+    e1_seq_reg    <= take_direct ? rsv_data[R_SEQ+:SEQ_W] : offer_seq;
+    e1_charge_reg <= take_offer & offer_charge & (offer_kind != KIND_NACK);
+    e1_reply_reg  <= offer_data;
+    e2_frame_reg  <= e1_frame_reg;
+    e2_kind_reg   <= e1_kind_reg;
+    e2_job_reg    <= e1_job_reg;
+    e2_epoch_reg  <= e1_epoch_reg;
+    e2_seq_reg    <= e1_seq_reg;
+    e2_charge_reg <= e1_charge_reg;
+    e2_reply_reg  <= e1_reply_reg;
+  end
+
+  // FRAME PARAMETERS
+  // Computed from the job entry in the cycle it arrives.
+  wire [JOB_ENTRY_W-1:0] entry = egr_rd_entry;
+  wire [TPL_W-1:0] tpl = egr_rd_tpl;
+  wire [REPLY_W-1:0] reply = e2_reply_reg;
+  wire is_nack = (e2_kind_reg == KIND_NACK);
+  wire is_result = (e2_kind_reg == KIND_RESULT);
+  wire is_replay = (e2_kind_reg == KIND_REPLAY);
+  wire to_parent = (e2_kind_reg == KIND_PARTIAL) | (e2_kind_reg == KIND_RESEND);
+  wire to_requester = is_replay | is_nack;
+  wire job_exact = (entry[J_OP+:OP_W] == BBK_OP_EXACT);
+  wire [TYPE_W-1:0] out_type = (to_parent & job_exact) ? BBK_TYPE_FIX32 : entry[J_OUT_TYPE+:TYPE_W];
+  wire out_half = (out_type == BBK_TYPE_BF16) | (out_type == BBK_TYPE_FP16);
+  wire [COUNT_W-1:0] count = is_nack ? {COUNT_W{1'b0}} : entry[J_COUNT+:COUNT_W];
+  wire [BYTES_W-1:0] payload_bytes = out_half ? {1'b0, count, 1'b0} : {count, 2'b00};
+  wire p_ipv6 = to_requester ? reply[A_IPV6] : tpl[T_IPV6];
+  wire p_vlan = to_requester ? reply[A_VLAN] : tpl[T_VLAN];
+  wire [HLEN_W-1:0] p_hlen = 7'd66 + (p_vlan ? 7'd4 : 7'd0) + (p_ipv6 ? 7'd20 : 7'd0);
+  wire [IP_W-1:0] p_dst_ip = to_requester ? reply[A_IP+:IP_W] :
+      (to_parent ? tpl[T_PAR_IP+:IP_W] : tpl[T_GRP_IP+:IP_W]);
+  wire [COUNT_W:0] count_up = {1'b0, count} + LANES[COUNT_W:0] - 1'b1;
+  wire [NLINE_W-1:0] p_lines = count_up[$clog2(LANES)+:NLINE_W];
+  wire [COUNT_W:0] count_up_unused = count_up;
+  wire [BYTES_W-1:0] full_lines = {{(BYTES_W - NLINE_W) {1'b0}}, p_lines - 1'b1};
+  wire [BYTES_W-1:0] p_last_bytes = payload_bytes - (out_half ? (full_lines << $clog2(
+      LANES * 2
+  )) : (full_lines << $clog2(
+      LANES * 4
+  )));
+  wire [BYTES_W-1:0] p_bytes = {{(BYTES_W - HLEN_W) {1'b0}}, p_hlen} + payload_bytes;
+  wire [JOB_ENTRY_W-1:0] entry_unused = entry;  // only some fields matter here
+  wire [TPL_W-1:0] tpl_unused = tpl;
+
+  reg [H_FIELDS_W-1:0] fields;
+
+  always @(*) begin
+    fields = {H_FIELDS_W{1'b0}};
+    fields[H_IPV6] = p_ipv6;
+    fields[H_VLAN] = p_vlan;
+    fields[H_TCI+:TCI_W] = to_requester ? reply[A_TCI+:TCI_W] : tpl[T_TCI+:TCI_W];
+    fields[H_DSCP+:6] = to_requester ? 6'd0 : tpl[T_DSCP+:6];
+    fields[H_TTL+:8] = to_requester ? 8'd64 : tpl[T_TTL+:8];
+    fields[H_MAC+:MAC_W] = to_requester ? reply[A_MAC+:MAC_W] :
+        (to_parent ? tpl[T_PAR_MAC+:MAC_W] : tpl[T_GRP_MAC+:MAC_W]);
+    fields[H_IP+:IP_W] = p_ipv6 ? p_dst_ip : {96'd0, p_dst_ip[31:0]};
+    fields[H_UDP+:UDP_W] = to_requester ? reply[A_UDP+:UDP_W] :
+        (to_parent ? tpl[T_PAR_UDP+:UDP_W] : tpl[T_GRP_UDP+:UDP_W]);
+    if (is_result) begin
+      fields[H_TUSER+:TUSER_W] = {7'd0, 1'b1, entry[J_GROUP+:GROUP_W], 8'd0};
+    end else if (to_parent) begin
+      fields[H_TUSER+:TUSER_W] = {24'd0, entry[J_PARENT_PORT+:SWPORT_W]};
+    end else begin
+      fields[H_TUSER+:TUSER_W] = {24'd0, reply[A_SWPORT+:SWPORT_W]};
+    end
+    fields[H_FLAGS+:8] = is_nack ? (8'd1 << FLAG_NACK) :
+        (to_parent ? (8'd1 << FLAG_PARTIAL) :
+        (is_replay ? ((8'd1 << FLAG_RESULT) | (8'd1 << FLAG_REPLAY)) : (8'd1 << FLAG_RESULT)));
+    fields[H_TAG+:TAG_W] = to_requester ? reply[Q_TAG+:TAG_W] :
+        (to_parent ? entry[J_PARENT_TAG+:TAG_W] : {{(TAG_W - JOB_W) {1'b0}}, e2_job_reg});
+    fields[H_EPOCH+:EPOCH_W] = to_parent ? entry[J_PARENT_EPOCH+:EPOCH_W] : e2_epoch_reg;
+    fields[H_RANK+:8] = to_requester ? {2'b00, reply[Q_RANK+:RANK_W]} :
+        (to_parent ? {2'b00, entry[J_PARENT_RANK+:RANK_W]} : 8'd0);
+    fields[H_TYPE_OP+:8] = is_nack ? {reply[Q_TYPE+:TYPE_W], reply[Q_OP+:OP_W]} :
+        {out_type, entry[J_OP+:OP_W]};
+    fields[H_COUNT+:COUNT_W] = count;
+    fields[H_REASON+:NACK_W] = is_nack ? reply[Q_REASON+:NACK_W] : {NACK_W{1'b0}};
+    fields[H_HLEN+:HLEN_W] = p_hlen;
+    fields[H_BYTES+:BYTES_W] = p_bytes;
+    fields[H_UDP_LEN+:16] = {4'd0, payload_bytes} + 16'd32;
+    fields[H_SEQ+:SEQ_W] = e2_seq_reg;
+  end
+
+  always @(posedge clk) begin
+    if (e2_valid_reg) begin
+      type_reg[e2_frame_reg] <= out_type;
+      exact_reg[e2_frame_reg] <= job_exact;
+      half_reg[e2_frame_reg] <= out_half;
+      scale_reg[e2_frame_reg] <= entry[J_SCALE+:SCALE_W];
+      lines_reg[e2_frame_reg] <= is_nack ? {NLINE_W{1'b0}} : p_lines;
+      last_bytes_reg[e2_frame_reg] <= (p_last_bytes >= LINE_BYTES[BYTES_W-1:0]) ? LINE_BYTES[LAST_W-1:0] :
+          p_last_bytes[LAST_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cost_valid <= 1'b0;
+    end else begin
+      cost_valid <= e2_valid_reg & e2_charge_reg;
+    end
+    cost_bytes <= p_bytes;
+  end
+
+  // HEADER SUMS
+  // The UDP sum over everything but the payload and the ERROR and SAT flags.
+  reg h1_valid_reg;
+  reg h2_valid_reg;
+  reg hdr_write_reg;
+  reg [FRAME_W-1:0] h1_frame_reg;
+  reg [FRAME_W-1:0] h2_frame_reg;
+  reg [FRAME_W-1:0] hdr_write_frame_reg;
+  reg [H_FIELDS_W-1:0] h1_fields_reg;
+  reg [H_FIELDS_W-1:0] h2_fields_reg;
+  reg [19:0] addr_sum_reg;
+  reg [19:0] field_sum_reg;
+  reg [19:0] ip4_sum_reg;
+  reg [19:0] addr_sum;
+
+  wire h1_ipv6 = h1_fields_reg[H_IPV6];
+  wire [IP_W-1:0] h1_dst_ip = h1_fields_reg[H_IP+:IP_W];
+  wire [IP_W-1:0] src_ip = h1_ipv6 ? cfg_ipv6 : {96'd0, cfg_ipv4};
+  wire [15:0] h1_udp_len = h1_fields_reg[H_UDP_LEN+:16];
+  wire [15:0] ip4_total = h1_udp_len + 16'd20;
+  wire [15:0] ip4_word0 = {8'h45, h1_fields_reg[H_DSCP+:6], 2'b00};
+
+  always @(*) begin
+    addr_sum = 20'd0;
+    for (word = 0; word < 8; word = word + 1) begin
+      addr_sum = addr_sum + {4'd0, src_ip[16*word+:16]} + {4'd0, h1_dst_ip[16*word+:16]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      h1_valid_reg  <= 1'b0;
+      h2_valid_reg  <= 1'b0;
+      hdr_write_reg <= 1'b0;
+    end else begin
+      h1_valid_reg  <= e2_valid_reg;
+      h2_valid_reg  <= h1_valid_reg;
+      hdr_write_reg <= h2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    h1_frame_reg <= e2_frame_reg;
+    h1_fields_reg <= fields;
+    h2_frame_reg <= h1_frame_reg;
+    h2_fields_reg <= h1_fields_reg;
+    hdr_write_frame_reg <= h2_frame_reg;
+    addr_sum_reg <= addr_sum;
+    field_sum_reg <= {4'd0, 16'h0011} + {4'd0, h1_udp_len} + {4'd0, cfg_udp_port} +
+        {4'd0, h1_fields_reg[H_UDP+:UDP_W]} + {4'd0, h1_udp_len} + {4'd0, 8'd1, h1_fields_reg[H_FLAGS+:8]} +
+        {4'd0, h1_fields_reg[H_TAG+:TAG_W]} + {4'd0, h1_fields_reg[H_EPOCH+:EPOCH_W]} +
+        {4'd0, h1_fields_reg[H_RANK+:8], h1_fields_reg[H_TYPE_OP+:8]} +
+        {4'd0, h1_fields_reg[H_SEQ+16+:16]} + {4'd0, h1_fields_reg[H_SEQ+:16]} +
+        {10'd0, h1_fields_reg[H_COUNT+:COUNT_W]} + {4'd0, h1_fields_reg[H_REASON+:NACK_W], 8'd0};
+    ip4_sum_reg <= {4'd0, ip4_word0} + {4'd0, ip4_total} + 20'h04000 +
+        {4'd0, h1_fields_reg[H_TTL+:8], 8'h11} + {4'd0, cfg_ipv4[31:16]} + {4'd0, cfg_ipv4[15:0]} +
+        {4'd0, h1_dst_ip[31:16]} + {4'd0, h1_dst_ip[15:0]};
+  end
+
+  wire [20:0] hdr_sum = {1'b0, addr_sum_reg} + {1'b0, field_sum_reg};
+  wire [15:0] ip4_csum = ~fold16({12'd0, ip4_sum_reg});
+  wire [REC_W-1:0] record_wr = {hdr_sum, ip4_csum, h2_fields_reg};
+  wire [REC_W-1:0] record_rd;
+
+  // The commit stage reads the record of the next frame to commit every cycle.
+  // A record is marked ready two cycles after its write, so that read sees it.
+  wire c1_step;
+  wire [FRAME_W-1:0] commit_ptr_next = commit_ptr_reg + {{(FRAME_W - 1) {1'b0}}, c1_step};
+
+  bbk_ram_1r1w #(
+      .WIDTH (REC_W),
+      .DEPTH (FRAMES),
+      .ADDR_W(FRAME_W)
+  ) u_record_ram (
+      .clk    (clk),
+      .wr_en  (h2_valid_reg),
+      .wr_addr(h2_frame_reg),
+      .wr_data(record_wr),
+      .rd_en  (1'b1),
+      .rd_addr(commit_ptr_next),
+      .rd_data(record_rd)
+  );
+
+  // RE-READ ORDER
+  wire rq_valid;
+  wire [FRAME_W-1:0] rq_frame;
+  wire rq_ready_unused;  // the queue has room for every frame
+  wire [COUNT_F_W-1:0] rq_count_unused;
+  reg pin_reg;
+  reg [FRAME_W-1:0] pin_frame_reg;
+  reg [NLINE_W-1:0] rr_sent_reg;
+  reg [NLINE_W-1:0] rr_lines_reg;
+  wire [RR_COUNT_W-1:0] rr_tag_count;
+  wire rr_accept = rr_valid & rr_ready;
+  wire rr_last_accept = rr_accept & (rr_sent_reg == rr_lines_reg - 1'b1);
+  wire pin_free_next = ~pin_reg | rr_last_accept;
+  wire rq_skip = rq_valid & failed_reg[rq_frame];
+  wire rq_start = rq_valid & ~failed_reg[rq_frame] & params_ready_reg[rq_frame] &
+      copy_known_reg[rq_frame] & pin_free_next;
+  wire rq_pop = rq_skip | rq_start;
+
+  bbk_fifo #(
+      .WIDTH  (FRAME_W),
+      .DEPTH  (FRAMES),
+      .COUNT_W(COUNT_F_W)
+  ) u_reread_order (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(take_reread),
+      .s_ready(rq_ready_unused),
+      .s_data (take_frame),
+      .m_valid(rq_valid),
+      .m_ready(rq_pop),
+      .m_data (rq_frame),
+      .count  (rq_count_unused)
+  );
+
+  // PIN AND LINE REQUESTS
+  // The pin goes up with the frame's first request and its check, and comes down
+  // after the accumulator accepts the last request. The next frame pins in the
+  // following cycle, so one pin a port is enough.
+  always @(posedge clk) begin
+    if (rst) begin
+      pin_reg <= 1'b0;
+      rr_sent_reg <= {NLINE_W{1'b0}};
+    end else begin
+      if (rq_start) begin
+        pin_reg <= 1'b1;
+        rr_sent_reg <= {NLINE_W{1'b0}};
+      end else begin
+        if (rr_last_accept) begin
+          pin_reg <= 1'b0;
+        end
+        if (rr_accept) begin
+          rr_sent_reg <= rr_sent_reg + 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rq_start) begin
+      pin_frame_reg <= rq_frame;
+      rr_lines_reg <= lines_reg[rq_frame];
+      rr_slot <= slot_reg[rq_frame];
+      rr_copy <= copy_reg[rq_frame];
+    end
+  end
+
+  assign pin_valid = pin_reg;
+  assign pin_slot = rr_slot;
+  assign pin_copy = rr_copy;
+  assign rr_valid = pin_reg & (rr_tag_count < RR_DEPTH[RR_COUNT_W-1:0]);
+  assign rr_line = rr_sent_reg[LINE_IDX_W-1:0];
+
+  // BUILD-START CHECKS
+  // Checks of pinned frames go ahead of copy hints. The choice is held while a
+  // request waits, so the request stays stable on the channel.
+  wire pin_q_valid;
+  wire [FRAME_W-1:0] pin_q_frame;
+  wire hint_q_valid;
+  wire [FRAME_W-1:0] hint_q_frame;
+  wire pin_q_ready_unused;  // one entry a frame at most
+  wire hint_q_ready_unused;  // one entry a frame at most
+  wire [COUNT_F_W-1:0] pin_q_count_unused;
+  wire [COUNT_F_W-1:0] hint_q_count_unused;
+  reg hold_reg;
+  reg hold_pin_reg;
+  wire select_pin = hold_reg ? hold_pin_reg : pin_q_valid;
+  wire [FRAME_W-1:0] chk_frame = select_pin ? pin_q_frame : hint_q_frame;
+  wire chk_accept = chk_valid & chk_ready;
+
+  assign chk_valid = pin_q_valid | hint_q_valid;
+  assign chk_slot  = slot_reg[chk_frame];
+  assign chk_job   = job_reg[chk_frame];
+  assign chk_epoch = epoch_reg[chk_frame];
+  assign chk_seq   = seq_reg[chk_frame];
+
+  bbk_fifo #(
+      .WIDTH  (FRAME_W),
+      .DEPTH  (FRAMES),
+      .COUNT_W(COUNT_F_W)
+  ) u_pin_checks (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(rq_start),
+      .s_ready(pin_q_ready_unused),
+      .s_data (rq_frame),
+      .m_valid(pin_q_valid),
+      .m_ready(chk_accept & select_pin),
+      .m_data (pin_q_frame),
+      .count  (pin_q_count_unused)
+  );
+
+  bbk_fifo #(
+      .WIDTH  (FRAME_W),
+      .DEPTH  (FRAMES),
+      .COUNT_W(COUNT_F_W)
+  ) u_hints (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(take_hint),
+      .s_ready(hint_q_ready_unused),
+      .s_data (take_frame),
+      .m_valid(hint_q_valid),
+      .m_ready(chk_accept & ~select_pin),
+      .m_data (hint_q_frame),
+      .count  (hint_q_count_unused)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hold_reg <= 1'b0;
+      hold_pin_reg <= 1'b0;
+    end else begin
+      hold_reg <= chk_valid & ~chk_ready;
+      hold_pin_reg <= select_pin;
+    end
+  end
+
+  // ANSWERS
+  wire answer_valid_unused;  // every answer has its request queued
+  wire answer_ready_unused;  // at most two requests a frame
+  wire [ANSWER_COUNT_W-1:0] answer_count_unused;
+  wire [FRAME_W:0] answer_head;
+  wire answer_hint = answer_head[FRAME_W];
+  wire [FRAME_W-1:0] answer_frame = answer_head[FRAME_W-1:0];
+  wire answer_partial = (kind_reg[answer_frame] == KIND_PARTIAL) | (kind_reg[answer_frame] == KIND_RESEND);
+  wire answer_pass = chk_ok & (chk_partial == answer_partial) &
+      (answer_hint | (chk_copy == copy_reg[answer_frame]));
+  wire hint_pass = chk_resp_valid & answer_hint & answer_pass;
+  wire answer_fail = chk_resp_valid & ~answer_pass;
+  wire check_pass = chk_resp_valid & ~answer_hint & answer_pass;
+
+  bbk_fifo #(
+      .WIDTH  (FRAME_W + 1),
+      .DEPTH  (ANSWERS),
+      .COUNT_W(ANSWER_COUNT_W)
+  ) u_answers (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(chk_accept),
+      .s_ready(answer_ready_unused),
+      .s_data ({~select_pin, chk_frame}),
+      .m_valid(answer_valid_unused),
+      .m_ready(chk_resp_valid),
+      .m_data (answer_head),
+      .count  (answer_count_unused)
+  );
+
+  // LINE MERGE
+  // A direct line cannot wait, so re-read data waits in a queue when it meets
+  // one, and passes straight through otherwise.
+  wire [TAG_W_RR-1:0] rr_tag;
+  wire rr_tag_valid_unused;  // data never arrives before its request
+  wire rr_tag_ready_unused;  // requests stop at RR_DEPTH
+  wire data_q_valid;
+  wire data_q_ready_unused;  // never fuller than the requests
+  wire [LINE_W:0] data_q_head;
+  wire [RR_COUNT_W-1:0] data_q_count_unused;
+  wire reread_in = ~dl_valid & (data_q_valid | rr_data_valid);
+  wire data_q_push = rr_data_valid & (dl_valid | data_q_valid);
+  wire data_q_pop = ~dl_valid & data_q_valid;
+
+  bbk_fifo #(
+      .WIDTH  (TAG_W_RR),
+      .DEPTH  (RR_DEPTH),
+      .COUNT_W(RR_COUNT_W)
+  ) u_reread_tags (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(rr_accept),
+      .s_ready(rr_tag_ready_unused),
+      .s_data ({pin_frame_reg, rr_sent_reg[LINE_IDX_W-1:0], rr_last_accept}),
+      .m_valid(rr_tag_valid_unused),
+      .m_ready(reread_in),
+      .m_data (rr_tag),
+      .count  (rr_tag_count)
+  );
+
+  bbk_fifo #(
+      .WIDTH  (LINE_W + 1),
+      .DEPTH  (RR_DEPTH),
+      .COUNT_W(RR_COUNT_W)
+  ) u_reread_data (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(data_q_push),
+      .s_ready(data_q_ready_unused),
+      .s_data ({rr_err, rr_data}),
+      .m_valid(data_q_valid),
+      .m_ready(data_q_pop),
+      .m_data (data_q_head),
+      .count  (data_q_count_unused)
+  );
+
+  wire [FRAME_W-1:0] in_frame = dl_valid ? ctx_frame_reg[dl_ctx] : rr_tag[LINE_IDX_W+1+:FRAME_W];
+  wire [LINE_IDX_W-1:0] in_line = dl_valid ? dl_line : rr_tag[1+:LINE_IDX_W];
+  wire [LINE_W-1:0] in_data = dl_valid ? dl_data : (data_q_valid ? data_q_head[LINE_W-1:0] : rr_data);
+  wire in_err = ~dl_valid & (data_q_valid ? data_q_head[LINE_W] : rr_err);
+  wire in_last = ~dl_valid & rr_tag[0];
+
+  wire sum_valid;
+  wire [FRAME_W-1:0] sum_frame;
+  wire [23:0] sum_value;
+  wire sum_err;
+  wire sum_last;
+
+  bbk_result_lines #(
+      .LANES  (LANES),
+      .FRAME_W(FRAME_W)
+  ) u_lines (
+      .clk          (clk),
+      .rst          (rst),
+      .in_valid     (dl_valid | reread_in),
+      .in_frame     (in_frame),
+      .in_line      (in_line),
+      .in_data      (in_data),
+      .in_err       (in_err),
+      .in_last      (in_last),
+      .in_type      (type_reg[in_frame]),
+      .in_exact     (exact_reg[in_frame]),
+      .in_scale     (scale_reg[in_frame]),
+      .in_half      (half_reg[in_frame]),
+      .in_lines     (lines_reg[in_frame]),
+      .in_last_bytes(last_bytes_reg[in_frame]),
+      .wr_valid     (wr_valid),
+      .wr_frame     (wr_frame),
+      .wr_line      (wr_line),
+      .wr_half      (wr_half),
+      .wr_data      (wr_data),
+      .sum_valid    (sum_valid),
+      .sum_frame    (sum_frame),
+      .sum_value    (sum_value),
+      .sum_err      (sum_err),
+      .sum_last     (sum_last)
+  );
+
+  // The round done of a context marks its frame complete once every line the
+  // round sent has passed the line path.
+  reg [MARK_DEPTH-1:0] mark_valid_reg;
+  reg [FRAME_W-1:0] mark_frame_reg[0:MARK_DEPTH-1];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      mark_valid_reg <= {MARK_DEPTH{1'b0}};
+    end else begin
+      mark_valid_reg <= {mark_valid_reg[MARK_DEPTH-2:0], done_mine};
+    end
+  end
+
+  always @(posedge clk) begin
+    mark_frame_reg[0] <= done_frame;
+    for (stage = 1; stage < MARK_DEPTH; stage = stage + 1) begin
+      mark_frame_reg[stage] <= mark_frame_reg[stage-1];
+    end
+  end
+
+  wire mark_out = mark_valid_reg[MARK_DEPTH-1];
+  wire [FRAME_W-1:0] mark_out_frame = mark_frame_reg[MARK_DEPTH-1];
+
+  // COMMIT STAGE 1
+  wire [FRAME_W-1:0] cp = commit_ptr_reg;
+  wire cp_open = (open_reg != {COUNT_F_W{1'b0}});
+  assign c1_step = cp_open & hdr_ready_reg[cp] & lines_done_reg[cp] & decided_reg[cp];
+
+  reg c2_valid_reg;
+  reg c2_failed_reg;
+  reg [FRAME_W-1:0] c2_frame_reg;
+  reg [KIND_W-1:0] c2_kind_reg;
+  reg c2_reply_reg;
+  reg [INDEX_W-1:0] c2_index_reg;
+  reg [JOB_W-1:0] c2_job_reg;
+  reg [7:0] c2_flags_reg;
+  reg [REC_W-1:0] c2_record_reg;
+  reg [31:0] total_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      c2_valid_reg <= 1'b0;
+    end else begin
+      c2_valid_reg <= c1_step;
+    end
+  end
+
+  always @(posedge clk) begin
+    c2_failed_reg <= failed_reg[cp];
+    c2_frame_reg <= cp;
+    c2_kind_reg <= kind_reg[cp];
+    c2_reply_reg <= reply_reg[cp];
+    c2_index_reg <= index_reg[cp];
+    c2_job_reg <= job_reg[cp];
+    c2_flags_reg <= record_rd[H_FLAGS+:8] | {4'd0, sat_reg[cp], error_reg[cp], 2'b00};
+    c2_record_reg <= record_rd;
+    total_reg <= payload_sum_reg[cp] + {11'd0, record_rd[H_SUM+:21]} +
+        {28'd0, sat_reg[cp], error_reg[cp], 2'b00};
+  end
+
+  // COMMIT STAGE 2
+  // The fold, the header mux and the buffer's header RAM input form one of the
+  // longer paths of the port.
+  wire [15:0] udp_fold = ~fold16(total_reg);
+  wire [15:0] udp_csum = (udp_fold == 16'd0) ? 16'hFFFF : udp_fold;
+  wire c2_commit = c2_valid_reg & ~c2_failed_reg;
+
+  bbk_result_header u_header (
+      .cfg_mac     (cfg_mac),
+      .cfg_ipv4    (cfg_ipv4),
+      .cfg_ipv6    (cfg_ipv6),
+      .cfg_udp_port(cfg_udp_port),
+      .ipv6        (c2_record_reg[H_IPV6]),
+      .vlan        (c2_record_reg[H_VLAN]),
+      .tci         (c2_record_reg[H_TCI+:TCI_W]),
+      .dscp        (c2_record_reg[H_DSCP+:6]),
+      .ttl         (c2_record_reg[H_TTL+:8]),
+      .dst_mac     (c2_record_reg[H_MAC+:MAC_W]),
+      .dst_ip      (c2_record_reg[H_IP+:IP_W]),
+      .dst_udp     (c2_record_reg[H_UDP+:UDP_W]),
+      .udp_len     (c2_record_reg[H_UDP_LEN+:16]),
+      .ip4_csum    (c2_record_reg[H_IP4_CSUM+:16]),
+      .udp_csum    (udp_csum),
+      .flags       (c2_flags_reg),
+      .tag         (c2_record_reg[H_TAG+:TAG_W]),
+      .epoch       (c2_record_reg[H_EPOCH+:EPOCH_W]),
+      .rank        (c2_record_reg[H_RANK+:8]),
+      .type_op     (c2_record_reg[H_TYPE_OP+:8]),
+      .seq         (c2_record_reg[H_SEQ+:SEQ_W]),
+      .count       (c2_record_reg[H_COUNT+:COUNT_W]),
+      .reason      (c2_record_reg[H_REASON+:NACK_W]),
+      .header      (commit_header)
+  );
+
+  assign commit_valid = c2_commit;
+  assign commit_frame = c2_frame_reg;
+  assign commit_hlen  = c2_record_reg[H_HLEN+:HLEN_W];
+  assign commit_bytes = c2_record_reg[H_BYTES+:BYTES_W];
+  assign commit_tuser = c2_record_reg[H_TUSER+:TUSER_W];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      res_sent_valid <= 1'b0;
+      discard_valid <= 1'b0;
+      rel_valid <= 1'b0;
+    end else begin
+      res_sent_valid <= c2_commit & ((c2_kind_reg == KIND_RESULT) | (c2_kind_reg == KIND_PARTIAL));
+      discard_valid <= c2_valid_reg & c2_failed_reg;
+      rel_valid <= c2_valid_reg & c2_reply_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    res_sent_job <= c2_job_reg;
+    discard_job <= c2_job_reg;
+    rel_index <= c2_index_reg;
+  end
+
+  // RING POINTERS
+  wire retire = (used_reg != {COUNT_F_W{1'b0}}) & released_reg[retire_ptr_reg];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      alloc_ptr_reg <= {FRAME_W{1'b0}};
+      retire_ptr_reg <= {FRAME_W{1'b0}};
+      commit_ptr_reg <= {FRAME_W{1'b0}};
+      used_reg <= {COUNT_F_W{1'b0}};
+      open_reg <= {COUNT_F_W{1'b0}};
+    end else begin
+      alloc_ptr_reg <= alloc_ptr_reg + {{(FRAME_W - 1) {1'b0}}, take};
+      retire_ptr_reg <= retire_ptr_reg + {{(FRAME_W - 1) {1'b0}}, retire};
+      commit_ptr_reg <= commit_ptr_next;
+      used_reg <= used_reg + {{(COUNT_F_W - 1) {1'b0}}, take} - {{(COUNT_F_W - 1) {1'b0}}, retire};
+      open_reg <= open_reg + {{(COUNT_F_W - 1) {1'b0}}, take} - {{(COUNT_F_W - 1) {1'b0}}, c1_step};
+    end
+  end
+
+  // FRAME STATUS UPDATES
+  always @(posedge clk) begin
+    if (rst) begin
+      released_reg <= {FRAMES{1'b0}};
+      reply_reg <= {FRAMES{1'b0}};
+      params_ready_reg <= {FRAMES{1'b0}};
+      hdr_ready_reg <= {FRAMES{1'b0}};
+      copy_known_reg <= {FRAMES{1'b0}};
+      lines_done_reg <= {FRAMES{1'b0}};
+      decided_reg <= {FRAMES{1'b0}};
+      failed_reg <= {FRAMES{1'b0}};
+      error_reg <= {FRAMES{1'b0}};
+      sat_reg <= {FRAMES{1'b0}};
+      copy_reg <= {FRAMES{1'b0}};
+    end else begin
+      for (f = 0; f < FRAMES; f = f + 1) begin
+        if (take && (take_frame == f[FRAME_W-1:0])) begin
+          released_reg[f] <= 1'b0;
+          reply_reg[f] <= take_offer & offer_reply;
+          params_ready_reg[f] <= 1'b0;
+          hdr_ready_reg[f] <= 1'b0;
+          copy_known_reg[f] <= ~take_hint;
+          lines_done_reg[f] <= take_nack;
+          decided_reg[f] <= take_nack;
+          failed_reg[f] <= 1'b0;
+          error_reg[f] <= 1'b0;
+          sat_reg[f] <= 1'b0;
+          copy_reg[f] <= offer_copy;
+        end else begin
+          if ((release_valid && (release_frame == f[FRAME_W-1:0])) ||
+              (c2_valid_reg && c2_failed_reg && (c2_frame_reg == f[FRAME_W-1:0]))) begin
+            released_reg[f] <= 1'b1;
+          end else if (retire && (retire_ptr_reg == f[FRAME_W-1:0])) begin
+            released_reg[f] <= 1'b0;
+          end
+          if (e2_valid_reg && (e2_frame_reg == f[FRAME_W-1:0])) begin
+            params_ready_reg[f] <= 1'b1;
+          end
+          if (hdr_write_reg && (hdr_write_frame_reg == f[FRAME_W-1:0])) begin
+            hdr_ready_reg[f] <= 1'b1;
+          end
+          if (hint_pass && (answer_frame == f[FRAME_W-1:0])) begin
+            copy_known_reg[f] <= 1'b1;
+            copy_reg[f] <= chk_copy;
+          end
+          if ((sum_valid && sum_last && (sum_frame == f[FRAME_W-1:0])) ||
+              (mark_out && (mark_out_frame == f[FRAME_W-1:0])) ||
+              (rq_skip && (rq_frame == f[FRAME_W-1:0]))) begin
+            lines_done_reg[f] <= 1'b1;
+          end
+          if ((check_pass || answer_fail) && (answer_frame == f[FRAME_W-1:0])) begin
+            decided_reg[f] <= 1'b1;
+          end
+          if (done_mine && (done_frame == f[FRAME_W-1:0])) begin
+            decided_reg[f] <= 1'b1;
+          end
+          if (answer_fail && (answer_frame == f[FRAME_W-1:0])) begin
+            failed_reg[f] <= 1'b1;
+          end
+          if ((check_pass && (answer_frame == f[FRAME_W-1:0]) && chk_flags[0]) ||
+              (done_mine && (done_frame == f[FRAME_W-1:0]) && s_done_data[R_ERROR]) ||
+              (sum_valid && sum_err && (sum_frame == f[FRAME_W-1:0]))) begin
+            error_reg[f] <= 1'b1;
+          end
+          if ((check_pass && (answer_frame == f[FRAME_W-1:0]) && chk_flags[1]) ||
+              (done_mine && (done_frame == f[FRAME_W-1:0]) && s_done_data[R_SAT])) begin
+            sat_reg[f] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // PAYLOAD SUMS
+  always @(posedge clk) begin
+    for (f = 0; f < FRAMES; f = f + 1) begin
+      if (take && (take_frame == f[FRAME_W-1:0])) begin
+        payload_sum_reg[f] <= 32'd0;
+      end else if (sum_valid && (sum_frame == f[FRAME_W-1:0])) begin
+        payload_sum_reg[f] <= payload_sum_reg[f] + {8'd0, sum_value};
+      end
+    end
+  end
 
 endmodule

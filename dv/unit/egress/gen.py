@@ -19,6 +19,7 @@ SLOTS = 64
 LANES = 16
 LINES = 512 // LANES
 BUILDS = 240
+BATCHES = 10
 
 KIND_RESULT, KIND_PARTIAL, KIND_REPLAY, KIND_RESEND, KIND_NACK = range(5)
 MODE_DIRECT, MODE_QUEUED, MODE_REPLY = range(3)
@@ -63,7 +64,7 @@ def rand_float_bits(rng):
     return (rng.getrandbits(1) << 31) | (exponent << 23) | rng.getrandbits(23)
 
 
-def make_build(rng, index, port, kind, mode, count=None):
+def make_build(rng, index, port, kind, mode, count=None, job=None, slot=None):
     out_type = rng.choice([0, 1, 2, 3, 4])
     if out_type == 3:
         op = rng.choice([0, 1, 2])
@@ -77,8 +78,8 @@ def make_build(rng, index, port, kind, mode, count=None):
     exact = op == 3
     scale = rng.randint(-20, 20) & 0xFF
     count = count or rng.choice([1, 2, 15, 16, 17, 63, 64, 65, 100, 255, 256, 511, 512, rng.randint(1, 512)])
-    job = rng.randrange(JOBS)
-    slot = rng.randrange(SLOTS)
+    job = rng.randrange(JOBS) if job is None else job
+    slot = rng.randrange(SLOTS) if slot is None else slot
     epoch = rng.getrandbits(16)
     seq = rng.getrandbits(32)
     entry = 0
@@ -250,6 +251,29 @@ def main():
     # four direct rounds completing together on four ports
     for port in range(PORTS):
         builds.append(make_build(rng, len(builds), port, KIND_RESULT, MODE_DIRECT, count=512))
+    # batches of frames in flight together on one port, each of its own job and slot
+    batches = []
+    for port in range(PORTS):
+        for _ in range(BATCHES):
+            size = rng.randint(3, 7)
+            jobs = rng.sample(range(JOBS), size)
+            slots = rng.sample(range(SLOTS), size)
+            members = []
+            for k in range(size):
+                mode = rng.choice([MODE_DIRECT, MODE_QUEUED, MODE_QUEUED, MODE_REPLY, MODE_REPLY])
+                if mode == MODE_REPLY:
+                    kind = rng.choice([KIND_REPLAY, KIND_RESEND, KIND_NACK])
+                else:
+                    kind = rng.choice([KIND_RESULT, KIND_PARTIAL])
+                count = rng.choice([None, 512, 16, 1])
+                members.append(len(builds))
+                builds.append(make_build(rng, len(builds), port, kind, mode, count=count, job=jobs[k],
+                                         slot=slots[k]))
+            batches.append((port, members))
+    with open(os.path.join(outdir, "batches.txt"), "w") as handle:
+        handle.write("%x\n" % len(batches))
+        for port, members in batches:
+            handle.write(" ".join(format(value, "x") for value in [port, len(members)] + members) + "\n")
     with open(os.path.join(outdir, "builds.txt"), "w") as handle:
         handle.write("%x\n" % len(builds))
         for build in builds:

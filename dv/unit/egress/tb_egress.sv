@@ -249,10 +249,43 @@ module tb_egress;
     return (count + LANES - 1) / LANES;
   endfunction
 
-  // JOB TABLE MODEL
-  // Each port answers with the entry of its current build exactly two cycles
-  // after the read, and with noise otherwise.
+  // BUILDS IN FLIGHT
+  // The models below answer for the builds that a port has in flight, found by
+  // the fields of the request, so several builds of one port can overlap.
   integer cur_build[PORTS];
+  int inflight[PORTS][$];
+
+  function automatic int find_by_job(input int p, input int job);
+    foreach (inflight[p][k]) begin
+      int i;
+      i = inflight[p][k];
+      if ((b_kind[i] == 4 ? int'(b_reply[i][Q_JOB+:JOB_W]) : b_job[i]) == job) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic int find_by_check(input int p, input int job, input int slot, input int epoch,
+                                       input logic [31:0] seq);
+    foreach (inflight[p][k]) begin
+      int i;
+      i = inflight[p][k];
+      if (b_job[i] == job && b_slot[i] == slot && b_epoch[i] == epoch && b_seq[i][31:0] == seq) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic int find_by_copy(input int p, input int slot, input int copy);
+    foreach (inflight[p][k]) begin
+      int i;
+      i = inflight[p][k];
+      if (b_slot[i] == slot && b_copy[i] == copy && b_kind[i] != 4 && b_mode[i] != MODE_DIRECT) return i;
+    end
+    return -1;
+  endfunction
+
+  // JOB TABLE MODEL
+  // Each port answers with the entry of the build of the job it reads exactly
+  // two cycles after the read, and with noise otherwise.
   logic [1:0] rd_pipe[PORTS];
   logic [JOB_W-1:0] rd_job_pipe[PORTS][2];
   logic table_mode = 1'b0;  // entries by job instead of by build
@@ -268,11 +301,15 @@ module tb_egress;
         egr_rd_entry[JOB_ENTRY_W*p+:JOB_ENTRY_W] <= table_entry[rd_job_pipe[p][0][2:0]];
         egr_rd_tpl[TPL_W*p+:TPL_W] <= table_tpl[rd_job_pipe[p][0][2:0]];
       end else if (rd_pipe[p][0]) begin
-        egr_rd_entry[JOB_ENTRY_W*p+:JOB_ENTRY_W] <= b_entry[cur_build[p]];
-        egr_rd_tpl[TPL_W*p+:TPL_W] <= b_tpl[cur_build[p]];
-        if (egr_rd_job[JOB_W*p+:JOB_W] != JOB_W'(b_kind[cur_build[p]] == 4 ?
-            b_reply[cur_build[p]][Q_JOB+:JOB_W] : b_job[cur_build[p]]))
-          check(0, $sformatf("port %0d read the job entry of another job", p));
+        int i;
+        i = find_by_job(p, int'(rd_job_pipe[p][0]));
+        if (i < 0) begin
+          check(0, $sformatf("port %0d read the entry of job %0d, which has no build in flight", p,
+                             rd_job_pipe[p][0]));
+          i = 0;
+        end
+        egr_rd_entry[JOB_ENTRY_W*p+:JOB_ENTRY_W] <= b_entry[i];
+        egr_rd_tpl[TPL_W*p+:TPL_W] <= b_tpl[i];
       end else begin
         egr_rd_entry[JOB_ENTRY_W*p+:JOB_ENTRY_W] <= {JOB_ENTRY_W{$urandom}};
         egr_rd_tpl[TPL_W*p+:TPL_W] <= {TPL_W{$urandom}};
@@ -281,8 +318,11 @@ module tb_egress;
   end
 
   // TRACKER MODEL
-  integer chk_delay[PORTS];
-  logic chk_pending[PORTS];
+  // Checks are taken on random cycles and answered in order two to five cycles
+  // later, from the build that the check fields name. Partials and resend-ups
+  // find their round partial-sent.
+  int chk_queue[PORTS][$];
+  int chk_due[PORTS][$];
   logic saw_pin[PORTS];
   integer checks_seen = 0;
 
@@ -291,33 +331,38 @@ module tb_egress;
       chk_resp_valid[p] <= 1'b0;
       chk_ready[p] <= ($urandom % 4) != 0;
       if (chk_valid[p] && chk_ready[p]) begin
-        int i;
-        i = cur_build[p];
+        int i, due;
         checks_seen++;
-        if (!table_mode && (chk_job[JOB_W*p+:JOB_W] != JOB_W'(b_job[i]) ||
-            chk_slot[SLOT_W*p+:SLOT_W] != SLOT_W'(b_slot[i]) || chk_epoch[EPOCH_W*p+:EPOCH_W] != EPOCH_W'(b_epoch[i]) ||
-            chk_seq[SEQ_W*p+:SEQ_W] != b_seq[i][31:0]))
-          check(0, $sformatf("port %0d check fields of build %0d: job %0d slot %0d epoch %0h seq %0h, expected %0d %0d %0h %0h",
-                             p, i, chk_job[JOB_W*p+:JOB_W], chk_slot[SLOT_W*p+:SLOT_W], chk_epoch[EPOCH_W*p+:EPOCH_W],
-                             chk_seq[SEQ_W*p+:SEQ_W], b_job[i], b_slot[i], b_epoch[i], b_seq[i]));
-        chk_pending[p] <= 1'b1;
-        chk_delay[p] <= $urandom % 4;
-      end else if (chk_pending[p]) begin
-        if (chk_delay[p] == 0) begin
-          int i;
-          i = cur_build[p];
-          chk_pending[p] <= 1'b0;
-          chk_resp_valid[p] <= 1'b1;
-          chk_ok[p] <= table_mode | b_chk_ok[i][0];
-          chk_copy[p] <= b_copy[i][0];
-          chk_flags[2*p+:2] <= table_mode ? 2'b00 : {b_sat[i][0], b_error[i][0]};
-        end else chk_delay[p] <= chk_delay[p] - 1;
+        if (table_mode) i = -1;
+        else begin
+          i = find_by_check(p, int'(chk_job[JOB_W*p+:JOB_W]), int'(chk_slot[SLOT_W*p+:SLOT_W]),
+                            int'(chk_epoch[EPOCH_W*p+:EPOCH_W]), chk_seq[SEQ_W*p+:SEQ_W]);
+          if (i < 0)
+            check(0, $sformatf("port %0d check of job %0d slot %0d epoch %0h seq %0h matches no build in flight",
+                               p, chk_job[JOB_W*p+:JOB_W], chk_slot[SLOT_W*p+:SLOT_W],
+                               chk_epoch[EPOCH_W*p+:EPOCH_W], chk_seq[SEQ_W*p+:SEQ_W]));
+        end
+        due = cycle + 2 + ($urandom % 4);
+        if (chk_due[p].size() > 0 && chk_due[p][$] >= due) due = chk_due[p][$] + 1;
+        chk_queue[p].push_back(i);
+        chk_due[p].push_back(due);
+      end
+      if (chk_queue[p].size() > 0 && chk_due[p][0] <= cycle) begin
+        int i;
+        i = chk_queue[p].pop_front();
+        void'(chk_due[p].pop_front());
+        chk_resp_valid[p] <= 1'b1;
+        chk_ok[p] <= (i < 0) ? 1'b1 : b_chk_ok[i][0];
+        chk_copy[p] <= (i < 0) ? 1'b0 : b_copy[i][0];
+        chk_flags[2*p+:2] <= (i < 0) ? 2'b00 : {b_sat[i][0], b_error[i][0]};
+        chk_partial[p] <= (i >= 0) && (b_kind[i] == KIND_PARTIAL || b_kind[i] == KIND_RESEND);
       end
     end
   end
 
   // ACCUMULATOR RE-READS
   integer rr_queue_line[PORTS][$];
+  integer rr_queue_build[PORTS][$];
   integer rr_queue_due[PORTS][$];
 
   always @(posedge clk) begin
@@ -328,21 +373,23 @@ module tb_egress;
       rr_data[LINE_W*p+:LINE_W] <= {LINE_W / 32{$urandom}};
       if (rr_valid[p] && rr_ready[p]) begin
         int i;
-        i = cur_build[p];
+        i = table_mode ? cur_build[p] : find_by_copy(p, int'(rr_slot[SLOT_W*p+:SLOT_W]), int'(rr_copy[p]));
         if (!pin_valid[p] || pin_slot[SLOT_W*p+:SLOT_W] != rr_slot[SLOT_W*p+:SLOT_W] ||
-            pin_copy[p] != rr_copy[p] || (!table_mode && (rr_slot[SLOT_W*p+:SLOT_W] != SLOT_W'(b_slot[i]) ||
-            rr_copy[p] != b_copy[i][0])))
-          check(0, $sformatf("port %0d re-read without the pin of build %0d", p, i));
+            pin_copy[p] != rr_copy[p] || i < 0)
+          check(0, $sformatf("port %0d re-read of slot %0d copy %0d without its pin or build", p,
+                             rr_slot[SLOT_W*p+:SLOT_W], rr_copy[p]));
+        rr_queue_build[p].push_back(i < 0 ? 0 : i);
         rr_queue_line[p].push_back(int'(rr_line[LINE_IDX_W*p+:LINE_IDX_W]));
         rr_queue_due[p].push_back(cycle + 2 + ($urandom % 2));
       end
       if (rr_queue_line[p].size() > 0 && rr_queue_due[p][0] <= cycle) begin
-        int line;
+        int line, i;
         line = rr_queue_line[p].pop_front();
+        i = rr_queue_build[p].pop_front();
         void'(rr_queue_due[p].pop_front());
         rr_data_valid[p] <= 1'b1;
-        rr_data[LINE_W*p+:LINE_W] <= b_lines[cur_build[p]][line];
-        rr_err[p] <= !table_mode && (line == b_rr_err_line[cur_build[p]]);
+        rr_data[LINE_W*p+:LINE_W] <= b_lines[i][line];
+        rr_err[p] <= !table_mode && (line == b_rr_err_line[i]);
       end
     end
   end
@@ -388,12 +435,29 @@ module tb_egress;
     end
   end
 
-  // Compares a received frame with the expected bytes of the port's current build.
+  // Compares a received frame with the expected bytes of the builds the port has
+  // in flight. The frame must equal one of them that has not been received yet.
   integer expect_frames[PORTS];
+  bit b_got[MAX_BUILDS];
+
+  function automatic int frame_diff(input int p, input int i);
+    int bad;
+    if (rx_bytes[p].size() != b_len[i] || rx_tuser[p] != b_tuser[i]) return -1;
+    bad = 0;
+    for (int k = 0; k < b_len[i]; k++) if (rx_bytes[p][k] != b_beats[i][k/128][8*(k%128)+:8]) bad++;
+    return bad;
+  endfunction
 
   task automatic frame_done(input int p);
     int i, len, bad;
-    i = cur_build[p];
+    i = -1;
+    foreach (inflight[p][k]) begin
+      int j;
+      j = inflight[p][k];
+      if (i < 0 && !b_got[j] && b_chk_ok[j] && frame_diff(p, j) == 0) i = j;
+    end
+    if (i < 0) i = cur_build[p];
+    else b_got[i] = 1'b1;
     len = rx_bytes[p].size();
     frames_rx[p]++;
     pcap_add(p);
@@ -543,6 +607,30 @@ module tb_egress;
     for (int p = 0; p < PORTS; p++) if (dl_valid[p]) last_line_cycle[p] <= cycle;
   end
 
+  // DIRECT LINE CHANNEL
+  // The rounds of a port queue their lines, and the channel carries one a cycle,
+  // so the lines of two reserved rounds interleave.
+  int line_queue[PORTS][$];  // build * 64 + line, context in bit 16
+  int lines_left[MAX_BUILDS];
+  semaphore reserve_lock[PORTS];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      port_dl_valid[p] <= 1'b0;
+      if (line_queue[p].size() > 0) begin
+        int item, i, l;
+        item = line_queue[p].pop_front();
+        i = (item & 16'hFFFF) / 64;
+        l = item % 64;
+        port_dl_valid[p] <= 1'b1;
+        port_dl_ctx[p] <= item[16];
+        port_dl_line[p] <= LINE_IDX_W'(l);
+        port_dl_data[p] <= b_lines[i][l];
+        lines_left[i]--;
+      end
+    end
+  end
+
   task automatic direct_round(input int i, input bit together);
     int p, n, order[$];
     bit ctx;
@@ -553,6 +641,7 @@ module tb_egress;
     r[R_SAT] = 1'b0;
     // rsv_valid follows a cycle in which rsv_ready was high, as the accumulator registers it,
     // and takes context 0 first when both are ready
+    reserve_lock[p].get(1);
     @(negedge clk);
     while (rsv_ready[2*p+:2] == 2'b00) @(negedge clk);
     ctx = !rsv_ready[2*p];
@@ -562,19 +651,17 @@ module tb_egress;
     port_rsv_data[p] <= r;
     @(posedge clk);
     port_rsv_valid[p] <= 1'b0;
+    reserve_lock[p].put(1);
     repeat (together ? 16 : 8 + $urandom % 10) @(posedge clk);
     n = lines_of(i);
+    lines_left[i] = n;
     for (int l = 0; l < n; l++) order.push_back(l);
     if (!together) order.shuffle();
     foreach (order[k]) begin
-      port_dl_valid[p] <= 1'b1;
-      port_dl_ctx[p] <= ctx;
-      port_dl_line[p] <= LINE_IDX_W'(order[k]);
-      port_dl_data[p] <= b_lines[i][order[k]];
-      @(posedge clk);
-      port_dl_valid[p] <= 1'b0;
+      line_queue[p].push_back(i * 64 + order[k] + (int'(ctx) << 16));
       if (!together) repeat ($urandom % 2) @(posedge clk);
     end
+    while (lines_left[i] != 0) @(posedge clk);
     if (!together) repeat ($urandom % 3) @(posedge clk);
     done = done_record(i, 1'b1);
     done[R_CTX] = ctx;
@@ -586,6 +673,7 @@ module tb_egress;
     int p, start, d0;
     p = b_port[i];
     cur_build[p] = i;
+    inflight[p].push_back(i);
     d0 = discards_port[p];
     start = cycle;
     if (b_chk_ok[i]) expect_frames[p]++;
@@ -607,12 +695,128 @@ module tb_egress;
       repeat (20) @(posedge clk);
       check(expect_frames[p] == 0, "frame after a failed check");
     end
+    inflight[p].delete();
+  endtask
+
+  // OVERLAPPING BUILDS
+  // Each batch puts three to seven builds of one port in flight together: direct
+  // and queued results and partials, replays, resend-ups and NACKs, each of its
+  // own job and slot, started a few cycles apart. Every frame must arrive intact
+  // and every failed check must be discarded.
+  integer nbatches;
+  integer together_base;
+  integer batch_port[64];
+  int batch_members[64][$];
+
+  task automatic load_batches();
+    integer fd, n, count, port, size, member;
+    fd = $fopen({outdir, "/batches.txt"}, "r");
+    if (fd == 0) begin
+      check(0, "cannot open batches.txt");
+      nbatches = 0;
+      return;
+    end
+    n = $fscanf(fd, "%h\n", nbatches);
+    for (int b = 0; b < nbatches; b++) begin
+      n = $fscanf(fd, "%h %h", port, size);
+      batch_port[b] = port;
+      for (int k = 0; k < size; k++) begin
+        n = $fscanf(fd, " %h", member);
+        batch_members[b].push_back(member);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic start_build(input int i);
+    case (b_mode[i])
+      MODE_DIRECT: direct_round(i, 1'b0);
+      MODE_QUEUED: send_done(done_record(i, 1'b0));
+      default: send_reply(b_reply[i]);
+    endcase
+  endtask
+
+  integer overlap_frames = 0;
+  integer overlap_discards = 0;
+  integer overlap_peak[PORTS];
+
+  task automatic run_batch(input int b);
+    int p, start, d0, discards_wanted;
+    p = batch_port[b];
+    d0 = discards_port[p];
+    discards_wanted = 0;
+    foreach (batch_members[b][k]) begin
+      int i;
+      i = batch_members[b][k];
+      inflight[p].push_back(i);
+      b_got[i] = 1'b0;
+      if (b_chk_ok[i]) expect_frames[p]++;
+      else discards_wanted++;
+    end
+    cur_build[p] = batch_members[b][0];
+    start = cycle;
+    foreach (batch_members[b][k]) begin
+      automatic int i = batch_members[b][k];
+      fork
+        begin
+          repeat ($urandom % 12) @(posedge clk);
+          start_build(i);
+        end
+      join_none
+    end
+    wait fork;
+    while ((expect_frames[p] != 0 || discards_port[p] != d0 + discards_wanted) && cycle - start < 20000)
+      @(posedge clk);
+    check(expect_frames[p] == 0, $sformatf("batch %0d on port %0d: %0d frames missing", b, p, expect_frames[p]));
+    check(discards_port[p] == d0 + discards_wanted,
+          $sformatf("batch %0d on port %0d: %0d discards, expected %0d", b, p, discards_port[p] - d0,
+                    discards_wanted));
+    foreach (batch_members[b][k]) begin
+      int i;
+      i = batch_members[b][k];
+      if (b_chk_ok[i]) begin
+        check(b_got[i], $sformatf("batch %0d: build %0d (mode %0d kind %0d) not received", b, i, b_mode[i],
+                                  b_kind[i]));
+        overlap_frames++;
+      end else overlap_discards++;
+    end
+    repeat (30) @(posedge clk);
+    check(expect_frames[p] == 0, $sformatf("batch %0d on port %0d: frame after the batch", b, p));
+    inflight[p].delete();
+  endtask
+
+  // Peak number of frames a port holds between take and release.
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (u_dut.g_port[0].u_builder.used_reg > overlap_peak[0]) overlap_peak[0] <= u_dut.g_port[0].u_builder.used_reg;
+      if (u_dut.g_port[1].u_builder.used_reg > overlap_peak[1]) overlap_peak[1] <= u_dut.g_port[1].u_builder.used_reg;
+      if (u_dut.g_port[2].u_builder.used_reg > overlap_peak[2]) overlap_peak[2] <= u_dut.g_port[2].u_builder.used_reg;
+      if (u_dut.g_port[3].u_builder.used_reg > overlap_peak[3]) overlap_peak[3] <= u_dut.g_port[3].u_builder.used_reg;
+    end
+  end
+
+  task automatic test_overlap();
+    for (int p = 0; p < PORTS; p++) begin
+      ready_percent[p] = 50 + 25 * (p % 3);
+      overlap_peak[p] = 0;
+    end
+    fork
+      for (int b = 0; b < nbatches; b++) if (batch_port[b] == 0) run_batch(b);
+      for (int b = 0; b < nbatches; b++) if (batch_port[b] == 1) run_batch(b);
+      for (int b = 0; b < nbatches; b++) if (batch_port[b] == 2) run_batch(b);
+      for (int b = 0; b < nbatches; b++) if (batch_port[b] == 3) run_batch(b);
+    join
+    $display("overlap: %0d batches, %0d frames checked, %0d discarded, peak frames in flight %0d %0d %0d %0d",
+             nbatches, overlap_frames, overlap_discards, overlap_peak[0], overlap_peak[1], overlap_peak[2],
+             overlap_peak[3]);
+    check(overlap_peak[0] > 2 || overlap_peak[1] > 2 || overlap_peak[2] > 2 || overlap_peak[3] > 2,
+          "overlap: more than two frames of a port were in flight at once");
   endtask
 
   // TESTS
   task automatic test_frames();
     int per_port[PORTS][$];
-    for (int i = 0; i < nbuilds - PORTS; i++) per_port[b_port[i]].push_back(i);
+    for (int i = 0; i < together_base; i++) per_port[b_port[i]].push_back(i);
     for (int p = 0; p < PORTS; p++) ready_percent[p] = 40 + 15 * p;
     fork
       begin
@@ -639,16 +843,18 @@ module tb_egress;
     for (int p = 0; p < PORTS; p++) begin
       ready_percent[p] = 100;
       first_beat_cycle[p] = -1;
-      cur_build[p] = nbuilds - PORTS + p;
+      cur_build[p] = together_base + p;
+      inflight[p].push_back(together_base + p);
       expect_frames[p] = 1;
     end
     fork
-      direct_round(nbuilds - 4, 1'b1);
-      direct_round(nbuilds - 3, 1'b1);
-      direct_round(nbuilds - 2, 1'b1);
-      direct_round(nbuilds - 1, 1'b1);
+      direct_round(together_base, 1'b1);
+      direct_round(together_base + 1, 1'b1);
+      direct_round(together_base + 2, 1'b1);
+      direct_round(together_base + 3, 1'b1);
     join
     repeat (100) @(posedge clk);
+    for (int p = 0; p < PORTS; p++) inflight[p].delete();
     for (int p = 0; p < PORTS; p++) begin
       int latency;
       latency = first_beat_cycle[p] - last_line_cycle[p];
@@ -818,6 +1024,9 @@ module tb_egress;
   endtask
 
   // POOL FULL
+  // More replies than the pool and the port's eight buffer frames and output
+  // queue can hold, sent while the switch holds the port.
+  localparam POOL_TEST_REPLIES = 56;
   integer commits_port2 = 0;
 
   always @(posedge clk) if (u_dut.g_port[2].commit_valid) commits_port2 <= commits_port2 + 1;
@@ -831,16 +1040,16 @@ module tb_egress;
     ready_percent[2] = 0;
     repeat (20) @(posedge clk);
     commits_port2 = 0;
-    for (int k = 0; k < 40; k++) reply_queue.push_back(reply_record(KIND_NACK, 5, 2));
+    for (int k = 0; k < POOL_TEST_REPLIES; k++) reply_queue.push_back(reply_record(KIND_NACK, 5, 2));
     repeat (200) @(posedge clk);
     // entries leave the pool only as frames are built into the egress buffer
-    check(u_dut.occupancy_unused + drops + commits_port2 == 40 && drops > 0,
+    check(u_dut.occupancy_unused + drops + commits_port2 == POOL_TEST_REPLIES && drops > 0,
           $sformatf("pool full: %0d entries, %0d built, %0d dropped", u_dut.occupancy_unused, commits_port2, drops));
     ready_percent[2] = 100;
     repeat (2000) @(posedge clk);
     sent = nack_frames[5];
-    $display("pool full: 40 replies, %0d sent, %0d dropped", sent, drops);
-    check(drops > 0 && sent + drops == 40, "every reply is either sent or dropped");
+    $display("pool full: %0d replies, %0d sent, %0d dropped", POOL_TEST_REPLIES, sent, drops);
+    check(drops > 0 && sent + drops == POOL_TEST_REPLIES, "every reply is either sent or dropped");
     check(u_dut.occupancy_unused == 0, "pool empty after the drain");
     fair_mode = 1'b0;
   endtask
@@ -871,7 +1080,10 @@ module tb_egress;
     for (int p = 0; p < PORTS; p++) begin
       rr_queue_line[p].delete();
       rr_queue_due[p].delete();
-      chk_pending[p] = 1'b0;
+      rr_queue_build[p].delete();
+      chk_queue[p].delete();
+      chk_due[p].delete();
+      line_queue[p].delete();
     end
     done_queue.push_back(queued_record(job, 60, 3));
     reply_queue.push_back(reply_record(KIND_NACK, job, 3));
@@ -896,8 +1108,7 @@ module tb_egress;
       port_dl_data[p] = '0;
       cur_build[p] = 0;
       rd_pipe[p] = 0;
-      chk_pending[p] = 0;
-      chk_delay[p] = 0;
+      reserve_lock[p] = new(1);
       ready_percent[p] = 50;
       frames_rx[p] = 0;
       expect_frames[p] = 0;
@@ -914,11 +1125,15 @@ module tb_egress;
     end
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     load_builds();
+    load_batches();
+    together_base = nbuilds - PORTS;
+    for (int b = 0; b < nbatches; b++) together_base -= batch_members[b].size();
     repeat (5) @(posedge clk);
     rst <= 1'b0;
     @(posedge clk);
     test_frames();
     test_four_together();
+    test_overlap();
     test_fairness();
     test_purge();
     test_pool_full();

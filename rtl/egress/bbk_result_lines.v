@@ -1,0 +1,197 @@
+// Line path of a result port: converts, masks and writes lines and sums their payload words.
+module bbk_result_lines #(
+    parameter LANES   = 64,
+    parameter FRAME_W = 3
+) (
+    clk,
+    rst,
+    in_valid,
+    in_frame,
+    in_line,
+    in_data,
+    in_err,
+    in_last,
+    in_type,
+    in_exact,
+    in_scale,
+    in_half,
+    in_lines,
+    in_last_bytes,
+    wr_valid,
+    wr_frame,
+    wr_line,
+    wr_half,
+    wr_data,
+    sum_valid,
+    sum_frame,
+    sum_value,
+    sum_err,
+    sum_last
+);
+
+  `include "bbk_defs.vh"
+
+  localparam LINE_W = LANES * 32;
+  localparam LINES = MAX_ELEMENTS / LANES;
+  localparam LINE_IDX_W = $clog2(LINES);
+  localparam NLINE_W = LINE_IDX_W + 1;
+  localparam LINE_BYTES = LANES * 4;
+  localparam LAST_W = $clog2(LINE_BYTES) + 1;
+  localparam WORDS = LINE_W / 16;
+  localparam GROUPS = WORDS / 8;
+  localparam SIDE_W = FRAME_W + LINE_IDX_W + 3 + NLINE_W + LAST_W;
+
+  input wire clk;
+  input wire rst;
+  input wire in_valid;
+  input wire [FRAME_W-1:0] in_frame;
+  input wire [LINE_IDX_W-1:0] in_line;
+  input wire [LINE_W-1:0] in_data;
+  input wire in_err;
+  input wire in_last;  // last re-read line of its frame
+  input wire [TYPE_W-1:0] in_type;
+  input wire in_exact;
+  input wire [SCALE_W-1:0] in_scale;
+  input wire in_half;
+  input wire [NLINE_W-1:0] in_lines;
+  input wire [LAST_W-1:0] in_last_bytes;
+  output reg wr_valid;
+  output reg [FRAME_W-1:0] wr_frame;
+  output reg [LINE_IDX_W-1:0] wr_line;
+  output reg wr_half;
+  output reg [LINE_W-1:0] wr_data;
+  output reg sum_valid;
+  output reg [FRAME_W-1:0] sum_frame;
+  output reg [23:0] sum_value;
+  output reg sum_err;
+  output reg sum_last;
+
+  integer stage;
+  integer byte_index;
+  integer group;
+  integer group_reg_index;
+  integer group_index;
+
+  // CONVERSION
+  wire cvt_valid;
+  wire [LINE_W-1:0] cvt_line;
+
+  bbk_cvt_out_line #(
+      .LANES(LANES)
+  ) u_cvt (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (in_valid),
+      .in_type  (in_type),
+      .in_exact (in_exact),
+      .in_scale (in_scale),
+      .in_line  (in_data),
+      .out_valid(cvt_valid),
+      .out_line (cvt_line)
+  );
+
+  // The frame, line and masking fields ride beside the converter.
+  reg [SIDE_W-1:0] side_pipe_reg[0:CVT_OUT_LATENCY-1];
+
+  always @(posedge clk) begin
+    side_pipe_reg[0] <= {in_frame, in_line, in_err, in_last, in_half, in_lines, in_last_bytes};
+    for (stage = 1; stage < CVT_OUT_LATENCY; stage = stage + 1) begin
+      side_pipe_reg[stage] <= side_pipe_reg[stage-1];
+    end
+  end
+
+  wire [SIDE_W-1:0] side = side_pipe_reg[CVT_OUT_LATENCY-1];
+  wire [LAST_W-1:0] cvt_last_bytes = side[0+:LAST_W];
+  wire [NLINE_W-1:0] cvt_lines = side[LAST_W+:NLINE_W];
+  wire cvt_half = side[LAST_W+NLINE_W];
+  wire cvt_tail = side[LAST_W+NLINE_W+1];
+  wire cvt_err = side[LAST_W+NLINE_W+2];
+  wire [LINE_IDX_W-1:0] cvt_index = side[LAST_W+NLINE_W+3+:LINE_IDX_W];
+  wire [FRAME_W-1:0] cvt_frame = side[LAST_W+NLINE_W+3+LINE_IDX_W+:FRAME_W];
+
+  // MASKING
+  // The last line keeps the frame's payload bytes only, and a line past it keeps none.
+  wire cvt_last = ({1'b0, cvt_index} == (cvt_lines - 1'b1));
+  wire cvt_beyond = ({1'b0, cvt_index} >= cvt_lines);
+  reg [LINE_W-1:0] byte_mask;
+
+  always @(*) begin
+    for (byte_index = 0; byte_index < LINE_BYTES; byte_index = byte_index + 1) begin
+      byte_mask[8*byte_index+:8] = {8{~cvt_beyond & (~cvt_last | (byte_index < cvt_last_bytes))}};
+    end
+  end
+
+  wire [LINE_W-1:0] masked_line = cvt_line & byte_mask;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wr_valid <= 1'b0;
+    end else begin
+      wr_valid <= cvt_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    wr_frame <= cvt_frame;
+    wr_line  <= cvt_index;
+    wr_half  <= cvt_half;
+    wr_data  <= masked_line;
+  end
+
+  // PAYLOAD WORD SUMS
+  // Payload starts at an even frame offset, so byte 2i is the high byte of a word.
+  reg [19*GROUPS-1:0] group_sum;
+  reg [18:0] group_sum_reg[0:GROUPS-1];
+  reg group_valid_reg;
+  reg [FRAME_W-1:0] group_frame_reg;
+  reg group_err_reg;
+  reg group_last_reg;
+  reg [23:0] line_sum;
+
+  always @(*) begin
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      group_sum[19*group+:19] = {3'd0, masked_line[128*group+0+:8], masked_line[128*group+8+:8]} +
+          {3'd0, masked_line[128*group+16+:8], masked_line[128*group+24+:8]} +
+          {3'd0, masked_line[128*group+32+:8], masked_line[128*group+40+:8]} +
+          {3'd0, masked_line[128*group+48+:8], masked_line[128*group+56+:8]} +
+          {3'd0, masked_line[128*group+64+:8], masked_line[128*group+72+:8]} +
+          {3'd0, masked_line[128*group+80+:8], masked_line[128*group+88+:8]} +
+          {3'd0, masked_line[128*group+96+:8], masked_line[128*group+104+:8]} +
+          {3'd0, masked_line[128*group+112+:8], masked_line[128*group+120+:8]};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (group_reg_index = 0; group_reg_index < GROUPS; group_reg_index = group_reg_index + 1) begin
+      group_sum_reg[group_reg_index] <= group_sum[19*group_reg_index+:19];
+    end
+    group_frame_reg <= cvt_frame;
+    group_err_reg   <= cvt_err;
+    group_last_reg  <= cvt_tail;
+  end
+
+  always @(*) begin
+    line_sum = 24'd0;
+    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+      line_sum = line_sum + {5'd0, group_sum_reg[group_index]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      group_valid_reg <= 1'b0;
+      sum_valid <= 1'b0;
+    end else begin
+      group_valid_reg <= cvt_valid;
+      sum_valid <= group_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    sum_frame <= group_frame_reg;
+    sum_value <= line_sum;
+    sum_err   <= group_err_reg;
+    sum_last  <= group_last_reg;
+  end
+
+endmodule
