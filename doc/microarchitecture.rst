@@ -357,9 +357,10 @@ and lines past it are masked to zero. The masked line is written to buffer frame
 ``f`` and summed over two cycles, and the line sum is added to the payload sum
 of ``f``. Lines of a re-read frame come back in request order, so its last line
 marks it complete. Direct lines arrive in any order, so the round done record
-of a context puts a marker into a shift register as long as the line path. The
-marker leaves after every line of the round, because the record follows the
-round's last ``dl_valid``, and marks the frame complete.
+of a context puts a marker into a shift register one stage shorter than the
+line path. The marker leaves after every line of the round has been summed,
+because the record follows the round's last ``dl_valid`` by at least one cycle,
+and marks the frame complete.
 
 Re-reads, pins and checks
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -424,21 +425,22 @@ a commit. One frame a cycle can commit.
 The buffer holds ``FRAMES`` frames of eight two-beat words and a header RAM of
 ``FRAMES`` words. A committed frame index goes into a queue, and the reader
 sends the queue head beat by beat, so frames leave back to back. Beat 0 reads
-the header RAM in the same cycle as the payload. The frame is free again once
-its last beat has been read.
+the header RAM in the same cycle as the payload. A frame committed while the
+queue is empty starts in its commit cycle and takes its header from the commit
+port. The frame is free again once its last beat has been read.
 
 Buffer frame count
 ^^^^^^^^^^^^^^^^^^
 
 A port needs enough frames to cover the time from take to the end of streaming
 at line rate. The longest take-to-first-beat time is that of a re-read frame of
-``L`` lines, 17 + ``L`` cycles: four to the first request, ``L`` requests, five
-of re-read latency, five on the line path, and four through commit and the
-buffer. A 512-element BF16 frame has eight lines and nine beats, so it needs
-25 cycles before its first beat and three frames behind the one streaming to
+``L`` lines, 16 + ``L`` cycles: four to the first request, ``L - 1`` more
+requests, five of re-read latency, five on the line path, and three through
+commit and the buffer. A 512-element BF16 frame has eight lines and nine beats,
+so it needs 24 cycles before its first beat and three frames behind the one streaming to
 keep the port busy. A 512-element FP32 frame (16 lines, 17 beats) needs two.
 NACKs need one beat each, but the scheduler offers at most one every two cycles
-and a NACK starts 10 cycles after it is taken, so five frames cover them.
+and a NACK starts 9 cycles after it is taken, so five frames cover them.
 The ring also holds back two frames for the direct reservations, so
 ``FRAMES`` = 3 + 1 + 2 = 6 would do for BF16 results. We use 8, a power of two,
 so the ring index wraps without a compare. The buffer RAM per port is 8 x 8
@@ -487,12 +489,11 @@ Latency
 ============================================ ==========================================
 Frame                                        Cycles from take to the first beat
 ============================================ ==========================================
-NACK                                         10
-re-read frame of ``L`` lines                 17 + ``L`` (25 for a BF16 result), when the
+NACK                                         9
+re-read frame of ``L`` lines                 16 + ``L`` (24 for a BF16 result), when the
                                              check answer is back by the last line
 replay or resend-up                          the above plus the copy hint, 8
-direct result                                9 after its last line or its round done
-                                             record, whichever is later
+direct result                                7 after its round done record
 ============================================ ==========================================
 
 A round done record that finds the scheduler empty and the pipeline able to
@@ -507,8 +508,8 @@ therefore takes five scheduler cycles and nine wire cycles.
 
 The latency target leaves little room for a queued result. Its round done record
 leaves the accumulator with the round's last line, so a one-line result that
-takes the scheduler bypass sends its first beat 18 cycles later, and one of
-eight lines 25 cycles later. A direct result needs 9 cycles after its round
+takes the scheduler bypass sends its first beat 17 cycles later, and one of
+eight lines 24 cycles later. A direct result needs 7 cycles after its round
 done record.
 
 Reconfiguration and CSR
@@ -555,7 +556,7 @@ payload buffer    a port 64 beats x 1,024                    ingress
 slot state        1      1,024 x about 200                   tracker
 egress buffer     a port 8 frames of 16 beats x 1,024        egress
 egress headers    a port 8 x 720                             egress
-frame records     a port 8 x 477                             egress
+frame records     a port 8 x 434                             egress
 job templates     1      64 x 416                            job table
 counters          few    jobs x kinds                        csr
 descriptor links  1      result and reply descriptors        egress

@@ -414,7 +414,8 @@ module bbk_top #(
       .PORTS(PORTS),
       .JOBS (JOBS),
       .SLOTS(SLOTS),
-      .LANES(LANES)
+      .LANES(LANES),
+      .BANKS(BANKS)
   ) u_egress (
       .clk           (clk),
       .rst           (rst),

@@ -1,6 +1,8 @@
 // Bound checks of the egress unit: stream handshakes, the reply pool and re-read pins.
 module bbk_egress_sva #(
     parameter PORTS = 4,
+    parameter LINE_IDX_W = 3,
+    parameter BANK_W = 2,
     parameter BEAT_BITS = 1024,
     parameter KEEP_W = 128,
     parameter TUSER_W = 32
@@ -17,6 +19,7 @@ module bbk_egress_sva #(
     input logic reply_drop,
     input logic [5:0] pool_occupancy,
     input logic [PORTS-1:0] rr_valid,
+    input logic [PORTS*LINE_IDX_W-1:0] rr_line,
     input logic [PORTS-1:0] pin_valid
 );
 
@@ -32,7 +35,27 @@ module bbk_egress_sva #(
   a_drop_after_request :
   assert property (@(posedge clk) disable iff (rst) reply_drop |-> $past(s_reply_valid));
 
+  // RE-READ BANKS
+  // Two ports never ask for one bank in a cycle, so no re-read waits for another.
+  // Only the bank bits of each line index matter here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PORTS*LINE_IDX_W-1:0] line_seen;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign line_seen = rr_line;
+
   genvar p;
+  genvar q;
+  generate
+    for (p = 0; p < PORTS; p = p + 1) begin : g_bank_p
+      for (q = p + 1; q < PORTS; q = q + 1) begin : g_bank_q
+        a_distinct_banks :
+        assert property (@(posedge clk) disable iff (rst)
+            !(rr_valid[p] && rr_valid[q] &&
+              line_seen[LINE_IDX_W*p+:BANK_W] == line_seen[LINE_IDX_W*q+:BANK_W]));
+      end
+    end
+  endgenerate
+
   generate
     for (p = 0; p < PORTS; p = p + 1) begin : g_port
       wire [BEAT_BITS-1:0] tdata = m_axis_tdata[BEAT_BITS*p+:BEAT_BITS];
@@ -69,7 +92,9 @@ module bbk_egress_sva #(
 endmodule
 
 bind bbk_egress bbk_egress_sva #(
-    .PORTS(PORTS)
+    .PORTS     (PORTS),
+    .LINE_IDX_W(LINE_IDX_W),
+    .BANK_W    (BANK_W)
 ) u_egress_sva (
     .clk            (clk),
     .rst            (rst),
@@ -83,5 +108,6 @@ bind bbk_egress bbk_egress_sva #(
     .reply_drop     (reply_drop),
     .pool_occupancy (occupancy_unused),
     .rr_valid       (rr_valid),
+    .rr_line        (rr_line),
     .pin_valid      (pin_valid)
 );

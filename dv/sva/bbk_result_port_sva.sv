@@ -17,6 +17,8 @@ module bbk_result_port_sva #(
     input logic [1:0] ctx_busy,
     input logic dl_valid,
     input logic dl_ctx,
+    input logic done_valid,
+    input logic done_ctx,
     input logic [FRAMES-1:0] params_ready,
     input logic [FRAME_W-1:0] dl_frame,
     input logic commit_step,
@@ -75,6 +77,8 @@ module bbk_result_port_sva #(
   assert property (@(posedge clk) disable iff (rst) dl_valid |-> ctx_busy[dl_ctx]);
   a_line_after_parameters :
   assert property (@(posedge clk) disable iff (rst) dl_valid |-> params_ready[dl_frame]);
+  a_done_after_lines :
+  assert property (@(posedge clk) disable iff (rst) !(done_valid && dl_valid && dl_ctx == done_ctx));
   a_reread_after_parameters :
   assert property (@(posedge clk) disable iff (rst) line_in |-> params_ready[line_frame]);
 
@@ -177,6 +181,8 @@ bind bbk_result_port bbk_result_port_sva #(
     .ctx_busy       (ctx_busy_reg),
     .dl_valid       (dl_valid),
     .dl_ctx         (dl_ctx),
+    .done_valid     (done_mine),
+    .done_ctx       (s_done_data[R_CTX]),
     .params_ready   (params_ready_reg),
     .dl_frame       (in_frame),
     .commit_step    (c1_step),

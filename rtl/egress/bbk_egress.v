@@ -3,7 +3,8 @@ module bbk_egress #(
     parameter PORTS = 4,
     parameter JOBS  = 64,
     parameter SLOTS = 1024,
-    parameter LANES = 64
+    parameter LANES = 64,
+    parameter BANKS = 4
 ) (
     clk,
     rst,
@@ -77,6 +78,7 @@ module bbk_egress #(
   localparam BYTES_W = 12;
   localparam FRAMES = 8;
   localparam FRAME_W = 3;
+  localparam BANK_W = $clog2(BANKS);
 
   input wire clk;
   input wire rst;
@@ -196,6 +198,17 @@ module bbk_egress #(
     end
   end
 
+  // RE-READ BANK SLOTS
+  reg [BANK_W-1:0] read_phase_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      read_phase_reg <= {BANK_W{1'b0}};
+    end else begin
+      read_phase_reg <= read_phase_reg + 1'b1;
+    end
+  end
+
   // PORTS
   genvar p;
   generate
@@ -273,10 +286,12 @@ module bbk_egress #(
           .PORT   (p),
           .LANES  (LANES),
           .FRAMES (FRAMES),
-          .FRAME_W(FRAME_W)
+          .FRAME_W(FRAME_W),
+          .BANKS  (BANKS)
       ) u_builder (
           .clk           (clk),
           .rst           (rst),
+          .read_phase    (read_phase_reg),
           .cfg_mac       (cfg_mac),
           .cfg_ipv4      (cfg_ipv4),
           .cfg_ipv6      (cfg_ipv6),

@@ -112,12 +112,16 @@ module bbk_egress_buffer #(
   end
 
   // COMMIT ORDER
+  // A frame committed while no other waits starts in its commit cycle, with its
+  // header taken from the commit port instead of the header RAM.
   wire queue_valid;
-  wire [FRAME_W-1:0] read_frame;
+  wire [FRAME_W-1:0] queue_frame;
   wire [QCOUNT_W-1:0] queue_count_unused;
   wire queue_ready_unused;  // a port has at most FRAMES frames committed
   wire read_go;
   wire read_last;
+  wire bypass = commit_valid & ~queue_valid;
+  wire [FRAME_W-1:0] read_frame = bypass ? commit_frame : queue_frame;
 
   bbk_fifo #(
       .WIDTH  (FRAME_W),
@@ -126,16 +130,16 @@ module bbk_egress_buffer #(
   ) u_order (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(commit_valid),
+      .s_valid(commit_valid & ~(bypass & read_go & read_last)),
       .s_ready(queue_ready_unused),
       .s_data (commit_frame),
       .m_valid(queue_valid),
-      .m_ready(read_go & read_last),
-      .m_data (read_frame),
+      .m_ready(queue_valid & read_go & read_last),
+      .m_data (queue_frame),
       .count  (queue_count_unused)
   );
 
-  wire [BYTES_W-1:0] read_bytes = bytes_reg[read_frame];
+  wire [BYTES_W-1:0] read_bytes = bypass ? commit_bytes : bytes_reg[read_frame];
   wire [BYTES_W-1:0] beat_end = {beat_reg, 7'd0} + 12'd128;
   assign read_last = (beat_end >= read_bytes);
 
@@ -144,7 +148,7 @@ module bbk_egress_buffer #(
   reg [1:0] inflight_reg;
   reg stage1_valid_reg;
   wire out_ready_unused;  // credits keep the queue from filling
-  assign read_go = queue_valid && (({1'b0, out_count} + {2'b00, inflight_reg}) < OUT_DEPTH);
+  assign read_go = (queue_valid | bypass) && (({1'b0, out_count} + {2'b00, inflight_reg}) < OUT_DEPTH);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -193,9 +197,11 @@ module bbk_egress_buffer #(
   endgenerate
 
   // HEADERS
-  // A frame is committed at least one cycle before its first beat is read, so
-  // the header read never meets its own write.
+  // A queued frame was committed at least one cycle before its first beat is
+  // read, so the header read never meets its own write.
   wire [HDR_W-1:0] header_rd_data;
+  reg [HDR_W-1:0] bypass_header_reg;
+  reg stage1_bypass_reg;
 
   bbk_ram_1r1w #(
       .WIDTH (HDR_W),
@@ -206,7 +212,7 @@ module bbk_egress_buffer #(
       .wr_en  (commit_valid),
       .wr_addr(commit_frame),
       .wr_data(commit_header),
-      .rd_en  (read_go & (beat_reg == {BEAT_IDX_W{1'b0}})),
+      .rd_en  (read_go & ~bypass & (beat_reg == {BEAT_IDX_W{1'b0}})),
       .rd_addr(read_frame),
       .rd_data(header_rd_data)
   );
@@ -225,9 +231,16 @@ module bbk_egress_buffer #(
     stage1_first_reg <= (beat_reg == {BEAT_IDX_W{1'b0}});
     stage1_odd_reg <= beat_reg[0];
     stage1_last_reg <= read_last;
-    stage1_hlen_reg <= hlen_reg[read_frame];
+    stage1_hlen_reg <= bypass ? commit_hlen : hlen_reg[read_frame];
+    stage1_bypass_reg <= bypass;
     stage1_keep_bytes_reg <= read_last ? left_bytes[7:0] : 8'd128;
-    stage1_tuser_reg <= tuser_reg[read_frame];
+    stage1_tuser_reg <= bypass ? commit_tuser : tuser_reg[read_frame];
+  end
+
+  always @(posedge clk) begin
+    if (bypass) begin
+      bypass_header_reg <= commit_header;
+    end
   end
 
   wire [BEAT_BITS-1:0] even_data = seg_rd_data[0+:BEAT_BITS];
@@ -236,7 +249,8 @@ module bbk_egress_buffer #(
   wire [BEAT_BITS-1:0] tail_chunk = stage1_odd_reg ? even_data : odd_data;
   wire [2*BEAT_BITS-1:0] window = {head_chunk, tail_chunk};
   wire [2*BEAT_BITS-1:0] window_unused = window;
-  wire [BEAT_BITS-1:0] header_beat = {{(BEAT_BITS - HDR_W) {1'b0}}, header_rd_data};
+  wire [HDR_W-1:0] stage1_header = stage1_bypass_reg ? bypass_header_reg : header_rd_data;
+  wire [BEAT_BITS-1:0] header_beat = {{(BEAT_BITS - HDR_W) {1'b0}}, stage1_header};
 
   reg [BEAT_BITS-1:0] beat_data;
   reg [KEEP_W-1:0] beat_keep;

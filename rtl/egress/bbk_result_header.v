@@ -69,6 +69,8 @@ module bbk_result_header (
 
   always @(*) begin
     header = {HDR_W{1'b0}};
+    ip6_byte = 0;
+    ip4_byte = 0;
     ether_at = vlan ? 16 : 12;
     ip_at = ether_at + 2;
     udp_at = ip_at + (ipv6 ? 40 : 20);

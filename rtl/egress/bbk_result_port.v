@@ -3,10 +3,12 @@ module bbk_result_port #(
     parameter PORT    = 0,
     parameter LANES   = 64,
     parameter FRAMES  = 8,
-    parameter FRAME_W = 3
+    parameter FRAME_W = 3,
+    parameter BANKS   = 4
 ) (
     clk,
     rst,
+    read_phase,
     cfg_mac,
     cfg_ipv4,
     cfg_ipv6,
@@ -100,8 +102,9 @@ module bbk_result_port #(
   localparam RR_COUNT_W = 4;
   localparam ANSWERS = 2 * FRAMES;  // a frame sends at most two checks
   localparam ANSWER_COUNT_W = FRAME_W + 2;
-  localparam MARK_DEPTH = CVT_OUT_LATENCY + 2;  // line path from input to sum
+  localparam MARK_DEPTH = CVT_OUT_LATENCY + 1;  // one less than the line path from input to sum
   localparam TAG_W_RR = FRAME_W + LINE_IDX_W + 1;
+  localparam BANK_W = $clog2(BANKS);
 
   // REQUESTER ADDRESS FIELDS
   localparam A_IPV6 = Q_ADDR;
@@ -140,6 +143,7 @@ module bbk_result_port #(
 
   input wire clk;
   input wire rst;
+  input wire [BANK_W-1:0] read_phase;  // shared by all ports, one step a cycle
   input wire [MAC_W-1:0] cfg_mac;
   input wire [31:0] cfg_ipv4;
   input wire [IP_W-1:0] cfg_ipv6;
@@ -213,7 +217,8 @@ module bbk_result_port #(
   output reg rel_valid;
   output reg [INDEX_W-1:0] rel_index;
 
-  integer f;
+  integer status_frame;
+  integer sum_frame_index;
   integer word;
   integer stage;
 
@@ -248,6 +253,11 @@ module bbk_result_port #(
   reg [FRAMES-1:0] error_reg;
   reg [FRAMES-1:0] sat_reg;
   reg [FRAMES-1:0] copy_reg;
+  reg [FRAMES-1:0] direct_reg;
+  reg [FRAMES-1:0] epoch_ready_reg;
+  reg [FRAMES-1:0] epoch_wait_reg;  // a partial that reads its parent epoch again
+  reg [FRAMES-1:0] epoch_armed_reg;
+  reg [EPOCH_W-1:0] hdr_epoch_reg[0:FRAMES-1];
 
   // FRAME DESCRIPTORS
   reg [KIND_W-1:0] kind_reg[0:FRAMES-1];
@@ -273,8 +283,9 @@ module bbk_result_port #(
   // TAKE
   // A reservation always finds a frame, because rsv_ready asks for two free
   // frames and at most one frame is taken a cycle.
+  wire late_read;
   wire take_direct = rsv_valid;
-  wire take_offer = offer_valid & ~rsv_valid & (free_count != {COUNT_F_W{1'b0}}) & ~rst;
+  wire take_offer = offer_valid & ~rsv_valid & ~late_read & (free_count != {COUNT_F_W{1'b0}}) & ~rst;
   wire take = take_direct | take_offer;
   wire [FRAME_W-1:0] take_frame = alloc_ptr_reg;
   wire take_ctx = rsv_data[R_CTX];
@@ -283,10 +294,50 @@ module bbk_result_port #(
   wire take_nack = take_offer & (offer_kind == KIND_NACK);
   wire take_hint = take_offer & ((offer_kind == KIND_REPLAY) | (offer_kind == KIND_RESEND));
   wire take_reread = take_offer & (offer_kind != KIND_NACK);
+  wire take_partial = (take_kind == KIND_PARTIAL) & (take_direct | ~offer_charge);
 
+  // LATE PARENT EPOCH
+  // A row 1 NACK that finds the round not yet result-ready stores a new parent
+  // epoch, and the partial still to be sent must carry it. A partial taken at
+  // its reservation, or straight from its round done record, therefore reads
+  // the job entry again two cycles after the round done record.
+  wire [FRAMES-1:0] late_eligible = epoch_wait_reg & epoch_armed_reg;
+  reg [FRAME_W-1:0] late_frame;
+  integer late_index;
+
+  always @(*) begin
+    late_frame = {FRAME_W{1'b0}};
+    for (late_index = FRAMES - 1; late_index >= 0; late_index = late_index - 1) begin
+      if (late_eligible[late_index]) begin
+        late_frame = late_index[FRAME_W-1:0];
+      end
+    end
+  end
+
+  assign late_read  = (|late_eligible) & ~rsv_valid & ~rst;
   assign offer_take = take_offer;
-  assign egr_rd_en  = take;
-  assign egr_rd_job = take_job;
+  assign egr_rd_en  = ~rst & (take | late_read);
+  assign egr_rd_job = late_read ? job_reg[late_frame] : take_job;
+
+  reg late1_valid_reg;
+  reg late2_valid_reg;
+  reg [FRAME_W-1:0] late1_frame_reg;
+  reg [FRAME_W-1:0] late2_frame_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      late1_valid_reg <= 1'b0;
+      late2_valid_reg <= 1'b0;
+    end else begin
+      late1_valid_reg <= late_read;
+      late2_valid_reg <= late1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    late1_frame_reg <= late_frame;
+    late2_frame_reg <= late1_frame_reg;
+  end
 
   genvar c;
   generate
@@ -298,12 +349,12 @@ module bbk_result_port #(
 
   always @(posedge clk) begin
     if (take) begin
-      kind_reg[take_frame] <= take_kind;
-      job_reg[take_frame]  <= take_job;
+      kind_reg[take_frame]  <= take_kind;
+      job_reg[take_frame]   <= take_job;
       index_reg[take_frame] <= offer_index;
-      slot_reg[take_frame] <= take_direct ? rsv_data[R_SLOT+:SLOT_W] : offer_slot;
+      slot_reg[take_frame]  <= take_direct ? rsv_data[R_SLOT+:SLOT_W] : offer_slot;
       epoch_reg[take_frame] <= take_direct ? rsv_data[R_EPOCH+:EPOCH_W] : offer_epoch;
-      seq_reg[take_frame] <= take_direct ? rsv_data[R_SEQ+:SEQ_W] : offer_seq;
+      seq_reg[take_frame]   <= take_direct ? rsv_data[R_SEQ+:SEQ_W] : offer_seq;
     end
   end
 
@@ -461,6 +512,14 @@ module bbk_result_port #(
   end
 
   always @(posedge clk) begin
+    if (late2_valid_reg) begin
+      hdr_epoch_reg[late2_frame_reg] <= entry[J_PARENT_EPOCH+:EPOCH_W];
+    end else if (e2_valid_reg) begin
+      hdr_epoch_reg[e2_frame_reg] <= fields[H_EPOCH+:EPOCH_W];
+    end
+  end
+
+  always @(posedge clk) begin
     if (rst) begin
       cost_valid <= 1'b0;
     end else begin
@@ -470,7 +529,8 @@ module bbk_result_port #(
   end
 
   // HEADER SUMS
-  // The UDP sum over everything but the payload and the ERROR and SAT flags.
+  // The UDP sum over everything but the payload, the epoch and the ERROR and SAT
+  // flags, which the commit stage adds.
   reg h1_valid_reg;
   reg h2_valid_reg;
   reg hdr_write_reg;
@@ -519,7 +579,7 @@ module bbk_result_port #(
     addr_sum_reg <= addr_sum;
     field_sum_reg <= {4'd0, 16'h0011} + {4'd0, h1_udp_len} + {4'd0, cfg_udp_port} +
         {4'd0, h1_fields_reg[H_UDP+:UDP_W]} + {4'd0, h1_udp_len} + {4'd0, 8'd1, h1_fields_reg[H_FLAGS+:8]} +
-        {4'd0, h1_fields_reg[H_TAG+:TAG_W]} + {4'd0, h1_fields_reg[H_EPOCH+:EPOCH_W]} +
+        {4'd0, h1_fields_reg[H_TAG+:TAG_W]} +
         {4'd0, h1_fields_reg[H_RANK+:8], h1_fields_reg[H_TYPE_OP+:8]} +
         {4'd0, h1_fields_reg[H_SEQ+16+:16]} + {4'd0, h1_fields_reg[H_SEQ+:16]} +
         {10'd0, h1_fields_reg[H_COUNT+:COUNT_W]} + {4'd0, h1_fields_reg[H_REASON+:NACK_W], 8'd0};
@@ -559,11 +619,12 @@ module bbk_result_port #(
   wire [COUNT_F_W-1:0] rq_count_unused;
   reg pin_reg;
   reg [FRAME_W-1:0] pin_frame_reg;
-  reg [NLINE_W-1:0] rr_sent_reg;
-  reg [NLINE_W-1:0] rr_lines_reg;
+  reg [LINES-1:0] rr_left_reg;
   wire [RR_COUNT_W-1:0] rr_tag_count;
   wire rr_accept = rr_valid & rr_ready;
-  wire rr_last_accept = rr_accept & (rr_sent_reg == rr_lines_reg - 1'b1);
+  wire [LINE_IDX_W-1:0] rr_pick;
+  wire [LINES-1:0] rr_pick_bit = {{(LINES - 1) {1'b0}}, 1'b1} << rr_pick;
+  wire rr_last_accept = rr_accept & ((rr_left_reg & ~rr_pick_bit) == {LINES{1'b0}});
   wire pin_free_next = ~pin_reg | rr_last_accept;
   wire rq_skip = rq_valid & failed_reg[rq_frame];
   wire rq_start = rq_valid & ~failed_reg[rq_frame] & params_ready_reg[rq_frame] &
@@ -590,20 +651,44 @@ module bbk_result_port #(
   // The pin goes up with the frame's first request and its check, and comes down
   // after the accumulator accepts the last request. The next frame pins in the
   // following cycle, so one pin a port is enough.
+  //
+  // Line l sits in bank l mod BANKS. In each cycle a port may ask only for the
+  // bank read_phase + PORT, so no two ports ever ask for one bank and no port
+  // can be starved by another's re-reads.
+  wire [BANK_W-1:0] read_bank = read_phase + PORT[BANK_W-1:0];
+  reg [LINES-1:0] bank_lines;
+  reg [LINE_IDX_W-1:0] pick_line;
+  integer line_index;
+
+  always @(*) begin
+    for (line_index = 0; line_index < LINES; line_index = line_index + 1) begin
+      bank_lines[line_index] = rr_left_reg[line_index] & (line_index[BANK_W-1:0] == read_bank);
+    end
+    pick_line = {LINE_IDX_W{1'b0}};
+    for (line_index = LINES - 1; line_index >= 0; line_index = line_index - 1) begin
+      if (bank_lines[line_index]) begin
+        pick_line = line_index[LINE_IDX_W-1:0];
+      end
+    end
+  end
+
+  assign rr_pick = pick_line;
+  wire [LINES-1:0] start_lines = ~({LINES{1'b1}} << lines_reg[rq_frame]);
+
   always @(posedge clk) begin
     if (rst) begin
       pin_reg <= 1'b0;
-      rr_sent_reg <= {NLINE_W{1'b0}};
+      rr_left_reg <= {LINES{1'b0}};
     end else begin
       if (rq_start) begin
         pin_reg <= 1'b1;
-        rr_sent_reg <= {NLINE_W{1'b0}};
+        rr_left_reg <= start_lines;
       end else begin
         if (rr_last_accept) begin
           pin_reg <= 1'b0;
         end
         if (rr_accept) begin
-          rr_sent_reg <= rr_sent_reg + 1'b1;
+          rr_left_reg <= rr_left_reg & ~rr_pick_bit;
         end
       end
     end
@@ -612,17 +697,16 @@ module bbk_result_port #(
   always @(posedge clk) begin
     if (rq_start) begin
       pin_frame_reg <= rq_frame;
-      rr_lines_reg <= lines_reg[rq_frame];
       rr_slot <= slot_reg[rq_frame];
       rr_copy <= copy_reg[rq_frame];
     end
   end
 
   assign pin_valid = pin_reg;
-  assign pin_slot = rr_slot;
-  assign pin_copy = rr_copy;
-  assign rr_valid = pin_reg & (rr_tag_count < RR_DEPTH[RR_COUNT_W-1:0]);
-  assign rr_line = rr_sent_reg[LINE_IDX_W-1:0];
+  assign pin_slot  = rr_slot;
+  assign pin_copy  = rr_copy;
+  assign rr_valid  = pin_reg & (|bank_lines) & (rr_tag_count < RR_DEPTH[RR_COUNT_W-1:0]);
+  assign rr_line   = rr_pick;
 
   // BUILD-START CHECKS
   // Checks of pinned frames go ahead of copy hints. The choice is held while a
@@ -742,7 +826,7 @@ module bbk_result_port #(
       .rst    (rst),
       .s_valid(rr_accept),
       .s_ready(rr_tag_ready_unused),
-      .s_data ({pin_frame_reg, rr_sent_reg[LINE_IDX_W-1:0], rr_last_accept}),
+      .s_data ({pin_frame_reg, rr_pick, rr_last_accept}),
       .m_valid(rr_tag_valid_unused),
       .m_ready(reread_in),
       .m_data (rr_tag),
@@ -808,7 +892,8 @@ module bbk_result_port #(
   );
 
   // The round done of a context marks its frame complete once every line the
-  // round sent has passed the line path.
+  // round sent has passed the line path. The record comes at least one cycle
+  // after the round's last line, so the marker can run one stage shorter.
   reg [MARK_DEPTH-1:0] mark_valid_reg;
   reg [FRAME_W-1:0] mark_frame_reg[0:MARK_DEPTH-1];
 
@@ -833,7 +918,7 @@ module bbk_result_port #(
   // COMMIT STAGE 1
   wire [FRAME_W-1:0] cp = commit_ptr_reg;
   wire cp_open = (open_reg != {COUNT_F_W{1'b0}});
-  assign c1_step = cp_open & hdr_ready_reg[cp] & lines_done_reg[cp] & decided_reg[cp];
+  assign c1_step = cp_open & hdr_ready_reg[cp] & lines_done_reg[cp] & decided_reg[cp] & epoch_ready_reg[cp];
 
   reg c2_valid_reg;
   reg c2_failed_reg;
@@ -843,6 +928,7 @@ module bbk_result_port #(
   reg [INDEX_W-1:0] c2_index_reg;
   reg [JOB_W-1:0] c2_job_reg;
   reg [7:0] c2_flags_reg;
+  reg [EPOCH_W-1:0] c2_epoch_reg;
   reg [REC_W-1:0] c2_record_reg;
   reg [31:0] total_reg;
 
@@ -863,7 +949,8 @@ module bbk_result_port #(
     c2_job_reg <= job_reg[cp];
     c2_flags_reg <= record_rd[H_FLAGS+:8] | {4'd0, sat_reg[cp], error_reg[cp], 2'b00};
     c2_record_reg <= record_rd;
-    total_reg <= payload_sum_reg[cp] + {11'd0, record_rd[H_SUM+:21]} +
+    c2_epoch_reg <= hdr_epoch_reg[cp];
+    total_reg <= payload_sum_reg[cp] + {11'd0, record_rd[H_SUM+:21]} + {16'd0, hdr_epoch_reg[cp]} +
         {28'd0, sat_reg[cp], error_reg[cp], 2'b00};
   end
 
@@ -892,7 +979,7 @@ module bbk_result_port #(
       .udp_csum    (udp_csum),
       .flags       (c2_flags_reg),
       .tag         (c2_record_reg[H_TAG+:TAG_W]),
-      .epoch       (c2_record_reg[H_EPOCH+:EPOCH_W]),
+      .epoch       (c2_epoch_reg),
       .rank        (c2_record_reg[H_RANK+:8]),
       .type_op     (c2_record_reg[H_TYPE_OP+:8]),
       .seq         (c2_record_reg[H_SEQ+:SEQ_W]),
@@ -958,59 +1045,79 @@ module bbk_result_port #(
       error_reg <= {FRAMES{1'b0}};
       sat_reg <= {FRAMES{1'b0}};
       copy_reg <= {FRAMES{1'b0}};
+      direct_reg <= {FRAMES{1'b0}};
+      epoch_ready_reg <= {FRAMES{1'b0}};
+      epoch_wait_reg <= {FRAMES{1'b0}};
+      epoch_armed_reg <= {FRAMES{1'b0}};
     end else begin
-      for (f = 0; f < FRAMES; f = f + 1) begin
-        if (take && (take_frame == f[FRAME_W-1:0])) begin
-          released_reg[f] <= 1'b0;
-          reply_reg[f] <= take_offer & offer_reply;
-          params_ready_reg[f] <= 1'b0;
-          hdr_ready_reg[f] <= 1'b0;
-          copy_known_reg[f] <= ~take_hint;
-          lines_done_reg[f] <= take_nack;
-          decided_reg[f] <= take_nack;
-          failed_reg[f] <= 1'b0;
-          error_reg[f] <= 1'b0;
-          sat_reg[f] <= 1'b0;
-          copy_reg[f] <= offer_copy;
+      for (status_frame = 0; status_frame < FRAMES; status_frame = status_frame + 1) begin
+        if (take && (take_frame == status_frame[FRAME_W-1:0])) begin
+          released_reg[status_frame] <= 1'b0;
+          reply_reg[status_frame] <= take_offer & offer_reply;
+          params_ready_reg[status_frame] <= 1'b0;
+          hdr_ready_reg[status_frame] <= 1'b0;
+          copy_known_reg[status_frame] <= ~take_hint;
+          lines_done_reg[status_frame] <= take_nack;
+          decided_reg[status_frame] <= take_nack;
+          failed_reg[status_frame] <= 1'b0;
+          error_reg[status_frame] <= 1'b0;
+          sat_reg[status_frame] <= 1'b0;
+          copy_reg[status_frame] <= offer_copy;
+          direct_reg[status_frame] <= take_direct;
+          epoch_ready_reg[status_frame] <= 1'b0;
+          epoch_wait_reg[status_frame] <= take_partial;
+          epoch_armed_reg[status_frame] <= 1'b0;
         end else begin
-          if ((release_valid && (release_frame == f[FRAME_W-1:0])) ||
-              (c2_valid_reg && c2_failed_reg && (c2_frame_reg == f[FRAME_W-1:0]))) begin
-            released_reg[f] <= 1'b1;
-          end else if (retire && (retire_ptr_reg == f[FRAME_W-1:0])) begin
-            released_reg[f] <= 1'b0;
+          if (e2_valid_reg && (e2_frame_reg == status_frame[FRAME_W-1:0]) && !epoch_wait_reg[status_frame]) begin
+            epoch_ready_reg[status_frame] <= 1'b1;
           end
-          if (e2_valid_reg && (e2_frame_reg == f[FRAME_W-1:0])) begin
-            params_ready_reg[f] <= 1'b1;
+          if (late2_valid_reg && (late2_frame_reg == status_frame[FRAME_W-1:0])) begin
+            epoch_ready_reg[status_frame] <= 1'b1;
           end
-          if (hdr_write_reg && (hdr_write_frame_reg == f[FRAME_W-1:0])) begin
-            hdr_ready_reg[f] <= 1'b1;
+          if (late_read && (late_frame == status_frame[FRAME_W-1:0])) begin
+            epoch_wait_reg[status_frame] <= 1'b0;
           end
-          if (hint_pass && (answer_frame == f[FRAME_W-1:0])) begin
-            copy_known_reg[f] <= 1'b1;
-            copy_reg[f] <= chk_copy;
+          if (epoch_wait_reg[status_frame] && (decided_reg[status_frame] || !direct_reg[status_frame])) begin
+            epoch_armed_reg[status_frame] <= 1'b1;
           end
-          if ((sum_valid && sum_last && (sum_frame == f[FRAME_W-1:0])) ||
-              (mark_out && (mark_out_frame == f[FRAME_W-1:0])) ||
-              (rq_skip && (rq_frame == f[FRAME_W-1:0]))) begin
-            lines_done_reg[f] <= 1'b1;
+          if ((release_valid && (release_frame == status_frame[FRAME_W-1:0])) ||
+              (c2_valid_reg && c2_failed_reg && (c2_frame_reg == status_frame[FRAME_W-1:0]))) begin
+            released_reg[status_frame] <= 1'b1;
+          end else if (retire && (retire_ptr_reg == status_frame[FRAME_W-1:0])) begin
+            released_reg[status_frame] <= 1'b0;
           end
-          if ((check_pass || answer_fail) && (answer_frame == f[FRAME_W-1:0])) begin
-            decided_reg[f] <= 1'b1;
+          if (e2_valid_reg && (e2_frame_reg == status_frame[FRAME_W-1:0])) begin
+            params_ready_reg[status_frame] <= 1'b1;
           end
-          if (done_mine && (done_frame == f[FRAME_W-1:0])) begin
-            decided_reg[f] <= 1'b1;
+          if (hdr_write_reg && (hdr_write_frame_reg == status_frame[FRAME_W-1:0])) begin
+            hdr_ready_reg[status_frame] <= 1'b1;
           end
-          if (answer_fail && (answer_frame == f[FRAME_W-1:0])) begin
-            failed_reg[f] <= 1'b1;
+          if (hint_pass && (answer_frame == status_frame[FRAME_W-1:0])) begin
+            copy_known_reg[status_frame] <= 1'b1;
+            copy_reg[status_frame] <= chk_copy;
           end
-          if ((check_pass && (answer_frame == f[FRAME_W-1:0]) && chk_flags[0]) ||
-              (done_mine && (done_frame == f[FRAME_W-1:0]) && s_done_data[R_ERROR]) ||
-              (sum_valid && sum_err && (sum_frame == f[FRAME_W-1:0]))) begin
-            error_reg[f] <= 1'b1;
+          if ((sum_valid && sum_last && (sum_frame == status_frame[FRAME_W-1:0])) ||
+              (mark_out && (mark_out_frame == status_frame[FRAME_W-1:0])) ||
+              (rq_skip && (rq_frame == status_frame[FRAME_W-1:0]))) begin
+            lines_done_reg[status_frame] <= 1'b1;
           end
-          if ((check_pass && (answer_frame == f[FRAME_W-1:0]) && chk_flags[1]) ||
-              (done_mine && (done_frame == f[FRAME_W-1:0]) && s_done_data[R_SAT])) begin
-            sat_reg[f] <= 1'b1;
+          if ((check_pass || answer_fail) && (answer_frame == status_frame[FRAME_W-1:0])) begin
+            decided_reg[status_frame] <= 1'b1;
+          end
+          if (done_mine && (done_frame == status_frame[FRAME_W-1:0])) begin
+            decided_reg[status_frame] <= 1'b1;
+          end
+          if (answer_fail && (answer_frame == status_frame[FRAME_W-1:0])) begin
+            failed_reg[status_frame] <= 1'b1;
+          end
+          if ((check_pass && (answer_frame == status_frame[FRAME_W-1:0]) && chk_flags[0]) ||
+              (done_mine && (done_frame == status_frame[FRAME_W-1:0]) && s_done_data[R_ERROR]) ||
+              (sum_valid && sum_err && (sum_frame == status_frame[FRAME_W-1:0]))) begin
+            error_reg[status_frame] <= 1'b1;
+          end
+          if ((check_pass && (answer_frame == status_frame[FRAME_W-1:0]) && chk_flags[1]) ||
+              (done_mine && (done_frame == status_frame[FRAME_W-1:0]) && s_done_data[R_SAT])) begin
+            sat_reg[status_frame] <= 1'b1;
           end
         end
       end
@@ -1019,11 +1126,11 @@ module bbk_result_port #(
 
   // PAYLOAD SUMS
   always @(posedge clk) begin
-    for (f = 0; f < FRAMES; f = f + 1) begin
-      if (take && (take_frame == f[FRAME_W-1:0])) begin
-        payload_sum_reg[f] <= 32'd0;
-      end else if (sum_valid && (sum_frame == f[FRAME_W-1:0])) begin
-        payload_sum_reg[f] <= payload_sum_reg[f] + {8'd0, sum_value};
+    for (sum_frame_index = 0; sum_frame_index < FRAMES; sum_frame_index = sum_frame_index + 1) begin
+      if (take && (take_frame == sum_frame_index[FRAME_W-1:0])) begin
+        payload_sum_reg[sum_frame_index] <= 32'd0;
+      end else if (sum_valid && (sum_frame == sum_frame_index[FRAME_W-1:0])) begin
+        payload_sum_reg[sum_frame_index] <= payload_sum_reg[sum_frame_index] + {8'd0, sum_value};
       end
     end
   end

@@ -68,7 +68,8 @@ module tb_egress;
     end
   end
   wire [PORTS-1:0] rr_valid;
-  reg [PORTS-1:0] rr_ready = '0;
+  wire [PORTS-1:0] rr_ready;
+  reg [PORTS-1:0] rr_willing = '0;
   wire [PORTS*SLOT_W-1:0] rr_slot;
   wire [PORTS-1:0] rr_copy;
   wire [PORTS*LINE_IDX_W-1:0] rr_line;
@@ -291,6 +292,7 @@ module tb_egress;
   logic table_mode = 1'b0;  // entries by job instead of by build
   logic [JOB_ENTRY_W-1:0] table_entry[JOBS];
   logic [TPL_W-1:0] table_tpl[JOBS];
+  logic table_partial[JOBS];  // held rounds of the job are partial-sent (copy 0 in table mode)
 
   always @(posedge clk) begin
     for (int p = 0; p < PORTS; p++) begin
@@ -355,19 +357,34 @@ module tb_egress;
         chk_ok[p] <= (i < 0) ? 1'b1 : b_chk_ok[i][0];
         chk_copy[p] <= (i < 0) ? 1'b0 : b_copy[i][0];
         chk_flags[2*p+:2] <= (i < 0) ? 2'b00 : {b_sat[i][0], b_error[i][0]};
-        chk_partial[p] <= (i >= 0) && (b_kind[i] == KIND_PARTIAL || b_kind[i] == KIND_RESEND);
+        chk_partial[p] <= (i >= 0) ? (b_kind[i] == KIND_PARTIAL || b_kind[i] == KIND_RESEND) :
+            table_partial[chk_job[JOB_W*p+:3]];
       end
     end
   end
 
   // ACCUMULATOR RE-READS
+  // Among re-reads of one bank the lower port wins, as in the accumulator, and a
+  // port's request is also refused on random cycles.
+  logic [PORTS-1:0] rr_bank_free;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      rr_bank_free[p] = 1'b1;
+      for (int q = 0; q < p; q++)
+        if (rr_valid[q] && rr_line[LINE_IDX_W*q+:2] == rr_line[LINE_IDX_W*p+:2]) rr_bank_free[p] = 1'b0;
+    end
+  end
+
+  assign rr_ready = rr_willing & rr_bank_free;
+
   integer rr_queue_line[PORTS][$];
   integer rr_queue_build[PORTS][$];
   integer rr_queue_due[PORTS][$];
 
   always @(posedge clk) begin
     for (int p = 0; p < PORTS; p++) begin
-      rr_ready[p] <= ($urandom % 3) != 0;
+      rr_willing[p] <= ($urandom % 3) != 0;
       rr_data_valid[p] <= 1'b0;
       rr_err[p] <= 1'b0;
       rr_data[LINE_W*p+:LINE_W] <= {LINE_W / 32{$urandom}};
@@ -407,6 +424,7 @@ module tb_egress;
   integer fair_frames[JOBS];
   integer nack_frames[JOBS];
   integer fair_trace[$];
+  integer fair_epoch[JOBS];
   logic fair_mode = 1'b0;
 
   always @(posedge clk) begin
@@ -469,6 +487,7 @@ module tb_egress;
         fair_frames[tag]++;
         if (rx_bytes[p][43][FLAG_NACK]) nack_frames[tag]++;
         fair_trace.push_back(tag);
+        fair_epoch[tag] = {rx_bytes[p][46], rx_bytes[p][47]};
       end
       return;
     end
@@ -976,6 +995,70 @@ module tb_egress;
     fair_mode = 1'b0;
   endtask
 
+  // PARENT EPOCH AFTER A ROW 1 NACK
+  // A NACK from the parent may store a new parent epoch while an inner node's
+  // round is still being written. The partial, sent direct or taken at once from
+  // its round done record, must carry the new epoch (checked here and by
+  // tshark on the checksums).
+  task automatic test_late_epoch();
+    int i, job, first_epoch, second_epoch;
+    i = -1;
+    for (int k = 0; k < together_base; k++) if (b_kind[k] == KIND_PARTIAL && b_mode[k] == MODE_DIRECT && i < 0) i = k;
+    if (i < 0) begin
+      check(0, "late epoch: no direct partial among the builds");
+      return;
+    end
+    job = b_job[i];
+    table_mode = 1'b1;
+    fair_mode = 1'b1;
+    clear_counts();
+    ready_percent[b_port[i]] = 100;
+    first_epoch = 16'h1111;
+    second_epoch = 16'h2222;
+    // IPv4 without a tag and the job's own tag as parent tag, so the frame counts under the job
+    table_entry[job] = b_entry[i];
+    table_entry[job][J_PARENT_EPOCH+:EPOCH_W] = EPOCH_W'(first_epoch);
+    table_entry[job][J_PARENT_TAG+:TAG_W] = TAG_W'(job);
+    table_tpl[job] = '0;
+    fork
+      direct_round(i, 1'b0);
+      begin
+        // the NACK is decided after the reservation and before the round done
+        repeat (6) @(posedge clk);
+        table_entry[job][J_PARENT_EPOCH+:EPOCH_W] = EPOCH_W'(second_epoch);
+      end
+    join
+    repeat (200) @(posedge clk);
+    check(fair_frames[job] == 1 && fair_epoch[job] == second_epoch,
+          $sformatf("late epoch, direct partial: %0d frames, epoch %04x, expected one with %04x", fair_frames[job],
+                    fair_epoch[job], second_epoch));
+
+    // the same for a partial taken in the cycle of its round done record
+    clear_counts();
+    table_entry[job][J_PARENT_EPOCH+:EPOCH_W] = EPOCH_W'(first_epoch);
+    table_partial[job] = 1'b1;
+    fork
+      begin
+        logic [DONE_W-1:0] r;
+        r = done_record(i, 1'b0);
+        r[R_COPY] = 1'b0;
+        send_done(r);
+      end
+      begin
+        @(posedge clk);
+        @(posedge clk);
+        table_entry[job][J_PARENT_EPOCH+:EPOCH_W] = EPOCH_W'(second_epoch);
+      end
+    join
+    repeat (200) @(posedge clk);
+    check(fair_frames[job] == 1 && fair_epoch[job] == second_epoch,
+          $sformatf("late epoch, queued partial: %0d frames, epoch %04x, expected one with %04x", fair_frames[job],
+                    fair_epoch[job], second_epoch));
+    table_partial[job] = 1'b0;
+    $display("late epoch: partials carry parent epoch %04x stored after their take", second_epoch);
+    fair_mode = 1'b0;
+  endtask
+
   // TEARDOWN PURGE
   task automatic test_purge();
     int start, elapsed, a_sent_before;
@@ -1122,6 +1205,7 @@ module tb_egress;
       fair_frames[j] = 0;
       nack_frames[j] = 0;
       job_quantum[QUANTUM_W*j+:QUANTUM_W] = 16'd1500;
+      table_partial[j] = 1'b0;
     end
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     load_builds();
@@ -1135,6 +1219,7 @@ module tb_egress;
     test_four_together();
     test_overlap();
     test_fairness();
+    test_late_epoch();
     test_purge();
     test_pool_full();
     test_reset();
