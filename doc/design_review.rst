@@ -77,3 +77,53 @@ S6   With a range that is not a power of two, sequence 0      medium   Sequences
      result while a member may still need it.                          result before it sends sequence 0 after a    sequence_wrap
                                                                        wrap.
 ==== ======================================================== ======== ============================================ ========================================
+
+
+Pipelined result path
+---------------------
+
+The pipelined egress result path was reviewed in the same way, from the
+requirements, the specification and its design text. E8 is a case on the
+earlier design with two build contexts a port, which the pipeline removes.
+
+==== ======================================================== ======== ============================================ ========================================
+ID   Failing case                                             Severity Fix                                          Covered by
+==== ======================================================== ======== ============================================ ========================================
+E1   Three ports replay a five-line round every six cycles,   high     Each port may ask only for the bank (phase + egress unit test (four ports re-reading
+     all starting together, and among re-reads the lower port          port) mod BANKS in a cycle, with one phase   together under a lower-port-first bank
+     wins the bank. Port 3 reaches the bank they keep busy             counter for all ports, so no two ports ask   model, assertion that ports never ask
+     and is never accepted, so its pin stays up and nothing            for one bank and every request is accepted   for one bank)
+     else leaves port 3.                                               at once.
+E2   A replay fails its check and is retired without a        high     A retire pointer frees frames in ring order. egress unit test (overlap batches with
+     commit. Nothing frees its buffer frame, so the port               A failed frame is released at the commit     failed checks while older frames
+     stops taking frames, or, if it counted as free at once,           stage and passed only once every older frame stream); assertions on takes and
+     a take reuses a frame still on the wire.                          is released. The RTL did this, and the text  releases
+                                                                       now says so.
+E3   A direct partial reads its job entry at its reservation. high     A partial taken at its reservation, or       egress unit test (late epoch, direct and
+     A row 1 NACK decided before the round is result-ready             straight from its round done record, reads   queued partials, checksums by tshark)
+     stores a new parent epoch, and the partial leaves with            the entry again two cycles after the round
+     the old one.                                                      done record. The epoch is added to the
+                                                                       checksum at commit.
+E4   Sixteen one-beat results queue on one port, and a burst  medium   None yet. The scheduler waits for each       not covered yet
+     of NACKs arrives one a cycle. The scheduler offers a              result's frame length before its next offer.
+     result every five cycles and a NACK every two, so the             Listed as a known issue.
+     port idles while frames older than 64 cycles wait.
+E5   A committed frame of a torn-down job waits under         medium   None yet. The purge reaches only the         not covered yet
+     backpressure, TEARDOWN_DONE is set, the job is created            scheduler's lists. Listed as a known issue.
+     again and the frame leaves, counted in the new job's
+     RESULTS.
+E6   NACKs taken every two cycles need the header record and  low      No change to the RTL. The commit stage reads egress unit test (pool full, NACKs
+     a beat-0 header in one cycle from what the text called            the port's frame record RAM and beat 0 reads committed back to back)
+     one header RAM.                                                   the buffer's header RAM, two RAMs. The text
+                                                                       now names them apart.
+E7   A 512-element FP32 frame was counted as 16 lines, and    low      Counts redone: eight lines for every type,   egress unit test (peak frames in flight,
+     the longest take-to-first-beat case and the NACK frame            replays 32 cycles for BF16, seven frames     7)
+     count were understated.                                           needed, eight provided.
+E8   On the two-context design, direct results that overlap   medium   The pipeline takes a descriptor in any cycle egress unit test (overlap batches mixing
+     without a gap keep one context building a direct result           without a reservation, and direct results do direct results and replies on one port)
+     in every cycle, so a waiting replay is never taken.               not block it.
+E9   A queued partial waits under backpressure while the      low      The specification now checks waiting         egress unit test (checks answer partial-
+     parent's result overwrites the copy. The specification's          partials and resend-ups for a partial-sent   sent for partials); the reference model
+     check did not cover partials, so it would be sent with            round, and results and replays for a done    does not model this discard yet
+     the overwritten data.                                             one, as the RTL does.
+==== ======================================================== ======== ============================================ ========================================

@@ -555,10 +555,12 @@ partials leave on the job's ``OUT_PORT``.
 
 A slot has at most one result or partial waiting to be sent. A replay, resend-up
 or NACK waits in a pool of 32 reply descriptors. A reply that finds the pool
-full is dropped and counted in ``REPLY_DROPS``. Before a waiting result, replay
-or resend-up is built, the block checks that the slot still holds that round of
-that job and that it is result-ready. A descriptor that fails the check is
-discarded and counted in the job's ``DISCARDS``.
+full is dropped and counted in ``REPLY_DROPS``. Before a waiting result,
+partial, replay or resend-up is built, the block checks that the slot still
+holds that round of that job, that it is result-ready, and that it is
+partial-sent for a partial or resend-up and done for a result or replay. A
+descriptor that fails the check is discarded and counted in the job's
+``DISCARDS``.
 
 The order of frames on one egress port is free. Jobs share each port by deficit
 round robin with the job's ``QUANTUM`` in bytes.

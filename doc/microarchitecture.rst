@@ -289,7 +289,7 @@ parameters  ``A + 2``          job entry and template arrive, and the line param
                                last line), the header fields and the frame length for the
                                scheduler are registered
 header sums ``A + 3``,         address, field and IPv4 header sums, then the header record
-            ``A + 4``          of ``f`` is written to the header RAM
+            ``A + 4``          of ``f`` is written to the frame record RAM
 copy hint   from ``A + 1``     replays and resend-ups only: a build-start check whose
                                answer gives the held copy
 re-read     from ``A + 4``     pin, build-start check and one line request a cycle
@@ -309,12 +309,14 @@ descriptor          kind, direct or queued, pool index of a reply, slot, copy, j
                     sequence
 line parameters     output type, exact mode, scale, 16-bit output, lines, bytes of the last
                     line
-header record       the header fields and the address, field and IPv4 sums (header RAM)
+header record       the header fields and the address, field and IPv4 sums (frame record
+                    RAM of the port)
+header epoch        the epoch field, kept apart because a partial may read it again
 payload sum         32-bit sum of the 16-bit payload words written so far
 flags               ``ERROR`` and ``SAT`` of the round, from the round done record or the
                     check answer, and any uncorrectable re-read line
-status bits         parameters ready, header ready, copy known, lines complete, checked,
-                    failed
+status bits         parameters ready, header ready, epoch ready, copy known, lines complete,
+                    checked, failed, released
 =================== =========================================================================
 
 Only the take stage and the commit stage are shared by all kinds, and each
@@ -331,15 +333,32 @@ name for a direct frame whose lines are still to come, not a builder of its own.
 ``rsv_ready[2p + c]`` is high while context ``c`` has no open reservation and
 at least two buffer frames are free. A reservation in cycle ``t`` takes a frame
 in ``t``. A scheduler descriptor is taken only in a cycle without
-``rsv_valid`` and with a free frame. The second free frame of the rule above
+``rsv_valid``, without a late epoch read (below) and with a free frame. The second free frame of the rule above
 covers a descriptor taken in the same cycle in which ``rsv_ready`` was high, so
 a reservation always finds its frame.
+
+Frames are taken at the ring's take pointer and freed at its retire pointer,
+both in ring order. A frame is released when the buffer has read its last beat,
+or at the commit stage when it failed its check. The retire pointer passes a
+released frame only when every older frame has been released too, so a frame
+that fails while an older one is still on the wire is reused only after that
+one, and the take pointer never reaches a frame that is still streaming.
 
 A context maps ``dl_ctx`` to its frame until the round done record with its
 ``R_CTX`` arrives, and is free again in the next cycle. Direct results do not
 wait for queued ones. The specification leaves the order of frames on a port
 free, and a queued result that waits behind direct frames waits while its port
 transfers their beats.
+
+A row 1 NACK that finds a partial-sent round not yet result-ready stores a new
+parent epoch in the job entry, and the partial still to be sent must carry it.
+A partial taken at its reservation, or straight from its round done record, may
+have read the entry before that. Such a partial reads the job entry again two
+cycles after its round done record (the NACK's epoch is in the entry by then)
+and takes the parent epoch from that read. The epoch is kept out of the header
+sums and added at the commit stage. The late read uses the port's job entry read
+channel in a cycle without a reservation, and no descriptor is taken in that
+cycle.
 
 Line path
 ^^^^^^^^^
@@ -416,14 +435,14 @@ Commit and buffer
 ^^^^^^^^^^^^^^^^^
 
 The commit stage looks at the oldest uncommitted frame. When it is complete
-(header record written, lines complete, and checked or a direct round done) it
-reads the header record, adds the payload sum, the header sum and the flags in
+(header record written, epoch known, lines complete, and checked or a direct
+round done) it reads the header record from the frame record RAM, adds the payload sum, the header sum and the flags in
 one cycle, and in the next cycle folds the sum, composes the header
 (``bbk_result_header``) and commits the frame. A failed frame is retired without
 a commit. One frame a cycle can commit.
 
 The buffer holds ``FRAMES`` frames of eight two-beat words and a header RAM of
-``FRAMES`` words. A committed frame index goes into a queue, and the reader
+``FRAMES`` words, which is a RAM of its own and not the port's frame record RAM. A committed frame index goes into a queue, and the reader
 sends the queue head beat by beat, so frames leave back to back. Beat 0 reads
 the header RAM in the same cycle as the payload. A frame committed while the
 queue is empty starts in its commit cycle and takes its header from the commit
@@ -433,17 +452,17 @@ Buffer frame count
 ^^^^^^^^^^^^^^^^^^
 
 A port needs enough frames to cover the time from take to the end of streaming
-at line rate. The longest take-to-first-beat time is that of a re-read frame of
-``L`` lines, 16 + ``L`` cycles: four to the first request, ``L - 1`` more
-requests, five of re-read latency, five on the line path, and three through
-commit and the buffer. A 512-element BF16 frame has eight lines and nine beats,
-so it needs 24 cycles before its first beat and three frames behind the one streaming to
-keep the port busy. A 512-element FP32 frame (16 lines, 17 beats) needs two.
-NACKs need one beat each, but the scheduler offers at most one every two cycles
-and a NACK starts 9 cycles after it is taken, so five frames cover them.
-The ring also holds back two frames for the direct reservations, so
-``FRAMES`` = 3 + 1 + 2 = 6 would do for BF16 results. We use 8, a power of two,
-so the ring index wraps without a compare. The buffer RAM per port is 8 x 8
+at line rate. A re-read frame of ``L`` lines needs 16 + ``L`` cycles from take to
+its first beat: four to the first request, ``L - 1`` more requests, five of
+re-read latency, five on the line path, and three through commit and the
+buffer. A replay or resend-up adds its copy hint, 8 cycles. A 512-element round
+has eight lines whatever its type, and its frame has nine beats in BF16 and 17
+in FP32. The longest case at line rate is a run of BF16 replays: each holds its
+frame for 32 + 9 = 41 cycles, one is taken every nine cycles, so five frames are
+in use. NACKs start 9 cycles after they are taken and the scheduler offers one
+every two cycles, so five frames cover them too. The ring also keeps two frames
+free for the direct reservations, so seven frames are needed. We use 8, a power
+of two, so the ring index wraps without a compare. The buffer RAM per port is 8 x 8
 words of 2,048 bits.
 
 Order
@@ -459,13 +478,18 @@ result that is still in the scheduler.
 Re-read bound
 ^^^^^^^^^^^^^
 
-A re-read request of port ``p`` is accepted within ``PORTS - 1`` cycles. The
-accumulator gives re-reads the bank read port ahead of issue, and among
-re-reads the lower port wins, so only the re-reads of lower ports to the same
-bank can go first. Consecutive re-reads of one port walk through the banks one
-a cycle, so once two ports have collided they stay out of step. At the
-throughput target results are one sixteenth of the contributions, and most of
-them are direct, so re-reads take few bank cycles from issue.
+Line ``l`` of a copy is in bank ``l mod BANKS``. A free-running phase counter,
+shared by the ports and cleared by reset, advances one step a cycle, and in a
+given cycle port ``p`` may request only a line of bank ``(phase + p) mod BANKS``.
+It requests the lowest line of that bank that its frame still needs, or nothing.
+Two ports therefore never ask for one bank in the same cycle, and because the
+accumulator gives re-reads the bank read port ahead of issue, every request is
+accepted in the cycle it is made. A frame of ``L`` lines has made all its
+requests within ``4 * ceil(L / 4)`` cycles of its start, eight for a 512-element
+round. This needs ``PORTS`` no larger than ``BANKS``, which holds at full size
+and in the layout build. At the throughput target results are one sixteenth of
+the contributions, and most of them are direct, so re-reads take few bank
+cycles from issue.
 
 Purge, reset and backpressure
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -490,8 +514,10 @@ Latency
 Frame                                        Cycles from take to the first beat
 ============================================ ==========================================
 NACK                                         9
-re-read frame of ``L`` lines                 16 + ``L`` (24 for a BF16 result), when the
-                                             check answer is back by the last line
+re-read frame of ``L`` lines                 16 + ``L`` (24 for a 512-element result),
+                                             when the check answer is back by the last
+                                             line, plus up to three cycles to the
+                                             port's first bank slot
 replay or resend-up                          the above plus the copy hint, 8
 direct result                                7 after its round done record
 ============================================ ==========================================
@@ -511,6 +537,21 @@ leaves the accumulator with the round's last line, so a one-line result that
 takes the scheduler bypass sends its first beat 17 cycles later, and one of
 eight lines 24 cycles later. A direct result needs 7 cycles after its round
 done record.
+
+Known limits
+^^^^^^^^^^^^
+
+Two cases fall short of the specification's Performance and Reconfiguration
+rules:
+
+- The scheduler waits for a taken result's frame length before it offers the
+  next descriptor, so it offers a result or replay every five cycles and a NACK
+  every two. A burst of frames shorter than five beats, or of NACKs, leaves the
+  port idle in some cycles while older frames wait.
+- A purge does not reach frames that have been taken. A frame of a torn-down job
+  that is being built, or is committed and held by backpressure, is still sent,
+  possibly after ``TEARDOWN_DONE``, and its ``RESULTS`` count lands at its
+  commit.
 
 Reconfiguration and CSR
 ~~~~~~~~~~~~~~~~~~~~~~~
