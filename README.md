@@ -18,7 +18,7 @@ control port and one interrupt.
                accumulator (groups, convert, pre-add tree, 4 SECDED banks)
                     |                              |
                     v                              v
-               egress (schedulers, result builders, egress buffers) -> m_axis[0..3]
+               egress (schedulers, result pipelines, egress buffers) -> m_axis[0..3]
 ```
 
 ## Features
@@ -85,20 +85,25 @@ Each figure names the make target that measured it. Figures were taken on an
 
 ## Known issues
 
-- Result latency still misses 64 cycles when more than two rounds complete
-  close together on one result port, because each port has two direct build
-  contexts and a third round is read back from its copy (121 to 406 cycles
-  measured). The four tests in `dv/known_failing.txt` fail on this check alone.
+- Result latency missed 64 cycles when more than two rounds completed close
+  together on one result port (121 to 406 cycles, measured with two build
+  contexts a port). The four tests in `dv/known_failing.txt` failed on this
+  check alone. The pipelined result path has passed the egress unit test but
+  has not been run in these top-level tests yet.
   The ingress verdict (8 cycles against 3 budgeted) and the tracker (10 against
   8) also run over their share of the latency budget.
 - Admission of two-beat frames that all hit one accumulator line from four
   ports reached about 0.33 frames a cycle against one a cycle in an early run of
   the live reconfiguration test. No test in the suite checks the admission rate
   yet.
-- The two build contexts a port change the architecture and have not been
-  through a design review yet. They double each port's output converter and
-  checksum tree, and the egress unit testbench does not yet run two direct
-  builds on one port at once (only the top-level tests do).
+- The egress scheduler waits for each taken result's frame length before its
+  next offer, so it offers a result or replay every five cycles and a NACK
+  every two. A burst of frames shorter than five beats, or of NACKs, leaves the
+  port idle while older frames wait, against the back-to-back rule of the
+  specification. No test checks this yet.
+- A teardown's purge reaches only the egress scheduler's lists. A frame of the
+  job already taken into the result pipeline is still sent, possibly after
+  `TEARDOWN_DONE` when backpressure holds it. No test checks this yet.
 - Six mutants survive their unit tests with no killing test or equivalence
   proof yet (status `open` in `dv/mutants/mutants.tsv`), and one is waived. Of
   the 30, 22 are killed and one is proved equivalent with eqy (`make mutants`).
