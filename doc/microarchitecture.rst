@@ -244,7 +244,10 @@ the egress buffer (``bbk_egress_buffer``). The result pipeline takes at most one
 frame a cycle, direct or queued, and gives it the next free buffer frame. Many
 frames are built at once, each in its own buffer frame with its own checksum,
 and they are committed to the buffer and sent in the order in which they were
-taken.
+taken. ``bbk_result_port`` holds the frame ring, the re-read and check logic and
+the commit stage. It instantiates ``bbk_result_params`` (entry and parameter
+stages and header sums), ``bbk_result_lines`` (line path) and
+``bbk_result_header`` (header bytes).
 
 The ports of ``bbk_egress`` are:
 

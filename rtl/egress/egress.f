@@ -1,6 +1,8 @@
++incdir+rtl/egress
 rtl/egress/bbk_reply_pool.v
 rtl/egress/bbk_egress_sched.v
 rtl/egress/bbk_result_header.v
+rtl/egress/bbk_result_params.v
 rtl/egress/bbk_result_lines.v
 rtl/egress/bbk_result_port.v
 rtl/egress/bbk_egress_buffer.v
