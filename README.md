@@ -85,11 +85,13 @@ Each figure names the make target that measured it. Figures were taken on an
 
 ## Known issues
 
-- Result latency missed 64 cycles when more than two rounds completed close
-  together on one result port (121 to 406 cycles, measured with two build
-  contexts a port). The four tests in `dv/known_failing.txt` failed on this
-  check alone. The pipelined result path has passed the egress unit test but
-  has not been run in these top-level tests yet.
+- Result latency misses 64 cycles when more than two rounds complete close
+  together on one result port: 77 to 98 cycles with the pipelined result path
+  (121 to 406 with two build contexts a port). The top-level checker counts
+  every cycle from the trigger, including cycles in which the port sends other
+  frames, which the specification leaves out. In `top-sequence_wrap` one worker
+  chunk also never got a result or NACK. These four tests are in
+  `dv/known_failing.txt`; their causes have not been analysed yet.
   The ingress verdict (8 cycles against 3 budgeted) and the tracker (10 against
   8) also run over their share of the latency budget.
 - Admission of two-beat frames that all hit one accumulator line from four
