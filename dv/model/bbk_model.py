@@ -47,10 +47,10 @@ REPLY_RACE = 512
 TIMEOUT_SLACK = 2 * 1024
 
 # Replies wait in a pool of 32 descriptors. A descriptor leaves the pool when its
-# frame starts to be built, and a port has at most four frames started and not
-# wholly sent.
+# frame starts to be built, and a port has at most eight frames started and not
+# wholly sent or discarded.
 REPLY_POOL = 32
-STARTED_PER_PORT = 4
+STARTED_PER_PORT = 8
 # An injected error must reach a line that no update of its slot has touched in
 # this many cycles, and a result or replay of the slot must not be on its way,
 # so that the read which finds it is the next one that the model predicts.

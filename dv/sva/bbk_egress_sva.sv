@@ -1,7 +1,8 @@
-// Bound checks of the egress unit: stream handshakes, the reply pool and pins.
+// Bound checks of the egress unit: stream handshakes, the reply pool and re-read pins.
 module bbk_egress_sva #(
     parameter PORTS = 4,
-    parameter SLOT_W = 10,
+    parameter LINE_IDX_W = 3,
+    parameter BANK_W = 2,
     parameter BEAT_BITS = 1024,
     parameter KEEP_W = 128,
     parameter TUSER_W = 32
@@ -17,15 +18,9 @@ module bbk_egress_sva #(
     input logic s_reply_valid,
     input logic reply_drop,
     input logic [5:0] pool_occupancy,
-    input logic [PORTS-1:0] chk_valid,
-    input logic [PORTS-1:0] chk_resp_valid,
-    input logic [PORTS-1:0] chk_ok,
     input logic [PORTS-1:0] rr_valid,
-    input logic [PORTS-1:0] rr_data_valid,
-    input logic [PORTS-1:0] pin_valid,
-    input logic [PORTS*SLOT_W-1:0] pin_slot,
-    input logic [PORTS-1:0] pin_copy,
-    input logic [PORTS-1:0] builder_answer
+    input logic [PORTS*LINE_IDX_W-1:0] rr_line,
+    input logic [PORTS-1:0] pin_valid
 );
 
   // RESET
@@ -40,13 +35,32 @@ module bbk_egress_sva #(
   a_drop_after_request :
   assert property (@(posedge clk) disable iff (rst) reply_drop |-> $past(s_reply_valid));
 
+  // RE-READ BANKS
+  // Two ports never ask for one bank in a cycle, so no re-read waits for another.
+  // Only the bank bits of each line index matter here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PORTS*LINE_IDX_W-1:0] line_seen;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign line_seen = rr_line;
+
   genvar p;
+  genvar q;
+  generate
+    for (p = 0; p < PORTS; p = p + 1) begin : g_bank_p
+      for (q = p + 1; q < PORTS; q = q + 1) begin : g_bank_q
+        a_distinct_banks :
+        assert property (@(posedge clk) disable iff (rst)
+            !(rr_valid[p] && rr_valid[q] &&
+              line_seen[LINE_IDX_W*p+:BANK_W] == line_seen[LINE_IDX_W*q+:BANK_W]));
+      end
+    end
+  endgenerate
+
   generate
     for (p = 0; p < PORTS; p = p + 1) begin : g_port
       wire [BEAT_BITS-1:0] tdata = m_axis_tdata[BEAT_BITS*p+:BEAT_BITS];
       wire [KEEP_W-1:0] tkeep = m_axis_tkeep[KEEP_W*p+:KEEP_W];
       wire [TUSER_W-1:0] tuser = m_axis_tuser[TUSER_W*p+:TUSER_W];
-      wire [SLOT_W-1:0] slot = pin_slot[SLOT_W*p+:SLOT_W];
 
       // STREAM HANDSHAKE
       logic waiting;
@@ -69,38 +83,18 @@ module bbk_egress_sva #(
       assert property (@(posedge clk) disable iff (rst) m_axis_tvalid[p] |-> tkeep[0]);
 
       // PINS
-      // A pin rises in the cycle after a successful check and stays, unchanged,
-      // while the builder reads the copy.
-      a_pin_after_check :
-      assert property (@(posedge clk) disable iff (rst)
-          chk_resp_valid[p] && chk_ok[p] && builder_answer[p] |=> pin_valid[p]);
+      // Every line request is made under the pin of the copy it reads.
       a_reread_pinned :
       assert property (@(posedge clk) disable iff (rst) rr_valid[p] |-> pin_valid[p]);
-      a_data_pinned :
-      assert property (@(posedge clk) disable iff (rst) rr_data_valid[p] |-> pin_valid[p]);
-      logic pin_last;
-      logic copy_last;
-      logic [SLOT_W-1:0] slot_last;
-
-      always @(posedge clk) begin
-        pin_last  <= pin_valid[p] & ~rst;
-        copy_last <= pin_copy[p];
-        slot_last <= slot;
-      end
-
-      a_pin_stable :
-      assert property (@(posedge clk) disable iff (rst)
-          pin_valid[p] && pin_last |-> slot == slot_last && pin_copy[p] == copy_last);
-      a_no_pin_while_checking :
-      assert property (@(posedge clk) disable iff (rst) chk_valid[p] |-> !pin_valid[p]);
     end
   endgenerate
 
 endmodule
 
 bind bbk_egress bbk_egress_sva #(
-    .PORTS (PORTS),
-    .SLOT_W(SLOT_W)
+    .PORTS     (PORTS),
+    .LINE_IDX_W(LINE_IDX_W),
+    .BANK_W    (BANK_W)
 ) u_egress_sva (
     .clk            (clk),
     .rst            (rst),
@@ -113,13 +107,7 @@ bind bbk_egress bbk_egress_sva #(
     .s_reply_valid  (s_reply_valid),
     .reply_drop     (reply_drop),
     .pool_occupancy (occupancy_unused),
-    .chk_valid      (chk_valid),
-    .chk_resp_valid (chk_resp_valid),
-    .chk_ok         (chk_ok),
     .rr_valid       (rr_valid),
-    .rr_data_valid  (rr_data_valid),
-    .pin_valid      (pin_valid),
-    .pin_slot       (pin_slot),
-    .pin_copy       (pin_copy),
-    .builder_answer (answer_unused)
+    .rr_line        (rr_line),
+    .pin_valid      (pin_valid)
 );
