@@ -37,7 +37,6 @@ module bbk_result_params #(
 );
 
   `include "bbk_defs.vh"
-  `include "bbk_result_record.vh"
 
   localparam LINES = MAX_ELEMENTS / LANES;
   localparam LINE_IDX_W = $clog2(LINES);
@@ -46,6 +45,8 @@ module bbk_result_params #(
   localparam LAST_W = $clog2(LINE_BYTES) + 1;
   localparam HLEN_W = 7;
   localparam BYTES_W = 12;
+
+  `include "bbk_result_record.vh"
 
   // REQUESTER ADDRESS FIELDS
   localparam A_IPV6 = Q_ADDR;

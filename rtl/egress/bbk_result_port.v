@@ -95,6 +95,8 @@ module bbk_result_port #(
   localparam HDR_W = HDR_BYTES * 8;
   localparam HLEN_W = 7;
   localparam BYTES_W = 12;
+
+  `include "bbk_result_record.vh"
   localparam INDEX_W = 5;
   localparam CONTEXTS = 2;
   localparam COUNT_F_W = FRAME_W + 1;
@@ -107,7 +109,6 @@ module bbk_result_port #(
   localparam BANK_W = $clog2(BANKS);
 
 
-  `include "bbk_result_record.vh"
 
   input wire clk;
   input wire rst;

@@ -325,6 +325,7 @@ module tb_egress;
   // find their round partial-sent.
   int chk_queue[PORTS][$];
   int chk_due[PORTS][$];
+  int chk_job_queue[PORTS][$];
   logic saw_pin[PORTS];
   integer checks_seen = 0;
 
@@ -348,17 +349,19 @@ module tb_egress;
         if (chk_due[p].size() > 0 && chk_due[p][$] >= due) due = chk_due[p][$] + 1;
         chk_queue[p].push_back(i);
         chk_due[p].push_back(due);
+        chk_job_queue[p].push_back(int'(chk_job[JOB_W*p+:3]));
       end
       if (chk_queue[p].size() > 0 && chk_due[p][0] <= cycle) begin
-        int i;
+        int i, job;
         i = chk_queue[p].pop_front();
+        job = chk_job_queue[p].pop_front();
         void'(chk_due[p].pop_front());
         chk_resp_valid[p] <= 1'b1;
         chk_ok[p] <= (i < 0) ? 1'b1 : b_chk_ok[i][0];
         chk_copy[p] <= (i < 0) ? 1'b0 : b_copy[i][0];
         chk_flags[2*p+:2] <= (i < 0) ? 2'b00 : {b_sat[i][0], b_error[i][0]};
         chk_partial[p] <= (i >= 0) ? (b_kind[i] == KIND_PARTIAL || b_kind[i] == KIND_RESEND) :
-            table_partial[chk_job[JOB_W*p+:3]];
+            table_partial[job];
       end
     end
   end
@@ -1166,6 +1169,7 @@ module tb_egress;
       rr_queue_build[p].delete();
       chk_queue[p].delete();
       chk_due[p].delete();
+      chk_job_queue[p].delete();
       line_queue[p].delete();
     end
     done_queue.push_back(queued_record(job, 60, 3));
