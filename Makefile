@@ -15,9 +15,8 @@ TIMEOUT ?= 900
 MODEL_TIMEOUT ?= 300
 FORMAL_TIMEOUT ?= 3600
 
-# Units whose mutant rows run in CI. A unit joins once its own tests pass; the
-# draw gave the lanes no row.
-MUTANT_UNITS ?= ingress tracker accumulator control egress
+# Units whose mutant rows run in CI. A unit joins once its own tests pass.
+MUTANT_UNITS ?= lanes ingress tracker accumulator control egress
 
 SHELL := /bin/bash
 .SUFFIXES:

@@ -16,7 +16,11 @@ export SDC_FILE = $(BBK_ROOT)/syn/constraint.sdc
 
 # FRONT END
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
+
+# Yosys's SAT-based resource sharing ran for over half an hour on the whole
+# design without finishing, and sharing an adder between exclusive conditions
+# only lengthens the path through it, so it is left out.
+export SYNTH_ARGS = -noabc -noshare
 export ADDER_MAP_FILE :=
 export TMPDIR = /tmp
 

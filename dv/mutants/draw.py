@@ -105,6 +105,8 @@ def main():
     else:
         rows = []
     taken = {(row[2], row[3]) for row in rows}
+    # Rows leave when their line is gone, so new ids continue from the highest.
+    last_id = max((int(row[0][1:]) for row in rows), default=0)
 
     # CANDIDATE LINES
     candidates = {}
@@ -143,7 +145,7 @@ def main():
         code = text.split("//", 1)[0].rstrip()
         comment = text[len(code):]
         file, number = key.rsplit(":", 1)
-        identifier = "M%03d" % (len(rows) + len(drawn) + 1)
+        identifier = "M%03d" % (last_id + len(drawn) + 1)
         drawn.append([identifier, unit, file, number, text.strip(), (new + comment).strip(),
                       f"unit-{unit}", "active"])
         wanted[kind] -= 1
