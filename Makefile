@@ -12,6 +12,7 @@ PYTHON_SYS ?= python3
 SEED ?= 1
 JOBS ?= $(shell nproc)
 TIMEOUT ?= 900
+BUILD_TIMEOUT ?= 3600
 MODEL_TIMEOUT ?= 300
 FORMAL_TIMEOUT ?= 3600
 
@@ -39,7 +40,7 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall +incdir+rtl rtl/lint.vlt
 SLANG_WAIVERS := $(shell sed -n 's|^// slang: *||p' rtl/lint.vlt)
 SLANG_LINT := $(SLANG) -q --std 1364-2005 -Wextra -Werror $(SLANG_WAIVERS) +incdir+rtl
 
-.PHONY: all ci lint test elab mutants formal model synth synth-timing synth-lane-alu pnr clean
+.PHONY: all ci lint test top-build elab mutants formal model synth synth-timing synth-lane-alu pnr clean
 all: ci
 
 # CI
@@ -135,7 +136,16 @@ unit-%:
 	fi; \
 	echo "$$result" > $$out.result; echo "unit-$*: $$result"; [[ "$$result" == PASS* || -n "$(SUMMARY_ONLY)" ]]
 
-top-%:
+# The top-level simulator is built once before the top-level tests and beside
+# the unit tests, because its build takes longer than one test's time limit. A
+# failed build is reported here and again by every top-level test.
+top-build:
+	@mkdir -p build/top
+	@timeout $(BUILD_TIMEOUT) $(PYTHON) dv/top/run.py build > build/top/build.out 2>&1 < /dev/null \
+	  && echo "top-build: $$(tail -n 1 build/top/build.out)" \
+	  || echo "top-build: FAILED (exit $$?, see build/top/build.out)"
+
+top-%: | top-build
 	@out=build/top/$*; rm -f $$out.result; mkdir -p $$out; \
 	line=$$(awk '$$1 == "$*"' dv/top/tests.list 2>/dev/null | head -n1); \
 	if [ -z "$$line" ]; then result="FAIL build (no test $* in dv/top/tests.list)"; \

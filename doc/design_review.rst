@@ -30,22 +30,22 @@ R4   Groups {0,2} and {1,3} in one window both need the       high     The secon
      tree, leaves late, misses its forward, and a                      for every group.                             window)
      contribution is lost.
 R5   Exact-mode partials of two 64-member inner nodes         high     Exact adds saturate on signed overflow and   lane unit test (saturating add); top-
-     overflow 32 bits at the parent and wrap. A result                 set the sticky SAT flag. Frames between      level exact_saturation; an exact-mode
-     converted back to float and converted again at an inner           switches carry raw fixed point (FIX32), and  tree test is not written yet
+     overflow 32 bits at the parent and wrap. A result                 set the sticky SAT flag. Frames between      level exact_saturation and
+     converted back to float and converted again at an inner           switches carry raw fixed point (FIX32), and  arith_exact_tree (fails, listed)
      node saturates twice.                                             only frames to leaf workers convert back.
 R6   A 9,000-byte frame fills the 64-beat payload buffer      high     The parser writes at most the beats the      ingress unit test (jumbo frame on an
      before tlast, tready falls, and the port is dead.                 element count needs and takes a longer frame empty port)
                                                                        at full rate, dropped as oversize.
 R7   A quota change from range 8 to 16 maps a held round to   high     The entry keeps the previous epoch's base,   tracker unit test (range 8 to 16 keeps
      another slot, so a late retransmission is NACKed, the             range and reciprocal, old-epoch frames map   the held result replayable); top-level
-     member resends alone, and the slot refuses later rounds.          with them, departing slots are released no   test not written yet
+     member resends alone, and the slot refuses later rounds.          with them, departing slots are released no   reconfig_quota (fails, listed)
                                                                        sooner than one timeout later, and a lost
                                                                        round gets a result-lost NACK.
 R8   One shared result builder puts the fourth of four        high     One builder per egress port.                 egress unit test (four results
      simultaneous results at about 119 cycles.                                                                      completing together on four ports); top-
                                                                                                                     level latency_four_ports
-R9   The first latency sum left out the payload read,         high     Re-budgeted at 50 cycles with the builder    top-level latency_four_ports (fails at
-     crossbar, bank read and the slot modulo stages, and came          taking the completing lines as they are      65 cycles, listed as a known issue)
+R9   The first latency sum left out the payload read,         high     Re-budgeted at 50 cycles with the builder    top-level latency_four_ports and
+     crossbar, bank read and the slot modulo stages, and came          taking the completing lines as they are      fp32_single_port
      to 66 to 70 cycles.                                               written.
 R10  Four single-member groups on four ports one cycle apart  high     Groups form over aligned five-cycle windows  accumulator unit test (staggered
      serialize on the same-line rule, and a hot slot absorbs           of tlast cycles, at most one frame a port.   arrivals on one slot, latency measured);

@@ -1433,10 +1433,17 @@ def simulate(binary, stim, seed, outdir, name, regs, plusargs, extra_plusargs, c
 
 
 def main():
+    if len(sys.argv) == 2 and sys.argv[1] == "build":
+        try:
+            print(f"built {build()}")
+        except RuntimeError as error:
+            print(f"FAIL {error}")
+            return 1
+        return 0
     if len(sys.argv) >= 2 and sys.argv[1] == "selftest":
         return selftest(sys.argv[2] if len(sys.argv) > 2 else os.path.join(ROOT, "build", "top", "selftest"))
     if len(sys.argv) < 4:
-        print("usage: run.py <name> <seed> <outdir> [plusargs] | run.py selftest")
+        print("usage: run.py <name> <seed> <outdir> [plusargs] | run.py build | run.py selftest")
         return 2
     name, seed, outdir = sys.argv[1], int(sys.argv[2]), sys.argv[3]
     extra_plusargs = sys.argv[4:]

@@ -103,6 +103,7 @@ module bbk_slot_out #(
   reg [OUT_COUNT_W-1:0] busy_count_reg[0:JOBS-1];
   reg [JOBS-1:0] busy;
   integer job_number;
+  integer busy_job;
 
   always @(posedge clk) begin
     for (job_number = 0; job_number < JOBS; job_number = job_number + 1) begin
@@ -117,8 +118,8 @@ module bbk_slot_out #(
   end
 
   always @* begin
-    for (job_number = 0; job_number < JOBS; job_number = job_number + 1) begin
-      busy[job_number] = (busy_count_reg[job_number] != {OUT_COUNT_W{1'b0}});
+    for (busy_job = 0; busy_job < JOBS; busy_job = busy_job + 1) begin
+      busy[busy_job] = (busy_count_reg[busy_job] != {OUT_COUNT_W{1'b0}});
     end
   end
 

@@ -154,6 +154,7 @@ module bbk_slot_tracker #(
   output wire [JOBS-1:0] job_busy;
 
   integer stage;
+  integer pipe_stage;
 
   // ADMISSION
   wire credit_ok;
@@ -220,15 +221,15 @@ module bbk_slot_tracker #(
     port_reg[1] <= in_port;
     desc_reg[1] <= in_desc;
     check_slot_reg[1] <= in_check_slot;
-    for (stage = 2; stage <= DECIDE_STAGE; stage = stage + 1) begin
-      port_reg[stage] <= port_reg[stage-1];
-      desc_reg[stage] <= desc_reg[stage-1];
+    for (pipe_stage = 2; pipe_stage <= DECIDE_STAGE; pipe_stage = pipe_stage + 1) begin
+      port_reg[pipe_stage] <= port_reg[pipe_stage-1];
+      desc_reg[pipe_stage] <= desc_reg[pipe_stage-1];
     end
-    for (stage = 2; stage <= READ_STAGE; stage = stage + 1) begin
-      check_slot_reg[stage] <= check_slot_reg[stage-1];
+    for (pipe_stage = 2; pipe_stage <= READ_STAGE; pipe_stage = pipe_stage + 1) begin
+      check_slot_reg[pipe_stage] <= check_slot_reg[pipe_stage-1];
     end
-    for (stage = ENTRY_STAGE + 2; stage <= DECIDE_STAGE; stage = stage + 1) begin
-      info_reg[stage] <= info_reg[stage-1];
+    for (pipe_stage = ENTRY_STAGE + 2; pipe_stage <= DECIDE_STAGE; pipe_stage = pipe_stage + 1) begin
+      info_reg[pipe_stage] <= info_reg[pipe_stage-1];
     end
   end
 
