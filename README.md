@@ -18,7 +18,7 @@ control port and one interrupt.
                accumulator (groups, convert, pre-add tree, 4 SECDED banks)
                     |                              |
                     v                              v
-               egress (schedulers, result builders, egress buffers) -> m_axis[0..3]
+               egress (schedulers, result pipelines, egress buffers) -> m_axis[0..3]
 ```
 
 ## Features
@@ -59,7 +59,9 @@ The test command is:
 make ci
 ```
 
-It runs `make lint`, `make test`, `make elab` and `make mutants`. `make synth`
+It runs `make lint`, `make test`, `make elab` and `make mutants`. `make test`
+builds the top-level simulator once (`make top-build`) beside the unit tests and
+then runs the top-level tests in parallel. `make synth`
 synthesizes the full-size design for ASAP7, `make pnr` runs the layout flow at
 two ports and 64 slots with a narrower `LANES`, and `make model` runs the
 protocol models. These three are not part of `make ci`.
@@ -71,54 +73,80 @@ Each figure names the make target that measured it. Figures were taken on an
 
 | Figure | Result | Target |
 |---|---|---|
-| Unit tests | lanes 795,000 checks, ingress 6,925, tracker 509,349, accumulator 53,542, control 418,179, egress 741, none failed | `make test` |
-| Top-level tests, every unit checker bound | 19 of 28 pass; 4 are bit-exact but miss the latency target, and 5 fail on the faults under Known issues | `make test` |
-| Admission, two-beat frames from four ports to one line | 0.909 frames a cycle decided (target 1), ports take each 64-frame round in at 2.10 frames a cycle | `make top-frames_admission_rate` |
-| Throughput, four ports of 512-element BF16 to 16-member groups | 400.1 Gb/s a port, no drops, ingress buffer peak 27 beats (3,456 bytes, target under 4 KB), no ingress stall cycle | `make top-throughput_bf16` |
-| Latency, four rounds completing together on four ports | 61 cycles worst, 59.5 mean (target 64) | `make top-latency_four_ports` |
-| Latency, one FP32 job on one port | 55 cycles worst (target 64) | `make top-fp32_single_port` |
-| Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact (325 rounds), no ingress stall cycle with or without the commits, every teardown finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
-| One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis | the flow on `syn/lane_alu/config.mk`, which `make synth-lane-alu` runs (the target itself has not been run) |
-| Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error | `make model` |
-| Proofs, each run on its own from its `.sby` file | job table commit atomicity (unbounded), tracker no double count, completion once and no slot leak (bounded, depth 16), bank forwarding equals sequential read-modify-write (bounded, depth 20), bank drain (unbounded); `make formal` as a whole has not been run since the last RTL changes | `make formal` runs the same files |
+| Unit tests | lanes 807,000 checks, ingress 6,934, tracker 567,024, accumulator 57,825, control 427,924, egress 1,407, none failed | `make test` |
+| Top-level tests, every unit checker bound | 23 of 37 pass; the other 14 are listed in `dv/known_failing.txt` with their reasons (see Known issues) | `make test` |
+| Ingress verdict and tracker | verdict 3 cycles after `tlast`, tracker 8 cycles from descriptor to work item | `make unit-ingress`, `make unit-tracker` |
+| Throughput, four ports of 512-element BF16 to 16-member groups | 400.1 Gb/s a port, no drops, ingress buffer peak 24 beats (3,072 bytes, target under 4 KB), no ingress stall cycle | `make top-throughput_bf16` |
+| Latency, four rounds completing together on four ports | 55 cycles worst, 53.5 mean (target 64) | `make top-latency_four_ports` |
+| Latency, one FP32 job on one port | 49 cycles worst (target 64) | `make top-fp32_single_port` |
+| Egress burst, 14 rounds with replays and NACKs on one port | 117 cycles worst, not counting other frames' beats (target 64), 181 idle cycles while a frame waited | `make top-egress_burst` |
+| Admission, two-beat frames from four ports to one line | 0.912 frames a cycle decided (target 1), ports take each 64-frame round in at 2.10 frames a cycle | `make top-frames_admission_rate` |
+| Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, no ingress stall cycle with or without the commits, 39 teardowns each finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
+| Mutants | 30 rows: see the table printed by `make mutants`; one waived (M017) and one waived with a reason and no proof (M025), one proved equivalent with eqy (M006), one open (M012) | `make mutants` |
+| One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis (measured before this release's changes) | the flow on `syn/lane_alu/config.mk`, which `make synth-lane-alu` runs |
+| Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error (measured before this release's changes) | `make model` |
+| Proofs, each run on its own from its `.sby` file | job table commit atomicity (unbounded, passes on this release), bank drain (unbounded, passes); bank forwarding equals sequential read-modify-write (bounded, depth 20) and the tracker proofs (bounded, depth 16) reached depths 19 and 14 without a counterexample before they were stopped; `make formal` as a whole has not been run | `make formal` runs the same files |
 
-`make synth` (the full-size design) and `make pnr` have not been run yet.
+`make synth` has not finished on the full-size design, so the block's clock is
+not known (see Known issues). `make pnr` has not been run.
 
 ## Known issues
 
-- Result latency still misses 64 cycles when more than two rounds complete
-  close together on one result port, because each port has two direct build
-  contexts and a third round is read back from its copy (121 to 406 cycles
-  measured). The four tests in `dv/known_failing.txt` fail on this check alone.
-  The ingress verdict (8 cycles against 3 budgeted) and the tracker (10 against
-  8) also run over their share of the latency budget.
+- Full-size synthesis has not finished. A flat run on the design before the
+  pipelined scheduler and result path spent about 25 minutes of CPU in the
+  slang front end and then more than 30 minutes in Yosys's resource sharing
+  pass before it was stopped, and a hierarchical run was still in its coarse
+  passes after 90 minutes. `syn/config.mk` now leaves resource sharing out.
+  No timing figure exists for any unit but the lane ALU, and no failing path
+  has been found or fixed. `make synth` times the netlist with OpenSTA
+  (`syn/sta.tcl`) once it finishes.
+- The result path misses the egress rules of the specification in several
+  tests: a port stays idle while a frame whose trigger is 64 or more cycles old
+  waits (1,479 such idle cycles in `top-lossy_replay`, where replays wait),
+  and results of bursts on one port reach 66 to 117 cycles
+  (`top-inner_parent_lost`, `top-sequence_wrap`, `top-egress_burst`,
+  `top-frames_admission_rate`). The egress scheduler offers one result or replay
+  every five cycles and one NACK every two, which leaves the port idle behind
+  short frames. Every failing figure is in `dv/known_failing.txt`.
+- `top-lossy_replay` passed the egress idle-cycle rule before the pipelined
+  result path and fails it now. `top-stats_reply_pool` passed before the
+  pipelined result path and fails now, because a port takes more reply
+  descriptors out of the pool than the eight frames that the specification
+  states.
+- A teardown's purge reaches only the scheduler's lists, so a frame already
+  taken into the result pipeline is still sent after `TEARDOWN_DONE`, and under
+  backpressure it can be counted in `RESULTS` of a job created again with the
+  same tag.
+- Exact mode sets `SAT` where nothing saturates when a 32-bit line holds fewer
+  elements than lanes: the second beat of an FP32 line whose frame ends after
+  its first beat is read from outside the frame and converted, and `FIX32` lanes
+  past the element count can overflow in the adders. The input converter zeroes
+  lanes past a count it is given, but the issue scheduler does not yet pass the
+  element count of each issued line (`top-soak_2`, `top-soak_3`,
+  `top-arith_exact_scales`, `top-arith_exact_root`). The payloads are bit-exact.
+- Timeout events are reported for slots that a job released in a quota shrink
+  and another job reused (`top-reconfig_quota`).
 - Two-beat frames that all hit one accumulator line from four ports are decided
-  at 0.909 frames a cycle against one a cycle. The ports buffer a whole round of
-  64 such frames, so its last frame waits for the decisions ahead of it and the
-  result comes 123 cycles after its `tlast`.
-- Results of isolated rounds take 65 to 69 cycles when the next job's frames
-  arrive while the round completes (`top-arith_types`, `top-arith_exact_scales`).
-- Exact mode sets `SAT` where nothing saturates: on every round of a root fed
-  `FIX32` partials, and on an FP32 round at `SCALE` -20 whose elements all
-  convert inside the 26-bit range. The payloads are bit-exact.
-- The two build contexts a port change the architecture and have not been
-  through a design review yet. They double each port's output converter and
-  checksum tree, and the egress unit testbench does not yet run two direct
-  builds on one port at once (only the top-level tests do).
-- Six mutants survive their unit tests with no killing test or equivalence
-  proof yet (status `open` in `dv/mutants/mutants.tsv`), and one is waived. Of
-  the 30, 22 are killed and one is proved equivalent with eqy (`make mutants`).
-- A parent's result frame overwrites an inner node's copy without its `ERROR`
-  and `SAT` flags, because the work item does not carry frame flags.
-- The accumulator's issue scheduler decides over its 24-entry group table in one
-  cycle and has not been timed. It is unlikely to meet 575 MHz as written. No
-  unit other than the lane ALU has been synthesized.
-- Lint at `PORTS = 2` gives width warnings in the accumulator, so the reduced
-  layout build does not lint yet.
-- `make synth`, `make pnr` and the gate-level run from unknown values have not
-  been run.
-- `make ci` does not yet run `make formal` or a coverage target. The tracker and
-  accumulator forwarding proofs take several minutes each, and no coverage
-  measurement exists yet.
+  at 0.912 frames a cycle against one a cycle.
+- The reference model counts a frame in `FRAMES` at its `tlast`, while the block
+  counts it a few cycles later at its decision, so a counter read just after a
+  frame can differ from the model. The tests read counters after traffic
+  settles. The model also resends a partial for a parent's NACK that arrives
+  before result-ready, where the specification only stores the parent epoch, and
+  it does not model the discard of a waiting partial after an overwrite.
+- The ingress checker forgets its last descriptor after 1,024 idle cycles,
+  because it compares 12-bit cycle stamps.
+- `bbk_result_port` is about 970 lines and `bbk_slot_tracker` about 690, past
+  the 600-line guide for modules. The counter unit keeps 13 of its 14 banks in
+  flops (about 20,000 bits), because the RAM wrapper maps only arrays over
+  4,096 bits to macros.
+- Mutant M012 survives the egress unit test, and M025 is waived on an argument
+  that no eqy proof has checked yet.
+- `make ci` does not yet run `make formal` or a coverage target, and no coverage
+  measurement exists. The tracker and bank forwarding proofs were not run to
+  their full depth after this release's changes.
+- Lint at `PORTS = 2` has not been rerun, so the reduced layout build may still
+  give width warnings in the accumulator. `make pnr` and the gate-level run from
+  unknown values have not been run.
 - The message model leaves out slot ranges above one, quota changes, teardown,
   sequence wrap and several jobs on one slot.
