@@ -1030,7 +1030,17 @@ module tb_accumulator #(
         break;
       end
     end
-    for (int p = 0; p < PORTS; p++) while (builder_busy[p] || build_q[p].size()) @(posedge clk);
+    for (int p = 0; p < PORTS; p++) begin
+      while (builder_busy[p] || build_q[p].size()) begin
+        @(posedge clk);
+        if (cyc - start > 20 * WATCHDOG) begin
+          $display("FAIL: %s: builder %0d never finished its round", phase, p);
+          failed++;
+          $display("%0d passed, %0d failed", passed, failed);
+          $fatal(1);
+        end
+      end
+    end
     wait_cycles(40);
   endtask
 
