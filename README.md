@@ -82,7 +82,7 @@ Each figure names the make target that measured it. Figures were taken on an
 | Egress burst, 14 rounds with replays and NACKs on one port | 117 cycles worst, not counting other frames' beats (target 64), 181 idle cycles while a frame waited | `make top-egress_burst` |
 | Admission, two-beat frames from four ports to one line | 0.912 frames a cycle decided (target 1), ports take each 64-frame round in at 2.10 frames a cycle | `make top-frames_admission_rate` |
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, no ingress stall cycle with or without the commits, 39 teardowns each finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
-| Mutants | 30 rows: see the table printed by `make mutants`; one waived (M017) and one waived with a reason and no proof (M025), one proved equivalent with eqy (M006), one open (M012) | `make mutants` |
+| Mutants | 30 deliberate one-line bugs: 24 killed (M032 after the accumulator testbench's builder wait was bounded by its cycle watchdog), 1 proved equivalent with eqy (M006), 2 waived with reasons (M017, M025), 4 open (M012, M034, M036, M038) | `make mutants` |
 | One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis (measured before this release's changes) | the flow on `syn/lane_alu/config.mk`, which `make synth-lane-alu` runs |
 | Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error (measured before this release's changes) | `make model` |
 | Proofs, each run on its own from its `.sby` file | job table commit atomicity (unbounded, passes on this release), bank drain (unbounded, passes); bank forwarding equals sequential read-modify-write (bounded, depth 20) and the tracker proofs (bounded, depth 16) reached depths 19 and 14 without a counterexample before they were stopped; `make formal` as a whole has not been run | `make formal` runs the same files |
@@ -92,14 +92,20 @@ not known (see Known issues). `make pnr` has not been run.
 
 ## Known issues
 
-- Full-size synthesis has not finished. A flat run on the design before the
-  pipelined scheduler and result path spent about 25 minutes of CPU in the
-  slang front end and then more than 30 minutes in Yosys's resource sharing
-  pass before it was stopped, and a hierarchical run was still in its coarse
-  passes after 90 minutes. `syn/config.mk` now leaves resource sharing out.
-  No timing figure exists for any unit but the lane ALU, and no failing path
-  has been found or fixed. `make synth` times the netlist with OpenSTA
-  (`syn/sta.tcl`) once it finishes.
+- Full-size synthesis has not finished, so no timing figure exists for any
+  unit but the lane ALU and no failing path has been found or fixed. Both runs
+  were of the design before the pipelined scheduler and result path. A flat run
+  spent about 25 minutes of CPU in the slang front end and then over 30 minutes
+  in Yosys's resource sharing pass before it was stopped, and `syn/config.mk`
+  now leaves resource sharing out. A hierarchical run finished its coarse
+  passes after 1 hour 54 minutes in Yosys (2.2 GB peak) and then failed the
+  flow's memory check, because arrays of over 4,096 bits are inferred outside
+  the RAM wrapper: the pre-add tree's delay lines in `bbk_acc_tree` (four
+  16 x 2,048 and two 1 x 10,240), `bbk_fifo` instances (the ingress descriptor
+  queues, 32 x 352, and four 4 x 1,185) and the old counter array of `bbk_csr`
+  (512 x 32, now in RAM banks). These must be written as registers or moved
+  behind `bbk_ram_1r1w` before `make synth` can pass. `make synth` times the
+  netlist with OpenSTA (`syn/sta.tcl`) once synthesis finishes.
 - The result path misses the egress rules of the specification in several
   tests: a port stays idle while a frame whose trigger is 64 or more cycles old
   waits (1,479 such idle cycles in `top-lossy_replay`, where replays wait),
@@ -140,8 +146,9 @@ not known (see Known issues). `make pnr` has not been run.
   the 600-line guide for modules. The counter unit keeps 13 of its 14 banks in
   flops (about 20,000 bits), because the RAM wrapper maps only arrays over
   4,096 bits to macros.
-- Mutant M012 survives the egress unit test, and M025 is waived on an argument
-  that no eqy proof has checked yet.
+- Mutants M012, M036 and M038 survive the egress unit test and M034 the
+  control unit test, with no killing test or proof yet, and M025 is waived on
+  an argument that no eqy proof has checked.
 - `make ci` does not yet run `make formal` or a coverage target, and no coverage
   measurement exists. The tracker and bank forwarding proofs were not run to
   their full depth after this release's changes.
