@@ -82,7 +82,7 @@ Each figure names the make target that measured it. Figures were taken on an
 | Egress burst, 14 rounds with replays and NACKs on one port | 117 cycles worst, not counting other frames' beats (target 64), 181 idle cycles while a frame waited | `make top-egress_burst` |
 | Admission, two-beat frames from four ports to one line | 0.912 frames a cycle decided (target 1), ports take each 64-frame round in at 2.10 frames a cycle | `make top-frames_admission_rate` |
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, no ingress stall cycle with or without the commits, 39 teardowns each finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
-| Mutants | 30 deliberate one-line bugs: 24 killed (M032 after the accumulator testbench's builder wait was bounded by its cycle watchdog), 1 proved equivalent with eqy (M006), 2 waived with reasons (M017, M025), 4 open (M012, M034, M036, M038) | `make mutants` |
+| Mutants | 30 deliberate one-line bugs: 23 killed (M032 after the accumulator testbench's builder wait was bounded by its cycle watchdog), 1 proved equivalent with eqy (M006), 2 waived with reasons (M017, M025), 4 open (M012, M034, M036, M038) | `make mutants` |
 | One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis (measured before this release's changes) | the flow on `syn/lane_alu/config.mk`, which `make synth-lane-alu` runs |
 | Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error (measured before this release's changes) | `make model` |
 | Proofs, each run on its own from its `.sby` file | job table commit atomicity (unbounded, passes on this release), bank drain (unbounded, passes); bank forwarding equals sequential read-modify-write (bounded, depth 20) and the tracker proofs (bounded, depth 16) reached depths 19 and 14 without a counterexample before they were stopped; `make formal` as a whole has not been run | `make formal` runs the same files |
