@@ -115,7 +115,11 @@ not known (see Known issues). `make pnr` has not been run.
   every five cycles and one NACK every two, which leaves the port idle behind
   short frames. Every failing figure is in `dv/known_failing.txt`.
 - `top-lossy_replay` passed the egress idle-cycle rule before the pipelined
-  result path and fails it now. `top-stats_reply_pool` passed before the
+  result path and fails it now. The frames that wait there include replays
+  that the model marks optional (the held round was freed soon after the
+  request), and the idle-cycle check counts optional frames that are sent like
+  required ones, so part of the failure may lie in the check rather than in the
+  design; this has not been analysed. `top-stats_reply_pool` passed before the
   pipelined result path and fails now, because a port takes more reply
   descriptors out of the pool than the eight frames that the specification
   states.
