@@ -180,19 +180,16 @@ module bbk_acc_tree #(
   end
 
   // FIRST-LEVEL RESULTS DELAYED PAST THE SECOND LEVEL
-  reg [LINE_W-1:0] a_delay_reg[0:ALU_LATENCY-1];
-  reg [LINE_W-1:0] b_delay_reg[0:ALU_LATENCY-1];
+  // Each delay line is one packed vector, stage 0 in the low line, so that it
+  // stays in flops rather than being inferred as a memory.
+  reg [LINE_W*ALU_LATENCY-1:0] a_delay_reg;
+  reg [LINE_W*ALU_LATENCY-1:0] b_delay_reg;
   reg [ALU_LATENCY-1:0] a_delay_sat_reg;
   reg [ALU_LATENCY-1:0] b_delay_sat_reg;
 
-  always @(posedge clk) begin : result_delay
-    integer stage;
-    a_delay_reg[0] <= a_result;
-    b_delay_reg[0] <= b_result;
-    for (stage = 1; stage < ALU_LATENCY; stage = stage + 1) begin
-      a_delay_reg[stage] <= a_delay_reg[stage-1];
-      b_delay_reg[stage] <= b_delay_reg[stage-1];
-    end
+  always @(posedge clk) begin
+    a_delay_reg <= {a_delay_reg[LINE_W*(ALU_LATENCY-1)-1:0], a_result};
+    b_delay_reg <= {b_delay_reg[LINE_W*(ALU_LATENCY-1)-1:0], b_result};
     a_delay_sat_reg <= {a_delay_sat_reg[ALU_LATENCY-2:0], a_level_sat};
     b_delay_sat_reg <= {b_delay_sat_reg[ALU_LATENCY-2:0], b_level_sat};
   end
@@ -201,24 +198,20 @@ module bbk_acc_tree #(
   genvar port;
   generate
     for (port = 0; port < PORTS; port = port + 1) begin : g_pass
-      reg [LINE_W-1:0] line_reg[0:PASS_DELAY];
+      reg [LINE_W*(PASS_DELAY+1)-1:0] line_reg;
       reg [PASS_DELAY:0] sat_reg;
-      integer depth;
       always @(posedge clk) begin
-        line_reg[0] <= in_line[LINE_W*port+:LINE_W];
-        for (depth = 1; depth <= PASS_DELAY; depth = depth + 1) begin
-          line_reg[depth] <= line_reg[depth-1];
-        end
-        sat_reg <= {sat_reg[PASS_DELAY-1:0], in_sat[port]};
+        line_reg <= {line_reg[LINE_W*PASS_DELAY-1:0], in_line[LINE_W*port+:LINE_W]};
+        sat_reg  <= {sat_reg[PASS_DELAY-1:0], in_sat[port]};
       end
-      assign out_line[LINE_W*port+:LINE_W] = line_reg[PASS_DELAY];
+      assign out_line[LINE_W*port+:LINE_W] = line_reg[LINE_W*PASS_DELAY+:LINE_W];
       assign out_sat[port] = sat_reg[PASS_DELAY];
     end
   endgenerate
 
   // OUTPUTS
-  assign out_line[LINE_W*PORTS+:LINE_W] = a_delay_reg[ALU_LATENCY-1];
-  assign out_line[LINE_W*(PORTS+1)+:LINE_W] = b_delay_reg[ALU_LATENCY-1];
+  assign out_line[LINE_W*PORTS+:LINE_W] = a_delay_reg[LINE_W*(ALU_LATENCY-1)+:LINE_W];
+  assign out_line[LINE_W*(PORTS+1)+:LINE_W] = b_delay_reg[LINE_W*(ALU_LATENCY-1)+:LINE_W];
   assign out_line[LINE_W*(PORTS+2)+:LINE_W] = c_result;
   assign out_sat[PORTS] = a_delay_sat_reg[ALU_LATENCY-1];
   assign out_sat[PORTS+1] = b_delay_sat_reg[ALU_LATENCY-1];

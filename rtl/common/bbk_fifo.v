@@ -1,4 +1,6 @@
-// Synchronous first-in first-out queue in flops.
+// Synchronous first-in first-out queue in flops. The storage is one packed
+// vector, entry 0 in the low word, so that synthesis keeps it in flops rather
+// than inferring a memory.
 module bbk_fifo #(
     parameter WIDTH   = 32,
     parameter DEPTH   = 4,
@@ -19,7 +21,7 @@ module bbk_fifo #(
   localparam [PTR_W-1:0] LAST = DEPTH[PTR_W-1:0] - 1'b1;
   localparam [COUNT_W-1:0] FULL = DEPTH[COUNT_W-1:0];
 
-  reg [WIDTH-1:0] store_reg[0:DEPTH-1];
+  reg [WIDTH*DEPTH-1:0] store_reg;
   reg [PTR_W-1:0] head_reg;
   reg [PTR_W-1:0] tail_reg;
   reg [COUNT_W-1:0] count_reg;
@@ -29,15 +31,20 @@ module bbk_fifo #(
 
   assign s_ready = (count_reg != FULL);
   assign m_valid = (count_reg != {COUNT_W{1'b0}});
-  assign m_data  = store_reg[head_reg];
+  assign m_data  = store_reg[head_reg*WIDTH+:WIDTH];
   assign count   = count_reg;
 
   // STORAGE
-  always @(posedge clk) begin
-    if (push) begin
-      store_reg[tail_reg] <= s_data;
+  genvar entry;
+  generate
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
+      always @(posedge clk) begin
+        if (push && (tail_reg == entry[PTR_W-1:0])) begin
+          store_reg[WIDTH*entry+:WIDTH] <= s_data;
+        end
+      end
     end
-  end
+  endgenerate
 
   // POINTERS
   always @(posedge clk) begin
