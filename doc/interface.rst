@@ -407,7 +407,9 @@ Notes on the table:
 - Result and NACK frames are mapped to a slot with the job's current base and
   range, because their epoch is the parent's.
 - An overwrite (row 2) takes the frame's ``ERROR`` and ``SAT`` flags, together
-  with any saturation of its own conversion, as the round's flags.
+  with any saturation of its own conversion, as the round's flags. The round
+  leaves partial-sent, so its partial or a resend-up that still waits to be built
+  fails the build-start check (see Egress frames) and is discarded.
 - The decision for a frame uses the job table entry as it was at one instant
   while the frame was decided. A commit of the same job in the same cycle is
   either wholly seen or wholly not seen, and which one is free.
@@ -439,6 +441,12 @@ Admission order
 Frames are decided in the order in which their ``tlast`` beats were accepted.
 Frames whose ``tlast`` was accepted in the same cycle are decided in ascending
 port order.
+
+A frame is checked and decided at most 64 cycles after its ``tlast`` was
+accepted, or one cycle after the frame decided before it, whichever is later.
+The port's drop counter of a dropped frame, and the job counter that a decision
+increments, count the frame when it is decided, not when its ``tlast`` is
+accepted. A counter read accepted in between may or may not include it.
 
 Groups
 ~~~~~~
@@ -563,7 +571,7 @@ NACK         rows 3 and 7                the requester                    ``NACK
 
 A result, partial, replay or resend-up carries the job tag, epoch and sequence of
 the round (for a partial and a resend-up, the parent's tag and the job's parent
-epoch), the job's output type (``FIX32`` for a partial in exact mode), the job's
+epoch as it stands when the frame starts to be built), the job's output type (``FIX32`` for a partial in exact mode), the job's
 operation, the job's element count, and the round's ``ERROR`` and ``SAT`` flags.
 A NACK carries the request's tag, type, operation and sequence, and the job's
 current epoch for ``STALE_EPOCH`` or the request's epoch otherwise. Replies and

@@ -46,6 +46,11 @@ TIMEOUT_QUEUE = 16
 REPLY_RACE = 512
 TIMEOUT_SLACK = 2 * 1024
 
+# A frame is checked and decided, and its counter incremented, at most this many
+# cycles after its tlast, or one cycle after the frame decided ahead of it. A
+# counter read earlier may or may not include the frame.
+DECIDE_CYCLES = 64
+
 # Replies wait in a pool of 32 descriptors. A descriptor leaves the pool when its
 # frame starts to be built, and a port has at most eight frames started and not
 # wholly sent or discarded.
@@ -350,15 +355,37 @@ class Model:
         self.ecc_problems = []
         self.slot_touched = {}
         self.irq_history = [(0, 0)]
+        self.problems = []
+        self.deciding = None
+        self.decide_due = 0
+        self.deferred = []
+        self.drops_low = [[0] * 11 for _ in range(self.ports)]
 
     # COUNTERS
 
     def count(self, job, kind, low=1, high=None):
         if job >= self.jobs:
             return
-        cell = self.counters[job][rm.COUNTER_KINDS.index(kind)]
-        cell[0] += low
+        index = rm.COUNTER_KINDS.index(kind)
+        cell = self.counters[job][index]
         cell[1] += low if high is None else high
+        if self.deciding is not None and low:
+            # the decision's count is certain only once its decision is
+            self.deferred.append((self.deciding, job, index, low))
+        else:
+            cell[0] += low
+
+    def _settle_counts(self, cycle):
+        """Counts of decisions that have surely been made by this cycle join the low bounds."""
+        waiting = []
+        for due, job, index, low in self.deferred:
+            if due > cycle:
+                waiting.append((due, job, index, low))
+            elif job is None:
+                self.drops_low[index[0]][index[1]] += low
+            else:
+                self.counters[job][index][0] += low
+        self.deferred = waiting
 
     # REGISTERS
 
@@ -383,8 +410,8 @@ class Model:
             port = (addr - rm.DROP_BASE) // rm.DROP_PORT_STRIDE
             field = (addr - rm.DROP_BASE) % rm.DROP_PORT_STRIDE
             if 4 <= field <= 40:
-                value = self.drops[port][field // 4] & 0xFFFFFFFF
-                return value, value, 0
+                low = self.drops_low[port][field // 4] & 0xFFFFFFFF
+                return low, self.drops[port][field // 4] & 0xFFFFFFFF, 0
             if field == rm.PAYLOAD_PEAK:
                 low, high = self.peak[port]
                 return low, high, 0
@@ -531,6 +558,7 @@ class Model:
 
     def advance(self, cycle):
         """Close every teardown whose bound has passed and report rounds past their timeout."""
+        self._settle_counts(cycle)
         for slot, state in self._aging(cycle)[0]:
             state["acc"]["reported"] = True
             self.count(state["job"], "TIMEOUTS")
@@ -615,7 +643,9 @@ class Model:
                 return rm.RES_OVERLAP
             row.update(state=JOB_LIVE, entry=entry, prev=(entry["base"], entry["range"]))
             for kind in range(len(rm.COUNTER_KINDS)):
-                self.counters[job][kind] = [0, 0]
+                late = sum(low for _, other, index, low in self.deferred if other == job and index == kind)
+                self.counters[job][kind] = [0, late]
+            self.deferred = [item for item in self.deferred if item[1] != job]
             return rm.RES_OK
         # modify
         if row["state"] != JOB_LIVE:
@@ -657,15 +687,21 @@ class Model:
         reason, fields, data = check_frame(beats, self.regs["CTRL"] & 1, self.regs["UDP_PORT"] & 0xFFFF)
         self.port_beats[port] += len(beats)
         self.peak[port][1] = max(self.peak[port][1], self.port_beats[port])
+        self.decide_due = max(cycle + DECIDE_CYCLES, self.decide_due + 1)
         if reason:
             self.drops[port][reason] += 1
+            self.deferred.append((self.decide_due, None, (port, reason), 1))
             return ("drop", reason)
         if fields["payload"]:
             self.peak[port][0] = max(self.peak[port][0], 1)
         fields["port"] = port
         fields["tuser"] = tuser & 0xFF
         fields["cycle"] = cycle
-        decision = self._decide_frame(cycle, fields)
+        self.deciding = self.decide_due
+        try:
+            decision = self._decide_frame(cycle, fields)
+        finally:
+            self.deciding = None
         if decision[0] == "row" and decision[1] in (1, 2, 5, 10, 12) and fields["job"] < self.jobs \
                 and self.table[fields["job"]]["state"] == JOB_LIVE:
             entry = self.table[fields["job"]]["entry"]
@@ -691,10 +727,7 @@ class Model:
                 state = self.slot[self._slot_of(row, {"epoch": entry["epoch"], "seq": fields["seq"]})]
                 if state is not None and state["job"] == job and state["held"] is not None \
                         and state["held"]["seq"] == fields["seq"] and state["held"]["state"] == HELD_PARTIAL_SENT:
-                    entry["parent_epoch"] = fields["epoch"]
-                    self.count(job, "REPLAYS")
-                    read_error = self._read_held(state, entry, cycle, False)
-                    self._send_partial(state, entry, cycle, kind="resend-up", read_error=read_error)
+                    self._parent_nack(state, entry, fields, cycle)
                     return ("row", 1)
             self.count(job, "DROPS")
             return ("row", 1)
@@ -707,7 +740,11 @@ class Model:
                 if state is not None and state["job"] == job and state["held"] is not None \
                         and state["held"]["seq"] == fields["seq"] \
                         and state["held"]["state"] == HELD_PARTIAL_SENT \
-                        and fields["count"] == entry["count"]:
+                        and fields["count"] == entry["count"] and cycle > state["held"]["ready"]:
+                    if cycle <= state["held"]["ready"] + READY_WINDOW:
+                        self.problems.append(f"cycle {cycle}: a parent result for job {job} sequence "
+                                             f"{fields['seq']} meets a round that may not be result-ready, "
+                                             "so whether it is taken is not predictable")
                     self._overwrite(state, entry, fields, cycle)
                     self.count(job, "FRAMES")
                     return ("row", 2)
@@ -844,7 +881,7 @@ class Model:
         acc["open"] = False
         self._free_held(state, cycle)
         state["held"] = {"epoch": acc["epoch"], "seq": acc["seq"], "values": value,
-                         "sat": acc["sat"] | sat, "error": acc.get("error", 0), "ready": cycle,
+                         "sat": acc["sat"] | sat, "error": acc.get("error", 0), "ready": cycle, "completed": cycle,
                          "state": HELD_PARTIAL_SENT if entry["inner"] else HELD_DONE}
         state["held_label"] = state["acc_label"]
         if entry["inner"]:
@@ -853,10 +890,45 @@ class Model:
             self._send_result(state, entry, cycle)
         self._count_result(state["job"])
 
+    def _parent_nack(self, state, entry, fields, cycle):
+        """Row 1 on a partial-sent round. The parent epoch is stored in every case. A round that
+        is result-ready has its partial resent up, and one that is not only counts a drop, because
+        its partial is still to be sent and will carry the new epoch."""
+        held = state["held"]
+        entry["parent_epoch"] = fields["epoch"]
+        if cycle - held["completed"] <= REPLY_RACE:
+            self._retag_partials(state, entry, cycle, certain=cycle <= held["ready"])
+        if cycle <= held["ready"]:
+            self.count(state["job"], "DROPS")
+            return
+        window = cycle <= held["ready"] + READY_WINDOW
+        if window:
+            self.count(state["job"], "DROPS", 0, 1)
+            self.count(state["job"], "REPLAYS", 0, 1)
+            self.notes.append(f"cycle {cycle}: parent NACK meets a round completed at {held['ready']}, "
+                              "resend-up optional")
+        else:
+            self.count(state["job"], "REPLAYS")
+        read_error = self._read_held(state, entry, cycle, window)
+        self._send_partial(state, entry, cycle, kind="resend-up", read_error=read_error)
+        self.egress[-1]["optional"] = window
+        held.setdefault("replies", []).append((cycle, self.egress[-1]))
+
+    def _retag_partials(self, state, entry, cycle, certain):
+        """The round's partial, still waiting, is built with the parent epoch just stored. When
+        the partial may already have been built, either epoch is accepted."""
+        for item in held_partials(self.egress, state, cycle):
+            renewed = with_epoch(item["bytes"], entry["parent_epoch"])
+            if certain:
+                item["bytes"] = renewed
+            else:
+                item.setdefault("alternates", []).append(renewed)
+
     def _overwrite(self, state, entry, fields, cycle):
         values, sat = self._elements(entry, fields)
         held = state["held"]
         self._drop_resend_ups(state, cycle)
+        self._drop_partial(state, cycle)
         held["values"] = values
         held["sat"] = sat | (1 if fields["flags"] & fr.FLAG_SAT else 0)
         held["error"] = 1 if fields["flags"] & fr.FLAG_ERROR else 0
@@ -1021,6 +1093,7 @@ class Model:
         frame = self._template_frame(entry, entry["par_mac"], entry["par_ip"], entry["par_udp"],
                                      header + self._payload(entry, held, out_type))
         self._emit(kind, entry["out_port"], entry["parent_port"], frame, trigger=cycle)
+        self.egress[-1]["slot"] = state["slot"]
 
     def _replay(self, state, entry, fields, optional):
         held = state["held"]
@@ -1048,6 +1121,16 @@ class Model:
                 self.notes.append(f"cycle {cycle}: parent result {cycle - requested} cycles after a resend-up "
                                   "request, the resend-up is optional")
 
+    def _drop_partial(self, state, cycle):
+        """The round's partial fails its build-start check if it still waits when the parent's
+        result overwrites the round, so a partial whose trigger is recent becomes optional."""
+        for item in held_partials(self.egress, state, cycle):
+            if cycle - item["trigger"] <= REPLY_RACE and not item["optional"]:
+                item["optional"] = True
+                self.count(state["job"], "DISCARDS", 0, 1)
+                self.notes.append(f"cycle {cycle}: parent result {cycle - item['trigger']} cycles after the "
+                                  "partial was due, the partial is optional")
+
     def _free_held(self, state, cycle):
         """The held round leaves the slot. Replies to it that may still wait become optional."""
         held = state.get("held")
@@ -1065,6 +1148,29 @@ class Model:
         header = fr.agg_header(fr.FLAG_NACK, fields["job"], epoch, fields["rank"], fields["type"], fields["op"],
                                fields["seq"], 0, reason)
         self._emit("nack", fields["port"], fields["tuser"], self._reply_frame(fields, header), trigger=fields["cycle"])
+
+
+def held_partials(egress, state, cycle):
+    """The partial of a slot's held round, found by its completion cycle."""
+    held = state["held"]
+    return [item for item in egress if item["kind"] == "partial" and item["trigger"] == held["completed"]
+            and item.get("slot") == state["slot"]]
+
+
+def with_epoch(frame, epoch):
+    """The frame with another aggregation epoch and its UDP checksum recomputed."""
+    data = bytearray(frame)
+    ip, udp, agg, ipv6, _ = fr.header_offsets(data)
+    data[agg + 4:agg + 6] = epoch.to_bytes(2, "big")
+    data[udp + 6:udp + 8] = b"\x00\x00"
+    length = (data[udp + 4] << 8) | data[udp + 5]
+    if ipv6:
+        pseudo = data[ip + 8:ip + 40] + length.to_bytes(4, "big") + b"\x00\x00\x00\x11"
+    else:
+        pseudo = data[ip + 12:ip + 20] + b"\x00\x11" + length.to_bytes(2, "big")
+    checksum = 0xFFFF - fr.ones_sum(bytes(pseudo) + bytes(data[udp:udp + length]))
+    data[udp + 6:udp + 8] = (checksum or 0xFFFF).to_bytes(2, "big")
+    return bytes(data)
 
 
 # NORMALIZED COMPARISON

@@ -163,6 +163,7 @@ def test_drop_reasons():
 
 
 def counters(model, tag=3):
+    model._settle_counts(1 << 62)
     return {kind: tuple(model.counters[tag][i]) for i, kind in enumerate(rm.COUNTER_KINDS)}
 
 
@@ -318,9 +319,87 @@ def test_timeouts():
     assert model.read_range(event)[0] == 0 and counters(model)["TIMEOUTS"] == (1, 1)
 
 
+def test_counts_at_decision():
+    model = configured()
+    send(model, 100, 0, contribution(0, 0, [f32(1.0)] * 4))
+    send(model, 100, 1, contribution(5, 0, [f32(1.0)] * 4))
+    frames_counter = rm.job_counter(3, "FRAMES")
+    model.advance(101)
+    assert model.read_range(frames_counter)[:2] == (0, 1)
+    assert model.read_range(rm.job_counter(3, "DROPS"))[:2] == (0, 1)
+    # the second frame is decided at most one cycle after the first one's bound
+    model.advance(100 + bm.DECIDE_CYCLES)
+    assert model.read_range(frames_counter)[:2] == (1, 1)
+    assert model.read_range(rm.job_counter(3, "DROPS"))[:2] == (0, 1)
+    model.advance(101 + bm.DECIDE_CYCLES)
+    assert model.read_range(rm.job_counter(3, "DROPS"))[:2] == (1, 1)
+    model.write(300, rm.GLOBAL_REGS["CTRL"], 0, 0xF)
+    send(model, 400, 2, contribution(0, 1, [f32(1.0)] * 4))
+    model.advance(401)
+    assert model.read_range(rm.drop_counter(2, bm.DISABLED))[:2] == (0, 1)
+    model.advance(400 + bm.DECIDE_CYCLES)
+    assert model.read_range(rm.drop_counter(2, bm.DISABLED))[:2] == (1, 1)
+
+
+INNER = dict(JOB, inner=1, members=0b1, parent_tag=3, parent_rank=7, parent_port=0x21, parent_epoch=40,
+             par_mac=0x02AA00000002, par_ip=0x0A0000FE, par_udp=4791)
+
+
+def test_parent_nack_before_ready():
+    model = configured(INNER)
+    send(model, 10, 0, contribution(0, 0, [f32(1.0)] * 4))
+    # a NACK decided in the completion cycle finds the round not yet result-ready
+    assert send(model, 10, 1, contribution(7, 0, [], flags=fr.FLAG_NACK, epoch=41)) == ("row", 1)
+    kinds = [item["kind"] for item in model.egress]
+    assert kinds == ["partial"]
+    assert fr.parse_agg(model.egress[0]["bytes"])["epoch"] == 41
+    assert counters(model)["DROPS"] == (1, 1) and counters(model)["REPLAYS"] == (0, 0)
+    # inside the result-ready window the resend-up is optional and the partial may carry either epoch
+    model = configured(INNER)
+    send(model, 10, 0, contribution(0, 0, [f32(1.0)] * 4))
+    send(model, 30, 1, contribution(7, 0, [], flags=fr.FLAG_NACK, epoch=42))
+    partial, resend = model.egress
+    assert fr.parse_agg(partial["bytes"])["epoch"] == 40
+    assert [fr.parse_agg(frame)["epoch"] for frame in partial["alternates"]] == [42]
+    assert resend["kind"] == "resend-up" and resend["optional"] and fr.parse_agg(resend["bytes"])["epoch"] == 42
+    assert counters(model)["DROPS"] == (0, 1) and counters(model)["REPLAYS"] == (0, 1)
+
+
+def test_overwrite_discards_waiting_partial():
+    model = configured(INNER)
+    send(model, 10, 0, contribution(0, 0, [f32(1.0)] * 4))
+    assert send(model, 200, 1, contribution(0, 0, [f32(5.0)] * 4, flags=fr.FLAG_RESULT, epoch=40)) == ("row", 2)
+    partial = model.egress[0]
+    assert partial["kind"] == "partial" and partial["optional"]
+    assert counters(model)["DISCARDS"] == (0, 1)
+    # a parent result long after the partial finds it sent
+    model = configured(INNER)
+    send(model, 10, 0, contribution(0, 0, [f32(1.0)] * 4))
+    send(model, 10 + bm.REPLY_RACE + 1, 1, contribution(0, 0, [f32(5.0)] * 4, flags=fr.FLAG_RESULT, epoch=40))
+    assert not model.egress[0]["optional"] and counters(model)["DISCARDS"] == (0, 0)
+    # a parent result that may meet the round before result-ready is not predictable
+    model = configured(INNER)
+    send(model, 10, 0, contribution(0, 0, [f32(1.0)] * 4))
+    assert send(model, 10, 1, contribution(0, 0, [f32(5.0)] * 4, flags=fr.FLAG_RESULT, epoch=40)) == ("row", 2)
+    assert counters(model)["DROPS"] == (1, 1) and not model.problems
+    send(model, 40, 1, contribution(0, 0, [f32(5.0)] * 4, flags=fr.FLAG_RESULT, epoch=40))
+    assert model.problems
+
+
+def test_epoch_rewrite_checksum():
+    frame = contribution(0, 4, [f32(1.0)] * 5, ipv6=1, vlan=0x0123)
+    renewed = bm.with_epoch(frame, 77)
+    assert fr.parse_agg(renewed)["epoch"] == 77
+    assert bm.check_frame(fr.split_beats(renewed), 1, ENGINE["udp_port"])[0] == 0
+    frame = contribution(1, 4, [f32(2.0)] * 3)
+    assert bm.check_frame(fr.split_beats(bm.with_epoch(frame, 9)), 1, ENGINE["udp_port"])[0] == 0
+
+
 TESTS = [test_fp32_add, test_timeouts, test_min_max, test_widen_and_narrow, test_exact_conversion, test_group_shape,
          test_drop_reasons, test_sum_round_and_result_frame, test_nacks_and_epochs,
-         test_result_lost_after_epoch_change, test_exact_round, test_inner_node, test_commands]
+         test_result_lost_after_epoch_change, test_exact_round, test_inner_node, test_commands,
+         test_counts_at_decision, test_parent_nack_before_ready, test_overwrite_discards_waiting_partial,
+         test_epoch_rewrite_checksum]
 
 
 def main():

@@ -1196,25 +1196,12 @@ def compare_egress(model, segment, checks, label, complete, latency_bound):
     Returns (extra frames, missing frames, latencies). A latency leaves out the
     cycles in which the port carried beats of other frames.
     """
-    expected = {}
-    optional = {}
-    for item in model.egress:
-        key = bm.compare_key(item["port"], item["tuser"], item["bytes"])
-        (optional if item["optional"] else expected).setdefault(key, []).append(item)
-    matched = []
-    extra = 0
-    for seen in segment["egress"]:
-        key = bm.compare_key(seen["port"], seen["tuser"], seen["bytes"])
-        if expected.get(key):
-            matched.append((seen, expected[key].pop(0)))
-            checks.check(True, "")
-        elif optional.get(key):
-            matched.append((seen, optional[key].pop(0)))
-        else:
-            extra += 1
-            checks.check(False, f"{label}: unexpected egress frame on port {seen['port']} tuser 0x{seen['tuser']:08x} "
-                         f"({bm.describe(seen['bytes'])}), closest expected: {closest(model, seen)}")
-    missing = [item for items in expected.values() for item in items]
+    matched, unmatched, missing = pair_egress(model, segment)
+    extra = len(unmatched)
+    checks.passed += sum(1 for _, item in matched if not item["optional"])
+    for seen in unmatched:
+        checks.check(False, f"{label}: unexpected egress frame on port {seen['port']} tuser 0x{seen['tuser']:08x} "
+                     f"({bm.describe(seen['bytes'])}), closest expected: {closest(model, seen)}")
     if complete:
         for item in missing:
             checks.check(False, f"{label}: missing {item['kind']} on port {item['port']} tuser 0x{item['tuser']:08x} "
@@ -1250,6 +1237,51 @@ def compare_egress(model, segment, checks, label, complete, latency_bound):
     else:
         print(f"{label}: egress backpressure on, latency and idle-cycle rules not applied")
     return extra, missing, latencies
+
+
+def pair_egress(model, segment):
+    """Pair each seen frame with a predicted one of the same content.
+
+    Frames of one content (a requester's replays of one round, say) cannot be
+    told apart, so each seen frame is paired with a prediction whose trigger
+    came before its first beat: the oldest required one, else the newest
+    optional one. This is the pairing that leaves the fewest old frames
+    waiting, so an idle cycle that the timing rules then find is one in which
+    a frame certainly waited. A prediction may list alternate contents, of
+    which the frame may carry any one.
+
+    Returns (pairs of seen frame and prediction, unmatched seen frames,
+    required predictions never seen).
+    """
+    candidates = {}
+    for item in model.egress:
+        for frame in [item["bytes"]] + item.get("alternates", []):
+            key = bm.compare_key(item["port"], item["tuser"], frame)
+            if item not in candidates.setdefault(key, []):
+                candidates[key].append(item)
+    taken = set()
+    matched = []
+    unmatched = []
+    for seen in sorted(segment["egress"], key=lambda frame: frame["first"]):
+        key = bm.compare_key(seen["port"], seen["tuser"], seen["bytes"])
+        free = [item for item in candidates.get(key, []) if id(item) not in taken]
+        before = [item for item in free if item["trigger"] is None or item["trigger"] < seen["first"]]
+        required = [item for item in before if not item["optional"]]
+        optional = [item for item in before if item["optional"]]
+        if required:
+            pick = min(required, key=lambda item: item["trigger"] or 0)
+        elif optional:
+            pick = max(optional, key=lambda item: item["trigger"] or 0)
+        elif free:
+            # a frame ahead of its trigger still pairs, and the timing rules see it as late
+            pick = min(free, key=lambda item: (item["optional"], item["trigger"] or 0))
+        else:
+            unmatched.append(seen)
+            continue
+        taken.add(id(pick))
+        matched.append((seen, pick))
+    missing = [item for item in model.egress if not item["optional"] and id(item) not in taken]
+    return matched, unmatched, missing
 
 
 class EgressTiming:
@@ -1412,6 +1444,8 @@ def simulate(binary, stim, seed, outdir, name, regs, plusargs, extra_plusargs, c
         models.append(model)
         for note in model.notes:
             print(f"{label}: model: {note}")
+        for problem in model.problems:
+            checks.check(False, f"{label}: outcome not predictable: {problem}")
         complete = not segment["cut"]
         latencies += compare_egress(model, segment, checks, label, complete, latency_bound)[2]
         seen_frames += [item["bytes"] for item in segment["egress"]]
