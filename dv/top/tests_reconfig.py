@@ -4,6 +4,7 @@ import bbk_model as bm
 import frames as fr
 import regmap as rm
 from run import ENGINE, fp32_job, random_fp32
+from tests_stats import check_irq_follows
 from tests_burst import parent_answer, typed_job, values
 
 NAMES = ["OK", "EXISTS", "NO_JOB", "OVERLAP", "CONFIG", "EPOCH", "PENDING", "BAD_CMD"]
@@ -237,7 +238,173 @@ def test_reconfig_commit_in_flight(stim):
     stim.post_checks.append(post)
 
 
+# ADMISSION REFUSED ON OVERLAP
+
+
+def test_reconfig_overlap(stim):
+    """CREATE and MODIFY commands whose ranges overlap a live job or a job's pending slots are
+    refused with OVERLAP, or with an earlier code when another check fails too, while job 3 runs
+    in the contested slots. A refused job stays free and its frames get NO_JOB."""
+    stim.configure_engine()
+    owner = fp32_job(None, 3, members=3, count=48, out_port=2, rng_range=8, base=100)
+    shrinking = fp32_job(None, 6, members=2, count=16, out_port=0, rng_range=8, base=200, timeout=0xFFFF)
+    stim.create(3, owner)
+    stim.create(6, shrinking)
+    stim.write("INT_STATUS", 0x3F)
+    stim.write("INT_ENABLE", rm.INT_CMD_DONE)
+    stim.start()
+    workers = [stim.worker(0, port=0), stim.worker(1, port=1, ipv6=1), stim.worker(2, port=3, vlan=0x0456)]
+    for worker in workers:
+        stim.groups.append((owner["group"], worker["id"]))
+    chunks(stim, 3, owner, workers, 1, range(24), 20, gap=60)
+
+    # (tag, command, entry, intended result code)
+    plan = [
+        (4, rm.CMD_CREATE, dict(owner, base=104, range=8), rm.RES_OVERLAP),
+        (4, rm.CMD_CREATE, dict(owner, base=96, range=5), rm.RES_OVERLAP),
+        (4, rm.CMD_CREATE, dict(owner, base=90, range=30), rm.RES_OVERLAP),
+        (4, rm.CMD_CREATE, dict(owner, base=107, range=1), rm.RES_OVERLAP),
+        (4, rm.CMD_CREATE, dict(owner, base=104, range=8, count=0), rm.RES_CONFIG),
+        (4, rm.CMD_CREATE, dict(owner, base=108, range=4, group=0x1F4), rm.RES_OK),
+        (4, rm.CMD_MODIFY, dict(owner, base=106, range=4, epoch=2, group=0x1F4), rm.RES_OVERLAP),
+        (4, rm.CMD_MODIFY, dict(owner, base=100, range=1, epoch=1, group=0x1F4), rm.RES_EPOCH),
+        (7, rm.CMD_CREATE, dict(owner, base=102, range=2, group=0x1F7), rm.RES_OVERLAP),
+        (4, rm.CMD_MODIFY, dict(owner, base=112, range=4, epoch=2, group=0x1F4), rm.RES_OK),
+        (6, rm.CMD_MODIFY, dict(shrinking, range=4, epoch=2), rm.RES_OK),
+        (5, rm.CMD_CREATE, dict(owner, base=204, range=2, group=0x1F5), rm.RES_OVERLAP),
+        (5, rm.CMD_CREATE, dict(owner, base=207, range=1, group=0x1F5), rm.RES_OVERLAP),
+        (6, rm.CMD_MODIFY, dict(shrinking, range=2, epoch=3), rm.RES_PENDING),
+        (5, rm.CMD_CREATE, dict(owner, base=208, range=2, group=0x1F5), rm.RES_OK),
+    ]
+    stim.delay(300)
+    for tag, opcode, entry, _ in plan:
+        for name, value in rm.shadow_values(entry).items():
+            stim.write(name, value)
+        stim.command(opcode, tag)
+        stim.read("INT_STATUS")
+        stim.write("INT_STATUS", rm.INT_CMD_DONE)
+        stim.read("JOB_LIVE_LO")
+    stim.drain()
+
+    # the refused job 7 is still free, so its frames get a NO_JOB NACK
+    stim.start()
+    probe = stim.worker(0, port=2)
+    data = fr.worker_frame(probe, ENGINE, 0, 7, 1, 0, 0, 0, [random_fp32(stim.random) for _ in range(48)])
+    stim.frame(probe, data, not_before=10, job=7, seq=0)
+    stim.drain()
+    stim.read(rm.job_counter(7, "NACKS"))
+    stim.final_reads()
+    stim.plusargs.update(watchdog=100000)
+
+    def reads(result, addr):
+        return [event[4] for segment in result["segments"] for event in segment["events"]
+                if event[2] == "read" and event[3] == addr]
+
+    def post(checks, result):
+        check_irq_follows(checks, result, "reconfig overlap")
+        codes = command_codes(result)[2:]
+        intended = [(opcode, tag, code) for tag, opcode, _, code in plan]
+        print("reconfig overlap: command results " + ", ".join(f"{opcode}/{job} {NAMES[code]}"
+                                                                 for opcode, job, code in codes))
+        checks.check(codes == intended, f"reconfig overlap: model decided {codes}, intended {intended}")
+        status = reads(result, rm.GLOBAL_REGS["CMD_STATUS"])[2:]
+        seen = [(data >> 16 & 0x3F, data & 0x7) for data in status]
+        checks.check(seen == [(tag, code) for tag, _, _, code in plan],
+                     f"reconfig overlap: CMD_STATUS read {seen}")
+        live = reads(result, rm.GLOBAL_REGS["JOB_LIVE_LO"])
+        checks.check(all(not value >> 4 & 1 for value in live[:5]) and live[5] >> 4 & 1
+                     and not any(value >> 7 & 1 for value in live),
+                     f"reconfig overlap: JOB_LIVE_LO read {[hex(value) for value in live]}")
+        checks.check(all(value >> 3 & 1 for value in live), "reconfig overlap: job 3 left the live set")
+        flags = [data & rm.INT_CMD_DONE for data in reads(result, rm.GLOBAL_REGS["INT_STATUS"])]
+        checks.check(len(flags) >= len(plan) and all(flags[:len(plan)]),
+                     "reconfig overlap: CMD_DONE not set after every command")
+        replies = reply_kinds(result)
+        checks.check(replies[("nack", fr.NACK_NO_JOB, 0, 1)] == 1,
+                     "reconfig overlap: no NO_JOB NACK for the refused job")
+        nacks = reads(result, rm.job_counter(7, "NACKS"))
+        checks.check(nacks[:1] == [1], f"reconfig overlap: NACKS of job 7 read {nacks}")
+        results = sum(1 for model in result["models"] for item in model.egress
+                      if item["kind"] == "result" and fr.parse_agg(item["bytes"])["job"] == 3)
+        checks.check(results == 24, f"reconfig overlap: job 3 completed {results} of 24 rounds in the model")
+
+    stim.post_checks.append(post)
+
+
+# PARENT EPOCH CHANGE
+
+
+def test_inner_parent_nack(stim):
+    """The parent switch answers some partials of inner-node job 6 with a STALE_EPOCH NACK. The
+    engine stores the NACK's epoch, sends the partial up again with it, and carries it in later
+    partials. NACKs for a sequence that the slot does not hold partial-sent are dropped."""
+    rng = stim.random
+    stim.configure_engine()
+    tag = 6
+    leaves = [stim.worker(0, port=0), stim.worker(1, port=3, ipv6=1)]
+    parent = stim.worker(9, port=2)
+    job = fp32_job(None, tag, members=2, count=64, out_port=1, rng_range=4, inner=1, parent_tag=tag,
+                   parent_rank=9, parent_port=parent["tuser"], parent_epoch=3, par_mac=0x02CC00000009,
+                   par_ip=0x0A0000FE, par_udp=7400)
+    stim.create(tag, job)
+    stim.start()
+    for worker in leaves:
+        stim.groups.append((job["group"], worker["id"]))
+
+    def answer(seq, epoch, partials):
+        data = fr.worker_frame(parent, ENGINE, fr.FLAG_RESULT, tag, epoch, seq, 0, 0,
+                               [random_fp32(rng) for _ in range(64)])
+        stim.frame(parent, data, not_before=0, job=tag, seq=seq, wait_seq=seq, wait_partials=partials)
+
+    def nack(seq, epoch, not_before, partials=0):
+        data = fr.worker_frame(parent, ENGINE, fr.FLAG_NACK, tag, epoch, seq, 0, 0, [], reason=fr.NACK_STALE_EPOCH)
+        stim.frame(parent, data, not_before=not_before, job=tag, seq=seq,
+                   wait_seq=seq if partials else -1, wait_partials=partials)
+
+    # a NACK for a sequence that no slot holds is dropped
+    nack(9, 4, 20)
+    epochs = {0: 4, 2: 5}
+    for seq in range(4):
+        start = 100 + 500 * seq
+        for worker in leaves:
+            data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, 0, 0, [random_fp32(rng) for _ in range(64)])
+            stim.frame(worker, data, not_before=start, gap=rng.randint(0, 10), job=tag, seq=seq)
+        if seq in epochs:
+            # well after the round completes, so that it is result-ready
+            nack(seq, epochs[seq], start + 200, partials=1)
+            answer(seq, epochs[seq], 2)
+        else:
+            answer(seq, 3, 1)
+        if seq == 0:
+            # after the overwrite the round is done, so a late NACK is dropped
+            nack(0, 4, start + 400)
+    stim.drain()
+    stim.final_reads()
+
+    def post(checks, result):
+        seen = Counter()
+        for segment in result["segments"]:
+            for frame in segment["egress"]:
+                fields = fr.parse_agg(frame["bytes"]) or {}
+                if fields.get("flags", 0) & fr.FLAG_PARTIAL:
+                    seen[("up", fields["seq"], fields["epoch"])] += 1
+                elif fields.get("flags", 0) & fr.FLAG_RESULT:
+                    seen[("down", fields["seq"], fields["epoch"])] += 1
+        print(f"parent nack: frames by direction, sequence and epoch {dict(sorted(seen.items()))}")
+        intended = {("up", 0, 3): 1, ("up", 0, 4): 1, ("down", 0, 1): 1, ("up", 1, 4): 1, ("down", 1, 1): 1,
+                    ("up", 2, 4): 1, ("up", 2, 5): 1, ("down", 2, 1): 1, ("up", 3, 5): 1, ("down", 3, 1): 1}
+        checks.check(dict(seen) == intended, f"parent nack: frames {dict(seen)}, intended {intended}")
+        counts = result["models"][0].counters[tag]
+        replays, drops = counts[rm.COUNTER_KINDS.index("REPLAYS")], counts[rm.COUNTER_KINDS.index("DROPS")]
+        checks.check(replays == [2, 2] and drops == [2, 2],
+                     f"parent nack: model counts REPLAYS {replays} and DROPS {drops}, intended 2 each")
+
+    stim.post_checks.append(post)
+
+
 TESTS = {
     "reconfig_quota": test_reconfig_quota,
     "reconfig_commit_in_flight": test_reconfig_commit_in_flight,
+    "reconfig_overlap": test_reconfig_overlap,
+    "inner_parent_nack": test_inner_parent_nack,
 }
