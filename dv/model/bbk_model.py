@@ -356,6 +356,8 @@ class Model:
         self.slot_touched = {}
         self.irq_history = [(0, 0)]
         self.problems = []
+        # first beats of the partials seen at egress, by tag and sequence
+        self.partial_starts = {}
         self.deciding = None
         self.decide_due = 0
         self.deferred = []
@@ -741,7 +743,7 @@ class Model:
                         and state["held"]["seq"] == fields["seq"] \
                         and state["held"]["state"] == HELD_PARTIAL_SENT \
                         and fields["count"] == entry["count"] and cycle > state["held"]["ready"]:
-                    if cycle <= state["held"]["ready"] + READY_WINDOW:
+                    if not self._surely_ready(state["held"], job, fields["seq"], cycle):
                         self.problems.append(f"cycle {cycle}: a parent result for job {job} sequence "
                                              f"{fields['seq']} meets a round that may not be result-ready, "
                                              "so whether it is taken is not predictable")
@@ -901,7 +903,7 @@ class Model:
         if cycle <= held["ready"]:
             self.count(state["job"], "DROPS")
             return
-        window = cycle <= held["ready"] + READY_WINDOW
+        window = not self._surely_ready(held, state["job"], fields["seq"], cycle)
         if window:
             self.count(state["job"], "DROPS", 0, 1)
             self.count(state["job"], "REPLAYS", 0, 1)
@@ -913,6 +915,13 @@ class Model:
         self._send_partial(state, entry, cycle, kind="resend-up", read_error=read_error)
         self.egress[-1]["optional"] = window
         held.setdefault("replies", []).append((cycle, self.egress[-1]))
+
+    def _surely_ready(self, held, tag, seq, cycle):
+        """A round is surely result-ready a window after it completed, or once one of its partials
+        has been seen to start, because a partial is sent only when its round is result-ready."""
+        if cycle > held["ready"] + READY_WINDOW:
+            return True
+        return any(held["ready"] < start < cycle for start in self.partial_starts.get((tag, seq), []))
 
     def _retag_partials(self, state, entry, cycle, certain):
         """The round's partial, still waiting, is built with the parent epoch just stored. When

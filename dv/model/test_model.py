@@ -384,6 +384,12 @@ def test_overwrite_discards_waiting_partial():
     assert counters(model)["DROPS"] == (1, 1) and not model.problems
     send(model, 40, 1, contribution(0, 0, [f32(5.0)] * 4, flags=fr.FLAG_RESULT, epoch=40))
     assert model.problems
+    # a partial seen at egress shows that its round was result-ready
+    model = configured(INNER)
+    model.partial_starts[(3, 0)] = [30]
+    send(model, 10, 0, contribution(0, 0, [f32(1.0)] * 4))
+    assert send(model, 40, 1, contribution(0, 0, [f32(5.0)] * 4, flags=fr.FLAG_RESULT, epoch=40)) == ("row", 2)
+    assert not model.problems and model.egress[-1]["kind"] == "result"
 
 
 def test_epoch_rewrite_checksum():

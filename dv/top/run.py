@@ -1163,6 +1163,10 @@ def read_log(path):
 def run_model(stim, segment, checks, label):
     model = bm.Model()
     model.egress_held = getattr(stim, "egress_held", False)
+    for seen in segment["egress"]:
+        fields = fr.parse_agg(seen["bytes"]) or {}
+        if fields.get("flags", 0) & fr.FLAG_PARTIAL:
+            model.partial_starts.setdefault((fields["job"], fields["seq"]), []).append(seen["first"])
     for event in sorted(segment["events"], key=lambda item: (item[0], item[1], item[3] if item[2] == "frame" else 0)):
         cycle, _, kind = event[:3]
         model.advance(cycle)

@@ -292,6 +292,8 @@ def test_reconfig_overlap(stim):
     data = fr.worker_frame(probe, ENGINE, 0, 7, 1, 0, 0, 0, [random_fp32(stim.random) for _ in range(48)])
     stim.frame(probe, data, not_before=10, job=7, seq=0)
     stim.drain()
+    # the drain can end as the frame's tlast is taken, before its decision
+    stim.delay(200)
     stim.read(rm.job_counter(7, "NACKS"))
     stim.final_reads()
     stim.plusargs.update(watchdog=100000)
