@@ -180,7 +180,7 @@ def test_stats_counters(stim):
 
 def test_stats_reply_pool(stim):
     """With every egress port held, six results and three replays of job 14 wait until a teardown
-    discards them, then sixty-four NACKs overflow the reply pool."""
+    discards them, then ninety-six NACKs overflow the reply pool."""
     stim.egress_held = True
     stim.configure_engine()
     held = fp32_job(None, 14, members=2, count=16, out_port=1, rng_range=8, base=200)
@@ -206,8 +206,10 @@ def test_stats_reply_pool(stim):
     stim.read("REPLY_DROPS")
 
     stim.start()
+    # The pool and eight started frames on each of the four ports hold 64 replies, so 96
+    # NACKs overflow it by at least 32.
     askers = [stim.worker(3, port=port % 4, ipv6=port >= 4) for port in range(8)]
-    for index in range(64):
+    for index in range(96):
         worker = askers[index % 8]
         stim.frame(worker, small(stim, worker, 40 + index % 8, 1, index, count=4), not_before=10)
     stim.drain()
