@@ -149,6 +149,9 @@ class Stimulus:
         self.ops.append(("Q", 0, 0, 0))
 
     def final_reads(self, ports=4):
+        # A drain can end as the last frame's tlast is taken, so the counters get time to
+        # count its decision and its reply time to leave.
+        self.delay(bm.DECIDE_CYCLES + 100)
         for name in ("ID", "PARAMS", "CTRL", "INT_STATUS", "JOB_LIVE_LO", "JOB_LIVE_HI", "REPLY_DROPS"):
             self.read(name)
         for port in range(ports):
