@@ -571,8 +571,9 @@ NACK         rows 3 and 7                the requester                    ``NACK
 
 A result, partial, replay or resend-up carries the job tag, epoch and sequence of
 the round (for a partial and a resend-up, the parent's tag and the job's parent
-epoch as it stands when the frame starts to be built), the job's output type (``FIX32`` for a partial in exact mode), the job's
-operation, the job's element count, and the round's ``ERROR`` and ``SAT`` flags.
+epoch as it stands when the frame starts to be built), the job's output type
+(``FIX32`` for a partial in exact mode), the job's operation, the job's element
+count, and the round's ``ERROR`` and ``SAT`` flags.
 A NACK carries the request's tag, type, operation and sequence, and the job's
 current epoch for ``STALE_EPOCH`` or the request's epoch otherwise. Replies and
 NACKs use DSCP 0 and a TTL or hop limit of 64. Every IPv6 frame has flow label
