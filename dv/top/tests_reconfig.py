@@ -339,7 +339,8 @@ def test_reconfig_overlap(stim):
 def test_inner_parent_nack(stim):
     """The parent switch answers some partials of inner-node job 6 with a STALE_EPOCH NACK. The
     engine stores the NACK's epoch, sends the partial up again with it, and carries it in later
-    partials. NACKs for a sequence that the slot does not hold partial-sent are dropped."""
+    partials. A NACK decided before its round is result-ready only stores the epoch. NACKs for a
+    sequence that the slot does not hold partial-sent are dropped."""
     rng = stim.random
     stim.configure_engine()
     tag = 6
@@ -381,6 +382,20 @@ def test_inner_parent_nack(stim):
             # after the overwrite the round is done, so a late NACK is dropped
             nack(0, 4, start + 400)
     stim.drain()
+
+    # The NACK's one beat ends in the cycle of the completing three-beat contribution, on a
+    # higher port, so it is decided right after the round completes and before it can be
+    # result-ready. It only stores the epoch, and the partial goes up once, with it.
+    stim.start()
+    early = fr.worker_frame(leaves[1], ENGINE, 0, tag, 1, 4, 0, 0, [random_fp32(rng) for _ in range(64)])
+    stim.frame(leaves[1], early, not_before=10, job=tag, seq=4)
+    last = fr.worker_frame(leaves[0], ENGINE, 0, tag, 1, 4, 0, 0, [random_fp32(rng) for _ in range(64)])
+    stim.frame(leaves[0], last, not_before=100, job=tag, seq=4)
+    completing = len(stim.frames) - 1
+    nack(4, 6, 102)
+    racing = len(stim.frames) - 1
+    answer(4, 6, 1)
+    stim.drain()
     stim.final_reads()
 
     def post(checks, result):
@@ -394,12 +409,20 @@ def test_inner_parent_nack(stim):
                     seen[("down", fields["seq"], fields["epoch"])] += 1
         print(f"parent nack: frames by direction, sequence and epoch {dict(sorted(seen.items()))}")
         intended = {("up", 0, 3): 1, ("up", 0, 4): 1, ("down", 0, 1): 1, ("up", 1, 4): 1, ("down", 1, 1): 1,
-                    ("up", 2, 4): 1, ("up", 2, 5): 1, ("down", 2, 1): 1, ("up", 3, 5): 1, ("down", 3, 1): 1}
+                    ("up", 2, 4): 1, ("up", 2, 5): 1, ("down", 2, 1): 1, ("up", 3, 5): 1, ("down", 3, 1): 1,
+                    ("up", 4, 6): 1, ("down", 4, 1): 1}
         checks.check(dict(seen) == intended, f"parent nack: frames {dict(seen)}, intended {intended}")
+        ends = {event[4]: (event[0], event[3]) for segment in result["segments"] for event in segment["events"]
+                if event[2] == "frame" and event[4] in (completing, racing)}
+        print(f"parent nack: completing contribution and racing NACK ended at (cycle, port) "
+              f"{ends.get(completing)} and {ends.get(racing)}")
+        checks.check(len(ends) == 2 and ends[completing][0] == ends[racing][0]
+                     and ends[completing][1] < ends[racing][1],
+                     "parent nack: the racing NACK did not end in the completing cycle on a higher port")
         counts = result["models"][0].counters[tag]
         replays, drops = counts[rm.COUNTER_KINDS.index("REPLAYS")], counts[rm.COUNTER_KINDS.index("DROPS")]
-        checks.check(replays == [2, 2] and drops == [2, 2],
-                     f"parent nack: model counts REPLAYS {replays} and DROPS {drops}, intended 2 each")
+        checks.check(replays == [2, 2] and drops == [3, 3],
+                     f"parent nack: model counts REPLAYS {replays} and DROPS {drops}, intended 2 and 3")
 
     stim.post_checks.append(post)
 
