@@ -1488,6 +1488,8 @@ def main():
         return 2
     name, seed, outdir = sys.argv[1], int(sys.argv[2]), sys.argv[3]
     extra_plusargs = sys.argv[4:]
+    if name == "model_selftest":
+        return selftest(outdir)
     TESTS.update(feature_tests())
     if name not in TESTS:
         print(f"unknown test {name}")
