@@ -97,12 +97,17 @@ module bbk_admit_merge #(
   wire [WINDOW_W-1:0] pick_window = pick_data[D_WINDOW+:WINDOW_W];
 
   // WINDOW CLOSE
+  // A close marker is offered only while no descriptor waits. A descriptor of a
+  // later window closes the open window downstream by itself, and a marker in
+  // front of it would cost an admission cycle at every window edge. An offered
+  // marker is held until it is taken, even when a descriptor arrives behind it.
   reg open_reg;
   reg [WINDOW_W-1:0] open_window_reg;
+  reg close_wait_reg;
 
   wire [WINDOW_W-1:0] open_age = now_window - open_window_reg;
   wire open_done = (open_age > CLOSE_WINDOWS) || ((open_age == CLOSE_WINDOWS) && (now_phase >= CLOSE_PHASE));
-  wire take_close = open_reg & (order_valid ? (pick_window != open_window_reg) : open_done);
+  wire take_close = open_reg & (close_wait_reg | (~order_valid & open_done));
   wire desc_taken = m_desc_valid & m_desc_ready;
   wire close_taken = m_close_valid & m_close_ready;
 
@@ -116,8 +121,10 @@ module bbk_admit_merge #(
   always @(posedge clk) begin
     if (rst) begin
       taken_reg <= {PORTS{1'b0}};
-      open_reg  <= 1'b0;
+      open_reg <= 1'b0;
+      close_wait_reg <= 1'b0;
     end else begin
+      close_wait_reg <= m_close_valid & ~m_close_ready;
       if (order_pop) begin
         taken_reg <= {PORTS{1'b0}};
       end else if (desc_taken) begin

@@ -23,7 +23,7 @@ UDP_PORT_B = 0x4000
 DISABLED, TKEEP, OVERSIZE, ETH, IP_, IP_CSUM, UDP_PORT, LENGTH, HEADER, UDP_CSUM = range(1, 11)
 REASONS = list(range(1, 11))
 
-MODE_RANDOM, MODE_ALIGNED, MODE_BURST, MODE_RESET = range(4)
+MODE_RANDOM, MODE_ALIGNED, MODE_BURST, MODE_RESET, MODE_RATE = range(5)
 
 FLAG_NACK = 0x02
 
@@ -466,6 +466,14 @@ def main():
     w.frame(2, to_beats(build(rng)), expect=0, gap=0)
     w.frame(3, to_beats(build(rng, flags=FLAG_NACK)), expect=0, gap=0)
     w.frame(3, to_beats(build(rng, count=512, type=3)), expect=0, gap=0)
+
+    # two-beat frames back to back on every port, twice the admission rate
+    w.phase(1, UDP_PORT_A, MODE_RATE, 0)
+    for port in range(PORTS):
+        for _ in range(48):
+            beats = to_beats(build(rng, type=0, count=rng.randrange(20, 40)))
+            assert len(beats) == 2
+            w.frame(port, beats, expect=0, gap=0)
 
     # reset in mid-frame, then a one-beat frame in the first cycle after reset
     w.phase(1, UDP_PORT_A, MODE_RESET, 0)

@@ -16,6 +16,7 @@ module tb_ingress;
   localparam MODE_ALIGNED = 1;
   localparam MODE_BURST = 2;
   localparam MODE_RESET = 3;
+  localparam MODE_RATE = 4;  // every output taken at once, the admission rate is measured
 
   // FRAMES
   typedef struct {
@@ -269,10 +270,13 @@ module tb_ingress;
   int open_window;
   int ties_seen;
   int closes_seen;
+  int implicit_closes;
   int stalls_seen[PORTS];
   int verdict_min;
   int verdict_seen;  // descriptors taken
   int verdict_least;  // descriptors taken at the least latency
+  int rate_cycles;  // cycles with a descriptor due at the merge output
+  int rate_taken;  // descriptors taken in those cycles
 
   // CONSUMER STATE
   int read_queue[PORTS][$];
@@ -325,10 +329,8 @@ module tb_ingress;
       check({what, " header fields"}, BEAT_BITS'(m_desc_data[DESC_W-1:D_TAG]),
             BEAT_BITS'(frame.fields[DESC_W-1:D_TAG]));
     end
-    if (open_flag && window_of(frame.tlast_cycle) != open_window) begin
-      fail($sformatf("descriptor of window %0d before the close of window %0d",
-                     window_of(frame.tlast_cycle), open_window));
-    end
+    // a descriptor of a later window closes the open one without a marker
+    if (open_flag && window_of(frame.tlast_cycle) != open_window) implicit_closes++;
     open_flag = 1;
     open_window = window_of(frame.tlast_cycle);
     outstanding[frame.port]--;
@@ -420,6 +422,11 @@ module tb_ingress;
 
       // merge output
       if (m_desc_valid && m_close_valid) fail("descriptor and close together");
+      if (mode == MODE_RATE && expect_queue.size() != 0
+          && cycle - frames[expect_queue[0]].tlast_cycle >= VERDICT_CYCLES) begin
+        rate_cycles++;
+        if (m_desc_valid && m_desc_ready) rate_taken++;
+      end
       if (m_desc_valid && m_desc_ready) check_descriptor();
       if (m_close_valid && m_close_ready) check_close();
 
@@ -444,8 +451,8 @@ module tb_ingress;
     end
 
     // CONSUMER
-    m_desc_ready <= chance(slow ? 4 : 70);
-    m_close_ready <= chance(slow ? 30 : 80);
+    m_desc_ready <= (mode == MODE_RATE) || chance(slow ? 4 : 70);
+    m_close_ready <= (mode == MODE_RATE) || chance(slow ? 30 : 80);
     for (int p = 0; p < PORTS; p++) begin
       pay_rd_en[p] <= 1'b0;
       pay_free_valid[p] <= 1'b0;
@@ -468,14 +475,14 @@ module tb_ingress;
       end else if (read_queue[p].size() != 0) begin
         int index = read_queue[p][0];
         if (read_delay[p] < 0) begin
-          read_delay[p] = int'(slow ? $urandom % 80 : $urandom % 12);
+          read_delay[p] = (mode == MODE_RATE) ? 0 : int'(slow ? $urandom % 80 : $urandom % 12);
           read_next[p] = 0;
         end
         if (read_delay[p] > 0) begin
           read_delay[p]--;
         end else if (frames[index].reason != 0 || read_next[p] >= frames[index].nbeats) begin
           free_pending[p] = 1;
-        end else if (chance(80)) begin
+        end else if (mode == MODE_RATE || chance(80)) begin
           read_due[p].push_back(tick + 1 + PAY_RD_LATENCY);
           read_frame[p].push_back(index);
           read_beat[p].push_back(read_next[p]);
@@ -549,6 +556,9 @@ module tb_ingress;
     open_flag = 0;
     ties_seen = 0;
     closes_seen = 0;
+    implicit_closes = 0;
+    rate_cycles = 0;
+    rate_taken = 0;
     verdict_min = 1 << 30;
     verdict_seen = 0;
     verdict_least = 0;
@@ -615,7 +625,12 @@ module tb_ingress;
     for (int p = 0; p < PORTS; p++) begin
       if (stalls_seen[p] == 0) fail($sformatf("port %0d never held off", p));
     end
-    $display("%0d tlast ties, %0d close markers", ties_seen, closes_seen);
+    $display("%0d tlast ties, %0d close markers, %0d windows closed by a later descriptor", ties_seen,
+             closes_seen, implicit_closes);
+    $display("admission: %0d descriptors in %0d cycles with one due, %0.3f a cycle", rate_taken,
+             rate_cycles, (rate_cycles == 0) ? 0.0 : real'(rate_taken) / real'(rate_cycles));
+    if (rate_cycles < 100) fail($sformatf("admission rate measured over %0d cycles only", rate_cycles));
+    check_int("admission cycles without a descriptor while one was due", rate_cycles - rate_taken, 0);
     $display("verdict latency: %0d cycles from tlast to the merge output at the least, %0d of %0d descriptors",
              verdict_min, verdict_least, verdict_seen);
     check_int("least verdict latency", verdict_min, VERDICT_CYCLES);
