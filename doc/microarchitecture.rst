@@ -75,7 +75,7 @@ Signal                        Dir   Width                        Meaning
                                                                  failed a check has ``D_BAD`` set and only frees beats
 ``m_desc_port``               out   ``PORT_W``                   ingress port
 ``m_close_valid/ready``       out   1                            every frame of windows up to ``m_close_window`` has been
-                                                                 presented; never together with ``m_desc_valid``
+                                                                 presented; only while no descriptor waits
 ``m_close_window``            out   ``WINDOW_W``
 ``pay_rd_en``                 in    ``PORTS``                    payload line read, one a port a cycle
 ``pay_rd_addr``               in    ``PORTS*BEAT_ADDR_W``        first beat; beats ``addr`` and ``addr + 1`` (mod 64)
@@ -126,6 +126,15 @@ a descriptor, holding the ports that pushed. Because every push follows its
 its lowest port not yet taken is the next descriptor. ``m_desc`` is driven
 straight from that port's queue head, so the merge adds no register and no
 compare of stamps.
+
+A close marker is sent only while no descriptor waits, once the open window's
+last cycle is three cycles old. A descriptor of a later window closes the open
+window in the accumulator by itself. A marker in front of it would take an
+admission cycle at every window edge, and four ports offering two-beat frames
+would then be decided at 10 frames in 11 cycles instead of one a cycle. The
+ingress testbench measures the rate with two-beat frames back to back on all
+four ports and every output taken at once, and finds a descriptor in every
+cycle in which one is due.
 
 Job table
 ~~~~~~~~~
@@ -197,6 +206,11 @@ Aging is tested the same way.
 
 The cycle after a check takes no descriptor or close marker, which keeps the
 two-cycle spacing below now that the output queue adds no cycle.
+
+``bbk_slot_issue`` takes the decision stage's result: it builds the work item
+and the reply request, registers the counter event, timeout report, parent
+epoch write and check answer, and holds the output queue with its credits and
+busy counts.
 
 ============================ ===== ============================ ==========================================================
 Signal                       Dir   Width                        Meaning

@@ -394,7 +394,6 @@ module bbk_slot_tracker #(
   wire is_close = (kind == OPK_CLOSE);
   wire is_check = (kind == OPK_CHECK);
   wire [TAG_W-1:0] tag = desc[D_TAG+:TAG_W];
-  wire [JOB_W-1:0] job = tag[JOB_W-1:0];
   wire slot_valid;
   wire slot_ready;
   wire slot_error;
@@ -542,141 +541,70 @@ module bbk_slot_tracker #(
       .valid       (valid_unused)
   );
 
-  // WORK ITEM
-  reg [WORK_ITEM_W-1:0] work;
-
-  always @* begin
-    work = {WORK_ITEM_W{1'b0}};
-    work[W_KIND+:WORK_W] = work_kind;
-    work[W_PORT+:PORT_W] = port;
-    work[W_ADDR+:BEAT_ADDR_W] = desc[D_ADDR+:BEAT_ADDR_W];
-    work[W_NBEATS+:NBEATS_W] = desc[D_NBEATS+:NBEATS_W];
-    work[W_WINDOW+:WINDOW_W] = desc[D_WINDOW+:WINDOW_W];
-    work[W_SLOT+:SLOT_W] = slot_reg;
-    work[W_COPY] = work_copy;
-    work[W_JOB+:JOB_W] = job;
-    work[W_TYPE+:TYPE_W] = desc[D_TYPE+:TYPE_W];
-    work[W_OP+:OP_W] = info[I_OP+:OP_W];
-    work[W_SCALE+:SCALE_W] = info[I_SCALE+:SCALE_W];
-    work[W_COUNT+:COUNT_W] = desc[D_COUNT+:COUNT_W];
-    work[W_COMPLETE] = work_complete;
-    work[W_RES_KIND+:KIND_W] = work_res_kind;
-    work[W_EPOCH+:EPOCH_W] = work_epoch;
-    work[W_SEQ+:SEQ_W] = work_seq;
-    work[W_OUT_PORT+:PORT_W] = info[I_OUT_PORT+:PORT_W];
-    work[W_ERROR] = desc[D_FLAGS+FLAG_ERROR];
-    work[W_SAT] = desc[D_FLAGS+FLAG_SAT];
-    if (is_close) begin
-      work = {WORK_ITEM_W{1'b0}};
-      work[WINDOW_W-1:0] = desc[D_WINDOW+:WINDOW_W];
-    end
-  end
-
-  // REPLY REQUEST
-  reg [REPLY_W-1:0] reply;
-
-  always @* begin
-    reply = {REPLY_W{1'b0}};
-    reply[Q_KIND+:KIND_W] = reply_kind;
-    reply[Q_REASON+:NACK_W] = reply_reason;
-    reply[Q_TAG+:TAG_W] = tag;
-    reply[Q_JOB+:JOB_W] = job;
-    reply[Q_SLOT+:SLOT_W] = slot_reg;
-    reply[Q_EPOCH+:EPOCH_W] = reply_epoch;
-    reply[Q_SEQ+:SEQ_W] = desc[D_SEQ+:SEQ_W];
-    reply[Q_RANK+:RANK_W] = desc[D_RANK+:RANK_W];
-    reply[Q_TYPE+:TYPE_W] = desc[D_TYPE+:TYPE_W];
-    reply[Q_OP+:OP_W] = desc[D_OP+:OP_W];
-    reply[Q_EGRESS+:PORT_W] = reply_to_parent ? info[I_OUT_PORT+:PORT_W] : port;
-    reply[Q_ADDR+:ADDR_W] = desc[D_IPV6+:ADDR_W];
-  end
-
-  // REGISTERED OUTPUTS
-  reg reply_valid_reg;
-  reg [REPLY_W-1:0] reply_data_reg;
-  reg stat_valid_reg;
-  reg [JOB_W-1:0] stat_job_reg;
-  reg [STAT_W-1:0] stat_kind_reg;
-  reg timeout_valid_reg;
-  reg [JOB_W-1:0] timeout_job_reg;
-  reg [SLOT_W-1:0] timeout_slot_reg;
-  reg pe_valid_reg;
-  reg [JOB_W-1:0] pe_job_reg;
-  reg [EPOCH_W-1:0] pe_epoch_reg;
-  reg [PORTS-1:0] chk_resp_reg;
-  reg [PORTS-1:0] chk_ok_reg;
-  reg [PORTS-1:0] chk_copy_reg;
-  reg [PORTS*2-1:0] chk_flags_reg;
-  reg [PORTS-1:0] chk_partial_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      reply_valid_reg <= 1'b0;
-      stat_valid_reg <= 1'b0;
-      timeout_valid_reg <= 1'b0;
-      pe_valid_reg <= 1'b0;
-      chk_resp_reg <= {PORTS{1'b0}};
-    end else begin
-      reply_valid_reg <= is_desc & reply_valid;
-      stat_valid_reg <= is_desc & stat_valid;
-      timeout_valid_reg <= timeout_hit;
-      pe_valid_reg <= is_desc & decide_pe;
-      chk_resp_reg <= is_check ? ({{(PORTS - 1) {1'b0}}, 1'b1} << port) : {PORTS{1'b0}};
-    end
-    reply_data_reg <= reply;
-    stat_job_reg <= job;
-    stat_kind_reg <= stat_kind;
-    timeout_job_reg <= slot_state[S_JOB+:JOB_W];
-    timeout_slot_reg <= slot_reg;
-    pe_job_reg <= job;
-    pe_epoch_reg <= desc[D_EPOCH+:EPOCH_W];
-    chk_ok_reg <= {PORTS{check_ok}};
-    chk_copy_reg <= {PORTS{slot_state[S_H_COPY]}};
-    chk_flags_reg <= {PORTS{slot_sat, slot_error}};
-    chk_partial_reg <= {PORTS{slot_state[S_H_STATE+:2] == HELD_PARTIAL}};
-  end
-
-  assign m_reply_valid = reply_valid_reg;
-  assign m_reply_data = reply_data_reg;
-  assign m_stat_valid = stat_valid_reg;
-  assign m_stat_job = stat_job_reg;
-  assign m_stat_kind = stat_kind_reg;
-  assign m_timeout_valid = timeout_valid_reg;
-  assign m_timeout_job = timeout_job_reg;
-  assign m_timeout_slot = timeout_slot_reg;
-  assign pe_valid = pe_valid_reg;
-  assign pe_job = pe_job_reg;
-  assign pe_epoch = pe_epoch_reg;
-  assign chk_resp_valid = chk_resp_reg;
-  assign chk_ok = chk_ok_reg;
-  assign chk_copy = chk_copy_reg;
-  assign chk_flags = chk_flags_reg;
-  assign chk_partial = chk_partial_reg;
-
-  // OUTPUT QUEUE
-  wire push_valid = is_desc | is_close;  // observed by the bound checker
-
-  bbk_slot_out #(
-      .JOBS(JOBS)
-  ) u_out (
-      .clk           (clk),
-      .rst           (rst),
-      .in_take       (accept_desc | accept_close),
-      .in_counted    (accept_desc & ({1'b0, in_tag} < JOB_LIMIT)),
-      .in_job        (in_tag[JOB_W-1:0]),
-      .credit_ok     (credit_ok),
-      .push_valid    (push_valid),
-      .push_close    (is_close),
-      .push_counted  (is_desc & ({1'b0, tag} < JOB_LIMIT)),
-      .push_job      (job),
-      .push_work     (work),
-      .m_work_valid  (m_work_valid),
-      .m_work_ready  (m_work_ready),
-      .m_work_data   (m_work_data),
-      .m_close_valid (m_close_valid),
-      .m_close_ready (m_close_ready),
-      .m_close_window(m_close_window),
-      .job_busy      (job_busy)
+  // ISSUE
+  bbk_slot_issue #(
+      .PORTS(PORTS),
+      .JOBS (JOBS)
+  ) u_issue (
+      .clk            (clk),
+      .rst            (rst),
+      .in_take        (accept_desc | accept_close),
+      .in_counted     (accept_desc & ({1'b0, in_tag} < JOB_LIMIT)),
+      .in_job         (in_tag[JOB_W-1:0]),
+      .credit_ok      (credit_ok),
+      .is_desc        (is_desc),
+      .is_close       (is_close),
+      .is_check       (is_check),
+      .port           (port),
+      .slot           (slot_reg),
+      .desc           (desc),
+      .job_op         (info[I_OP+:OP_W]),
+      .job_scale      (info[I_SCALE+:SCALE_W]),
+      .job_out_port   (info[I_OUT_PORT+:PORT_W]),
+      .work_kind      (work_kind),
+      .work_copy      (work_copy),
+      .work_complete  (work_complete),
+      .work_res_kind  (work_res_kind),
+      .work_epoch     (work_epoch),
+      .work_seq       (work_seq),
+      .reply_valid    (reply_valid),
+      .reply_kind     (reply_kind),
+      .reply_reason   (reply_reason),
+      .reply_epoch    (reply_epoch),
+      .reply_to_parent(reply_to_parent),
+      .stat_valid     (stat_valid),
+      .stat_kind      (stat_kind),
+      .pe_request     (decide_pe),
+      .timeout_hit    (timeout_hit),
+      .timeout_job    (slot_state[S_JOB+:JOB_W]),
+      .check_ok       (check_ok),
+      .held_copy      (slot_state[S_H_COPY]),
+      .held_partial   (slot_state[S_H_STATE+:2] == HELD_PARTIAL),
+      .slot_error     (slot_error),
+      .slot_sat       (slot_sat),
+      .m_work_valid   (m_work_valid),
+      .m_work_ready   (m_work_ready),
+      .m_work_data    (m_work_data),
+      .m_close_valid  (m_close_valid),
+      .m_close_ready  (m_close_ready),
+      .m_close_window (m_close_window),
+      .job_busy       (job_busy),
+      .m_reply_valid  (m_reply_valid),
+      .m_reply_data   (m_reply_data),
+      .m_stat_valid   (m_stat_valid),
+      .m_stat_job     (m_stat_job),
+      .m_stat_kind    (m_stat_kind),
+      .m_timeout_valid(m_timeout_valid),
+      .m_timeout_job  (m_timeout_job),
+      .m_timeout_slot (m_timeout_slot),
+      .pe_valid       (pe_valid),
+      .pe_job         (pe_job),
+      .pe_epoch       (pe_epoch),
+      .chk_resp_valid (chk_resp_valid),
+      .chk_ok         (chk_ok),
+      .chk_copy       (chk_copy),
+      .chk_flags      (chk_flags),
+      .chk_partial    (chk_partial)
   );
 
 endmodule

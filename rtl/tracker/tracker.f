@@ -7,4 +7,5 @@ rtl/tracker/bbk_slot_age.v
 rtl/tracker/bbk_slot_clear.v
 rtl/tracker/bbk_slot_flags.v
 rtl/tracker/bbk_slot_out.v
+rtl/tracker/bbk_slot_issue.v
 rtl/tracker/bbk_slot_tracker.v

@@ -599,10 +599,13 @@ module tb_tracker;
   int limit_now[JOBS];
   bit after_reset;
   int unit_phase;
+  bit unit_jump;  // set the time unit to unit_jump_to at the next edge
+  bit [UNIT_W-1:0] unit_jump_to;
   int clear_pending;
   int clear_base_now;
   int clear_range_now;
   int timeouts_seen;
+  int open_scans;
   int replays_seen;
   int nacks_seen;
   int completions_seen;
@@ -626,8 +629,11 @@ module tb_tracker;
     done_delay_max = 40;
     done_last_due = 0;
     unit_phase = 0;
+    unit_jump = 0;
+    unit_jump_to = '0;
     clear_pending = 0;
     timeouts_seen = 0;
+    open_scans = 0;
     replays_seen = 0;
     nacks_seen = 0;
     completions_seen = 0;
@@ -730,6 +736,11 @@ module tb_tracker;
     done_t dn;
 
     reset_seen = 0;
+
+    // aging scans that find an open round of job 25, seen inside the tracker for coverage only
+    if (dut.scan_reg && dut.slot_valid && dut.slot_state[dut.S_A_OPEN] &&
+        dut.slot_state[dut.S_JOB+:JOB_W] == JOB_W'(25))
+      open_scans++;
 
     // a job is busy exactly while one of its descriptors is inside
     for (int j = 0; j < JOBS; j++) begin
@@ -1060,7 +1071,11 @@ module tb_tracker;
 
     // time units
     unit_phase++;
-    if (unit_phase == UNIT_CYCLES) begin
+    if (unit_jump) begin
+      unit_jump = 0;
+      unit_phase = 0;
+      now_unit <= unit_jump_to;
+    end else if (unit_phase == UNIT_CYCLES) begin
       unit_phase = 0;
       now_unit <= now_unit + 1;
     end
@@ -1296,6 +1311,56 @@ module tb_tracker;
     check_aged();
   endtask
 
+  // Slot reuse long after the slot's last round, across a quota change and the
+  // wrap of the unit stamp. Each new round stays open for two to three units, so
+  // the aging scan sees it young at least once. A report would be spurious and
+  // fails in check_timeout. One round is left open past its limit, is reported,
+  // completes, and its slot opens a young round again.
+  task automatic scenario_slot_reuse();
+    int reports_before;
+    open_scans = 0;
+    clear_range(0, 8);
+    set_job(25, 0, 8, 3, 0, 4);
+    @(posedge clk);
+    for (int k = 0; k < 8; k++) full_round(25, 32'(k));
+    drain();
+    modify_job(25, 0, 2);
+    @(posedge clk);
+    wait_cycles(UNIT_CYCLES * 12);
+    reports_before = timeouts_seen;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int k = 0; k < 6; k++) begin
+        bit [31:0] seq = 32'(8 + 6 * pass + k);
+        contribute(25, jobs[25].epoch, seq, 0);
+        contribute(25, jobs[25].epoch, seq, 1, SLOTS + 8);
+        contribute(25, jobs[25].epoch, seq, 2, 8);
+      end
+      drain();
+      wait_cycles(UNIT_CYCLES * 9);
+      // the second pass runs across the wrap of the 16-bit unit stamp
+      if (pass == 0) begin
+        unit_jump_to = 16'hFFFE;
+        unit_jump = 1;
+        wait_cycles(2);
+      end
+    end
+    `EXPECT("reports of young rounds in reused slots", timeouts_seen - reports_before, 0)
+    $display("slot reuse: %0d aging scans found a young round open", open_scans);
+    if (open_scans < 12) fail($sformatf("only %0d aging scans found a young round open", open_scans));
+    contribute(25, jobs[25].epoch, 20, 0);
+    drain();
+    wait_cycles(UNIT_CYCLES * 6 + SLOTS * 2);
+    check_aged();
+    `EXPECT("report of the round past its limit", timeouts_seen - reports_before, 1)
+    contribute(25, jobs[25].epoch, 20, 1);
+    contribute(25, jobs[25].epoch, 20, 2);
+    contribute(25, jobs[25].epoch, 22, 2, 8);
+    contribute(25, jobs[25].epoch, 22, 1, SLOTS + 8);
+    contribute(25, jobs[25].epoch, 22, 0, 8);
+    drain();
+    `EXPECT("reports after the slot opened a young round", timeouts_seen - reports_before, 1)
+  endtask
+
   // Random traffic over several jobs with losses, duplicates and retransmissions.
   task automatic scenario_random(int frames, int job_count);
     int next_seq[8];
@@ -1481,6 +1546,7 @@ module tb_tracker;
     scenario_overwrite_race();
     scenario_done_race();
     scenario_stale_done();
+    scenario_slot_reuse();
     work_ready_percent = 60;
     check_percent = 5;
     scenario_clear_mid_traffic();
