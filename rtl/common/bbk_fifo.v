@@ -25,14 +25,26 @@ module bbk_fifo #(
   reg [PTR_W-1:0] head_reg;
   reg [PTR_W-1:0] tail_reg;
   reg [COUNT_W-1:0] count_reg;
+  reg [WIDTH-1:0] head_data;
 
   wire push = s_valid && s_ready;
   wire pop = m_valid && m_ready;
 
   assign s_ready = (count_reg != FULL);
   assign m_valid = (count_reg != {COUNT_W{1'b0}});
-  assign m_data  = store_reg[head_reg*WIDTH+:WIDTH];
+  assign m_data  = head_data;
   assign count   = count_reg;
+
+  // HEAD SELECT
+  // An AND-OR select over constant slices, because a multiplied index gives
+  // synthesis a shifter as wide as the whole store.
+  always @(*) begin : head_select
+    integer entry_index;
+    head_data = {WIDTH{1'b0}};
+    for (entry_index = 0; entry_index < DEPTH; entry_index = entry_index + 1) begin
+      head_data = head_data | ({WIDTH{head_reg == entry_index[PTR_W-1:0]}} & store_reg[WIDTH*entry_index+:WIDTH]);
+    end
+  end
 
   // STORAGE
   genvar entry;
