@@ -50,12 +50,13 @@ module bbk_egress_sched #(
   localparam RES_W = JOB_W + KIND_W + EPOCH_W + SEQ_W + 1;
   localparam DEF_W = QUANTUM_W + 2;
   localparam COST_W = 12;
+  localparam HLEN_W = 7;
 
   // DRR STATES
   localparam [1:0] S_IDLE = 2'd0;
   localparam [1:0] S_READ = 2'd1;
   localparam [1:0] S_OFFER = 2'd2;
-  localparam [1:0] S_COST = 2'd3;
+  localparam [1:0] S_WAIT = 2'd3;
 
   input wire clk;
   input wire rst;
@@ -121,6 +122,7 @@ module bbk_egress_sched #(
   reg [ID_W-1:0] walk_id_reg;
   reg [ID_W-1:0] walk_end_reg;
   reg bypass_valid_reg;
+  reg stale_reg;
   reg [ID_W-1:0] bypass_id_reg;
 
   wire purge_hold = purge_pending_reg | walking_reg;
@@ -193,8 +195,10 @@ module bbk_egress_sched #(
   wire [JOB_IDX_W-1:0] enq_job = done_link ? done_job : entry_job_reg[rq_head][JOB_IDX_W-1:0];
 
   // DESCRIPTOR RAMS
-  wire [ID_W-1:0] cur_head = head_reg[cur_reg];
-  wire read_go = (state_reg == S_READ) & ~purge_hold;
+  // A read is issued in the cycle that decides the next offer, so the head it
+  // names is offered in the next cycle.
+  reg read_go;
+  reg [ID_W-1:0] read_id;
   wire [RES_W-1:0] res_rd_data;
   wire [REPLY_W-1:0] reply_rd_data;
 
@@ -208,7 +212,7 @@ module bbk_egress_sched #(
       .wr_addr(done_slot),
       .wr_data(done_record),
       .rd_en  (read_go),
-      .rd_addr(cur_head[SLOT_IDX_W-1:0]),
+      .rd_addr(read_id[SLOT_IDX_W-1:0]),
       .rd_data(res_rd_data)
   );
 
@@ -222,11 +226,12 @@ module bbk_egress_sched #(
       .wr_addr(enq_index),
       .wr_data(enq_data),
       .rd_en  (read_go),
-      .rd_addr(cur_head[INDEX_W-1:0]),
+      .rd_addr(read_id[INDEX_W-1:0]),
       .rd_data(reply_rd_data)
   );
 
   // LINK RAM
+  wire [ID_W-1:0] cur_head = head_reg[cur_reg];
   wire [ID_W-1:0] enq_tail = tail_reg[enq_job];
   reg link_wr_en;
   wire [ID_W-1:0] link_rd_data;
@@ -250,7 +255,7 @@ module bbk_egress_sched #(
 
   always @(*) begin
     link_rd_en   = 1'b0;
-    link_rd_addr = link_addr(cur_head);
+    link_rd_addr = link_addr(read_id);
     if (read_go) begin
       link_rd_en = 1'b1;
     end else if (walk_detach) begin
@@ -265,11 +270,12 @@ module bbk_egress_sched #(
   // OFFER
   // A round done record that finds every list empty goes straight to the
   // builder, and is linked only if the builder does not take it at once.
-  wire offer_stale = done_replace & ~cur_head[SLOT_IDX_W] & (cur_head[SLOT_IDX_W-1:0] == done_slot);
+  wire offer_stale = stale_reg | (done_replace & ~cur_head[SLOT_IDX_W] & (cur_head[SLOT_IDX_W-1:0] == done_slot));
   wire list_offer = (state_reg == S_OFFER) & ~purge_hold & ~offer_stale;
   wire done_bypass = done_hit & ~done_drop & ~queued_reg[done_slot] & ~(|nonempty_reg) & ~rq_valid &
       (state_reg == S_IDLE) & ~purge_hold;
   wire list_reply = cur_head[SLOT_IDX_W];
+  wire [KIND_W-1:0] list_kind = list_reply ? reply_rd_data[Q_KIND+:KIND_W] : res_rd_data[JOB_W+:KIND_W];
   assign done_bypass_taken = done_bypass & offer_take;
   assign offer_valid = list_offer | done_bypass;
   assign offer_reply = ~done_bypass & list_reply;
@@ -279,8 +285,7 @@ module bbk_egress_sched #(
       (list_reply ? reply_rd_data[Q_SLOT+:SLOT_W] : {{(SLOT_W - SLOT_IDX_W) {1'b0}}, cur_head[SLOT_IDX_W-1:0]});
   assign offer_job = done_bypass ? s_done_data[R_JOB+:JOB_W] :
       (list_reply ? reply_rd_data[Q_JOB+:JOB_W] : res_rd_data[0+:JOB_W]);
-  assign offer_kind = done_bypass ? s_done_data[R_KIND+:KIND_W] :
-      (list_reply ? reply_rd_data[Q_KIND+:KIND_W] : res_rd_data[JOB_W+:KIND_W]);
+  assign offer_kind = done_bypass ? s_done_data[R_KIND+:KIND_W] : list_kind;
   assign offer_epoch = done_bypass ? s_done_data[R_EPOCH+:EPOCH_W] :
       (list_reply ? reply_rd_data[Q_EPOCH+:EPOCH_W] : res_rd_data[JOB_W+KIND_W+:EPOCH_W]);
   assign offer_seq = done_bypass ? s_done_data[R_SEQ+:SEQ_W] :
@@ -330,14 +335,29 @@ module bbk_egress_sched #(
     end
   end
 
-  // Capture a link written into the offered head after it was read.
+  // Capture a link written into a head in the cycle it is read, or while it is
+  // offered, because the link RAM returns the old word.
   always @(posedge clk) begin
-    if (rst || read_go) begin
+    if (rst) begin
       bypass_valid_reg <= 1'b0;
-    end
-    if (link_wr_en && (enq_tail == cur_head) && ((state_reg == S_READ) || (state_reg == S_OFFER))) begin
+    end else if (read_go) begin
+      bypass_valid_reg <= link_wr_en & (enq_tail == read_id);
+    end else if (link_wr_en && (enq_tail == cur_head) && (state_reg == S_OFFER)) begin
       bypass_valid_reg <= 1'b1;
+    end
+    if (read_go) begin
       bypass_id_reg <= enq_id;
+    end else if (link_wr_en && (enq_tail == cur_head) && (state_reg == S_OFFER)) begin
+      bypass_id_reg <= enq_id;
+    end
+  end
+
+  // A result record rewritten in the cycle it is read is read again.
+  always @(posedge clk) begin
+    if (rst) begin
+      stale_reg <= 1'b0;
+    end else begin
+      stale_reg <= read_go & done_replace & ~read_id[SLOT_IDX_W] & (read_id[SLOT_IDX_W-1:0] == done_slot);
     end
   end
 
@@ -360,22 +380,143 @@ module bbk_egress_sched #(
     end
   end
 
+  // FRAME LENGTHS
+  // A NACK's length follows from its descriptor. Other frames take the length
+  // that the builder last returned for the job and kind, and the charge is
+  // corrected when the builder returns the frame's own length. A frame whose
+  // length is not known yet holds the turn until it returns.
+  localparam CLASS_RESULT = 2'd0;
+  localparam CLASS_PARTIAL = 2'd1;
+  localparam CLASS_REPLAY = 2'd2;
+  localparam PEND_W = JOB_IDX_W + 2 + COST_W + HLEN_W;
+
+  reg [COST_W-1:0] result_cost_reg[0:JOBS-1];
+  reg [COST_W-1:0] partial_cost_reg[0:JOBS-1];
+  reg [COST_W-1:0] payload_cost_reg[0:JOBS-1];
+  reg [JOBS-1:0] result_known_reg;
+  reg [JOBS-1:0] partial_known_reg;
+  reg [JOBS-1:0] payload_known_reg;
+
+  wire reply_ipv6 = reply_rd_data[Q_ADDR];
+  wire reply_vlan = reply_rd_data[Q_ADDR+D_VLAN-D_IPV6];
+  wire [HLEN_W-1:0] reply_hlen = 7'd66 + (reply_vlan ? 7'd4 : 7'd0) + (reply_ipv6 ? 7'd20 : 7'd0);
+  wire offer_nack = list_reply & (list_kind == KIND_NACK);
+  wire [1:0] offer_class = (list_kind == KIND_REPLAY) ? CLASS_REPLAY :
+      (((list_kind == KIND_PARTIAL) | (list_kind == KIND_RESEND)) ? CLASS_PARTIAL : CLASS_RESULT);
+
+  reg est_known;
+  reg [COST_W-1:0] est_bytes;
+
+  always @(*) begin
+    case (offer_class)
+      CLASS_PARTIAL: begin
+        est_known = partial_known_reg[cur_reg];
+        est_bytes = partial_cost_reg[cur_reg];
+      end
+      CLASS_REPLAY: begin
+        est_known = payload_known_reg[cur_reg];
+        est_bytes = payload_cost_reg[cur_reg] + {{(COST_W - HLEN_W) {1'b0}}, reply_hlen};
+      end
+      default: begin
+        est_known = result_known_reg[cur_reg];
+        est_bytes = result_cost_reg[cur_reg];
+      end
+    endcase
+    if (offer_nack) begin
+      est_known = 1'b1;
+      est_bytes = {{(COST_W - HLEN_W) {1'b0}}, reply_hlen};
+    end else if (!est_known) begin
+      est_bytes = {COST_W{1'b0}};
+    end
+  end
+
+  // Lengths still to come back, in take order
+  wire pend_push = pop_go & ~offer_nack;
+  wire pend_valid_unused;  // the builder returns a length only for a pending frame
+  wire [PEND_W-1:0] pend_head;
+  wire [3:0] pend_count;
+  wire pend_ready_unused;  // at most four frames are between take and length
+  wire [JOB_IDX_W-1:0] pend_job = pend_head[0+:JOB_IDX_W];
+  wire [1:0] pend_class = pend_head[JOB_IDX_W+:2];
+  wire [COST_W-1:0] pend_est = pend_head[JOB_IDX_W+2+:COST_W];
+  wire [HLEN_W-1:0] pend_hlen = pend_head[JOB_IDX_W+2+COST_W+:HLEN_W];
+
+  bbk_fifo #(
+      .WIDTH  (PEND_W),
+      .DEPTH  (8),
+      .COUNT_W(4)
+  ) u_pending (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(pend_push),
+      .s_ready(pend_ready_unused),
+      .s_data ({reply_hlen, est_bytes, offer_class, cur_reg}),
+      .m_valid(pend_valid_unused),
+      .m_ready(cost_valid),
+      .m_data (pend_head),
+      .count  (pend_count)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      result_known_reg  <= {JOBS{1'b0}};
+      partial_known_reg <= {JOBS{1'b0}};
+      payload_known_reg <= {JOBS{1'b0}};
+    end else if (cost_valid) begin
+      case (pend_class)
+        CLASS_PARTIAL: partial_known_reg[pend_job] <= 1'b1;
+        CLASS_REPLAY: payload_known_reg[pend_job] <= 1'b1;
+        default: result_known_reg[pend_job] <= 1'b1;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cost_valid) begin
+      case (pend_class)
+        CLASS_PARTIAL: partial_cost_reg[pend_job] <= cost_bytes;
+        CLASS_REPLAY: payload_cost_reg[pend_job] <= cost_bytes - {{(COST_W - HLEN_W) {1'b0}}, pend_hlen};
+        default: result_cost_reg[pend_job] <= cost_bytes;
+      endcase
+    end
+  end
+
+  // Charge correction of the returned frame
+  wire pend_quantum_zero = (job_quantum[QUANTUM_W*pend_job+:QUANTUM_W] == {QUANTUM_W{1'b0}});
+  wire correct_go = cost_valid & ~pend_quantum_zero;
+  wire signed [DEF_W-1:0] correct_delta = $signed({{(DEF_W - COST_W) {1'b0}}, pend_est}) -
+      $signed({{(DEF_W - COST_W) {1'b0}}, cost_bytes});
+
   // DEFICIT ROUND ROBIN
+  // The next turn is picked in the cycle that ends the current one, starting
+  // after the current job, so the port is offered a descriptor every cycle.
   reg pick_found;
   reg pick_upper;
   reg [JOB_IDX_W-1:0] pick_job;
   reg [JOB_IDX_W-1:0] pick_upper_job;
+  reg [JOBS-1:0] pick_mask;
+  reg [JOB_IDX_W-1:0] pick_from;
+  wire turn_end;
+  wire cur_emptied = pop_go & pop_single & ~pop_enq_same;
 
   always @(*) begin
+    pick_mask = nonempty_reg;
+    pick_from = pointer_reg;
+    if (state_reg == S_OFFER) begin
+      pick_from = cur_reg + 1'b1;
+      if (cur_emptied) begin
+        pick_mask[cur_reg] = 1'b0;
+      end
+    end
     pick_found = 1'b0;
     pick_upper = 1'b0;
     pick_job = {JOB_IDX_W{1'b0}};
     pick_upper_job = {JOB_IDX_W{1'b0}};
     for (pick = JOBS - 1; pick >= 0; pick = pick - 1) begin
-      if (nonempty_reg[pick]) begin
+      if (pick_mask[pick]) begin
         pick_found = 1'b1;
         pick_job   = pick[JOB_IDX_W-1:0];
-        if (pick[JOB_IDX_W-1:0] >= pointer_reg) begin
+        if (pick[JOB_IDX_W-1:0] >= pick_from) begin
           pick_upper = 1'b1;
           pick_upper_job = pick[JOB_IDX_W-1:0];
         end
@@ -386,27 +527,48 @@ module bbk_egress_sched #(
     end
   end
 
-  wire [QUANTUM_W-1:0] pick_quantum = job_quantum[QUANTUM_W*pick_job+:QUANTUM_W];
-  wire signed [DEF_W-1:0] pick_deficit = deficit_reg[pick_job] + $signed({2'b00, pick_quantum});
-  wire pick_serve = (pick_deficit > 0) | (pick_quantum == {QUANTUM_W{1'b0}});
-  wire turn_start = (state_reg == S_IDLE) & pick_found & ~purge_hold;
-
-  // A NACK's length is known from its descriptor, so its turn goes on without
-  // waiting for the builder.
-  wire offer_nack = list_reply & (reply_rd_data[Q_KIND+:KIND_W] == KIND_NACK);
-  wire [COST_W-1:0] nack_bytes = 12'd66 + (reply_rd_data[Q_ADDR+D_VLAN-D_IPV6] ? 12'd4 : 12'd0) +
-      (reply_rd_data[Q_ADDR] ? 12'd20 : 12'd0);
-  wire nack_go = pop_go & offer_nack;
-  wire cost_go = ((state_reg == S_COST) & cost_valid) | nack_go;
-  wire [COST_W-1:0] charge_bytes = nack_go ? nack_bytes : cost_bytes;
-  wire cur_left = nack_go ? (~pop_single | pop_enq_same) : nonempty_reg[cur_reg];
-
+  // Charge of the taken descriptor
+  wire cur_left = ~pop_single | pop_enq_same;
   wire [QUANTUM_W-1:0] cur_quantum = job_quantum[QUANTUM_W*cur_reg+:QUANTUM_W];
-  wire signed [DEF_W-1:0] cost_deficit = (cur_quantum == {QUANTUM_W{1'b0}}) ? {DEF_W{1'b0}} :
-      deficit_reg[cur_reg] - $signed(
-      {{(DEF_W - COST_W) {1'b0}}, charge_bytes}
-  );
-  wire turn_continue = cur_left & (cost_deficit > 0) & ~purge_hold;
+  wire cur_quantum_zero = (cur_quantum == {QUANTUM_W{1'b0}});
+  wire cur_correct = correct_go & (pend_job == cur_reg);
+  wire signed [DEF_W-1:0] cost_deficit = cur_quantum_zero ? {DEF_W{1'b0}} :
+      deficit_reg[cur_reg] - $signed({{(DEF_W - COST_W) {1'b0}}, est_bytes}) +
+      (cur_correct ? correct_delta : {DEF_W{1'b0}});
+  wire cost_wait = pop_go & cur_left & ~cur_quantum_zero & ~est_known;
+  wire turn_continue = pop_go & cur_left & ~cur_quantum_zero & est_known & (cost_deficit > 0);
+  assign turn_end = pop_go & ~cost_wait & ~turn_continue;
+
+  // New turn, from idle or at the end of a turn
+  wire [QUANTUM_W-1:0] pick_quantum = job_quantum[QUANTUM_W*pick_job+:QUANTUM_W];
+  wire pick_quantum_zero = (pick_quantum == {QUANTUM_W{1'b0}});
+  wire pick_is_cur = turn_end & (pick_job == cur_reg);
+  wire pick_correct = correct_go & (pend_job == pick_job) & ~pick_is_cur;
+  wire signed [DEF_W-1:0] pick_base = pick_is_cur ? cost_deficit : deficit_reg[pick_job];
+  wire signed [DEF_W-1:0] pick_deficit = pick_base + $signed({2'b00, pick_quantum}) +
+      (pick_correct ? correct_delta : {DEF_W{1'b0}});
+  wire pick_serve = (pick_deficit > 0) | pick_quantum_zero;
+  wire turn_start = pick_found & ~purge_hold & ((state_reg == S_IDLE) | turn_end);
+
+  // A head whose successor is linked in this same cycle is read again.
+  wire pop_relink = pop_single & pop_enq_same;
+  wire start_read = turn_start & pick_serve & ~(pick_is_cur & pop_relink);
+
+  always @(*) begin
+    read_go = 1'b0;
+    read_id = cur_head;
+    if (!purge_hold) begin
+      if (state_reg == S_READ) begin
+        read_go = 1'b1;
+      end else if (turn_continue && !pop_relink) begin
+        read_go = 1'b1;
+        read_id = pop_next;
+      end else if (start_read) begin
+        read_go = 1'b1;
+        read_id = pick_is_cur ? pop_next : head_reg[pick_job];
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -418,53 +580,67 @@ module bbk_egress_sched #(
         if (walk_detach && (pjob == update_job[JOB_IDX_W-1:0])) begin
           deficit_reg[update_job] <= {DEF_W{1'b0}};
         end else if (turn_start && (pick_job == update_job[JOB_IDX_W-1:0])) begin
-          deficit_reg[update_job] <= (pick_quantum == {QUANTUM_W{1'b0}}) ? {DEF_W{1'b0}} : pick_deficit;
-        end else if (cost_go && (cur_reg == update_job[JOB_IDX_W-1:0])) begin
+          deficit_reg[update_job] <= pick_quantum_zero ? {DEF_W{1'b0}} : pick_deficit;
+        end else if (pop_go && (cur_reg == update_job[JOB_IDX_W-1:0])) begin
           deficit_reg[update_job] <= cur_left ? cost_deficit : {DEF_W{1'b0}};
+        end else if (correct_go && (pend_job == update_job[JOB_IDX_W-1:0]) && nonempty_reg[update_job]) begin
+          deficit_reg[update_job] <= deficit_reg[update_job] + correct_delta;
         end
       end
     end
   end
+
+  // Turn state
+  wire wait_done = (state_reg == S_WAIT) & (pend_count == 4'd0);
+  wire wait_continue = nonempty_reg[cur_reg] & (deficit_reg[cur_reg] > 0);
 
   always @(posedge clk) begin
     if (rst) begin
       state_reg <= S_IDLE;
       cur_reg <= {JOB_IDX_W{1'b0}};
       pointer_reg <= {JOB_IDX_W{1'b0}};
+    end else if (purge_hold) begin
+      state_reg <= S_IDLE;
     end else begin
       case (state_reg)
         S_IDLE: begin
           if (turn_start) begin
             cur_reg <= pick_job;
             if (pick_serve) begin
-              state_reg <= S_READ;
+              state_reg <= S_OFFER;
             end else begin
               pointer_reg <= pick_job + 1'b1;
             end
           end
         end
         S_READ: begin
-          state_reg <= purge_hold ? S_IDLE : S_OFFER;
+          state_reg <= S_OFFER;
         end
         S_OFFER: begin
-          if (purge_hold) begin
-            state_reg <= S_IDLE;
-          end else if (offer_stale) begin
+          if (offer_stale) begin
             state_reg <= S_READ;
-          end else if (nack_go) begin
-            if (turn_continue) begin
-              state_reg <= S_READ;
+          end else if (cost_wait) begin
+            state_reg <= S_WAIT;
+          end else if (turn_continue) begin
+            state_reg <= pop_relink ? S_READ : S_OFFER;
+          end else if (turn_end) begin
+            pointer_reg <= cur_reg + 1'b1;
+            if (turn_start) begin
+              cur_reg <= pick_job;
+              if (pick_serve) begin
+                state_reg <= start_read ? S_OFFER : S_READ;
+              end else begin
+                state_reg   <= S_IDLE;
+                pointer_reg <= pick_job + 1'b1;
+              end
             end else begin
-              state_reg   <= S_IDLE;
-              pointer_reg <= cur_reg + 1'b1;
+              state_reg <= S_IDLE;
             end
-          end else if (pop_go) begin
-            state_reg <= S_COST;
           end
         end
         default: begin
-          if (cost_go) begin
-            if (turn_continue) begin
+          if (wait_done) begin
+            if (wait_continue) begin
               state_reg <= S_READ;
             end else begin
               state_reg   <= S_IDLE;
