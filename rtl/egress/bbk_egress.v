@@ -182,7 +182,18 @@ module bbk_egress #(
 
   // PURGE COMPLETION
   wire [PORTS-1:0] purge_busy;
+  wire [PORTS-1:0] purge_lists_busy;
+  wire [PORTS-1:0] purge_open;
   reg purge_wait_reg;
+  reg [JOB_W-1:0] purge_job_reg;
+
+  assign purge_busy = purge_lists_busy | (purge_open & {PORTS{purge_wait_reg}});
+
+  always @(posedge clk) begin
+    if (purge_valid) begin
+      purge_job_reg <= purge_job;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -259,7 +270,7 @@ module bbk_egress #(
           .job_quantum      (job_quantum),
           .purge_valid      (purge_valid),
           .purge_job        (purge_job),
-          .purge_busy       (purge_busy[p]),
+          .purge_busy       (purge_lists_busy[p]),
           .offer_valid      (offer_valid),
           .offer_take       (offer_take),
           .offer_reply      (offer_reply),
@@ -363,7 +374,9 @@ module bbk_egress #(
           .discard_valid (bld_discard_valid),
           .discard_job   (bld_discard_job),
           .rel_valid     (rel_valid[p]),
-          .rel_index     (rel_index[INDEX_W*p+:INDEX_W])
+          .rel_index     (rel_index[INDEX_W*p+:INDEX_W]),
+          .purge_job     (purge_job_reg),
+          .purge_open    (purge_open[p])
       );
 
       bbk_egress_buffer #(

@@ -80,7 +80,9 @@ module bbk_result_port #(
     discard_valid,
     discard_job,
     rel_valid,
-    rel_index
+    rel_index,
+    purge_job,
+    purge_open
 );
 
   `include "bbk_defs.vh"
@@ -185,6 +187,8 @@ module bbk_result_port #(
   output reg [JOB_W-1:0] discard_job;
   output reg rel_valid;
   output reg [INDEX_W-1:0] rel_index;
+  input wire [JOB_W-1:0] purge_job;
+  output wire purge_open;
 
   integer status_frame;
   integer sum_frame_index;
@@ -836,6 +840,25 @@ module bbk_result_port #(
       rel_valid <= c2_valid_reg & c2_reply_reg;
     end
   end
+
+  // PURGE
+  // A taken frame of the purged job is built to the end, and the purge waits
+  // until its RESULTS or DISCARDS event has left, so the count never lands after
+  // the job is created again. NACKs are not counted here and do not hold it.
+  reg [FRAMES-1:0] purge_match;
+  reg [FRAME_W-1:0] purge_offset;
+  integer purge_frame;
+
+  always @(*) begin
+    for (purge_frame = 0; purge_frame < FRAMES; purge_frame = purge_frame + 1) begin
+      purge_offset = purge_frame[FRAME_W-1:0] - commit_ptr_reg;
+      purge_match[purge_frame] = ({1'b0, purge_offset} < open_reg) & (job_reg[purge_frame] == purge_job) &
+          (kind_reg[purge_frame] != KIND_NACK);
+    end
+  end
+
+  assign purge_open = (|purge_match) | (c2_valid_reg & (c2_job_reg == purge_job) & (c2_kind_reg != KIND_NACK)) |
+      (res_sent_valid & (res_sent_job == purge_job)) | (discard_valid & (discard_job == purge_job));
 
   always @(posedge clk) begin
     res_sent_job <= c2_job_reg;

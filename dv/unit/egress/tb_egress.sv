@@ -3,7 +3,9 @@
 // verilator lint_off UNUSEDSIGNAL
 // verilator lint_off BLKSEQ
 // verilator lint_off PROCASSINIT
-module tb_egress;
+module tb_egress #(
+    parameter BURST_ONLY = 0
+);
 
   `include "bbk_defs.vh"
 
@@ -1140,6 +1142,116 @@ module tb_egress;
     fair_mode = 1'b0;
   endtask
 
+  // BACK-TO-BACK FRAMES
+  // Sixteen one-beat results wait on a held port, then the port is released
+  // and NACKs arrive one a cycle. While descriptors wait, the scheduler must
+  // offer one in every cycle in which the builder can take one. The run with
+  // BURST_ONLY set also requires a beat in every cycle until every frame has
+  // left.
+  localparam BURST_PORT = 1;
+  localparam BURST_RESULTS = 16;
+  localparam BURST_NACKS = 24;
+  integer burst_beats = 0;
+  integer burst_idle = 0;
+  integer burst_missed = 0;
+  logic burst_watch = 1'b0;
+
+  wire burst_can_take = (u_dut.g_port[BURST_PORT].u_builder.free_count != 0) &
+      ~rsv_valid[BURST_PORT] & ~u_dut.g_port[BURST_PORT].u_builder.late_read;
+  wire burst_waiting = (|u_dut.g_port[BURST_PORT].u_sched.nonempty_reg);
+
+  always @(posedge clk) begin
+    if (burst_watch && burst_beats < BURST_RESULTS + BURST_NACKS) begin
+      if (burst_can_take && burst_waiting && !u_dut.g_port[BURST_PORT].offer_valid) burst_missed <= burst_missed + 1;
+      if (m_axis_tvalid[BURST_PORT]) burst_beats <= burst_beats + 1;
+      else if (burst_beats > 0) burst_idle <= burst_idle + 1;
+    end
+  end
+
+  task automatic test_back_to_back();
+    int result_job, nack_job;
+    result_job = 3;
+    nack_job = 4;
+    table_mode = 1'b1;
+    fair_mode = 1'b1;
+    clear_counts();
+    drops = 0;
+    table_entry[result_job] = simple_entry(BBK_TYPE_FP32, 8);
+    table_tpl[result_job] = '0;
+    table_partial[result_job] = 1'b0;
+    ready_percent[BURST_PORT] = 0;
+    repeat (20) @(posedge clk);
+    for (int k = 0; k < BURST_RESULTS; k++) send_done(queued_record(result_job, 20 + k, BURST_PORT));
+    repeat (100) @(posedge clk);
+    burst_beats = 0;
+    burst_idle = 0;
+    burst_missed = 0;
+    burst_watch = 1'b1;
+    ready_percent[BURST_PORT] = 100;
+    for (int k = 0; k < BURST_NACKS; k++) send_reply(reply_record(KIND_NACK, nack_job, BURST_PORT));
+    repeat (400) @(posedge clk);
+    burst_watch = 1'b0;
+    $display("back to back: %0d results and %0d NACKs, %0d idle cycles between beats, %0d cycles without an offer",
+             fair_frames[result_job], nack_frames[nack_job], burst_idle, burst_missed);
+    check(fair_frames[result_job] == BURST_RESULTS && nack_frames[nack_job] == BURST_NACKS && drops == 0,
+          "back to back: every result and NACK sent");
+    check(burst_missed == 0, $sformatf("back to back: %0d cycles in which the builder could take a waiting descriptor and none was offered", burst_missed));
+    if (BURST_ONLY != 0) check(burst_idle == 0, $sformatf("back to back: %0d idle cycles while frames waited", burst_idle));
+    fair_mode = 1'b0;
+  endtask
+
+  // TEARDOWN OF TAKEN FRAMES
+  // Results of a job are taken and still being built on a held port when the
+  // job is purged. Each must be counted as sent or discarded before purge_done,
+  // and none after it, while the frames themselves leave once the port is freed.
+  integer taken_job = -1;
+  integer taken_sent = 0;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++)
+      if (!rst && res_sent_valid[p] && int'(res_sent_job[JOB_W*p+:JOB_W]) == taken_job) taken_sent <= taken_sent + 1;
+  end
+
+  task automatic test_purge_taken();
+    int job, start, counted_at_done;
+    job = 5;
+    table_mode = 1'b1;
+    fair_mode = 1'b1;
+    clear_counts();
+    table_entry[job] = simple_entry(BBK_TYPE_BF16, 300);
+    table_tpl[job] = '0;
+    table_partial[job] = 1'b0;
+    taken_job = job;
+    taken_sent = 0;
+    ready_percent[2] = 0;
+    repeat (20) @(posedge clk);
+    for (int k = 0; k < 6; k++) send_done(queued_record(job, 10 + k, 2));
+    repeat (4) @(posedge clk);
+    check(u_dut.g_port[2].u_builder.open_reg != 0, "purge of taken frames: frames still being built at the purge");
+    job_down[job] = 1'b1;
+    purge_job <= JOB_W'(job);
+    purge_valid <= 1'b1;
+    @(posedge clk);
+    purge_valid <= 1'b0;
+    start = cycle;
+    while (!purge_done && cycle - start < PURGE_LIMIT) @(posedge clk);
+    check(purge_done, $sformatf("purge of taken frames done within %0d cycles", PURGE_LIMIT));
+    @(posedge clk);
+    counted_at_done = taken_sent + discards[job];
+    $display("purge of taken frames: done %0d cycles after the request, %0d sent and %0d discarded counted by then",
+             cycle - start, taken_sent, discards[job]);
+    check(counted_at_done == 6, $sformatf("purge of taken frames: %0d of 6 counted before purge_done", counted_at_done));
+    job_down[job] = 1'b0;
+    ready_percent[2] = 100;
+    repeat (1000) @(posedge clk);
+    check(taken_sent + discards[job] == counted_at_done,
+          $sformatf("purge of taken frames: %0d counted after purge_done", taken_sent + discards[job] - counted_at_done));
+    check(fair_frames[job] == taken_sent, $sformatf("purge of taken frames: %0d of %0d counted frames left the port",
+                                                    fair_frames[job], taken_sent));
+    taken_job = -1;
+    fair_mode = 1'b0;
+  endtask
+
   // RESET IN MID-TRAFFIC
   // Descriptors and frames waiting when reset rises are lost. Records offered in
   // the first cycle after reset are taken.
@@ -1212,22 +1324,31 @@ module tb_egress;
       table_partial[j] = 1'b0;
     end
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
-    load_builds();
-    load_batches();
-    together_base = nbuilds - PORTS;
-    for (int b = 0; b < nbatches; b++) together_base -= batch_members[b].size();
-    repeat (5) @(posedge clk);
-    rst <= 1'b0;
-    @(posedge clk);
-    test_frames();
-    test_four_together();
-    test_overlap();
-    test_fairness();
-    test_late_epoch();
-    test_purge();
-    test_pool_full();
-    test_reset();
-    pcap_check();
+    if (BURST_ONLY != 0) begin
+      repeat (5) @(posedge clk);
+      rst <= 1'b0;
+      @(posedge clk);
+      test_back_to_back();
+    end else begin
+      load_builds();
+      load_batches();
+      together_base = nbuilds - PORTS;
+      for (int b = 0; b < nbatches; b++) together_base -= batch_members[b].size();
+      repeat (5) @(posedge clk);
+      rst <= 1'b0;
+      @(posedge clk);
+      test_frames();
+      test_four_together();
+      test_overlap();
+      test_fairness();
+      test_late_epoch();
+      test_purge();
+      test_pool_full();
+      test_back_to_back();
+      test_purge_taken();
+      test_reset();
+      pcap_check();
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "egress test failed");
     $finish;
