@@ -215,7 +215,6 @@ module bbk_result_port #(
   wire [COUNT_F_W-1:0] free_count = FRAMES[COUNT_F_W-1:0] - used_reg;
 
   // FRAME STATUS
-  reg [FRAMES-1:0] reply_reg;
   reg [FRAMES-1:0] params_ready_reg;
   reg [FRAMES-1:0] hdr_ready_reg;
   reg [FRAMES-1:0] copy_known_reg;
@@ -233,7 +232,6 @@ module bbk_result_port #(
 
   // FRAME DESCRIPTORS
   reg [KIND_W-1:0] kind_reg[0:FRAMES-1];
-  reg [INDEX_W-1:0] index_reg[0:FRAMES-1];
   reg [SLOT_W-1:0] slot_reg[0:FRAMES-1];
   reg [JOB_W-1:0] job_reg[0:FRAMES-1];
   reg [EPOCH_W-1:0] epoch_reg[0:FRAMES-1];
@@ -323,7 +321,6 @@ module bbk_result_port #(
     if (take) begin
       kind_reg[take_frame]  <= take_kind;
       job_reg[take_frame]   <= take_job;
-      index_reg[take_frame] <= offer_index;
       slot_reg[take_frame]  <= take_direct ? rsv_data[R_SLOT+:SLOT_W] : offer_slot;
       epoch_reg[take_frame] <= take_direct ? rsv_data[R_EPOCH+:EPOCH_W] : offer_epoch;
       seq_reg[take_frame]   <= take_direct ? rsv_data[R_SEQ+:SEQ_W] : offer_seq;
@@ -759,8 +756,6 @@ module bbk_result_port #(
   reg c2_failed_reg;
   reg [FRAME_W-1:0] c2_frame_reg;
   reg [KIND_W-1:0] c2_kind_reg;
-  reg c2_reply_reg;
-  reg [INDEX_W-1:0] c2_index_reg;
   reg [JOB_W-1:0] c2_job_reg;
   reg [7:0] c2_flags_reg;
   reg [EPOCH_W-1:0] c2_epoch_reg;
@@ -779,8 +774,6 @@ module bbk_result_port #(
     c2_failed_reg <= failed_reg[cp];
     c2_frame_reg <= cp;
     c2_kind_reg <= kind_reg[cp];
-    c2_reply_reg <= reply_reg[cp];
-    c2_index_reg <= index_reg[cp];
     c2_job_reg <= job_reg[cp];
     c2_flags_reg <= record_rd[H_FLAGS+:8] | {4'd0, sat_reg[cp], error_reg[cp], 2'b00};
     c2_record_reg <= record_rd;
@@ -837,7 +830,7 @@ module bbk_result_port #(
     end else begin
       res_sent_valid <= c2_commit & ((c2_kind_reg == KIND_RESULT) | (c2_kind_reg == KIND_PARTIAL));
       discard_valid <= c2_valid_reg & c2_failed_reg;
-      rel_valid <= c2_valid_reg & c2_reply_reg;
+      rel_valid <= take_offer & offer_reply;
     end
   end
 
@@ -863,7 +856,7 @@ module bbk_result_port #(
   always @(posedge clk) begin
     res_sent_job <= c2_job_reg;
     discard_job <= c2_job_reg;
-    rel_index <= c2_index_reg;
+    rel_index <= offer_index;
   end
 
   // RING POINTERS
@@ -889,7 +882,6 @@ module bbk_result_port #(
   always @(posedge clk) begin
     if (rst) begin
       released_reg <= {FRAMES{1'b0}};
-      reply_reg <= {FRAMES{1'b0}};
       params_ready_reg <= {FRAMES{1'b0}};
       hdr_ready_reg <= {FRAMES{1'b0}};
       copy_known_reg <= {FRAMES{1'b0}};
@@ -907,7 +899,6 @@ module bbk_result_port #(
       for (status_frame = 0; status_frame < FRAMES; status_frame = status_frame + 1) begin
         if (take && (take_frame == status_frame[FRAME_W-1:0])) begin
           released_reg[status_frame] <= 1'b0;
-          reply_reg[status_frame] <= take_offer & offer_reply;
           params_ready_reg[status_frame] <= 1'b0;
           hdr_ready_reg[status_frame] <= 1'b0;
           copy_known_reg[status_frame] <= ~take_hint;
