@@ -130,14 +130,22 @@ E3   A direct partial reads its job entry at its reservation. high     A partial
      stores a new parent epoch, and the partial leaves with            the entry again two cycles after the round
      the old one.                                                      done record. The epoch is added to the
                                                                        checksum at commit.
-E4   Sixteen one-beat results queue on one port, and a burst  medium   None yet. The scheduler waits for each       not covered yet
-     of NACKs arrives one a cycle. The scheduler offers a              result's frame length before its next offer.
-     result every five cycles and a NACK every two, so the             Listed as a known issue.
-     port idles while frames older than 64 cycles wait.
-E5   A committed frame of a torn-down job waits under         medium   None yet. The purge reaches only the         not covered yet
-     backpressure, TEARDOWN_DONE is set, the job is created            scheduler's lists. Listed as a known issue.
-     again and the frame leaves, counted in the new job's
-     RESULTS.
+E4   Sixteen one-beat results queue on one port, and a burst  medium   The scheduler reads the next head and picks  egress unit test (back-to-back burst, no
+     of NACKs arrives one a cycle. The scheduler offers a              the next turn in the cycle of the take, so   cycle without an offer while the builder
+     result every five cycles and a NACK every two, so the             it offers in every cycle the builder can     can take); unit-egress_burst fails (30
+     port idles while frames older than 64 cycles wait.                take. Frame lengths come from a per-job      idle cycles); top-level egress_burst
+                                                                       table of lengths the builder returned, and
+                                                                       the charge is corrected when the frame's own
+                                                                       length returns. The port still idles,
+                                                                       because eight frames in flight cannot cover
+                                                                       the build time of one-beat frames. Listed
+                                                                       as a known issue.
+E5   A committed frame of a torn-down job waits under         medium   purge_done waits until every taken frame of  egress unit test (purge while six
+     backpressure, TEARDOWN_DONE is set, the job is created            the job but NACKs has passed the commit      results are built on a held port, all
+     again and the frame leaves, counted in the new job's              stage and its RESULTS or DISCARDS event has  counted before purge_done, none after)
+     RESULTS.                                                          left, so the count lands before
+                                                                       TEARDOWN_DONE. The frame is still sent
+                                                                       whole.
 E6   NACKs taken every two cycles need the header record and  low      No change to the RTL. The commit stage reads egress unit test (pool full, NACKs
      a beat-0 header in one cycle from what the text called            the port's frame record RAM and beat 0 reads committed back to back)
      one header RAM.                                                   the buffer's header RAM, two RAMs. The text

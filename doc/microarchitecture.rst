@@ -539,13 +539,58 @@ Signal                         Dir    Width                        Meaning
 ``purge_valid``                in     1                            pulse: discard the job's waiting results, partials,
 ``purge_job``                  in     ``JOB_W``                    replays and resend-ups (NACKs stay), returning pool
                                                                    entries
-``purge_done``                 out    1                            pulse: every port has finished the purge
+``purge_done``                 out    1                            pulse: every port has finished the purge and has
+                                                                   counted every taken frame of the job
 ``res_sent_valid``             out    ``PORTS``                    pulse: a result or partial left
 ``res_sent_job``               out    ``PORTS*JOB_W``
 ``discard_valid``              out    ``PORTS``                    pulse: a descriptor was discarded
 ``discard_job``                out    ``PORTS*JOB_W``
 ``reply_drop``                 out    1                            pulse: a reply found the pool full
 ============================== ====== ============================ ==========================================================
+
+Scheduler
+^^^^^^^^^
+
+Each port keeps one linked list of waiting descriptors per job. A result or
+partial is named by its slot and a reply by its pool index, so the link RAM has
+``SLOTS + 32`` words and needs no free list. Round done records and reply
+entries are linked at most one a cycle, round done records first, and a record
+for a slot that already has a queued result rewrites that result in place.
+
+Jobs share the port by deficit round robin with ``QUANTUM`` in bytes. A turn
+adds the quantum to the job's deficit and serves the job while the deficit
+stays positive, with each frame's length subtracted as it is taken. A job whose
+list empties has its deficit cleared. A quantum of zero serves one frame a turn.
+
+The scheduler offers a descriptor in every cycle in which the builder can take
+one:
+
+- The head descriptor and its link are read together. In the cycle in which
+  the offer is taken, the scheduler charges the frame, decides whether the
+  turn goes on, and reads the next head, either the successor from the link
+  RAM or the head of the job picked for the next turn. That head is offered in
+  the next cycle.
+- The next job is picked in the same cycle by a rotating priority encoder over
+  the non-empty lists, starting after the current job. A job whose deficit is
+  still not positive after its quantum costs one cycle without an offer.
+- A link written into a head in the cycle it is read, or while it is offered,
+  is captured in a register, because the link RAM returns the old word.
+
+The charge must be known in the cycle of the take, while the builder returns
+the length two cycles later. A NACK's length follows from its descriptor. For
+other frames the scheduler keeps, per job, the last length the builder returned
+for a result, for a partial or resend-up, and the payload of a replay (whose
+header follows from its descriptor). A queue of the charged frames in take
+order matches each returned length to its frame, updates the table and adds
+the difference between the charged and the true length to the job's deficit.
+The deficit is therefore exact over time, and each turn decision is the one the
+true lengths give unless the job's entry or template changed within the last
+three takes. A frame whose kind has no length yet for its job holds the turn
+until its length returns, which happens once per job and kind.
+
+A round done record that finds every list empty and the builder able to take
+it is offered in the same cycle and never linked. It is not charged, because no
+other job was waiting.
 
 Result pipeline
 ^^^^^^^^^^^^^^^
@@ -611,6 +656,12 @@ in ``t``. A scheduler descriptor is taken only in a cycle without
 ``rsv_valid``, without a late epoch read (below) and with a free frame. The second free frame of the rule above
 covers a descriptor taken in the same cycle in which ``rsv_ready`` was high, so
 a reservation always finds its frame.
+
+A replay, resend-up or NACK returns its pool entry one cycle after its take,
+because the descriptor leaves the pool when its frame starts to be built. The
+builder keeps every field it needs from the descriptor, so the entry can be
+reused at once. The pool therefore holds only descriptors that wait in the
+scheduler, and a port holds at most eight started frames.
 
 Frames are taken at the ring's take pointer and freed at its retire pointer,
 both in ring order. A frame is released when the buffer has read its last beat,
@@ -697,8 +748,8 @@ lines are being read. This order is safe for these reasons:
 A check passes when ``chk_ok`` is set, ``chk_copy`` equals the pinned copy, and
 ``chk_partial`` is set exactly for partials and resend-ups. A frame that fails
 is retired in its turn at the commit stage without a commit, once its lines
-have come back. It is counted in ``DISCARDS`` and its pool entry is returned
-then. Its lines were written into its own buffer frame and are never sent.
+have come back, and it is counted in ``DISCARDS`` then. Its lines were written
+into its own buffer frame and are never sent.
 
 The check and copy hint requests of a port share ``chk_valid``. Checks of
 pinned frames go first, because they decide frames that are already reading.
@@ -734,11 +785,16 @@ buffer. A replay or resend-up adds its copy hint, 8 cycles. A 512-element round
 has eight lines whatever its type, and its frame has nine beats in BF16 and 17
 in FP32. The longest case at line rate is a run of BF16 replays: each holds its
 frame for 32 + 9 = 41 cycles, one is taken every nine cycles, so five frames are
-in use. NACKs start 9 cycles after they are taken and the scheduler offers one
-every two cycles, so five frames cover them too. The ring also keeps two frames
-free for the direct reservations, so seven frames are needed. We use 8, a power
-of two, so the ring index wraps without a compare. The buffer RAM per port is 8 x 8
-words of 2,048 bits.
+in use. The ring also keeps two frames free for the direct reservations, so
+seven frames are needed. We use 8, a power of two, so the ring index wraps
+without a compare. The buffer RAM per port is 8 x 8 words of 2,048 bits.
+
+Frames shorter than the time they hold a buffer frame divided by eight cannot
+be sent back to back. A NACK holds its frame for 10 cycles from take to its
+only beat, so eight frames carry at most 0.8 NACKs a cycle, and a one-line
+result holds its frame for at least 18 cycles. The specification allows a port
+no more than eight frames started and not yet sent, so this limit stays (see
+Known limits).
 
 Order
 ^^^^^
@@ -769,10 +825,16 @@ cycles from issue.
 Purge, reset and backpressure
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-- A purge acts on the scheduler's lists only. A frame already taken is built to the
-  end. Its check is decided before the job's slots are cleared and passes or
-  fails on what the tracker holds then. Its pool entry and its ``DISCARDS``
-  count are handled at its commit stage.
+- A purge walks the job's list in the scheduler and discards every descriptor
+  but NACKs. A frame already taken is built to the end. Its check is decided
+  before the job's slots are cleared and passes or fails on what the tracker
+  holds then. Its ``RESULTS`` or ``DISCARDS`` count is made at its commit
+  stage, and ``purge_done`` waits until every taken frame
+  of the job other than a NACK has passed that stage and its count has left the
+  port. The count therefore reaches the counters before ``TEARDOWN_DONE``, and
+  a later CREATE of the job clears it. The wait is bounded by the build of at
+  most eight frames and does not depend on backpressure. A committed frame held
+  by backpressure is still sent whole, possibly after ``TEARDOWN_DONE``.
 - Reset clears every valid and status bit, the ring pointers, the pin, the
   check queues, the line queue and the buffer queue. Frames in flight are lost.
   RAM contents are never cleared, and no frame is marked complete until it has
@@ -798,14 +860,10 @@ direct result                                7 after its round done record
 ============================================ ==========================================
 
 A round done record that finds the scheduler empty and the pipeline able to
-take it is offered in the same cycle and never linked. Otherwise it reaches the
-pipeline three cycles later at the earliest (list update, selection, RAM read).
-A result that takes this bypass is not charged to its job's deficit, because no
-other job was waiting. The scheduler waits for the frame length of a taken result or replay,
-which the parameters stage returns two cycles after the take, so it offers one
-descriptor every five cycles. It computes the length of a NACK from the
-descriptor and offers the next one two cycles later. A queued BF16 result
-therefore takes five scheduler cycles and nine wire cycles.
+take it is offered in the same cycle and never linked. Otherwise it is linked
+in its own cycle and, on an idle scheduler, offered two cycles later (pick and
+RAM read, then offer). A port with waiting descriptors is offered one in every
+cycle in which the builder can take it.
 
 The latency target leaves little room for a queued result. Its round done record
 leaves the accumulator with the round's last line, so a one-line result that
@@ -816,17 +874,16 @@ done record.
 Known limits
 ^^^^^^^^^^^^
 
-Two cases fall short of the specification's Performance and Reconfiguration
-rules:
+One case falls short of the specification's Performance rules:
 
-- The scheduler waits for a taken result's frame length before it offers the
-  next descriptor, so it offers a result or replay every five cycles and a NACK
-  every two. A burst of frames shorter than five beats, or of NACKs, leaves the
-  port idle in some cycles while older frames wait.
-- A purge does not reach frames that have been taken. A frame of a torn-down job
-  that is being built, or is committed and held by backpressure, is still sent,
-  possibly after ``TEARDOWN_DONE``, and its ``RESULTS`` count lands at its
-  commit.
+- A port has at most eight frames between take and the end of their last
+  beat, so it sends at most eight frames in the time that one frame spends
+  from take to its last beat. Short frames therefore cannot leave back to back.
+  In the egress testbench, sixteen one-beat FP32 results held on
+  a port and then released together with 24 NACKs, one a cycle, leave the port
+  idle for 30 cycles between beats when the case runs alone and 43 when it
+  follows the other tests, while the scheduler misses no cycle in which the
+  builder could take a descriptor.
 
 Reconfiguration and CSR
 ~~~~~~~~~~~~~~~~~~~~~~~

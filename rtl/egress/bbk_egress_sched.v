@@ -475,7 +475,8 @@ module bbk_egress_sched #(
     if (cost_valid) begin
       case (pend_class)
         CLASS_PARTIAL: partial_cost_reg[pend_job] <= cost_bytes;
-        CLASS_REPLAY: payload_cost_reg[pend_job] <= cost_bytes - {{(COST_W - HLEN_W) {1'b0}}, pend_hlen};
+        CLASS_REPLAY:
+        payload_cost_reg[pend_job] <= cost_bytes - {{(COST_W - HLEN_W) {1'b0}}, pend_hlen};
         default: result_cost_reg[pend_job] <= cost_bytes;
       endcase
     end
@@ -484,8 +485,11 @@ module bbk_egress_sched #(
   // Charge correction of the returned frame
   wire pend_quantum_zero = (job_quantum[QUANTUM_W*pend_job+:QUANTUM_W] == {QUANTUM_W{1'b0}});
   wire correct_go = cost_valid & ~pend_quantum_zero;
-  wire signed [DEF_W-1:0] correct_delta = $signed({{(DEF_W - COST_W) {1'b0}}, pend_est}) -
-      $signed({{(DEF_W - COST_W) {1'b0}}, cost_bytes});
+  wire signed [DEF_W-1:0] correct_delta = $signed(
+      {{(DEF_W - COST_W) {1'b0}}, pend_est}
+  ) - $signed(
+      {{(DEF_W - COST_W) {1'b0}}, cost_bytes}
+  );
 
   // DEFICIT ROUND ROBIN
   // The next turn is picked in the cycle that ends the current one, starting
@@ -533,8 +537,9 @@ module bbk_egress_sched #(
   wire cur_quantum_zero = (cur_quantum == {QUANTUM_W{1'b0}});
   wire cur_correct = correct_go & (pend_job == cur_reg);
   wire signed [DEF_W-1:0] cost_deficit = cur_quantum_zero ? {DEF_W{1'b0}} :
-      deficit_reg[cur_reg] - $signed({{(DEF_W - COST_W) {1'b0}}, est_bytes}) +
-      (cur_correct ? correct_delta : {DEF_W{1'b0}});
+      deficit_reg[cur_reg] - $signed(
+      {{(DEF_W - COST_W) {1'b0}}, est_bytes}
+  ) + (cur_correct ? correct_delta : {DEF_W{1'b0}});
   wire cost_wait = pop_go & cur_left & ~cur_quantum_zero & ~est_known;
   wire turn_continue = pop_go & cur_left & ~cur_quantum_zero & est_known & (cost_deficit > 0);
   assign turn_end = pop_go & ~cost_wait & ~turn_continue;
@@ -545,8 +550,9 @@ module bbk_egress_sched #(
   wire pick_is_cur = turn_end & (pick_job == cur_reg);
   wire pick_correct = correct_go & (pend_job == pick_job) & ~pick_is_cur;
   wire signed [DEF_W-1:0] pick_base = pick_is_cur ? cost_deficit : deficit_reg[pick_job];
-  wire signed [DEF_W-1:0] pick_deficit = pick_base + $signed({2'b00, pick_quantum}) +
-      (pick_correct ? correct_delta : {DEF_W{1'b0}});
+  wire signed [DEF_W-1:0] pick_deficit = pick_base + $signed(
+      {2'b00, pick_quantum}
+  ) + (pick_correct ? correct_delta : {DEF_W{1'b0}});
   wire pick_serve = (pick_deficit > 0) | pick_quantum_zero;
   wire turn_start = pick_found & ~purge_hold & ((state_reg == S_IDLE) | turn_end);
 

@@ -1130,7 +1130,7 @@ module tb_egress #(
     commits_port2 = 0;
     for (int k = 0; k < POOL_TEST_REPLIES; k++) reply_queue.push_back(reply_record(KIND_NACK, 5, 2));
     repeat (200) @(posedge clk);
-    // entries leave the pool only as frames are built into the egress buffer
+    // entries leave the pool as their frames are taken, and every taken NACK has committed by now
     check(u_dut.occupancy_unused + drops + commits_port2 == POOL_TEST_REPLIES && drops > 0,
           $sformatf("pool full: %0d entries, %0d built, %0d dropped", u_dut.occupancy_unused, commits_port2, drops));
     ready_percent[2] = 100;
