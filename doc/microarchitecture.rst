@@ -874,7 +874,7 @@ done record.
 Known limits
 ^^^^^^^^^^^^
 
-One case falls short of the specification's Performance rules:
+Two cases fall short of the specification's Performance rules:
 
 - A port has at most eight frames between take and the end of their last
   beat, so it sends at most eight frames in the time that one frame spends
@@ -884,6 +884,14 @@ One case falls short of the specification's Performance rules:
   idle for 30 cycles between beats when the case runs alone and 43 when it
   follows the other tests, while the scheduler misses no cycle in which the
   builder could take a descriptor.
+- The top-level tests with bursts of short frames (egress_burst,
+  exact_saturation, reset_mid_traffic, inner_parent_lost, sequence_wrap and
+  reconfig_commit_in_flight) still leave a port idle while a frame triggered 64
+  or more cycles earlier waits, with the same figures as when the scheduler
+  offered a descriptor every five cycles. The builder sets the rate in those
+  cases. One candidate is the re-read order: a port re-reads one frame at a
+  time, and every frame's line 0 is in bank 0, which the port may request in
+  one cycle of four.
 
 Reconfiguration and CSR
 ~~~~~~~~~~~~~~~~~~~~~~~
