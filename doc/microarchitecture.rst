@@ -888,10 +888,13 @@ Two cases fall short of the specification's Performance rules:
   exact_saturation, reset_mid_traffic, inner_parent_lost, sequence_wrap and
   reconfig_commit_in_flight) still leave a port idle while a frame triggered 64
   or more cycles earlier waits, with the same figures as when the scheduler
-  offered a descriptor every five cycles. The builder sets the rate in those
-  cases. One candidate is the re-read order: a port re-reads one frame at a
+  offered a descriptor every five cycles, so the scheduler does not set the
+  rate there. Where it is set has not been found. In exact_saturation, port 0
+  sends six 5-beat results with first beats at cycles 523, 542, 553, 575, 588
+  and 593. One candidate is the re-read order: a port re-reads one frame at a
   time, and every frame's line 0 is in bank 0, which the port may request in
-  one cycle of four.
+  one cycle of four. Another is the time the rounds take to complete in the
+  accumulator, which the trigger-based rule also counts.
 
 Reconfiguration and CSR
 ~~~~~~~~~~~~~~~~~~~~~~~
