@@ -80,7 +80,9 @@ module bbk_result_port #(
     discard_valid,
     discard_job,
     rel_valid,
-    rel_index
+    rel_index,
+    purge_job,
+    purge_open
 );
 
   `include "bbk_defs.vh"
@@ -185,6 +187,8 @@ module bbk_result_port #(
   output reg [JOB_W-1:0] discard_job;
   output reg rel_valid;
   output reg [INDEX_W-1:0] rel_index;
+  input wire [JOB_W-1:0] purge_job;
+  output wire purge_open;
 
   integer status_frame;
   integer sum_frame_index;
@@ -211,7 +215,6 @@ module bbk_result_port #(
   wire [COUNT_F_W-1:0] free_count = FRAMES[COUNT_F_W-1:0] - used_reg;
 
   // FRAME STATUS
-  reg [FRAMES-1:0] reply_reg;
   reg [FRAMES-1:0] params_ready_reg;
   reg [FRAMES-1:0] hdr_ready_reg;
   reg [FRAMES-1:0] copy_known_reg;
@@ -229,7 +232,6 @@ module bbk_result_port #(
 
   // FRAME DESCRIPTORS
   reg [KIND_W-1:0] kind_reg[0:FRAMES-1];
-  reg [INDEX_W-1:0] index_reg[0:FRAMES-1];
   reg [SLOT_W-1:0] slot_reg[0:FRAMES-1];
   reg [JOB_W-1:0] job_reg[0:FRAMES-1];
   reg [EPOCH_W-1:0] epoch_reg[0:FRAMES-1];
@@ -319,7 +321,6 @@ module bbk_result_port #(
     if (take) begin
       kind_reg[take_frame]  <= take_kind;
       job_reg[take_frame]   <= take_job;
-      index_reg[take_frame] <= offer_index;
       slot_reg[take_frame]  <= take_direct ? rsv_data[R_SLOT+:SLOT_W] : offer_slot;
       epoch_reg[take_frame] <= take_direct ? rsv_data[R_EPOCH+:EPOCH_W] : offer_epoch;
       seq_reg[take_frame]   <= take_direct ? rsv_data[R_SEQ+:SEQ_W] : offer_seq;
@@ -755,8 +756,6 @@ module bbk_result_port #(
   reg c2_failed_reg;
   reg [FRAME_W-1:0] c2_frame_reg;
   reg [KIND_W-1:0] c2_kind_reg;
-  reg c2_reply_reg;
-  reg [INDEX_W-1:0] c2_index_reg;
   reg [JOB_W-1:0] c2_job_reg;
   reg [7:0] c2_flags_reg;
   reg [EPOCH_W-1:0] c2_epoch_reg;
@@ -775,8 +774,6 @@ module bbk_result_port #(
     c2_failed_reg <= failed_reg[cp];
     c2_frame_reg <= cp;
     c2_kind_reg <= kind_reg[cp];
-    c2_reply_reg <= reply_reg[cp];
-    c2_index_reg <= index_reg[cp];
     c2_job_reg <= job_reg[cp];
     c2_flags_reg <= record_rd[H_FLAGS+:8] | {4'd0, sat_reg[cp], error_reg[cp], 2'b00};
     c2_record_reg <= record_rd;
@@ -833,14 +830,33 @@ module bbk_result_port #(
     end else begin
       res_sent_valid <= c2_commit & ((c2_kind_reg == KIND_RESULT) | (c2_kind_reg == KIND_PARTIAL));
       discard_valid <= c2_valid_reg & c2_failed_reg;
-      rel_valid <= c2_valid_reg & c2_reply_reg;
+      rel_valid <= take_offer & offer_reply;
     end
   end
+
+  // PURGE
+  // A taken frame of the purged job is built to the end, and the purge waits
+  // until its RESULTS or DISCARDS event has left, so the count never lands after
+  // the job is created again. NACKs are not counted here and do not hold it.
+  reg [FRAMES-1:0] purge_match;
+  reg [FRAME_W-1:0] purge_offset;
+  integer purge_frame;
+
+  always @(*) begin
+    for (purge_frame = 0; purge_frame < FRAMES; purge_frame = purge_frame + 1) begin
+      purge_offset = purge_frame[FRAME_W-1:0] - commit_ptr_reg;
+      purge_match[purge_frame] = ({1'b0, purge_offset} < open_reg) & (job_reg[purge_frame] == purge_job) &
+          (kind_reg[purge_frame] != KIND_NACK);
+    end
+  end
+
+  assign purge_open = (|purge_match) | (c2_valid_reg & (c2_job_reg == purge_job) & (c2_kind_reg != KIND_NACK)) |
+      (res_sent_valid & (res_sent_job == purge_job)) | (discard_valid & (discard_job == purge_job));
 
   always @(posedge clk) begin
     res_sent_job <= c2_job_reg;
     discard_job <= c2_job_reg;
-    rel_index <= c2_index_reg;
+    rel_index <= offer_index;
   end
 
   // RING POINTERS
@@ -866,7 +882,6 @@ module bbk_result_port #(
   always @(posedge clk) begin
     if (rst) begin
       released_reg <= {FRAMES{1'b0}};
-      reply_reg <= {FRAMES{1'b0}};
       params_ready_reg <= {FRAMES{1'b0}};
       hdr_ready_reg <= {FRAMES{1'b0}};
       copy_known_reg <= {FRAMES{1'b0}};
@@ -884,7 +899,6 @@ module bbk_result_port #(
       for (status_frame = 0; status_frame < FRAMES; status_frame = status_frame + 1) begin
         if (take && (take_frame == status_frame[FRAME_W-1:0])) begin
           released_reg[status_frame] <= 1'b0;
-          reply_reg[status_frame] <= take_offer & offer_reply;
           params_ready_reg[status_frame] <= 1'b0;
           hdr_ready_reg[status_frame] <= 1'b0;
           copy_known_reg[status_frame] <= ~take_hint;
