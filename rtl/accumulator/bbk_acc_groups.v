@@ -47,6 +47,7 @@ module bbk_acc_groups #(
     scale,
     mode,
     lines,
+    tail,
     left,
     cnt,
     pref,
@@ -74,6 +75,8 @@ module bbk_acc_groups #(
   localparam TOKEN_W = 5;
   localparam PORT_SLOTS = 1 << PORT_W;
   localparam CNT_FULL_W = CNT_W + 1;
+  localparam LANE_COUNT_W = $clog2(LANES + 1);
+  localparam [LANE_COUNT_W-1:0] FULL_LINE = LANES;
 
   input wire clk;
   input wire rst;
@@ -123,6 +126,7 @@ module bbk_acc_groups #(
   output wire [GROUPS*SCALE_W-1:0] scale;
   output wire [GROUPS*ALU_MODE_W-1:0] mode;
   output wire [GROUPS*NLINE_W-1:0] lines;
+  output wire [GROUPS*LANE_COUNT_W-1:0] tail;  // elements in the last line
   output wire [GROUPS*NLINE_W-1:0] left;
   output wire [GROUPS*BANKS*CNT_FULL_W-1:0] cnt;
   output wire [GROUPS*BANK_W-1:0] pref;
@@ -155,6 +159,11 @@ module bbk_acc_groups #(
   wire [NLINE_W-1:0] w_lines_raw = w_lines_wide[NLINE_W-1:0];
   wire [NLINE_W-1:0] w_lines = w_lines_over ? ALL_LINES : (w_lines_raw == {NLINE_W{1'b0}}) ? ONE_LINE : w_lines_raw;
 
+  // Elements in the last line, none for an empty round.
+  wire [LANE_COUNT_W-1:0] w_rest = {{(LANE_COUNT_W - LOG_LANES) {1'b0}}, w_count[LOG_LANES-1:0]};
+  wire w_empty = (w_count == {COUNT_W{1'b0}});
+  wire [LANE_COUNT_W-1:0] w_tail = (w_lines_over | (~w_empty & (w_rest == {LANE_COUNT_W{1'b0}}))) ? FULL_LINE : w_rest;
+
   wire w_integer = (w_type == BBK_TYPE_INT32);
   reg [ALU_MODE_W-1:0] w_mode;
   always @(*) begin
@@ -184,6 +193,7 @@ module bbk_acc_groups #(
   reg [SCALE_W-1:0] scale_reg[0:GROUPS-1];
   reg [ALU_MODE_W-1:0] mode_reg[0:GROUPS-1];
   reg [NLINE_W-1:0] lines_reg[0:GROUPS-1];
+  reg [LANE_COUNT_W-1:0] tail_reg[0:GROUPS-1];
   reg [NLINE_W-1:0] left_reg[0:GROUPS-1];
   reg [CNT_W:0] cnt_reg[0:GROUPS*BANKS-1];
   reg [BANK_W-1:0] pref_reg[0:GROUPS-1];
@@ -340,6 +350,7 @@ module bbk_acc_groups #(
       scale_reg[free_index] <= w_scale;
       mode_reg[free_index] <= w_mode;
       lines_reg[free_index] <= w_lines;
+      tail_reg[free_index] <= w_tail;
       left_reg[free_index] <= w_lines;
       pref_reg[free_index] <= {BANK_W{1'b0}};
       for (b = 0; b < BANKS; b = b + 1) begin
@@ -393,6 +404,7 @@ module bbk_acc_groups #(
       assign scale[SCALE_W*entry+:SCALE_W] = scale_reg[entry];
       assign mode[ALU_MODE_W*entry+:ALU_MODE_W] = mode_reg[entry];
       assign lines[NLINE_W*entry+:NLINE_W] = lines_reg[entry];
+      assign tail[LANE_COUNT_W*entry+:LANE_COUNT_W] = tail_reg[entry];
       assign left[NLINE_W*entry+:NLINE_W] = left_reg[entry];
       assign pref[BANK_W*entry+:BANK_W] = pref_reg[entry];
       assign record[DONE_W*entry+:DONE_W] = record_reg[entry];

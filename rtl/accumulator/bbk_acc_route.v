@@ -22,6 +22,7 @@ module bbk_acc_route #(
     scale,
     mode,
     lines,
+    tail,
     cnt,
     record,
     rec,
@@ -52,6 +53,7 @@ module bbk_acc_route #(
     port_type,
     port_exact,
     port_scale,
+    port_count,
     tree_a_valid,
     tree_a_sel_a,
     tree_a_sel_b,
@@ -101,6 +103,8 @@ module bbk_acc_route #(
   localparam SPACING = 6;  // cycles between issues of one line
   localparam HISTORY = SPACING - 1;
   localparam CNT_FULL_W = CNT_W + 1;
+  localparam LANE_COUNT_W = $clog2(LANES + 1);
+  localparam [LANE_COUNT_W-1:0] FULL_LINE = LANES;
   localparam [SRC_W-1:0] SRC_A = PORTS;
   localparam [SRC_W-1:0] SRC_B = PORTS + 1;
   localparam [SRC_W-1:0] SRC_C = PORTS + 2;
@@ -122,6 +126,7 @@ module bbk_acc_route #(
   input wire [GROUPS*SCALE_W-1:0] scale;
   input wire [GROUPS*ALU_MODE_W-1:0] mode;
   input wire [GROUPS*NLINE_W-1:0] lines;
+  input wire [GROUPS*LANE_COUNT_W-1:0] tail;
   input wire [GROUPS*BANKS*CNT_FULL_W-1:0] cnt;
   input wire [GROUPS*DONE_W-1:0] record;
   input wire [GROUPS*REC_W-1:0] rec;
@@ -157,6 +162,7 @@ module bbk_acc_route #(
   output reg [PORTS*TYPE_W-1:0] port_type;
   output reg [PORTS-1:0] port_exact;
   output reg [PORTS*SCALE_W-1:0] port_scale;
+  output reg [PORTS*LANE_COUNT_W-1:0] port_count;
 
   output reg tree_a_valid;
   output reg [PORT_W-1:0] tree_a_sel_a;
@@ -305,6 +311,25 @@ module bbk_acc_route #(
     end
   end
 
+  // ELEMENTS IN EACH WINNER'S LINE
+  // Whether the next line on a bank is the round's last is known from the table
+  // before arbitration, so only the bank select follows the win.
+  reg [BANKS-1:0] last_on_bank;
+  reg [LANE_COUNT_W-1:0] issue_count[0:GROUPS-1];
+  reg [NLINE_W-1:0] final_line;
+
+  always @(*) begin : line_counts
+    integer g;
+    integer b;
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      final_line = lines[NLINE_W*g+:NLINE_W] - 1'b1;
+      for (b = 0; b < BANKS; b = b + 1) begin
+        last_on_bank[b] = ({cnt[CNT_FULL_W*(g*BANKS+b)+:CNT_FULL_W], b[BANK_W-1:0]} == final_line);
+      end
+      issue_count[g] = (|(win_bank[BANKS*g+:BANKS] & last_on_bank)) ? tail[LANE_COUNT_W*g+:LANE_COUNT_W] : FULL_LINE;
+    end
+  end
+
   // ISSUE OUTPUTS
   reg [PORTS-1:0] port_valid_next;
   reg [PORTS*BEAT_ADDR_W-1:0] port_addr_next;
@@ -312,6 +337,7 @@ module bbk_acc_route #(
   reg [PORTS*TYPE_W-1:0] port_type_next;
   reg [PORTS-1:0] port_exact_next;
   reg [PORTS*SCALE_W-1:0] port_scale_next;
+  reg [PORTS*LANE_COUNT_W-1:0] port_count_next;
   reg tree_a_valid_next;
   reg [PORT_W-1:0] tree_a_sel_a_next;
   reg [PORT_W-1:0] tree_a_sel_b_next;
@@ -362,6 +388,7 @@ module bbk_acc_route #(
     port_type_next = {PORTS * TYPE_W{1'b0}};
     port_exact_next = {PORTS{1'b0}};
     port_scale_next = {PORTS * SCALE_W{1'b0}};
+    port_count_next = {PORTS * LANE_COUNT_W{1'b0}};
     tree_a_sel_a_next = {PORT_W{1'b0}};
     tree_a_sel_b_next = {PORT_W{1'b0}};
     tree_b_sel_a_next = {PORT_W{1'b0}};
@@ -467,6 +494,8 @@ module bbk_acc_route #(
         port_exact_next[p] = port_exact_next[p] | (on_port & exact[g]);
         port_scale_next[SCALE_W*p+:SCALE_W] = port_scale_next[SCALE_W*p+:SCALE_W] |
             ({SCALE_W{on_port}} & scale[SCALE_W*g+:SCALE_W]);
+        port_count_next[LANE_COUNT_W*p+:LANE_COUNT_W] = port_count_next[LANE_COUNT_W*p+:LANE_COUNT_W] |
+            ({LANE_COUNT_W{on_port}} & issue_count[g]);
       end
       place = payload_place(read_line, read_half);
       port_addr_next[BEAT_ADDR_W*p+:BEAT_ADDR_W] = read_base + place[SLICE_W+:BEAT_ADDR_W];
@@ -555,6 +584,7 @@ module bbk_acc_route #(
     port_type <= port_type_next;
     port_exact <= port_exact_next;
     port_scale <= port_scale_next;
+    port_count <= port_count_next;
     tree_a_sel_a <= tree_a_sel_a_next;
     tree_a_sel_b <= tree_a_sel_b_next;
     tree_a_mode <= tree_a_mode_next;

@@ -41,6 +41,7 @@ module bbk_acc_sched #(
     port_type,
     port_exact,
     port_scale,
+    port_count,
     tree_a_valid,
     tree_a_sel_a,
     tree_a_sel_b,
@@ -91,6 +92,7 @@ module bbk_acc_sched #(
   localparam SPACING = 6;  // cycles between issues of one line
   localparam HISTORY = SPACING - 1;
   localparam CNT_FULL_W = CNT_W + 1;
+  localparam LANE_COUNT_W = $clog2(LANES + 1);
 
   input wire clk;
   input wire rst;
@@ -132,6 +134,7 @@ module bbk_acc_sched #(
   output wire [PORTS*TYPE_W-1:0] port_type;
   output wire [PORTS-1:0] port_exact;
   output wire [PORTS*SCALE_W-1:0] port_scale;
+  output wire [PORTS*LANE_COUNT_W-1:0] port_count;  // elements in the line read
 
   output wire tree_a_valid;
   output wire [PORT_W-1:0] tree_a_sel_a;
@@ -179,6 +182,7 @@ module bbk_acc_sched #(
   wire [GROUPS*SCALE_W-1:0] scale;
   wire [GROUPS*ALU_MODE_W-1:0] mode;
   wire [GROUPS*NLINE_W-1:0] lines;
+  wire [GROUPS*LANE_COUNT_W-1:0] tail;
   wire [GROUPS*NLINE_W-1:0] left;
   wire [GROUPS*BANKS*CNT_FULL_W-1:0] cnt;
   wire [GROUPS*BANK_W-1:0] pref;
@@ -285,6 +289,7 @@ module bbk_acc_sched #(
       .scale         (scale),
       .mode          (mode),
       .lines         (lines),
+      .tail          (tail),
       .left          (left),
       .cnt           (cnt),
       .pref          (pref),
@@ -429,6 +434,7 @@ module bbk_acc_sched #(
       .scale          (scale),
       .mode           (mode),
       .lines          (lines),
+      .tail           (tail),
       .cnt            (cnt),
       .record         (record),
       .rec            (rec),
@@ -459,6 +465,7 @@ module bbk_acc_sched #(
       .port_type      (port_type),
       .port_exact     (port_exact),
       .port_scale     (port_scale),
+      .port_count     (port_count),
       .tree_a_valid   (tree_a_valid),
       .tree_a_sel_a   (tree_a_sel_a),
       .tree_a_sel_b   (tree_a_sel_b),

@@ -70,7 +70,6 @@ module bbk_accumulator #(
   localparam PAIR_W = 2 * BEAT_BITS;
   localparam TOKEN_W = 5;
   localparam LANE_COUNT_W = $clog2(LANES + 1);
-  localparam [LANE_COUNT_W-1:0] FULL_LINE = LANES;
 
   // PIPELINE TIMING, IN CYCLES AFTER THE REGISTERED ISSUE
   localparam TREE_AT = PAY_RD_LATENCY + 1 + CVT_IN_LATENCY;  // converted lines enter the tree
@@ -157,6 +156,7 @@ module bbk_accumulator #(
   wire [PORTS*TYPE_W-1:0] port_type;
   wire [PORTS-1:0] port_exact;
   wire [PORTS*SCALE_W-1:0] port_scale;
+  wire [PORTS*LANE_COUNT_W-1:0] port_count;
   wire tree_a_valid;
   wire [PORT_W-1:0] tree_a_sel_a;
   wire [PORT_W-1:0] tree_a_sel_b;
@@ -228,6 +228,7 @@ module bbk_accumulator #(
       .port_type      (port_type),
       .port_exact     (port_exact),
       .port_scale     (port_scale),
+      .port_count     (port_count),
       .tree_a_valid   (tree_a_valid),
       .tree_a_sel_a   (tree_a_sel_a),
       .tree_a_sel_b   (tree_a_sel_b),
@@ -288,6 +289,7 @@ module bbk_accumulator #(
       reg [TYPE_W-1:0] type_reg[0:PAY_RD_LATENCY-1];
       reg [PAY_RD_LATENCY-1:0] exact_reg;
       reg [SCALE_W-1:0] scale_reg[0:PAY_RD_LATENCY-1];
+      reg [PAY_RD_LATENCY*LANE_COUNT_W-1:0] count_reg;
       integer depth;
 
       always @(posedge clk) begin
@@ -303,6 +305,7 @@ module bbk_accumulator #(
         type_reg[0]  <= port_type[TYPE_W*port+:TYPE_W];
         scale_reg[0] <= port_scale[SCALE_W*port+:SCALE_W];
         exact_reg    <= {exact_reg[PAY_RD_LATENCY-2:0], port_exact[port]};
+        count_reg    <= {count_reg[(PAY_RD_LATENCY-1)*LANE_COUNT_W-1:0], port_count[LANE_COUNT_W*port+:LANE_COUNT_W]};
         for (depth = 1; depth < PAY_RD_LATENCY; depth = depth + 1) begin
           slice_reg[depth] <= slice_reg[depth-1];
           type_reg[depth]  <= type_reg[depth-1];
@@ -334,6 +337,7 @@ module bbk_accumulator #(
       reg [TYPE_W-1:0] line_type_reg;
       reg line_exact_reg;
       reg [SCALE_W-1:0] line_scale_reg;
+      reg [LANE_COUNT_W-1:0] line_count_reg;
 
       always @(posedge clk) begin
         if (rst) begin
@@ -348,6 +352,7 @@ module bbk_accumulator #(
         line_type_reg  <= elem_type;
         line_exact_reg <= exact_reg[PAY_RD_LATENCY-1];
         line_scale_reg <= scale_reg[PAY_RD_LATENCY-1];
+        line_count_reg <= count_reg[(PAY_RD_LATENCY-1)*LANE_COUNT_W+:LANE_COUNT_W];
       end
 
       wire unused_converted_valid;
@@ -361,7 +366,7 @@ module bbk_accumulator #(
           .in_type  (line_type_reg),
           .in_exact (line_exact_reg),
           .in_scale (line_scale_reg),
-          .in_count (FULL_LINE),
+          .in_count (line_count_reg),
           .in_line  (line_reg),
           .out_valid(unused_converted_valid),
           .out_line (cvt_line[LINE_W*port+:LINE_W]),
