@@ -92,8 +92,8 @@ P3   The oldest startable group has no bank because its lines medium   A group w
      and no younger group of another slot starts until it              past it.
      does, which adds cycles to their latency and fills the
      table.
-P4   Two rounds complete on one result port. The younger, as  medium   A complete group that would take a direct    not written yet (the unit testbench
-     start candidate, loses the direct channel to the older            channel held by a started group with more    offers one context a port)
+P4   Two rounds complete on one result port. The younger, as  medium   A complete group that would take a direct    accumulator unit test (two direct rounds
+     start candidate, loses the direct channel to the older            channel held by a started group with more    on one result port)
      every cycle for eight cycles and holds back every other           than one line left is not a candidate. It
      start.                                                            starts in the cycle after the holder's last
                                                                        line.

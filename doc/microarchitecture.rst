@@ -339,8 +339,8 @@ Registered state
 
 - Group table, one entry a group: valid, open, newest, started, complete,
   kind, member ports with their payload addresses and free tokens, slot and
-  copy, job, element type, mode, scale, line count, lines left, the next line
-  to issue on each bank, the preferred bank, the round record, the record
+  copy, job, element type, mode, scale, line count, elements in the last
+  line, lines left, the next line to issue on each bank, the preferred bank, the round record, the record
   index, the direct flag, and the matrices ``older[g][h]`` (``h`` was in the
   table when ``g`` was formed) and ``dep[g][h]`` (``h`` is older and of the same
   slot and copy).
@@ -414,6 +414,17 @@ Issue stage
 The issue outputs, the table updates (next line, lines left, preferred bank,
 started, record index, direct flag, retire) and the history are written at the
 end of cycle ``t + 1``, as in the single-cycle scheduler.
+
+Each line read from a payload port carries its element count to that port's
+input converter, in the same cycle as the line's data. Line ``l`` of a round of
+``count`` elements holds ``min(LANES, max(0, count - l * LANES))`` of them, so
+every line but the last is full. The lanes past the count hold buffer contents
+that are not the frame's: the rest of the last beat and, for a 32-bit line at
+``LANES = 64``, a second beat past the frame's end. They are converted as zero,
+so they raise no ``SAT`` in exact mode and add nothing. The group table keeps
+the elements in the round's last line, and each bank's next line is compared
+with the last line straight from the table, so only a select of the count
+follows the bank arbitration.
 
 Hazards of the pipelined decision
 """""""""""""""""""""""""""""""""

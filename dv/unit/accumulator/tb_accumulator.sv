@@ -29,6 +29,7 @@ module tb_accumulator #(
     input int unsigned a,
     input int unsigned b
   );
+  import "DPI-C" function int unsigned tb_half_to_single(input int unsigned h);
   import "DPI-C" function int tb_exact(
     input int unsigned x,
     input int scale,
@@ -146,6 +147,7 @@ module tb_accumulator #(
   int job_scale[JOBS];
   int job_count[JOBS];
   int job_out[JOBS];
+  bit job_in_range[JOBS];  // exact-mode elements that never saturate
   int slot_job[SLOTS];
 
   function automatic int lines_of(int job);
@@ -207,6 +209,7 @@ module tb_accumulator #(
     int s;
     sat = 0;
     if (elem_type == BBK_TYPE_BF16) wide = {raw[15:0], 16'h0};
+    else if (elem_type == BBK_TYPE_FP16) wide = tb_half_to_single(raw[15:0]);
     else wide = raw;
     if (op != BBK_OP_EXACT || elem_type == BBK_TYPE_FIX32 || elem_type == BBK_TYPE_INT32) begin
       return wide;
@@ -236,8 +239,13 @@ module tb_accumulator #(
     int e;
     case (elem_type)
       BBK_TYPE_INT32: return $urandom;
-      BBK_TYPE_FIX32: return ($urandom_range(0, 3) == 0) ? {$urandom_range(0, 1) ? 2'b10 : 2'b01, 30'($urandom)} :
-                             32'($signed(26'($urandom)));
+      BBK_TYPE_FIX32:
+      return ($urandom_range(0, 3) == 0 && !job_in_range[job]) ? {$urandom_range(0, 1) ? 2'b10 : 2'b01, 30'($urandom)} :
+          32'($signed(26'($urandom)));
+      BBK_TYPE_FP16: begin
+        if ($urandom_range(0, 15) == 0) return {16'h0, 1'($urandom), 5'h00, 10'($urandom)};
+        return {16'h0, 1'($urandom), 5'($urandom_range(1, 30)), 10'($urandom)};
+      end
       BBK_TYPE_BF16: begin
         e = $urandom_range(110, 140);
         return {16'h0, 1'($urandom), 8'(e), 7'($urandom)};
@@ -245,10 +253,20 @@ module tb_accumulator #(
       default: begin
         if ($urandom_range(0, 31) == 0) return {1'($urandom), 8'h00, 23'($urandom)};
         if ($urandom_range(0, 31) == 0) return {1'($urandom), 31'h0};
-        if (job_op[job] == BBK_OP_EXACT) e = $urandom_range(100, 150);
+        if (job_op[job] == BBK_OP_EXACT) e = $urandom_range(100, job_in_range[job] ? 140 : 150);
         else e = $urandom_range(110, 140);
         return {1'($urandom), 8'(e), 23'($urandom)};
       end
+    endcase
+  endfunction
+
+  // Lanes past the element count hold a value that saturates in exact mode and
+  // overflows an exact add, as stale buffer contents could.
+  function automatic bit [31:0] garbage_of(int elem_type);
+    case (elem_type)
+      BBK_TYPE_BF16: return 32'h7F80;
+      BBK_TYPE_FP16: return 32'h7C00;
+      default: return 32'h7F80_0000;
     endcase
   endfunction
 
@@ -276,10 +294,12 @@ module tb_accumulator #(
       if (half) begin
         for (int h = 0; h < 64; h++) begin
           if (64 * k + h < count) beat[16*h+:16] = elem_store[frame_base[id]+64*k+h][15:0];
+          else beat[16*h+:16] = garbage_of(elem_type);
         end
       end else begin
         for (int w = 0; w < 32; w++) begin
           if (32 * k + w < count) beat[32*w+:32] = elem_store[frame_base[id]+32*k+w];
+          else beat[32*w+:32] = garbage_of(elem_type);
         end
       end
       pbuf[port][slot_index] = beat;
@@ -614,10 +634,12 @@ module tb_accumulator #(
   } build_t;
 
   build_t build_q[PORTS][$];
-  bit builder_busy[PORTS];
-  bit builder_direct[PORTS];
-  bit builder_ctx[PORTS];
+  bit builder_busy[PORTS];  // a re-read build
   bit ready_ctx[PORTS];
+  bit both_contexts = 0;  // offer every free context, not one at a time
+  bit direct_busy[PORTS][2];
+  build_t direct_job[PORTS][2];
+  bit direct_got[PORTS][2][LINES];
   logic [2*PORTS-1:0] rsv_ready_last;  // as the scheduler saw it a cycle before rsv_valid
   build_t builder_job[PORTS];
   int builder_next[PORTS];
@@ -717,6 +739,19 @@ module tb_accumulator #(
   int bank_losses = 0;
   int line_waits = 0;
   int done_cycle_of_slot[SLOTS];
+  int in_range_rounds = 0;
+
+  // Direct channel case: the holder's slot and the younger round's slot
+  bit p4_on = 0;
+  int p4_port = 0;
+  int p4_holder_slot = 0;
+  int p4_young_slot = 0;
+  int p4_holder_last = -1;
+  int p4_young_start = -1;
+  int p4_held_cycles = 0;
+  int p4_candidate_while_held = 0;
+  bit p4_held_before = 0;
+  int p4_contexts[2];
 
   // MAIN LOOP
   int close_sent = -1;
@@ -752,11 +787,8 @@ module tb_accumulator #(
         if (pay_rd_en[p]) begin
           automatic int a = pay_rd_addr[BEAT_ADDR_W*p+:BEAT_ADDR_W];
           check(powned[p][a], $sformatf("port %0d reads free beat %0d", p, a));
-          // The buffer returns zeros beyond the end of the frame.
-          if (powned[p][(a+1)%BUFFER_BEATS] && pframe[p][(a+1)%BUFFER_BEATS] == pframe[p][a])
-            rd_pipe1[p] = {pbuf[p][(a+1)%BUFFER_BEATS], pbuf[p][a]};
-          else
-            rd_pipe1[p] = {{BEAT_BITS{1'b0}}, pbuf[p][a]};
+          // The second beat may be past the frame, and then holds whatever the buffer holds.
+          rd_pipe1[p] = {pbuf[p][(a+1)%BUFFER_BEATS], pbuf[p][a]};
         end else begin
           rd_pipe1[p] = 'x;
         end
@@ -792,6 +824,31 @@ module tb_accumulator #(
         if (s_work_valid && s_work_ready) $display("%0d accept %h", cyc, s_work_data);
       end
 
+      // Direct channel case
+      if (p4_on) begin
+        automatic int holder = -1;
+        automatic int young = -1;
+        automatic bit held;
+        for (int g = 0; g < 24; g++) begin
+          if (dut.u_sched.valid_reg[g] && dut.u_sched.sc_reg[g][SLOT_IDX_W:1] == p4_holder_slot) holder = g;
+          if (dut.u_sched.valid_reg[g] && dut.u_sched.sc_reg[g][SLOT_IDX_W:1] == p4_young_slot) young = g;
+        end
+        held = (holder >= 0) && dut.u_sched.started_reg[holder] && dut.u_sched.left_reg[holder] > 1;
+        if (young >= 0 && !dut.u_sched.started_reg[young]) begin
+          // The plan of this cycle, and the candidates it registered last cycle
+          if (held) begin
+            p4_held_cycles++;
+            if (dut.u_sched.u_plan.first_next[young] || dut.u_sched.u_plan.second_next[young])
+              p4_candidate_while_held++;
+          end
+          if (p4_held_before && (dut.u_sched.cand_first[young] || dut.u_sched.cand_second[young]))
+            p4_candidate_while_held++;
+          if (dut.u_sched.win[young]) p4_young_start = cyc;
+        end
+        if (holder >= 0 && dut.u_sched.win[holder] && dut.u_sched.left_reg[holder] == 1) p4_holder_last = cyc;
+        p4_held_before = held;
+      end
+
       // Error counters
       seen_corrected += ecc_corrected;
       seen_uncorrectable += ecc_uncorrectable;
@@ -801,33 +858,33 @@ module tb_accumulator #(
         if (rsv_valid[p]) begin
           automatic logic [DONE_W-1:0] r = rsv_data[DONE_W*p+:DONE_W];
           automatic int i = find_expect(r[R_SLOT+:SLOT_W], r[R_COPY], r[R_SEQ+:SEQ_W]);
-          check(!builder_busy[p], $sformatf("reservation of busy builder %0d", p));
+          automatic int c = r[R_CTX];
+          check(!builder_busy[p] && !direct_busy[p][c], $sformatf("reservation of busy context %0d of port %0d", c, p));
           check(i >= 0 && r[R_DIRECT], "reservation matches a completing round");
           check(r[R_OUT_PORT+:PORT_W] == p, "reservation on the result port");
-          check(rsv_ready_last[2*p+r[R_CTX]], "reservation of a ready context");
-          builder_busy[p] = 1;
-          builder_direct[p] = 1;
-          builder_ctx[p] = r[R_CTX];
+          check(rsv_ready_last[2*p+c], "reservation of a ready context");
+          direct_busy[p][c] = 1;
           if (i >= 0) begin
-            builder_job[p].slot = expect_q[i].slot;
-            builder_job[p].copy = expect_q[i].copy;
-            builder_job[p].lines = expect_q[i].lines;
-            builder_job[p].final_base = expect_q[i].final_base;
-            builder_job[p].seq = expect_q[i].seq;
-            builder_job[p].err = expect_q[i].err;
+            direct_job[p][c].slot = expect_q[i].slot;
+            direct_job[p][c].copy = expect_q[i].copy;
+            direct_job[p][c].lines = expect_q[i].lines;
+            direct_job[p][c].final_base = expect_q[i].final_base;
+            direct_job[p][c].seq = expect_q[i].seq;
+            direct_job[p][c].err = expect_q[i].err;
             expect_q[i].direct = 1;
           end
-          for (int l = 0; l < LINES; l++) builder_got[p][l] = 0;
+          for (int l = 0; l < LINES; l++) direct_got[p][c][l] = 0;
+          if (p4_on && p == p4_port) p4_contexts[c]++;
         end
         if (dl_valid[p]) begin
           automatic int l = dl_line[LINE_IDX_W*p+:LINE_IDX_W];
-          check(builder_busy[p] && builder_direct[p], "direct line to a reserved builder");
-          check(dl_ctx[p] == builder_ctx[p], "direct line tagged with the reserved context");
-          check(!builder_got[p][l], $sformatf("direct line %0d once", l));
-          builder_got[p][l] = 1;
-          if (!builder_job[p].err)
-            check(line_matches(builder_job[p].final_base, l, dl_data[LINE_W*p+:LINE_W]),
-                  $sformatf("direct line %0d of slot %0d copy %0d", l, builder_job[p].slot, builder_job[p].copy));
+          automatic int c = dl_ctx[p];
+          check(direct_busy[p][c], "direct line to a reserved context");
+          check(!direct_got[p][c][l], $sformatf("direct line %0d once", l));
+          direct_got[p][c][l] = 1;
+          if (!direct_job[p][c].err)
+            check(line_matches(direct_job[p][c].final_base, l, dl_data[LINE_W*p+:LINE_W]),
+                  $sformatf("direct line %0d of slot %0d copy %0d", l, direct_job[p][c].slot, direct_job[p][c].copy));
           direct_lines++;
         end
       end
@@ -855,13 +912,18 @@ module tb_accumulator #(
           check(m_done_data[R_SAT] == d.sat, $sformatf("round done SAT flag slot %0d seq %0d", d.slot, d.seq));
           check(m_done_data[R_ERROR] == d.err, $sformatf("round done ERROR flag slot %0d seq %0d", d.slot, d.seq));
           check(m_done_data[R_DIRECT] == d.direct, "round done direct flag");
+          if (job_in_range[d.job]) begin
+            check(!d.sat && !m_done_data[R_SAT], $sformatf("SAT clear on in-range exact round of job %0d", d.job));
+            in_range_rounds++;
+          end
           if (d.direct) begin
             automatic bit all = 1;
-            for (int l = 0; l < d.lines; l++) all &= builder_got[port][l];
-            check(all && builder_busy[port] && builder_direct[port], "every direct line before round done");
-            check(m_done_data[R_CTX] == builder_ctx[port], "round done tagged with the reserved context");
-            builder_busy[port] = 0;
-            builder_direct[port] = 0;
+            automatic int c = m_done_data[R_CTX];
+            for (int l = 0; l < d.lines; l++) all &= direct_got[port][c][l];
+            check(all && direct_busy[port][c], "every direct line before round done");
+            check(direct_job[port][c].slot == d.slot && direct_job[port][c].seq == d.seq,
+                  "round done tagged with the reserved context");
+            direct_busy[port][c] = 0;
             builder_gap[port] = $urandom_range(0, 6);
           end else if (copy_gen[d.slot][d.copy] == d.gen) begin
             build_t b;
@@ -904,11 +966,11 @@ module tb_accumulator #(
       // Start a queued build when the builder is idle
       for (int p = 0; p < PORTS; p++) begin
         if (!builder_busy[p] && builder_gap[p] > 0) builder_gap[p]--;
-        else if (!builder_busy[p] && rsv_ready[2*p+:2] == 2'b00 && build_q[p].size()) begin
+        else if (!builder_busy[p] && !direct_busy[p][0] && !direct_busy[p][1] && rsv_ready[2*p+:2] == 2'b00 &&
+                 build_q[p].size()) begin
           automatic build_t b = build_q[p].pop_front();
           if (copy_gen[b.slot][b.copy] == b.gen) begin
             builder_busy[p] = 1;
-            builder_direct[p] = 0;
             builder_job[p] = b;
             builder_next[p] = 0;
             for (int l = 0; l < LINES; l++) flip_double[p][l] = 0;
@@ -934,7 +996,8 @@ module tb_accumulator #(
 
       // Drive re-read requests and pins
       for (int p = 0; p < PORTS; p++) begin
-        automatic bit req = builder_busy[p] && !builder_direct[p] && builder_next[p] < builder_job[p].lines &&
+        automatic bit idle = !builder_busy[p] && builder_gap[p] == 0 && build_q[p].size() == 0;
+        automatic bit req = builder_busy[p] && builder_next[p] < builder_job[p].lines &&
             ($urandom_range(0, 3) != 0);
         if (rr_valid[p] && !rr_ready[p]) req = 1;
         rr_valid[p] <= req;
@@ -942,14 +1005,17 @@ module tb_accumulator #(
         rr_copy[p] <= builder_job[p].copy;
         rr_line[LINE_IDX_W*p+:LINE_IDX_W] <= (rr_valid[p] && !rr_ready[p]) ? rr_line[LINE_IDX_W*p+:LINE_IDX_W] :
             builder_next[p];
-        pin_valid[p] <= builder_busy[p] && !builder_direct[p];
+        pin_valid[p] <= builder_busy[p];
         pin_slot[SLOT_W*p+:SLOT_W] <= builder_job[p].slot;
         pin_copy[p] <= builder_job[p].copy;
-        // One context a build, drawn at random, so both tags are exercised and the
-        // model's single builder is never offered twice
-        if (builder_busy[p]) ready_ctx[p] = 1'($urandom_range(0, 1));
-        rsv_ready[2*p+:2] <= (!builder_busy[p] && builder_gap[p] == 0 && build_q[p].size() == 0 &&
-            ($urandom_range(0, 2) != 0)) ? 2'(1 << ready_ctx[p]) : 2'b00;
+        // One free context at a time, drawn at random, so both tags are exercised.
+        // The direct channel case offers every free context.
+        if (builder_busy[p] || direct_busy[p][0] || direct_busy[p][1]) ready_ctx[p] = 1'($urandom_range(0, 1));
+        if (both_contexts)
+          rsv_ready[2*p+:2] <= idle ? {~direct_busy[p][1], ~direct_busy[p][0]} : 2'b00;
+        else
+          rsv_ready[2*p+:2] <= (idle && !direct_busy[p][0] && !direct_busy[p][1] && ($urandom_range(0, 2) != 0)) ?
+              2'(1 << ready_ctx[p]) : 2'b00;
       end
 
       // New frames with tlast in this cycle, in port order
@@ -1004,8 +1070,9 @@ module tb_accumulator #(
                    dut.u_sched.sc_reg[g], dut.u_sched.ports_reg[g], dut.u_sched.left_reg[g], dut.u_sched.complete_reg[g],
                    dut.u_sched.older_reg[g], dut.u_sched.dep_reg[g]);
         for (int p = 0; p < PORTS; p++)
-          $display("  builder %0d busy %0d direct %0d slot %0d copy %0d next %0d of %0d", p, builder_busy[p], builder_direct[p],
-                   builder_job[p].slot, builder_job[p].copy, builder_next[p], builder_job[p].lines);
+          $display("  builder %0d busy %0d contexts %0d%0d slot %0d copy %0d next %0d of %0d", p, builder_busy[p],
+                   direct_busy[p][1], direct_busy[p][0], builder_job[p].slot, builder_job[p].copy, builder_next[p],
+                   builder_job[p].lines);
         failed++;
         $display("%0d passed, %0d failed", passed, failed);
         $fatal(1);
@@ -1031,7 +1098,7 @@ module tb_accumulator #(
       end
     end
     for (int p = 0; p < PORTS; p++) begin
-      while (builder_busy[p] || build_q[p].size()) begin
+      while (builder_busy[p] || direct_busy[p][0] || direct_busy[p][1] || build_q[p].size()) begin
         @(posedge clk);
         if (cyc - start > 20 * WATCHDOG) begin
           $display("FAIL: %s: builder %0d never finished its round", phase, p);
@@ -1069,8 +1136,15 @@ module tb_accumulator #(
     for (int j = 0; j < JOBS; j++) begin
       job_scale[j] = (j == 3) ? 4 : 0;
       job_out[j] = j % PORTS;
+      job_in_range[j] = 0;
       discard_job[j] = 0;
     end
+    // Exact jobs in range, whose last line is partly filled
+    job_type[8]  = BBK_TYPE_FP32;  job_op[8]  = BBK_OP_EXACT; job_count[8]  = 45; job_scale[8]  = 4;
+    job_type[9]  = BBK_TYPE_BF16;  job_op[9]  = BBK_OP_EXACT; job_count[9]  = 77; job_scale[9]  = 4;
+    job_type[10] = BBK_TYPE_FP16;  job_op[10] = BBK_OP_EXACT; job_count[10] = 13; job_scale[10] = 2;
+    job_type[11] = BBK_TYPE_FIX32; job_op[11] = BBK_OP_EXACT; job_count[11] = 29; job_scale[11] = 0;
+    for (int j = 8; j < 12; j++) job_in_range[j] = 1;
     for (int s = 0; s < SLOTS; s++) begin
       slot_job[s] = s % 7;
       round_open[s] = 0;
@@ -1083,6 +1157,8 @@ module tb_accumulator #(
       pwp[p] = 0;
       pused[p] = 0;
       builder_busy[p] = 0;
+      direct_busy[p][0] = 0;
+      direct_busy[p][1] = 0;
       builder_gap[p] = 0;
       for (int a = 0; a < BUFFER_BEATS; a++) powned[p][a] = 0;
     end
@@ -1224,6 +1300,60 @@ module tb_accumulator #(
     $display("start behind a group with no bank: slot 13 done %0d cycles after tlast, %0d alone", latency_behind,
              latency_alone);
     check(latency_behind <= latency_alone + 2, "a group with no bank holds back no younger start");
+
+    // design review P4: two rounds complete on one result port with both of its
+    // contexts free. The younger is no start candidate while the older holds the
+    // direct channel with more than one line left, and starts in the cycle after
+    // the older's last line.
+    both_contexts = 1;
+    p4_port = job_out[slot_job[2]];
+    p4_holder_slot = 2;
+    p4_young_slot = 9;
+    p4_contexts[0] = 0;
+    p4_contexts[1] = 0;
+    p4_held_before = 0;
+    wait_cycles(8);
+    p4_on = 1;
+    t0 = next_window_start(cyc + 2);
+    plan(t0, 0, p4_holder_slot, 1);
+    plan(t0 + 1, 1, p4_young_slot, 1);
+    drain("two direct rounds on one result port");
+    p4_on = 0;
+    both_contexts = 0;
+    $display("design review P4: %0d lines, holder's last line at +%0d, younger started at +%0d, %0d cycles held, %0d candidate cycles while held",
+             lines_of(slot_job[2]), p4_holder_last - t0, p4_young_start - t0, p4_held_cycles, p4_candidate_while_held);
+    check(p4_contexts[0] == 1 && p4_contexts[1] == 1, "both rounds reserve a context of the result port");
+    check(p4_held_cycles >= lines_of(slot_job[2]) - 4, "the younger round waits while the channel is held");
+    check(p4_candidate_while_held == 0, "no start candidate behind a held direct channel");
+    check(p4_holder_last >= 0 && p4_young_start == p4_holder_last + 1,
+          "the younger round starts in the cycle after the holder's last line");
+
+    // Exact rounds whose last line is partly filled, with saturating values past
+    // the count, for every input type: a round in one group, then a round with
+    // an add group
+    begin
+      automatic int lines_before = direct_lines + rereads_checked;
+      automatic int lines_expected = 0;
+      for (int s = 0; s < 4; s++) slot_job[s] = 8 + s;
+      in_range_rounds = 0;
+      for (int s = 0; s < 4; s++) begin
+        t0 = next_window_start(cyc + 2);
+        plan(t0, 0, s, 3);
+        plan(t0, 1, s, 3);
+        plan(t0 + 1, 2, s, 3);
+        drain($sformatf("exact round of job %0d in one group", slot_job[s]));
+        t0 = next_window_start(cyc + 2);
+        plan(t0, 3, s, 3);
+        plan(t0 + WINDOW_CYCLES, 1, s, 3);
+        plan(t0 + WINDOW_CYCLES, 2, s, 3);
+        drain($sformatf("exact round of job %0d with an add group", slot_job[s]));
+        lines_expected += 2 * lines_of(slot_job[s]);
+      end
+      $display("exact rounds with a partly filled last line: %0d rounds with SAT clear, %0d lines checked",
+               in_range_rounds, direct_lines + rereads_checked - lines_before);
+      check(in_range_rounds == 8, "every in-range exact round done");
+      check(direct_lines + rereads_checked - lines_before >= lines_expected, "every line of the exact rounds checked");
+    end
 
     check(seen_corrected == expect_corrected,
           $sformatf("corrected lines %0d, expected %0d", seen_corrected, expect_corrected));

@@ -24,8 +24,23 @@ uint32_t tb_fadd(uint32_t a, uint32_t b) {
   return as_bits(sum);
 }
 
+/* FP16 bits to the equal single value. */
+uint32_t tb_half_to_single(uint32_t h) {
+  uint32_t exponent = (h >> 10) & 0x1f;
+  uint32_t fraction = h & 0x3ff;
+  float value;
+  if (exponent == 0x1f) {
+    value = fraction ? NAN : INFINITY;
+  } else if (exponent == 0) {
+    value = ldexpf((float)fraction, -24);
+  } else {
+    value = ldexpf((float)(fraction | 0x400), (int)exponent - 25);
+  }
+  return as_bits((h & 0x8000) ? -value : value);
+}
+
 /* Exact-mode conversion: nearest integer to x * 2^scale, ties to even,
-   saturated to 26-bit signed. */
+   saturated to 26-bit signed. A NaN converts to zero and saturates. */
 int32_t tb_exact(uint32_t x, int32_t scale, int32_t *sat) {
   const double limit_hi = 33554431.0;
   const double limit_lo = -33554432.0;
@@ -33,6 +48,7 @@ int32_t tb_exact(uint32_t x, int32_t scale, int32_t *sat) {
   double rounded = nearbyint(value);
   *sat = 0;
   if (isnan(value)) {
+    *sat = 1;
     return 0;
   }
   if (rounded > limit_hi) {
