@@ -740,6 +740,7 @@ module tb_accumulator #(
   int line_waits = 0;
   int done_cycle_of_slot[SLOTS];
   int in_range_rounds = 0;
+  int in_range_clear = 0;
 
   // Direct channel case: the holder's slot and the younger round's slot
   bit p4_on = 0;
@@ -915,6 +916,7 @@ module tb_accumulator #(
           if (job_in_range[d.job]) begin
             check(!d.sat && !m_done_data[R_SAT], $sformatf("SAT clear on in-range exact round of job %0d", d.job));
             in_range_rounds++;
+            if (!m_done_data[R_SAT]) in_range_clear++;
           end
           if (d.direct) begin
             automatic bit all = 1;
@@ -1336,6 +1338,7 @@ module tb_accumulator #(
       automatic int lines_expected = 0;
       for (int s = 0; s < 4; s++) slot_job[s] = 8 + s;
       in_range_rounds = 0;
+      in_range_clear = 0;
       for (int s = 0; s < 4; s++) begin
         t0 = next_window_start(cyc + 2);
         plan(t0, 0, s, 3);
@@ -1349,9 +1352,9 @@ module tb_accumulator #(
         drain($sformatf("exact round of job %0d with an add group", slot_job[s]));
         lines_expected += 2 * lines_of(slot_job[s]);
       end
-      $display("exact rounds with a partly filled last line: %0d rounds with SAT clear, %0d lines checked",
-               in_range_rounds, direct_lines + rereads_checked - lines_before);
-      check(in_range_rounds == 8, "every in-range exact round done");
+      $display("exact rounds with a partly filled last line: %0d rounds, %0d with SAT clear, %0d lines checked",
+               in_range_rounds, in_range_clear, direct_lines + rereads_checked - lines_before);
+      check(in_range_rounds == 8 && in_range_clear == 8, "every in-range exact round done with SAT clear");
       check(direct_lines + rereads_checked - lines_before >= lines_expected, "every line of the exact rounds checked");
     end
 
