@@ -6,7 +6,8 @@ module bbk_acc_issue_sva #(
     parameter BANK_ADDR_W = 8,
     parameter CNT_FULL_W  = 2,
     parameter NLINE_W     = 4,
-    parameter LINE_IDX_W  = 3
+    parameter LINE_IDX_W  = 3,
+    parameter LANES       = 8
 ) (
     input logic                                clk,
     input logic                                rst,
@@ -24,11 +25,14 @@ module bbk_acc_issue_sva #(
     input logic [GROUPS-1:0]                   older_reg  [GROUPS],
     input logic [GROUPS-1:0]                   dep_reg    [GROUPS],
     input logic [GROUPS*BANKS*CNT_FULL_W-1:0]  cnt,
-    input logic [GROUPS*NLINE_W-1:0]           lines
+    input logic [GROUPS*NLINE_W-1:0]           lines,
+    input logic [GROUPS*$clog2(LANES+1)-1:0]   tail,
+    input logic [PORTS*$clog2(LANES+1)-1:0]    port_count
 );
 
   localparam SPACING = 6;
   localparam BANK_W = $clog2(BANKS);
+  localparam LANE_COUNT_W = $clog2(LANES + 1);
 
   // PORTS OF THE GROUPS ISSUING TOGETHER AND OF THE STARTED GROUPS
   logic [PORTS-1:0] ports_union;
@@ -91,6 +95,48 @@ module bbk_acc_issue_sva #(
   p_tree_a : assert property (@(posedge clk) disable iff (rst) $countones(needs_a) <= 1);
   p_tree_b : assert property (@(posedge clk) disable iff (rst) $countones(needs_b) <= 1);
   p_tree_span : assert property (@(posedge clk) disable iff (rst) $countones(needs_c) <= 1);
+
+  // ELEMENTS IN EACH LINE READ
+  // Line l of a round of n elements holds min(LANES, max(0, n - l * LANES)), and
+  // the count leaves with the line's read one cycle after the issue.
+  logic [PORTS-1:0] read_on;
+  int read_count[PORTS];
+  logic [PORTS-1:0] expect_valid;
+  int expect_count[PORTS];
+  always_comb begin
+    read_on = '0;
+    for (int p = 0; p < PORTS; p++) read_count[p] = 0;
+    for (int g = 0; g < GROUPS; g++) begin
+      automatic int line = 0;
+      automatic int elements = (int'(lines[NLINE_W*g+:NLINE_W]) - 1) * LANES +
+          int'(tail[LANE_COUNT_W*g+:LANE_COUNT_W]);
+      automatic int rest;
+      for (int b = 0; b < BANKS; b++) begin
+        if (win_bank[BANKS*g+b]) line = int'(cnt[CNT_FULL_W*(g*BANKS+b)+:CNT_FULL_W]) * BANKS + b;
+      end
+      rest = elements - line * LANES;
+      for (int p = 0; p < PORTS; p++) begin
+        if (win[g] && ports_reg[g][p]) begin
+          read_on[p] = 1'b1;
+          read_count[p] = (rest > LANES) ? LANES : (rest < 0) ? 0 : rest;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) expect_valid <= '0;
+    else expect_valid <= read_on;
+    for (int p = 0; p < PORTS; p++) expect_count[p] <= read_count[p];
+  end
+
+  genvar port;
+  generate
+    for (port = 0; port < PORTS; port++) begin : g_port
+      p_line_count : assert property (@(posedge clk) disable iff (rst)
+          expect_valid[port] |-> int'(port_count[LANE_COUNT_W*port+:LANE_COUNT_W]) == expect_count[port]);
+    end
+  endgenerate
 
   genvar bank;
   generate
@@ -163,7 +209,8 @@ bind bbk_acc_sched bbk_acc_issue_sva #(
     .BANK_ADDR_W(BANK_ADDR_W),
     .CNT_FULL_W (CNT_FULL_W),
     .NLINE_W    (NLINE_W),
-    .LINE_IDX_W (LINE_IDX_W)
+    .LINE_IDX_W (LINE_IDX_W),
+    .LANES      (LANES)
 ) u_issue_sva (
     .clk        (clk),
     .rst        (rst),
@@ -181,5 +228,7 @@ bind bbk_acc_sched bbk_acc_issue_sva #(
     .older_reg  (older_reg),
     .dep_reg    (dep_reg),
     .cnt        (cnt),
-    .lines      (lines)
+    .lines      (lines),
+    .tail       (tail),
+    .port_count (port_count)
 );
