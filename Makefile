@@ -40,7 +40,7 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall +incdir+rtl rtl/lint.vlt
 SLANG_WAIVERS := $(shell sed -n 's|^// slang: *||p' rtl/lint.vlt)
 SLANG_LINT := $(SLANG) -q --std 1364-2005 -Wextra -Werror $(SLANG_WAIVERS) +incdir+rtl
 
-.PHONY: all ci lint test top-build elab mutants formal model synth synth-timing synth-lane-alu pnr clean
+.PHONY: all ci lint test top-build elab mutants formal model synth synth-timing synth-unit synth-lane-alu pnr clean
 all: ci
 
 # CI
@@ -248,6 +248,26 @@ synth-timing:
 	  STA_SDC=syn/constraint.sdc $(STA) -no_init -no_splash -exit syn/sta.tcl > build/synth/timing.rpt 2>&1 \
 	  || { tail -n 20 build/synth/timing.rpt; echo "timing: FAILED, OpenSTA exited with an error"; exit 1; }
 	@$(PYTHON_SYS) syn/timing_summary.py build/synth/timing.rpt
+
+# One unit alone at full size, with the block's flow settings, SDC and timing step.
+UNIT_HOME = $(CURDIR)/build/synth_$(UNIT)
+UNIT_ORFS = $(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/unit/config.mk WORK_HOME=$(UNIT_HOME) UNIT=$(UNIT)
+
+synth-unit:
+	@[ -n "$(UNIT)" ] && echo rtl/bbk_syn.f | $(FLIST_FILES) | xargs grep -qs "^module $(UNIT) " \
+	  || { echo "synth-unit: FAILED, UNIT must name a module of rtl/bbk_syn.f"; exit 1; }
+	@mkdir -p $(UNIT_HOME)
+	@sed 's/^current_design .*/current_design $(UNIT)/' syn/constraint.sdc > $(UNIT_HOME)/constraint.new
+	@cmp -s $(UNIT_HOME)/constraint.new $(UNIT_HOME)/constraint.sdc || mv $(UNIT_HOME)/constraint.new $(UNIT_HOME)/constraint.sdc
+	$(UNIT_ORFS) synth
+	@cat $(UNIT_HOME)/reports/asap7/$(UNIT)/base/synth_stat.txt
+	@libs=$$($(UNIT_ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p'); \
+	[ -n "$$libs" ] || { echo "timing: FAILED, the flow gave no Liberty files"; exit 1; }; \
+	STA_LIB_FILES="$$libs" STA_NETLIST=$(UNIT_HOME)/results/asap7/$(UNIT)/base/1_2_yosys.v STA_DESIGN=$(UNIT) \
+	  STA_SDC=$(UNIT_HOME)/constraint.sdc $(STA) -no_init -no_splash -exit syn/sta.tcl > $(UNIT_HOME)/timing.rpt 2>&1 \
+	  || { tail -n 20 $(UNIT_HOME)/timing.rpt; echo "timing: FAILED, OpenSTA exited with an error"; exit 1; }
+	@$(PYTHON_SYS) syn/unit_paths.py $(UNIT_HOME) $(UNIT) > build/paths_$(UNIT).txt
+	@$(PYTHON_SYS) syn/timing_summary.py $(UNIT_HOME)/timing.rpt
 
 # One lane ALU alone, through clock tree synthesis, to track the arithmetic's area and timing.
 synth-lane-alu:
