@@ -66,6 +66,53 @@ synthesizes the full-size design for ASAP7, `make pnr` runs the layout flow at
 two ports and 64 slots with a narrower `LANES`, and `make model` runs the
 protocol models. These three are not part of `make ci`.
 
+## Synthesis
+
+`make synth` synthesizes `bbk_top` at full size for ASAP7 with the settings of
+`syn/config.mk` (slang front end, RAM macros, no resource sharing) and times the
+netlist at the slow corner with OpenSTA against `syn/constraint.sdc` at 575 MHz.
+It takes hours, so we also synthesize each unit on its own with the same flow,
+SDC and timing step:
+
+```
+make synth-unit UNIT=bbk_slot_tracker
+```
+
+`UNIT` names the unit's top module. The run builds in `build/synth_<unit>` and
+writes the ten worst paths, with their start and end points, logic depth and the
+modules that they pass, to `build/paths_<unit>.txt`. Like `make synth`, it fails
+when a report is missing or cannot be parsed, or when a path misses 575 MHz.
+
+- The unit gets the sizes that `bbk_top` has by default (`PORTS` 4, `JOBS` 64,
+  `SLOTS` 1024, `LANES` 64, `BANKS` 4) as top-level parameters. It derives its
+  other widths itself, as it does inside `bbk_top`.
+- The SDC is the block's with the unit as current design. Every unit has the
+  block's `clk` and `rst`, so the clock and the reset exception apply unchanged.
+  The port delays apply to the unit's ports, which assumes a register on the
+  other side of every port. An input that a neighbour drives from logic rather
+  than from a register has less time at the top level than it gets here.
+- The netlist is flat, and only registers and the nets that survive mapping
+  keep their hierarchical names. The modules listed for a path are those of its
+  ends and of the named nets along it.
+
+The units below were run with `make synth-unit` on this release, one or two
+at a time on an 8-core machine that was also running two full-size syntheses,
+so the run times are only a guide. Cells and area include the RAM macros.
+Slack is taken before placement, with ideal clocks and no wire load.
+
+| Unit | Cells | Area (um2) | Run time | Peak memory | Worst setup slack | Total negative slack |
+|---|---|---|---|---|---|---|
+| `bbk_slot_tracker` | 77,118 | 19,480 | 19 min | 0.46 GB | +175.6 ps | 0 |
+| `bbk_ingress` | 391,942 | 67,967 | 25 min | 1.28 GB | +317.7 ps | 0 |
+| `bbk_csr` | 142,261 | 20,727 | 12 min | 0.61 GB | +545.2 ps | 0 |
+
+`make synth-unit UNIT=bbk_egress` did not finish. Yosys was killed for lack of
+memory in its technology mapping after 20 minutes at 11.2 GB. The largest cells
+of the elaborated egress are the reads of the four reread queues
+(`bbk_fifo`, 2,049 bits by 8), where `store_reg[head_reg*WIDTH+:WIDTH]` becomes
+a shifter over 16,392 bits with a 33-bit shift amount, because the index is a
+32-bit product.
+
 ## Measured results
 
 Each figure names the make target that measured it. Figures were taken on an
