@@ -106,12 +106,21 @@ Slack is taken before placement, with ideal clocks and no wire load.
 | `bbk_ingress` | 391,942 | 67,967 | 25 min | 1.28 GB | +317.7 ps | 0 |
 | `bbk_csr` | 142,261 | 20,727 | 12 min | 0.61 GB | +545.2 ps | 0 |
 
-`make synth-unit UNIT=bbk_egress` did not finish. Yosys was killed for lack of
-memory in its technology mapping after 20 minutes at 11.2 GB. The largest cells
-of the elaborated egress are the reads of the four reread queues
-(`bbk_fifo`, 2,049 bits by 8), where `store_reg[head_reg*WIDTH+:WIDTH]` becomes
-a shifter over 16,392 bits with a 33-bit shift amount, because the index is a
-32-bit product.
+`make synth-unit` did not finish on the egress or the accumulator, nor on one
+egress port's result builder (`bbk_result_port`). In each, the largest cells
+after elaboration are part-selects whose index is a 32-bit product
+(`x*WIDTH+:WIDTH`). Yosys maps such a select as a shifter with a 33-bit shift
+amount over the whole vector, so its size grows with the vector times 33 rather
+than with the number of entries.
+
+| Unit | Largest selects | Outcome |
+|---|---|---|
+| `bbk_egress` | `bbk_fifo` read of the four reread queues (2,049 bits by 8) | killed for lack of memory in technology mapping after 20 min at 11.2 GB |
+| `bbk_result_port` | the same read, one queue | killed for lack of memory in ABC after 18 min at 9.6 GB |
+| `bbk_accumulator` | `bbk_ram_1r1w` row select of the four banks (73,728 bits each), `tree_out` select in `bbk_accumulator` and the operand selects of `bbk_acc_tree` | stopped after 11 min of Yosys's fine passes at 3.0 GB, because its selects are over three times the egress's |
+
+The flow's check of inferred arrays against its 4,096-bit limit passed for
+every unit above.
 
 ## Measured results
 
