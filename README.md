@@ -98,6 +98,8 @@ when a report is missing or cannot be parsed, or when a path misses 575 MHz.
 The units below were run with `make synth-unit` on this release, one or two
 at a time on an 8-core machine that was also running two full-size syntheses,
 so the run times are only a guide. Cells and area include the RAM macros.
+The egress was also run by its parts, each of which `bbk_egress` instantiates
+with the sizes that `make synth-unit` gives it (port 0 for the per-port parts).
 Slack is taken before placement, with ideal clocks and no wire load.
 
 | Unit | Cells | Area (um2) | Run time | Peak memory | Worst setup slack | Total negative slack |
@@ -105,6 +107,16 @@ Slack is taken before placement, with ideal clocks and no wire load.
 | `bbk_slot_tracker` | 77,118 | 19,480 | 19 min | 0.46 GB | +175.6 ps | 0 |
 | `bbk_ingress` | 391,942 | 67,967 | 25 min | 1.28 GB | +317.7 ps | 0 |
 | `bbk_csr` | 142,261 | 20,727 | 12 min | 0.61 GB | +545.2 ps | 0 |
+| `bbk_egress_sched`, one egress port | 37,830 | 9,972 | 15 min | 0.37 GB | -381.2 ps | -70,946.7 ps (1,402 endpoints) |
+| `bbk_egress_buffer`, one egress port | 43,853 | 14,130 | 2 min | 0.38 GB | -138.4 ps | -1,475.4 ps (14 endpoints) |
+| `bbk_reply_pool` | 1,087 | 205 | 0.3 min | 0.28 GB | +595.3 ps | 0 |
+
+Every failing path of `bbk_egress_buffer` starts at `commit_frame` or
+`commit_valid`, which `bbk_result_port` drives from a register and from one
+gate after two registers, so the SDC's input delay overstates them. The failing
+paths of `bbk_egress_sched` end in its enqueue bypass, deficit counters, list
+pointers and link RAM address, and start at `s_done_data` or at the current
+list head (`head_reg[cur_reg]`).
 
 `make synth-unit` did not finish on the egress or the accumulator, nor on one
 egress port's result builder (`bbk_result_port`). In each, the largest cells
