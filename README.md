@@ -111,12 +111,12 @@ Slack is taken before placement, with ideal clocks and no wire load.
 | `bbk_egress_buffer`, one egress port | 43,853 | 14,130 | 2 min | 0.38 GB | -138.4 ps | -1,475.4 ps (14 endpoints) |
 | `bbk_reply_pool` | 1,087 | 205 | 0.3 min | 0.28 GB | +595.3 ps | 0 |
 
-Every failing path of `bbk_egress_buffer` starts at `commit_frame` or
-`commit_valid`, which `bbk_result_port` drives from a register and from one
-gate after two registers, so the SDC's input delay overstates them. The failing
-paths of `bbk_egress_sched` end in its enqueue bypass, deficit counters, list
-pointers and link RAM address, and start at `s_done_data` or at the current
-list head (`head_reg[cur_reg]`).
+Every failing endpoint of `bbk_egress_buffer` is a bit of `stage1_tuser_reg`,
+and its worst paths start at `commit_frame` or `commit_valid`. `bbk_result_port`
+drives these from a register and from one gate after two registers, so the SDC's
+input delay overstates them. The failing paths of `bbk_egress_sched` end in its
+enqueue bypass, deficit counters, list pointers and link RAM address. They start
+at `s_done_data` or pass through the current list head (`head_reg[cur_reg]`).
 
 `make synth-unit` did not finish on the egress or the accumulator, nor on one
 egress port's result builder (`bbk_result_port`). In each, the largest cells
