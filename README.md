@@ -91,6 +91,9 @@ when a report is missing or cannot be parsed, or when a path misses 575 MHz.
   The port delays apply to the unit's ports, which assumes a register on the
   other side of every port. An input that a neighbour drives from logic rather
   than from a register has less time at the top level than it gets here.
+- The flow reads ABC's clock period from the first `-period` in the SDC, which
+  in `syn/constraint.sdc` is the variable `$clock_period`. ABC therefore maps
+  without a delay target in both `make synth` and `make synth-unit`.
 - The netlist is flat, and only registers and the nets that survive mapping
   keep their hierarchical names. The modules listed for a path are those of its
   ends and of the named nets along it.
