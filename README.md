@@ -110,6 +110,8 @@ Slack is taken before placement, with ideal clocks and no wire load.
 | `bbk_slot_tracker` | 77,118 | 19,480 | 19 min | 0.46 GB | +175.6 ps | 0 |
 | `bbk_ingress` | 391,942 | 67,967 | 25 min | 1.28 GB | +317.7 ps | 0 |
 | `bbk_csr` | 142,261 | 20,727 | 12 min | 0.61 GB | +545.2 ps | 0 |
+| `bbk_job_table` | 32,537 | 20,214 | 1.5 min | 0.36 GB | +949.6 ps | 0 |
+| `bbk_reconfig` | 40,495 | 5,390 | 3.6 min | 0.37 GB | +487.3 ps | 0 |
 | `bbk_egress_sched`, one egress port | 37,830 | 9,972 | 15 min | 0.37 GB | -381.2 ps | -70,946.7 ps (1,402 endpoints) |
 | `bbk_egress_buffer`, one egress port | 43,853 | 14,130 | 2 min | 0.38 GB | -138.4 ps | -1,475.4 ps (14 endpoints) |
 | `bbk_reply_pool` | 1,087 | 205 | 0.3 min | 0.28 GB | +595.3 ps | 0 |
