@@ -101,8 +101,10 @@ when a report is missing or cannot be parsed, or when a path misses 575 MHz.
 The units below were run with `make synth-unit` on this release, one or two
 at a time on an 8-core machine that was also running two full-size syntheses,
 so the run times are only a guide. Cells and area include the RAM macros.
-The egress was also run by its parts, each of which `bbk_egress` instantiates
-with the sizes that `make synth-unit` gives it (port 0 for the per-port parts).
+The job table and the reconfiguration controller sit beside `bbk_csr` in
+`bbk_top` and were run on their own. The egress was also run by its parts, each
+of which `bbk_egress` instantiates with the sizes that `make synth-unit` gives
+it (port 0 for the per-port parts).
 Slack is taken before placement, with ideal clocks and no wire load.
 
 | Unit | Cells | Area (um2) | Run time | Peak memory | Worst setup slack | Total negative slack |
