@@ -66,6 +66,81 @@ synthesizes the full-size design for ASAP7, `make pnr` runs the layout flow at
 two ports and 64 slots with a narrower `LANES`, and `make model` runs the
 protocol models. These three are not part of `make ci`.
 
+## Synthesis
+
+`make synth` synthesizes `bbk_top` at full size for ASAP7 with the settings of
+`syn/config.mk` (slang front end, RAM macros, no resource sharing) and times the
+netlist at the slow corner with OpenSTA against `syn/constraint.sdc` at 575 MHz.
+It takes hours, so we also synthesize each unit on its own with the same flow,
+SDC and timing step:
+
+```
+make synth-unit UNIT=bbk_slot_tracker
+```
+
+`UNIT` names the unit's top module. The run builds in `build/synth_<unit>` and
+writes the ten worst paths, with their start and end points, logic depth and the
+modules that they pass, to `build/paths_<unit>.txt`. Like `make synth`, it fails
+when a report is missing or cannot be parsed, or when a path misses 575 MHz.
+
+- The unit gets the sizes that `bbk_top` has by default (`PORTS` 4, `JOBS` 64,
+  `SLOTS` 1024, `LANES` 64, `BANKS` 4) as top-level parameters. It derives its
+  other widths itself, as it does inside `bbk_top`.
+- The SDC is the block's with the unit as current design. Every unit has the
+  block's `clk` and `rst`, so the clock and the reset exception apply unchanged.
+  The port delays apply to the unit's ports, which assumes a register on the
+  other side of every port. An input that a neighbour drives from logic rather
+  than from a register has less time at the top level than it gets here.
+- The flow reads ABC's clock period from the first `-period` in the SDC, which
+  in `syn/constraint.sdc` is the variable `$clock_period`. ABC therefore maps
+  without a delay target in both `make synth` and `make synth-unit`.
+- The netlist is flat, and only registers and the nets that survive mapping
+  keep their hierarchical names. The modules listed for a path are those of its
+  ends and of the named nets along it.
+
+The units below were run with `make synth-unit` on this release, one or two
+at a time on an 8-core machine that was also running two full-size syntheses,
+so the run times are only a guide. Cells and area include the RAM macros.
+The job table and the reconfiguration controller sit beside `bbk_csr` in
+`bbk_top` and were run on their own. The egress was also run by its parts, each
+of which `bbk_egress` instantiates with the sizes that `make synth-unit` gives
+it (port 0 for the per-port parts).
+Slack is taken before placement, with ideal clocks and no wire load.
+
+| Unit | Cells | Area (um2) | Run time | Peak memory | Worst setup slack | Total negative slack |
+|---|---|---|---|---|---|---|
+| `bbk_slot_tracker` | 77,118 | 19,480 | 19 min | 0.46 GB | +175.6 ps | 0 |
+| `bbk_ingress` | 391,942 | 67,967 | 25 min | 1.28 GB | +317.7 ps | 0 |
+| `bbk_csr` | 142,261 | 20,727 | 12 min | 0.61 GB | +545.2 ps | 0 |
+| `bbk_job_table` | 32,537 | 20,214 | 1.5 min | 0.36 GB | +949.6 ps | 0 |
+| `bbk_reconfig` | 40,495 | 5,390 | 3.6 min | 0.37 GB | +487.3 ps | 0 |
+| `bbk_egress_sched`, one egress port | 37,830 | 9,972 | 15 min | 0.37 GB | -381.2 ps | -70,946.7 ps (1,402 endpoints) |
+| `bbk_egress_buffer`, one egress port | 43,853 | 14,130 | 2 min | 0.38 GB | -138.4 ps | -1,475.4 ps (14 endpoints) |
+| `bbk_reply_pool` | 1,087 | 205 | 0.3 min | 0.28 GB | +595.3 ps | 0 |
+
+Every failing endpoint of `bbk_egress_buffer` is a bit of `stage1_tuser_reg`,
+and its worst paths start at `commit_frame` or `commit_valid`. `bbk_result_port`
+drives these from a register and from one gate after two registers, so the SDC's
+input delay overstates them. The failing paths of `bbk_egress_sched` end in its
+enqueue bypass, deficit counters, list pointers and link RAM address. They start
+at `s_done_data` or pass through the current list head (`head_reg[cur_reg]`).
+
+`make synth-unit` did not finish on the egress or the accumulator, nor on one
+egress port's result builder (`bbk_result_port`). In each, the largest cells
+after elaboration are part-selects whose index is a 32-bit product
+(`x*WIDTH+:WIDTH`). Yosys maps such a select as a shifter with a 33-bit shift
+amount over the whole vector, so its size grows with the vector times 33 rather
+than with the number of entries.
+
+| Unit | Largest selects | Outcome |
+|---|---|---|
+| `bbk_egress` | `bbk_fifo` read of the four reread queues (2,049 bits by 8) | killed for lack of memory in technology mapping after 20 min at 11.2 GB |
+| `bbk_result_port` | the same read, one queue | killed for lack of memory in ABC after 18 min at 9.6 GB |
+| `bbk_accumulator` | `bbk_ram_1r1w` row select of the four banks (73,728 bits each), `tree_out` select in `bbk_accumulator` and the operand selects of `bbk_acc_tree` | stopped after 11 min of Yosys's fine passes at 3.0 GB, because its selects are over three times the egress's |
+
+The flow's check of inferred arrays against its 4,096-bit limit passed for
+every unit above.
+
 ## Measured results
 
 Each figure names the make target that measured it. Figures were taken on an
