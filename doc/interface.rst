@@ -125,8 +125,11 @@ Bits      Meaning
 [31:25]   zero
 ========= ===============================================================
 
-``s_axis_tready`` falls only while the port's payload buffer or its descriptor
-queue is full. The block never drops a frame for lack of space. Egress ports
+Each ingress port has a payload buffer of 64 beats and a descriptor queue of
+received frames that wait for admission. ``s_axis_tready`` falls only while one
+of them is full, so a port keeps taking frames at full rate while its buffer has
+room, even when the ports together offer more frames than admission takes. The
+block never drops a frame for lack of space. Egress ports
 obey ``m_axis_tready`` and may hold a frame for as long as it is low.
 
 AXI4-Lite rules
@@ -420,14 +423,29 @@ Timeouts
 Time is counted in units of 4,096 cycles from cycle 0. The age of an open
 accumulating round is the number of whole units since the unit in which its
 first contribution was decided. A round whose age exceeds its job's ``TIMEOUT``
-units is reported once: the job's ``TIMEOUTS``
-counter increments, an entry (job, slot) is pushed into the timeout event queue,
-and ``INT_STATUS.TIMEOUT`` is set. A ``TIMEOUT`` of zero disables aging for the
-job. The block checks each slot at least once every ``SLOTS`` cycles in which
-admission leaves the slot tracker idle, so the report can come later than the
-timeout under full load. The event queue holds 16 entries; an event that finds it
-full is counted in ``TIMEOUT_LOST`` instead, even when a ``TIMEOUT_POP`` takes
-effect in the same cycle. The round stays open.
+units is reported once. A report increments the job's ``TIMEOUTS`` counter,
+pushes an entry (job, slot) into the timeout event queue and sets
+``INT_STATUS.TIMEOUT``. A ``TIMEOUT`` of zero disables aging for the job.
+
+The block checks each slot at least once every ``SLOTS`` cycles in which
+admission leaves the slot tracker idle. A check reports the slot's round only if
+the round is still open and its age exceeds ``TIMEOUT``, so the report comes
+some time after the age first exceeds ``TIMEOUT``, and later under full load. A
+reported round stays open. A round closes when it completes, when a new round
+replaces it, or when its slot is freed by a teardown or a release. Its report
+follows from when it closes:
+
+- A round that closes before its age exceeds ``TIMEOUT`` is never reported.
+- A round that is still open when the check reaches its slot after its age has
+  exceeded ``TIMEOUT`` is reported.
+- A round that closes after its age has exceeded ``TIMEOUT``, but before the
+  check has reached its slot, may be reported once or not at all. The counter,
+  the event queue and the interrupt bit agree on which.
+
+Two rounds whose ages exceed ``TIMEOUT`` in the same unit may enter the queue in
+either order. The event queue holds 16 entries. An event that finds it full is
+counted in ``TIMEOUT_LOST`` instead, even when a ``TIMEOUT_POP`` takes effect in
+the same cycle.
 
 Groups and arithmetic
 ---------------------
@@ -801,22 +819,31 @@ These are the block's targets at 575 MHz.
   elements to 16-member groups, with random port-to-slot arrival that includes
   all four ports hitting one line, with no frame dropped and a per-port ingress
   buffer peak under 4 KB.
-- Latency: at most 64 cycles from the acceptance of the last contribution's
-  ``tlast`` (for an inner node's result sent down, the parent's result frame) to
-  the first beat of its result or partial on ``m_axis``, for every round, without
+- Latency: at most 64 cycles from the admission cycle of the last contribution
+  (for an inner node's result sent down, of the parent's result frame) to the
+  first beat of its result or partial on ``m_axis``, for every round, without
   egress backpressure. Cycles in which the result's port transfers a beat of
   another frame are not counted, so a result that waits behind other frames on
   its port is held to the same figure. A result alone on its port gets no
   allowance.
+- The admission cycle of a frame is the later of the cycle in which its
+  ``tlast`` was accepted and one cycle after the admission cycle of the frame
+  ahead of it in admission order (see Admission order), counting every frame of
+  every port. It is the frame's ``tlast`` cycle whenever the ports offer at most
+  one frame a cycle in total, and it is later only for a frame that arrives
+  while the ports hold frames offered faster than the admission rate.
 - Back-to-back frames: without egress backpressure, a port never leaves a cycle
   idle while a frame for it (of any kind) whose trigger was accepted 64 or more
   cycles earlier has not started. The trigger is the ``tlast`` of the frame that
   caused it: the last contribution of a result or partial, the parent's result
   frame of a result sent down, and the request of a replay, resend-up or NACK.
 - Admission: one frame a cycle over all ports, whatever the slots and lines that
-  the frames address. Shorter frames beyond that rate are held off by
-  ``s_axis_tready``. Four ports that each offer two-beat frames back to back to
-  one line are therefore admitted at one frame a cycle in total.
+  the frames address. Frames beyond that rate wait in their ports' buffers, and
+  ``s_axis_tready`` holds them off once a buffer or descriptor queue is full.
+  Four ports that each offer two-beat frames back to back to one line are
+  therefore admitted at one frame a cycle in total. Because a counter read can
+  be sampled as late as its read data (see Counters), a rate measured from
+  counter reads is timed by the cycles of their read data.
 - Reconfiguration: commits on other jobs add no ingress stall cycles and leave
   running jobs bit-exact. A torn-down job's slots are all free within 4,096
   cycles.

@@ -34,11 +34,13 @@ READY_WINDOW = 64
 # and INT_STATUS.TEARDOWN_DONE may read either way.
 TEARDOWN_CYCLES = 4096
 
-# An open round is reported once its age exceeds TIMEOUT units. Its start is
-# stamped in whole units and the tracker scans every slot at least once in
-# SLOTS idle cycles, so the report falls in a window whose end this slack
-# bounds on an idle block. Reads inside the window may see either outcome.
+# An open round is reported once its age exceeds TIMEOUT units. The tracker
+# scans every slot at least once in SLOTS idle cycles, so the report falls in a
+# window whose end this slack bounds on an idle block. Reads inside the window
+# may see either outcome. A round that closes inside the window may have been
+# reported or not, and the model keeps both outcomes until a read tells them apart.
 TIMEOUT_QUEUE = 16
+TIMEOUT_STATES = 4096
 
 # A replay or resend-up waits in the reply pool until it is built. If its held
 # round is freed within this many cycles of the request, the build-start check
@@ -48,7 +50,9 @@ TIMEOUT_SLACK = 2 * 1024
 
 # A frame is checked and decided, and its counter incremented, at most this many
 # cycles after its tlast, or one cycle after the frame decided ahead of it. A
-# counter read earlier may or may not include the frame.
+# counter read earlier may or may not include the frame. The latency counts from
+# the frame's admission cycle, the later of its tlast and one cycle after the
+# admission cycle of the frame ahead of it.
 DECIDE_CYCLES = 64
 
 # Replies wait in a pool of 32 descriptors. A descriptor leaves the pool when its
@@ -76,6 +80,14 @@ FLOAT_TYPES = (fr.TYPE_FP32, fr.TYPE_BF16, fr.TYPE_FP16)
 def serial_newer(a, b, bits):
     diff = (a - b) % (1 << bits)
     return 1 <= diff <= (1 << (bits - 1)) - 1
+
+
+def timeout_value(addr, item):
+    """TIMEOUT_EVENT or TIMEOUT_LOST as one possible (queue, lost, flag) outcome has it."""
+    queue, lost, _ = item
+    if addr == rm.GLOBAL_REGS["TIMEOUT_EVENT"]:
+        return 1 << 31 | queue[0][0] << 16 | queue[0][1] if queue else 0
+    return lost & 0xFFFFFFFF
 
 
 def popcount(value):
@@ -339,7 +351,9 @@ class Model:
         self.notes = []
         self.teardowns = []
         self.four_port_groups = 0
-        self.timeout_queue = []
+        # possible (event queue, TIMEOUT_LOST, INT_STATUS.TIMEOUT) triples
+        self.timeout_states = {((), 0, 0)}
+        self.timeout_closing = 0
         self.now = 0
         # With egress_held set the switch accepts no egress beat in the whole segment,
         # so the pool and the teardown discards can be counted without egress timing.
@@ -362,6 +376,7 @@ class Model:
         self.decide_due = 0
         self.deferred = []
         self.drops_low = [[0] * 11 for _ in range(self.ports)]
+        self.admission = -1
 
     # COUNTERS
 
@@ -406,6 +421,9 @@ class Model:
                     return value, value, 0
                 if name == "REPLY_DROPS":
                     return self.reply_drops[0] & 0xFFFFFFFF, self.reply_drops[1] & 0xFFFFFFFF, 0
+                if name in ("TIMEOUT_EVENT", "TIMEOUT_LOST"):
+                    choices = self.read_choices(addr)
+                    return min(choices), max(choices), 0
                 value = self.regs[name]
                 return value, value, 0
         if rm.DROP_BASE <= addr < rm.DROP_BASE + rm.DROP_PORT_STRIDE * self.ports:
@@ -467,12 +485,12 @@ class Model:
             self.command(cycle, data)
             return 0
         if name == "TIMEOUT_POP":
-            if self.timeout_queue:
-                self.timeout_queue.pop(0)
-            self._timeout_event()
+            self.timeout_states = {(queue[1:], lost, flag) for queue, lost, flag in self.timeout_states}
             return 0
         if name == "INT_STATUS":
             self.regs[name] &= ~(data & mask) & 0xFFFFFFFF
+            if data & mask & rm.INT_TIMEOUT:
+                self.timeout_states = {(queue, lost, 0) for queue, lost, _ in self.timeout_states}
             self.irq_writes.append((cycle, self.irq()))
             return 0
         if name in ("ID", "PARAMS", "CMD_STATUS", "ECC_CORRECTED", "ECC_UNCORRECTABLE", "REPLY_DROPS",
@@ -510,6 +528,7 @@ class Model:
                 if cycle >= due:
                     del row["pending"][slot]
                     if self.slot[slot] is not None and self.slot[slot]["job"] == job:
+                        self._close_round(self.slot[slot], slot, due + UNIT_CYCLES)
                         self._free_held(self.slot[slot], cycle)
                         self.slot[slot] = None
 
@@ -534,12 +553,66 @@ class Model:
             if record["job"] == job and record["done"] is None:
                 record.update(done=cycle, seen=seen)
 
-    def _timeout_event(self):
-        if self.timeout_queue:
-            job, slot = self.timeout_queue[0]
-            self.regs["TIMEOUT_EVENT"] = 1 << 31 | job << 16 | slot
-        else:
-            self.regs["TIMEOUT_EVENT"] = 0
+    # TIMEOUTS
+
+    def read_choices(self, addr):
+        """Every value that a read of the timeout queue registers may return, or None."""
+        addr &= 0xFFFC
+        if addr in (rm.GLOBAL_REGS["TIMEOUT_EVENT"], rm.GLOBAL_REGS["TIMEOUT_LOST"]):
+            return {timeout_value(addr, item) for item in self.timeout_states}
+        return None
+
+    def _timeout_bounds(self, acc, units):
+        """First cycle in which the round may be reported, and the cycle after which it must be.
+
+        The round's first contribution is decided between its tlast and its decision bound, so
+        its starting unit is one of the two units that hold them.
+        """
+        early = (acc["opened"] // UNIT_CYCLES + units + 1) * UNIT_CYCLES
+        late = (acc["opened_due"] // UNIT_CYCLES + units + 1) * UNIT_CYCLES
+        return early, max(late, acc["opened"] + (units + 1) * UNIT_CYCLES) + TIMEOUT_SLACK
+
+    def _report(self, job, slot, early, latest, optional):
+        """Enter one report in every possible queue, in any order against reports whose windows
+        overlap its own. An optional report is also left out."""
+        states = set()
+        for queue, lost, flag in self.timeout_states:
+            if optional:
+                states.add((queue, lost, flag))
+            if len(queue) >= TIMEOUT_QUEUE:
+                states.add((queue, lost + 1, 1))
+                continue
+            position = len(queue)
+            while position > 0 and queue[position - 1][3] >= early:
+                position -= 1
+            for index in range(position, len(queue) + 1):
+                states.add((queue[:index] + ((job, slot, early, latest),) + queue[index:], lost, 1))
+        if len(states) > TIMEOUT_STATES:
+            self.problems.append(f"timeout reports have {len(states)} possible outcomes, more than the model follows")
+            states = set(sorted(states)[:TIMEOUT_STATES])
+        self.timeout_states = states
+        if all(flag for _, _, flag in states):
+            self.regs["INT_STATUS"] |= rm.INT_TIMEOUT
+
+    def _close_round(self, state, slot, closed):
+        """An open round completes, is abandoned or leaves with its slot, by cycle closed at the
+        latest. The check sees only open rounds, so a round that has exceeded its TIMEOUT by then
+        may have been reported or not."""
+        acc = state.get("acc") if state is not None else None
+        if acc is None or not acc["open"] or acc["reported"]:
+            return
+        row = self.table[state["job"]]
+        if row["state"] != JOB_LIVE or row["entry"]["timeout"] == 0:
+            return
+        early, _ = self._timeout_bounds(acc, row["entry"]["timeout"])
+        if closed < early:
+            return
+        acc["reported"] = True
+        self.count(state["job"], "TIMEOUTS", 0, 1)
+        self._report(state["job"], slot, early, closed, optional=True)
+        self.timeout_closing = max(self.timeout_closing, closed)
+        self.notes.append(f"slot {slot} closes by cycle {closed} after its round may have aged from cycle "
+                          f"{early}, the timeout report is optional")
 
     def _aging(self, cycle):
         """Open rounds past their timeout window, and those inside it."""
@@ -550,26 +623,20 @@ class Model:
             row = self.table[state["job"]]
             if row["state"] != JOB_LIVE or row["entry"]["timeout"] == 0:
                 continue
-            units = row["entry"]["timeout"]
-            opened = state["acc"]["opened"]
-            if cycle > opened + (units + 1) * UNIT_CYCLES + TIMEOUT_SLACK:
-                due.append((slot, state))
-            elif cycle > opened + units * UNIT_CYCLES:
+            early, required = self._timeout_bounds(state["acc"], row["entry"]["timeout"])
+            if cycle > required:
+                due.append((slot, state, early, required))
+            elif cycle >= early:
                 maybe.append((slot, state))
         return due, maybe
 
     def advance(self, cycle):
         """Close every teardown whose bound has passed and report rounds past their timeout."""
         self._settle_counts(cycle)
-        for slot, state in self._aging(cycle)[0]:
+        for slot, state, early, required in self._aging(cycle)[0]:
             state["acc"]["reported"] = True
             self.count(state["job"], "TIMEOUTS")
-            if len(self.timeout_queue) < TIMEOUT_QUEUE:
-                self.timeout_queue.append((state["job"], slot))
-            else:
-                self.regs["TIMEOUT_LOST"] += 1
-            self.regs["INT_STATUS"] |= rm.INT_TIMEOUT
-            self._timeout_event()
+            self._report(state["job"], slot, early, required, optional=False)
         self.now = cycle
         for job, row in enumerate(self.table):
             if row["state"] == JOB_DOWN and cycle > row["down_since"] + TEARDOWN_CYCLES:
@@ -580,7 +647,7 @@ class Model:
         down = [job for job, row in enumerate(self.table) if row["state"] == JOB_DOWN]
         addr &= 0xFFFC
         mask = 0
-        if self._aging(self.now)[1]:
+        if self._aging(self.now)[1] or self.now <= self.timeout_closing:
             if addr in (rm.GLOBAL_REGS["TIMEOUT_EVENT"], rm.GLOBAL_REGS["TIMEOUT_LOST"]):
                 mask = 0xFFFFFFFF
             if addr == rm.GLOBAL_REGS["INT_STATUS"]:
@@ -597,17 +664,38 @@ class Model:
             mask |= rm.INT_TEARDOWN_DONE
         if addr == rm.GLOBAL_REGS["INT_STATUS"] and self.reply_drops[0] == 0 < self.reply_drops[1]:
             mask |= rm.INT_REPLY_DROP
+        if addr == rm.GLOBAL_REGS["INT_STATUS"] and len({flag for _, _, flag in self.timeout_states}) > 1:
+            mask |= rm.INT_TIMEOUT
         return mask
 
     def observe(self, cycle, addr, data):
-        """A read that shows a teardown has ended ends it in the model too."""
+        """A read that shows a teardown has ended ends it in the model too. A read of the timeout
+        registers outside every report window keeps only the outcomes that agree with it."""
         addr &= 0xFFFC
+        if not (self._aging(self.now)[1] or self.now <= self.timeout_closing):
+            self._observe_timeouts(addr, data)
         for job, row in enumerate(self.table):
             if row["state"] != JOB_DOWN:
                 continue
             if (addr == rm.GLOBAL_REGS["JOB_DOWN_LO"] and job < 32 and not data >> job & 1) \
                     or (addr == rm.GLOBAL_REGS["JOB_DOWN_HI"] and job >= 32 and not data >> (job - 32) & 1):
                 self._finish_teardown(job, cycle, seen=True)
+
+    def _observe_timeouts(self, addr, data):
+        if addr == rm.GLOBAL_REGS["INT_STATUS"]:
+            seen = 1 if data & rm.INT_TIMEOUT else 0
+            kept = {item for item in self.timeout_states if item[2] == seen}
+        elif addr in (rm.GLOBAL_REGS["TIMEOUT_EVENT"], rm.GLOBAL_REGS["TIMEOUT_LOST"]):
+            kept = {item for item in self.timeout_states if timeout_value(addr, item) == data}
+        else:
+            return
+        if not kept:
+            return
+        self.timeout_states = kept
+        if all(flag for _, _, flag in kept):
+            self.regs["INT_STATUS"] |= rm.INT_TIMEOUT
+        elif not any(flag for _, _, flag in kept):
+            self.regs["INT_STATUS"] &= ~rm.INT_TIMEOUT
 
     def _decide(self, cycle, opcode, job):
         if opcode not in (rm.CMD_CREATE, rm.CMD_MODIFY, rm.CMD_TEARDOWN, rm.CMD_LOAD) or job >= self.jobs:
@@ -627,6 +715,7 @@ class Model:
                 return rm.RES_NO_JOB
             for slot in range(self.slots):
                 if self.slot[slot] is not None and self.slot[slot]["job"] == job:
+                    self._close_round(self.slot[slot], slot, cycle + TEARDOWN_CYCLES)
                     self._free_held(self.slot[slot], cycle)
                     self.slot[slot] = None
             if self.egress_held:
@@ -690,6 +779,7 @@ class Model:
         self.port_beats[port] += len(beats)
         self.peak[port][1] = max(self.peak[port][1], self.port_beats[port])
         self.decide_due = max(cycle + DECIDE_CYCLES, self.decide_due + 1)
+        self.admission = max(cycle, self.admission + 1)
         if reason:
             self.drops[port][reason] += 1
             self.deferred.append((self.decide_due, None, (port, reason), 1))
@@ -829,6 +919,7 @@ class Model:
                 return ("row", 11)
 
         # row 12
+        self._close_round(state, slot, self.decide_due)
         if state is None or state["job"] != job:
             if state is not None:
                 self._free_held(state, cycle)
@@ -857,7 +948,9 @@ class Model:
         window = cycle // WINDOW
         port = fields["port"]
         if start:
-            state["acc"] = {"open": True, "opened": cycle, "reported": False, "epoch": fields["epoch"],
+            opened_due = self.decide_due if self.deciding is not None else cycle
+            state["acc"] = {"open": True, "opened": cycle, "opened_due": opened_due, "reported": False,
+                            "epoch": fields["epoch"],
                             "seq": fields["seq"], "bitmap": 0,
                             "count": 0, "groups": [], "sat": 0, "trigger": cycle, "error": 0}
             state["acc_label"] = 1 - state["held_label"] if state.get("held") is not None else 0
@@ -880,6 +973,7 @@ class Model:
     def _complete(self, state, entry, cycle):
         acc = state["acc"]
         value, sat = round_value(alu_mode(entry), acc["groups"], entry["count"])
+        self._close_round(state, state["slot"], self.decide_due if self.deciding is not None else cycle)
         acc["open"] = False
         self._free_held(state, cycle)
         state["held"] = {"epoch": acc["epoch"], "seq": acc["seq"], "values": value,
@@ -1049,8 +1143,9 @@ class Model:
                         fields["src_port"], body)
 
     def _emit(self, kind, port, tuser, frame, trigger=None, optional=False):
+        admitted = self.admission if self.deciding is not None and trigger is not None else trigger
         self.egress.append({"kind": kind, "port": port, "tuser": tuser, "bytes": frame,
-                            "trigger": trigger, "optional": optional})
+                            "trigger": trigger, "admitted": admitted, "optional": optional})
         if self.egress_held and kind in ("replay", "resend-up", "nack"):
             self._pool_reply(self.egress[-1])
 

@@ -308,15 +308,41 @@ def test_timeouts():
     for rank in (1, 2):
         send(model, 120, 0, contribution(rank, 1, [f32(1.0)] * 4))
     event = rm.GLOBAL_REGS["TIMEOUT_EVENT"]
-    model.advance(100 + 4096 + 1)
+    model.advance(2 * 4096 - 1)
+    assert model.uncertain(event) == 0 and model.read_choices(event) == {0}
+    model.advance(2 * 4096)
     assert model.uncertain(event) == 0xFFFFFFFF
     model.advance(100 + 2 * 4096 + bm.TIMEOUT_SLACK + 1)
     assert model.uncertain(event) == 0
-    assert model.read_range(event)[0] == 1 << 31 | 3 << 16 | JOB["base"]
+    assert model.read_choices(event) == {1 << 31 | 3 << 16 | JOB["base"]}
     assert model.regs["INT_STATUS"] & rm.INT_TIMEOUT
     model.write(20000, rm.GLOBAL_REGS["TIMEOUT_POP"], 1, 0xF)
     model.advance(40000)
     assert model.read_range(event)[0] == 0 and counters(model)["TIMEOUTS"] == (1, 1)
+
+
+def test_timeout_of_closed_rounds():
+    model = configured(dict(JOB, timeout=1))
+    event = rm.GLOBAL_REGS["TIMEOUT_EVENT"]
+    status = rm.GLOBAL_REGS["INT_STATUS"]
+    send(model, 100, 0, contribution(0, 0, [f32(1.0)] * 4))
+    send(model, 110, 0, contribution(0, 1, [f32(1.0)] * 4))
+    # closes before its age exceeds TIMEOUT, so never reported
+    for rank in (1, 2):
+        send(model, 8000, 0, contribution(rank, 1, [f32(1.0)] * 4))
+    # closes after exceeding and before the check must reach it, so either outcome
+    for rank in (1, 2):
+        send(model, 2 * 4096 + 500, 0, contribution(rank, 0, [f32(1.0)] * 4))
+    model.advance(2 * 4096 + 510)
+    assert model.uncertain(event) == 0xFFFFFFFF
+    model.advance(2 * 4096 + 600)
+    assert model.uncertain(event) == 0 and model.uncertain(status) & rm.INT_TIMEOUT
+    assert model.read_choices(event) == {0, 1 << 31 | 3 << 16 | JOB["base"]}
+    assert counters(model)["TIMEOUTS"] == (0, 1)
+    model.observe(20000, event, 1 << 31 | 3 << 16 | JOB["base"])
+    assert model.uncertain(status) & rm.INT_TIMEOUT == 0 and model.regs["INT_STATUS"] & rm.INT_TIMEOUT
+    model.write(20010, rm.GLOBAL_REGS["TIMEOUT_POP"], 1, 0xF)
+    assert model.read_choices(event) == {0}
 
 
 def test_counts_at_decision():
@@ -401,7 +427,7 @@ def test_epoch_rewrite_checksum():
     assert bm.check_frame(fr.split_beats(bm.with_epoch(frame, 9)), 1, ENGINE["udp_port"])[0] == 0
 
 
-TESTS = [test_fp32_add, test_timeouts, test_min_max, test_widen_and_narrow, test_exact_conversion, test_group_shape,
+TESTS = [test_fp32_add, test_timeouts, test_timeout_of_closed_rounds, test_min_max, test_widen_and_narrow, test_exact_conversion, test_group_shape,
          test_drop_reasons, test_sum_round_and_result_frame, test_nacks_and_epochs,
          test_result_lost_after_epoch_change, test_exact_round, test_inner_node, test_commands,
          test_counts_at_decision, test_parent_nack_before_ready, test_overwrite_discards_waiting_partial,

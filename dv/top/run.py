@@ -509,6 +509,16 @@ def reads_of(result, addr):
     return out
 
 
+def answers_of(result, addr):
+    """(cycle of the read data, data) of every read of addr in the run."""
+    out = []
+    for segment in result["segments"]:
+        for event in segment["events"]:
+            if event[2] in ("read", "poll") and event[3] == addr:
+                out.append((event[6], event[4]))
+    return out
+
+
 def frame_bytes(stim, index):
     beats = stim.frames[index]["beats"]
     return 128 * (len(beats) - 1) + beats[-1][1].bit_length()
@@ -1131,7 +1141,7 @@ def read_log(path):
                                           int(parts[4], 16), int(parts[5])))
             elif kind in ("R", "P"):
                 current["events"].append((int(parts[1]), 0, "read" if kind == "R" else "poll", int(parts[3], 16),
-                                          int(parts[4], 16), int(parts[5])))
+                                          int(parts[4], 16), int(parts[5]), int(parts[2])))
             elif kind == "E":
                 current["egress"].append({"port": int(parts[1]), "first": int(parts[2]), "last": int(parts[3]),
                                           "tuser": int(parts[4]), "bytes": bytes.fromhex(parts[6])
@@ -1184,12 +1194,18 @@ def run_model(stim, segment, checks, label):
             checks.check(expected == resp, f"{label}: write 0x{addr:04x} at cycle {cycle} got resp {resp}, "
                          f"model {expected}")
         elif kind == "read":
-            addr, data, resp = event[3:]
+            addr, data, resp = event[3:6]
             low, high, expected = model.read_range(addr)
             free = model.uncertain(addr)
-            ok = resp == expected and (low & ~free) <= (data & ~free) <= (high & ~free)
+            choices = model.read_choices(addr)
+            if choices is not None and not free:
+                ok = resp == expected and data in choices
+                allowed = " or ".join(f"0x{value:08x}" for value in sorted(choices))
+            else:
+                ok = resp == expected and (low & ~free) <= (data & ~free) <= (high & ~free)
+                allowed = f"0x{low:08x}..0x{high:08x}"
             checks.check(ok, f"{label}: read 0x{addr:04x} at cycle {cycle} got 0x{data:08x} resp {resp}, "
-                         f"model 0x{low:08x}..0x{high:08x} resp {expected}")
+                         f"model {allowed} resp {expected}")
             model.observe(cycle, addr, data)
         else:
             checks.check(event[5] == 0, f"{label}: poll of 0x{event[3]:04x} got resp {event[5]}")
@@ -1218,11 +1234,12 @@ def compare_egress(model, segment, checks, label, complete, latency_bound):
     raw = []
     for seen, item in matched:
         if item["kind"] in ("result", "partial") and item["trigger"] is not None:
-            raw.append(seen["first"] - item["trigger"])
-            latencies.append(raw[-1] - timing.other_beats(seen, item["trigger"]))
+            start = admitted(item)
+            raw.append(seen["first"] - start)
+            latencies.append(raw[-1] - timing.other_beats(seen, start))
     if latencies:
         worst = max(latencies)
-        print(f"{label}: latency from trigger to first beat of a result or partial: max {worst}, "
+        print(f"{label}: latency from admission of the trigger to first beat of a result or partial: max {worst}, "
               f"mean {sum(latencies) / len(latencies):.1f} cycles over {len(latencies)} frames, not counting "
               f"beats of other frames (max {max(raw)} counting them)")
         if latency_bound:
@@ -1244,6 +1261,12 @@ def compare_egress(model, segment, checks, label, complete, latency_bound):
     else:
         print(f"{label}: egress backpressure on, latency and idle-cycle rules not applied")
     return extra, missing, latencies
+
+
+def admitted(item):
+    """The cycle from which the latency counts, which is the trigger's tlast unless frames
+    offered above one a cycle hold its admission back."""
+    return item.get("admitted", item["trigger"])
 
 
 def pair_egress(model, segment):

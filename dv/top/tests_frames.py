@@ -1,6 +1,6 @@
 from collections import Counter
 
-from run import ENGINE, check_no_drops, fp32_job, random_fp32, reads_of
+from run import ENGINE, answers_of, check_no_drops, fp32_job, random_fp32
 import frames as fr
 import regmap as rm
 from tests_arith import emit, float_element, int_element, send_rounds
@@ -155,7 +155,9 @@ def test_frames_admission_rate(stim):
     """Sixty-four ranks, sixteen on each port, send two-beat frames to one line of one
     slot. Each round's frames wait at the ports at once, so the ports offer two frames a
     cycle. The ports' buffers take a whole round in, so the admitted rate is measured from
-    the job's FRAMES counter, read back to back while the rounds run."""
+    the job's FRAMES counter, read back to back while the rounds run. A counter read may be
+    sampled in any cycle from its address to its data, and a read whose data comes late is
+    sampled late, so the samples are timed by their data cycles."""
     rng = stim.random
     stim.configure_engine()
     tag = 0
@@ -202,7 +204,10 @@ def test_frames_admission_rate(stim):
               "frames a cycle")
 
         # decided frames from the counter samples taken inside each round
-        polls = [(cycle, data) for cycle, data in reads_of(result, frames_counter)]
+        polls = answers_of(result, frames_counter)
+        waits = Counter(event[6] - event[0] for segment in result["segments"] for event in segment["events"]
+                        if event[2] == "poll" and event[3] == frames_counter)
+        print(f"admission: cycles from address to data of the FRAMES polls {dict(sorted(waits.items()))}")
         frames_total = cycles_total = 0
         figures = []
         for seq in range(rounds):
