@@ -442,8 +442,7 @@ follows from when it closes:
   check has reached its slot, may be reported once or not at all. The counter,
   the event queue and the interrupt bit agree on which.
 
-Two rounds whose ages exceed ``TIMEOUT`` in the same unit may enter the queue in
-either order. The event queue holds 16 entries. An event that finds it full is
+The event queue holds 16 entries. An event that finds it full is
 counted in ``TIMEOUT_LOST`` instead, even when a ``TIMEOUT_POP`` takes effect in
 the same cycle.
 
@@ -833,10 +832,11 @@ These are the block's targets at 575 MHz.
   one frame a cycle in total, and it is later only for a frame that arrives
   while the ports hold frames offered faster than the admission rate.
 - Back-to-back frames: without egress backpressure, a port never leaves a cycle
-  idle while a frame for it (of any kind) whose trigger was accepted 64 or more
-  cycles earlier has not started. The trigger is the ``tlast`` of the frame that
-  caused it: the last contribution of a result or partial, the parent's result
-  frame of a result sent down, and the request of a replay, resend-up or NACK.
+  idle while a frame for it (of any kind) whose trigger was admitted 64 or more
+  cycles earlier has not started. The trigger is the frame that caused it (the
+  last contribution of a result or partial, the parent's result frame of a
+  result sent down, and the request of a replay, resend-up or NACK), and it
+  counts from its admission cycle.
 - Admission: one frame a cycle over all ports, whatever the slots and lines that
   the frames address. Frames beyond that rate wait in their ports' buffers, and
   ``s_axis_tready`` holds them off once a buffer or descriptor queue is full.

@@ -50,9 +50,9 @@ TIMEOUT_SLACK = 2 * 1024
 
 # A frame is checked and decided, and its counter incremented, at most this many
 # cycles after its tlast, or one cycle after the frame decided ahead of it. A
-# counter read earlier may or may not include the frame. The latency counts from
-# the frame's admission cycle, the later of its tlast and one cycle after the
-# admission cycle of the frame ahead of it.
+# counter read earlier may or may not include the frame. The latency and idle
+# rules count from the trigger's admission cycle, the later of its tlast and one
+# cycle after the admission cycle of the frame ahead of it.
 DECIDE_CYCLES = 64
 
 # Replies wait in a pool of 32 descriptors. A descriptor leaves the pool when its
@@ -573,8 +573,8 @@ class Model:
         return early, max(late, acc["opened"] + (units + 1) * UNIT_CYCLES) + TIMEOUT_SLACK
 
     def _report(self, job, slot, early, latest, optional):
-        """Enter one report in every possible queue, in any order against reports whose windows
-        overlap its own. An optional report is also left out."""
+        """Enter one report in every possible queue. A required report goes to the tail. An
+        optional one may also be left out, or sit ahead of reports whose windows overlap its own."""
         states = set()
         for queue, lost, flag in self.timeout_states:
             if optional:
@@ -583,7 +583,7 @@ class Model:
                 states.add((queue, lost + 1, 1))
                 continue
             position = len(queue)
-            while position > 0 and queue[position - 1][3] >= early:
+            while optional and position > 0 and queue[position - 1][3] >= early:
                 position -= 1
             for index in range(position, len(queue) + 1):
                 states.add((queue[:index] + ((job, slot, early, latest),) + queue[index:], lost, 1))

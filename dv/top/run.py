@@ -1245,11 +1245,11 @@ def compare_egress(model, segment, checks, label, complete, latency_bound):
         if latency_bound:
             checks.check(worst <= LATENCY_TARGET, f"{label}: latency {worst} cycles exceeds {LATENCY_TARGET}")
     if latency_bound:
-        waiting = [(seen["port"], item["trigger"], seen["first"]) for seen, item in matched
+        waiting = [(seen["port"], admitted(item), seen["first"]) for seen, item in matched
                    if item["trigger"] is not None]
         if segment["cut"]:
             end = segment["cut_at"]
-            waiting += [(item["port"], item["trigger"], end) for item in missing
+            waiting += [(item["port"], admitted(item), end) for item in missing
                         if item["trigger"] is not None and end is not None]
         idle = timing.idle_while_waiting(waiting)
         print(f"{label}: {len(idle)} idle egress cycles while a frame waited {LATENCY_TARGET} cycles or more")
@@ -1264,8 +1264,8 @@ def compare_egress(model, segment, checks, label, complete, latency_bound):
 
 
 def admitted(item):
-    """The cycle from which the latency counts, which is the trigger's tlast unless frames
-    offered above one a cycle hold its admission back."""
+    """The cycle from which the latency and idle rules count, which is the trigger's tlast
+    unless frames offered above one a cycle hold its admission back."""
     return item.get("admitted", item["trigger"])
 
 
