@@ -129,8 +129,8 @@ Each ingress port has a payload buffer of 64 beats and a descriptor queue of
 received frames that wait for admission. ``s_axis_tready`` falls only while one
 of them is full, so a port keeps taking frames at full rate while its buffer has
 room, even when the ports together offer more frames than admission takes. The
-block never drops a frame for lack of space. Egress ports
-obey ``m_axis_tready`` and may hold a frame for as long as it is low.
+block never drops a frame for lack of space. Egress ports obey ``m_axis_tready``
+and may hold a frame for as long as it is low.
 
 AXI4-Lite rules
 ~~~~~~~~~~~~~~~
@@ -442,9 +442,9 @@ follows from when it closes:
   check has reached its slot, may be reported once or not at all. The counter,
   the event queue and the interrupt bit agree on which.
 
-The event queue holds 16 entries. An event that finds it full is
-counted in ``TIMEOUT_LOST`` instead, even when a ``TIMEOUT_POP`` takes effect in
-the same cycle.
+The event queue holds 16 entries. An event that finds it full is counted in
+``TIMEOUT_LOST`` instead, even when a ``TIMEOUT_POP`` takes effect in the same
+cycle.
 
 Groups and arithmetic
 ---------------------
@@ -828,9 +828,9 @@ These are the block's targets at 575 MHz.
 - The admission cycle of a frame is the later of the cycle in which its
   ``tlast`` was accepted and one cycle after the admission cycle of the frame
   ahead of it in admission order (see Admission order), counting every frame of
-  every port. It is the frame's ``tlast`` cycle whenever the ports offer at most
-  one frame a cycle in total, and it is later only for a frame that arrives
-  while the ports hold frames offered faster than the admission rate.
+  every port. It is the frame's ``tlast`` cycle unless the frames ahead of it
+  arrived faster than one a cycle, for example two ``tlast`` beats in one cycle
+  or four ports that offer short frames back to back.
 - Back-to-back frames: without egress backpressure, a port never leaves a cycle
   idle while a frame for it (of any kind) whose trigger was admitted 64 or more
   cycles earlier has not started. The trigger is the frame that caused it (the
