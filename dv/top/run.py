@@ -1287,7 +1287,8 @@ def pair_egress(model, segment):
     for item in model.egress:
         for frame in [item["bytes"]] + item.get("alternates", []):
             key = bm.compare_key(item["port"], item["tuser"], frame)
-            if item not in candidates.setdefault(key, []):
+            # by identity, because two predictions can be equal and both be sent
+            if all(other is not item for other in candidates.setdefault(key, [])):
                 candidates[key].append(item)
     taken = set()
     matched = []
