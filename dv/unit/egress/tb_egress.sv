@@ -1185,6 +1185,95 @@ module tb_egress;
     fair_mode = 1'b0;
   endtask
 
+  // DRR WITH NACKS AND RESULTS IN ONE LIST
+  // Job 1 keeps NACKs and results interleaved in its list and job 2 keeps
+  // results only, both backlogged on port 1 with equal quanta and the switch
+  // always ready. Every frame is charged its own length, so the two jobs get
+  // the same bytes per quantum within the deficit round robin bound.
+  task automatic test_fair_mixed();
+    localparam int MIXED_PORT = 1;
+    localparam int MIXED_QUANTUM = 600;
+    localparam int MIXED_COUNT = 64;
+    localparam int MIXED_FRAMES = 480;
+    int jobs[2], sent_results[2], frames_total, max_frame, result_bytes, nack_bytes;
+    real norm[2], limit;
+    jobs = '{1, 2};
+    result_bytes = 66 + 4 * MIXED_COUNT;
+    nack_bytes = 66;
+    max_frame = result_bytes;
+    repeat (100) @(posedge clk);
+    table_mode = 1'b1;
+    fair_mode = 1'b1;
+    clear_counts();
+    ready_percent[MIXED_PORT] = 0;
+    for (int k = 0; k < 2; k++) begin
+      table_entry[jobs[k]] = simple_entry(BBK_TYPE_FP32, MIXED_COUNT);
+      table_tpl[jobs[k]] = '0;
+      job_quantum[QUANTUM_W*jobs[k]+:QUANTUM_W] = QUANTUM_W'(MIXED_QUANTUM);
+      sent_results[k] = 0;
+    end
+
+    // Job 1 appends each NACK before its result, so its list alternates. The
+    // reply path links later than the done path, hence the wait between them.
+    // The port is held until both lists are filled.
+    frames_total = 0;
+    fork
+      begin : release_port
+        repeat (150) @(posedge clk);
+        ready_percent[MIXED_PORT] = 100;
+      end
+      begin : job1_pairs
+        int pairs;
+        pairs = 0;
+        while (frames_total < MIXED_FRAMES) begin
+          if (2 * pairs - fair_frames[jobs[0]] < 12) begin
+            reply_queue.push_back(reply_record(KIND_NACK, jobs[0], MIXED_PORT));
+            repeat (6) @(posedge clk);
+            done_queue.push_back(queued_record(jobs[0], pairs % 8, MIXED_PORT));
+            pairs++;
+          end
+          @(posedge clk);
+        end
+      end
+      begin : job2_results
+        for (int n = 0; n < 8; n++) send_done(queued_record(jobs[1], 16 + n, MIXED_PORT));
+        while (frames_total < MIXED_FRAMES) begin
+          @(posedge clk);
+          while (sent_results[1] < fair_frames[jobs[1]]) begin
+            done_queue.push_back(queued_record(jobs[1], 16 + (sent_results[1] + 8) % 16, MIXED_PORT));
+            sent_results[1]++;
+          end
+          frames_total = fair_frames[jobs[0]] + fair_frames[jobs[1]];
+          if (cycle > WATCHDOG - 5000) break;
+        end
+      end
+    join
+    check(frames_total >= MIXED_FRAMES, "mixed DRR run finished");
+    check(nack_frames[jobs[0]] > MIXED_FRAMES / 8 && nack_frames[jobs[1]] == 0,
+          $sformatf("mixed DRR: %0d NACKs of job %0d, %0d of job %0d", nack_frames[jobs[0]], jobs[0],
+                    nack_frames[jobs[1]], jobs[1]));
+    check(fair_bytes[jobs[0]] == (fair_frames[jobs[0]] - nack_frames[jobs[0]]) * result_bytes +
+          nack_frames[jobs[0]] * nack_bytes && fair_bytes[jobs[1]] == fair_frames[jobs[1]] * result_bytes,
+          "mixed DRR: every frame has the length of its kind");
+
+    // the window ends while both jobs are still backlogged
+    for (int k = 0; k < 2; k++) norm[k] = real'(fair_bytes[jobs[k]]) / real'(MIXED_QUANTUM);
+    limit = 3.0 + 2.0 * real'(max_frame) / real'(MIXED_QUANTUM);
+    $display("mixed DRR: job %0d sent %0d NACKs and %0d results, job %0d sent %0d results", jobs[0],
+             nack_frames[jobs[0]], fair_frames[jobs[0]] - nack_frames[jobs[0]], jobs[1], fair_frames[jobs[1]]);
+    $display("mixed DRR: bytes per quantum %.1f and %.1f, %.2f rounds apart (bound %.2f)", norm[0], norm[1],
+             norm[0] - norm[1], limit);
+    check(norm[0] - norm[1] <= limit && norm[1] - norm[0] <= limit,
+          $sformatf("mixed DRR: jobs %0d and %0d are %.2f rounds apart, bound %.2f", jobs[0], jobs[1],
+                    norm[0] - norm[1], limit));
+
+    // drain the last descriptors
+    repeat (3000) @(posedge clk);
+    check(u_dut.occupancy_unused == 0, "pool empty after the mixed DRR run");
+    for (int k = 0; k < 2; k++) job_quantum[QUANTUM_W*jobs[k]+:QUANTUM_W] = 16'd1500;
+    fair_mode = 1'b0;
+  endtask
+
   initial begin
     for (int p = 0; p < PORTS; p++) begin
       port_rsv_valid[p] = 1'b0;
@@ -1227,6 +1316,7 @@ module tb_egress;
     test_purge();
     test_pool_full();
     test_reset();
+    test_fair_mixed();
     pcap_check();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "egress test failed");
