@@ -1511,6 +1511,25 @@ module tb_control;
     expect_read(H("BBK_JOB_LIVE_LO"), 0, "reset freed every job");
   endtask
 
+  // LOAD OF A JOB NEVER CREATED
+  // Every shadow register is first written with ones, and LOAD must then fill
+  // the entry and both templates with zeros.
+  task automatic test_load_never_created();
+    int job, value, nonzero;
+    job = JOBS - 1;
+    nonzero = 0;
+    for (int addr = H("BBK_SH_MEMBERS_LO"); addr <= H("BBK_SH_PAR_UDP"); addr += 4) begin
+      axi_write(addr, 32'hFFFF_FFFF);
+      axi_read(addr, value);
+      if (value != 0) nonzero++;
+    end
+    check(nonzero == (H("BBK_SH_PAR_UDP") - H("BBK_SH_MEMBERS_LO")) / 4 + 1,
+          $sformatf("load of a job never created: %0d shadow registers took a write of ones", nonzero));
+    expect_cmd(H("BBK_CMD_LOAD"), job, "BBK_RESULT_OK", "LOAD of a job never created");
+    for (int addr = H("BBK_SH_MEMBERS_LO"); addr <= H("BBK_SH_PAR_UDP"); addr += 4)
+      expect_read(addr, 0, $sformatf("LOAD of job %0d, never created, shadow register 0x%04x", job, addr));
+  endtask
+
   initial begin
     load_header();
     do_reset(5);
@@ -1534,6 +1553,7 @@ module tb_control;
     axi_write(H("BBK_CTRL"), 0);
 
     test_reset_values();
+    test_load_never_created();
     readers_on = 1'b1;
     test_registers();
     test_read_write_same_cycle();
