@@ -9,7 +9,7 @@ delete -output o:* w:cmd_tpl %d
 opt_clean -purge
 
 [gate]
-read_slang -D SYNTHESIS +incdir+rtl rtl/control/bbk_csr_regs.v gold/rtl/common/bbk_fifo.v --top bbk_csr_regs
+read_slang -D SYNTHESIS +incdir+rtl rtl/control/bbk_csr_regs.v rtl/common/bbk_fifo.v --top bbk_csr_regs
 prep -flatten -top bbk_csr_regs
 memory_map
 delete -output o:* w:cmd_tpl %d
