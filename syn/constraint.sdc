@@ -2,8 +2,10 @@ current_design bbk_top
 
 # CLOCK
 # 575 MHz switch core clock, times in picoseconds
+# The period is written out in create_clock because the flow reads it from
+# there for ABC's delay target and does not expand variables.
 set clock_period 1739
-create_clock -name core_clock -period $clock_period [get_ports clk]
+create_clock -name core_clock -period 1739 [get_ports clk]
 
 # PORT DELAYS
 # Each port is assumed to connect to a register of the switch core. The maximum

@@ -220,6 +220,7 @@ module bbk_acc_done #(
   reg [PORT_W-1:0] line_port;
   always @(*) begin : direct_next
     integer b;
+    integer p;
     dl_valid_next = {PORTS{1'b0}};
     dl_ctx_next = {PORTS{1'b0}};
     dl_line_next = {PORTS * LINE_IDX_W{1'b0}};
@@ -229,11 +230,13 @@ module bbk_acc_done #(
     for (b = 0; b < BANKS; b = b + 1) begin
       line_record = rec_data_reg[wr_rec[REC_W*b+:REC_W]];
       line_port   = line_record[R_OUT_PORT+:PORT_W];
-      if (wr_valid[b] && wr_rec_valid[b] && line_record[R_DIRECT]) begin
-        dl_valid_next[line_port] = 1'b1;
-        dl_ctx_next[line_port] = line_record[R_CTX];
-        dl_line_next[LINE_IDX_W*line_port+:LINE_IDX_W] = wr_line[LINE_IDX_W*b+:LINE_IDX_W];
-        dl_data_next[LINE_W*line_port+:LINE_W] = wr_value[LINE_W*b+:LINE_W];
+      for (p = 0; p < PORTS; p = p + 1) begin
+        if (wr_valid[b] && wr_rec_valid[b] && line_record[R_DIRECT] && (line_port == p[PORT_W-1:0])) begin
+          dl_valid_next[p] = 1'b1;
+          dl_ctx_next[p] = line_record[R_CTX];
+          dl_line_next[LINE_IDX_W*p+:LINE_IDX_W] = wr_line[LINE_IDX_W*b+:LINE_IDX_W];
+          dl_data_next[LINE_W*p+:LINE_W] = wr_value[LINE_W*b+:LINE_W];
+        end
       end
     end
   end

@@ -72,11 +72,32 @@ module bbk_acc_tree #(
     end
   end
 
+  // The operands are AND-OR selects over constant slices, because a multiplied
+  // index gives synthesis a shifter as wide as all the input lines.
+  reg [LINE_W-1:0] a_op_a;
+  reg [LINE_W-1:0] a_op_b;
+  reg [LINE_W-1:0] b_op_a;
+  reg [LINE_W-1:0] b_op_b;
+
+  always @(*) begin : operand_select
+    integer line;
+    a_op_a = {LINE_W{1'b0}};
+    a_op_b = {LINE_W{1'b0}};
+    b_op_a = {LINE_W{1'b0}};
+    b_op_b = {LINE_W{1'b0}};
+    for (line = 0; line < PORTS; line = line + 1) begin
+      a_op_a = a_op_a | ({LINE_W{a_sel_a == line[PORT_W-1:0]}} & in_line[LINE_W*line+:LINE_W]);
+      a_op_b = a_op_b | ({LINE_W{a_sel_b == line[PORT_W-1:0]}} & in_line[LINE_W*line+:LINE_W]);
+      b_op_a = b_op_a | ({LINE_W{b_sel_a == line[PORT_W-1:0]}} & in_line[LINE_W*line+:LINE_W]);
+      b_op_b = b_op_b | ({LINE_W{b_sel_b == line[PORT_W-1:0]}} & in_line[LINE_W*line+:LINE_W]);
+    end
+  end
+
   always @(posedge clk) begin
-    a_op_a_reg <= in_line[LINE_W*a_sel_a+:LINE_W];
-    a_op_b_reg <= in_line[LINE_W*a_sel_b+:LINE_W];
-    b_op_a_reg <= in_line[LINE_W*b_sel_a+:LINE_W];
-    b_op_b_reg <= in_line[LINE_W*b_sel_b+:LINE_W];
+    a_op_a_reg <= a_op_a;
+    a_op_b_reg <= a_op_b;
+    b_op_a_reg <= b_op_a;
+    b_op_b_reg <= b_op_b;
     a_sat_reg  <= in_sat[a_sel_a] | (~a_pass & in_sat[a_sel_b]);
     b_sat_reg  <= in_sat[b_sel_a] | (~b_pass & in_sat[b_sel_b]);
     a_mode_reg <= a_mode;

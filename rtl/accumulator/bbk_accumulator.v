@@ -495,10 +495,21 @@ module bbk_accumulator #(
       wire [SRC_W-1:0] src = src_reg[SELECT_AT-1];
 
       // CROSSBAR
+      // An AND-OR select over constant slices, because a multiplied index gives
+      // synthesis a shifter as wide as every tree output.
+      reg [LINE_W-1:0] value;
+      always @(*) begin : value_select
+        integer source;
+        value = {LINE_W{1'b0}};
+        for (source = 0; source < SOURCES; source = source + 1) begin
+          value = value | ({LINE_W{src == source[SRC_W-1:0]}} & tree_out[LINE_W*source+:LINE_W]);
+        end
+      end
+
       reg [LINE_W-1:0] value_reg;
       reg value_sat_reg;
       always @(posedge clk) begin
-        value_reg <= tree_out[LINE_W*src+:LINE_W];
+        value_reg <= value;
         value_sat_reg <= tree_out_sat[src];
       end
 
@@ -550,6 +561,7 @@ module bbk_accumulator #(
   reg [PORT_W-1:0] rr_port;
   always @(*) begin : reread_next
     integer b;
+    integer p;
     rr_valid_next = {PORTS{1'b0}};
     rr_data_next = {PORTS * LINE_W{1'b0}};
     rr_err_next = {PORTS{1'b0}};
@@ -560,10 +572,12 @@ module bbk_accumulator #(
       corrected_next = corrected_next + {2'd0, rd_corrected[b]};
       uncorrectable_next = uncorrectable_next + {2'd0, rd_uncorrectable[b]};
       rr_port = rd_side[SIDE_W*b+S_RR_PORT+:PORT_W];
-      if (rd_valid[b] && rd_side[SIDE_W*b+S_RR]) begin
-        rr_valid_next[rr_port] = 1'b1;
-        rr_data_next[LINE_W*rr_port+:LINE_W] = rd_data[LINE_W*b+:LINE_W];
-        rr_err_next[rr_port] = rd_uncorrectable[b];
+      for (p = 0; p < PORTS; p = p + 1) begin
+        if (rd_valid[b] && rd_side[SIDE_W*b+S_RR] && (rr_port == p[PORT_W-1:0])) begin
+          rr_valid_next[p] = 1'b1;
+          rr_data_next[LINE_W*p+:LINE_W] = rd_data[LINE_W*b+:LINE_W];
+          rr_err_next[p] = rd_uncorrectable[b];
+        end
       end
     end
   end

@@ -104,7 +104,18 @@ module bbk_ram_1r1w #(
         end
       end
 
-      assign rd_data = row_data[rd_row_reg*PAD_W+:WIDTH];
+      // An AND-OR select over the rows, because a multiplied index gives
+      // synthesis a shifter as wide as every row.
+      reg [PAD_W-1:0] rd_row_data;
+      always @(*) begin : row_select
+        integer row_index;
+        rd_row_data = {PAD_W{1'b0}};
+        for (row_index = 0; row_index < ROWS; row_index = row_index + 1) begin
+          rd_row_data = rd_row_data | ({PAD_W{rd_row_reg == row_index[ROW_W-1:0]}} & row_data[PAD_W*row_index+:PAD_W]);
+        end
+      end
+
+      assign rd_data = rd_row_data[WIDTH-1:0];
     end
   endgenerate
 
