@@ -91,16 +91,15 @@ when a report is missing or cannot be parsed, or when a path misses 575 MHz.
   The port delays apply to the unit's ports, which assumes a register on the
   other side of every port. An input that a neighbour drives from logic rather
   than from a register has less time at the top level than it gets here.
-- The flow reads ABC's clock period from the first `-period` in the SDC, which
-  in `syn/constraint.sdc` is the variable `$clock_period`. ABC therefore maps
-  without a delay target in both `make synth` and `make synth-unit`.
 - The netlist is flat, and only registers and the nets that survive mapping
   keep their hierarchical names. The modules listed for a path are those of its
   ends and of the named nets along it.
 
-The units below were run with `make synth-unit` on this release, one or two
-at a time on an 8-core machine that was also running two full-size syntheses,
-so the run times are only a guide. Cells and area include the RAM macros.
+The units below were run with `make synth-unit` one or two at a time on an
+8-core machine that was also running two full-size syntheses, so the run times
+are only a guide. The runs came before the last changes to `bbk_fifo`, the
+admission merge and the egress scheduler in this release, and before ABC was
+given the clock period as its delay target. Cells and area include the RAM macros.
 The job table and the reconfiguration controller sit beside `bbk_csr` in
 `bbk_top` and were run on their own. The egress was also run by its parts, each
 of which `bbk_egress` instantiates with the sizes that `make synth-unit` gives
@@ -126,20 +125,16 @@ enqueue bypass, deficit counters, list pointers and link RAM address. They start
 at `s_done_data` or pass through the current list head (`head_reg[cur_reg]`).
 
 `make synth-unit` did not finish on the egress or the accumulator, nor on one
-egress port's result builder (`bbk_result_port`). In each, the largest cells
-after elaboration are part-selects whose index is a 32-bit product
-(`x*WIDTH+:WIDTH`). Yosys maps such a select as a shifter with a 33-bit shift
-amount over the whole vector, so its size grows with the vector times 33 rather
-than with the number of entries.
-
-| Unit | Largest selects | Outcome |
-|---|---|---|
-| `bbk_egress` | `bbk_fifo` read of the four reread queues (2,049 bits by 8) | killed for lack of memory in technology mapping after 20 min at 11.2 GB |
-| `bbk_result_port` | the same read, one queue | killed for lack of memory in ABC after 18 min at 9.6 GB |
-| `bbk_accumulator` | `bbk_ram_1r1w` row select of the four banks (73,728 bits each), `tree_out` select in `bbk_accumulator` and the operand selects of `bbk_acc_tree` | stopped after 11 min of Yosys's fine passes at 3.0 GB, because its selects are over three times the egress's |
-
-The flow's check of inferred arrays against its 4,096-bit limit passed for
-every unit above.
+egress port's result builder (`bbk_result_port`). The first runs spent their
+memory on part-selects whose index is a 32-bit product (`x*WIDTH+:WIDTH`),
+which Yosys maps as a shifter with a 33-bit shift amount over the whole vector.
+The wide ones (the `bbk_fifo` read, the RAM wrapper's row select, the pre-add
+tree's operands and the accumulator's crossbar) are now AND-OR selects over
+constant slices. After that change `make synth-unit UNIT=bbk_egress` was still
+killed for lack of memory, at 19.6 GB after 26 minutes in Yosys's fine
+optimization passes, with no select over 1,024 bits left in its elaborated
+netlist, so the cause is not yet known. The flow's check of inferred arrays
+against its 4,096-bit limit passed for every unit.
 
 ## Measured results
 
@@ -148,91 +143,80 @@ Each figure names the make target that measured it. Figures were taken on an
 
 | Figure | Result | Target |
 |---|---|---|
-| Unit tests | lanes 807,000 checks, ingress 6,934, tracker 567,024, accumulator 57,825, control 427,924, egress 1,407, none failed | `make test` |
-| Top-level tests, every unit checker bound | 23 of 37 pass; the other 14 are listed in `dv/known_failing.txt` with their reasons (see Known issues) | `make test` |
+| Unit tests | lanes 807,000 checks, ingress 8,555, tracker 568,127, accumulator 54,874, control 428,110, egress 1,419, none failed; `unit-egress_burst` fails (see Known issues) | `make test` |
+| Top-level tests, every unit checker bound | 32 of 40 pass; the other 8 are listed in `dv/known_failing.txt` with their reasons (see Known issues) | `make test` |
 | Ingress verdict and tracker | verdict 3 cycles after `tlast`, tracker 8 cycles from descriptor to work item | `make unit-ingress`, `make unit-tracker` |
-| Throughput, four ports of 512-element BF16 to 16-member groups | 400.1 Gb/s a port, no drops, ingress buffer peak 24 beats (3,072 bytes, target under 4 KB), no ingress stall cycle | `make top-throughput_bf16` |
-| Latency, four rounds completing together on four ports | 55 cycles worst, 53.5 mean (target 64) | `make top-latency_four_ports` |
+| Throughput, four ports of 512-element BF16 to 16-member groups | no drops, ingress buffer peak 24 beats (3,072 bytes, target under 4 KB) on every port, worst latency 52 cycles | `make top-throughput_bf16` |
+| Latency, four rounds completing together on four ports | 52 cycles worst (target 64) | `make top-latency_four_ports` |
 | Latency, one FP32 job on one port | 49 cycles worst (target 64) | `make top-fp32_single_port` |
-| Egress burst, 14 rounds with replays and NACKs on one port | 117 cycles worst, not counting other frames' beats (target 64), 181 idle cycles while a frame waited | `make top-egress_burst` |
-| Admission, two-beat frames from four ports to one line | 0.912 frames a cycle decided (target 1), ports take each 64-frame round in at 2.10 frames a cycle | `make top-frames_admission_rate` |
-| Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, no ingress stall cycle with or without the commits, 39 teardowns each finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
-| Mutants | 30 deliberate one-line bugs: 23 killed (M032 after the accumulator testbench's builder wait was bounded by its cycle watchdog), 1 proved equivalent with eqy (M006), 2 waived with reasons (M017, M025), 4 open (M012, M034, M036, M038) | `make mutants` |
-| One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis (measured before this release's changes) | the flow on `syn/lane_alu/config.mk`, which `make synth-lane-alu` runs |
-| Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error (measured before this release's changes) | `make model` |
-| Proofs, each run on its own from its `.sby` file | job table commit atomicity (unbounded, passes on this release), bank drain (unbounded, passes); bank forwarding equals sequential read-modify-write (bounded, depth 20) and the tracker proofs (bounded, depth 16) reached depths 19 and 14 without a counterexample before they were stopped; `make formal` as a whole has not been run | `make formal` runs the same files |
+| Egress burst, 14 rounds with replays and NACKs on one port | 108 cycles worst, not counting other frames' beats (target 64), 176 idle cycles while a frame waited | `make top-egress_burst` |
+| Admission, two-beat frames from four ports to one line | 1.00 frame a cycle decided (target 1); result latency 84 cycles worst from the admission cycle of the last contribution (target 64) | `make top-frames_admission_rate` |
+| Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, no ingress stall cycle with or without the commits, teardowns finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
+| Mutants | 29 deliberate one-line bugs: 23 killed, 2 proved equivalent with eqy (M006, M034), 2 waived with reasons (M017, M025), 2 open (M012, M038) | `make mutants` |
+| Units alone at full size, ASAP7 slow corner, 575 MHz, before placement | tracker +176 ps, ingress +318 ps, CSR +545 ps, job table +950 ps, reconfiguration +487 ps, reply pool +595 ps; egress scheduler -381 ps and egress buffer -138 ps (see Synthesis) | `make synth-unit` |
+| One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis (measured on an earlier release) | the flow on `syn/lane_alu/config.mk`, which `make synth-lane-alu` runs |
+| Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error (measured on an earlier release) | `make model` |
+| Proofs, each run on its own from its `.sby` file | bank forwarding equals sequential read-modify-write (bounded, depth 20, passes), tracker proofs (bounded, depth 16, pass, also after the tracker split); job table commit atomicity and bank drain (unbounded, passed on an earlier release); `make formal` as a whole has not been run | `make formal` runs the same files |
 
 `make synth` has not finished on the full-size design, so the block's clock is
 not known (see Known issues). `make pnr` has not been run.
 
 ## Known issues
 
-- Full-size synthesis has not finished, so no timing figure exists for any
-  unit but the lane ALU and no failing path has been found or fixed. Both runs
-  were of the design before the pipelined scheduler and result path. A flat run
-  spent about 25 minutes of CPU in the slang front end and then over 30 minutes
-  in Yosys's resource sharing pass before it was stopped, and `syn/config.mk`
-  now leaves resource sharing out. A hierarchical run finished its coarse
-  passes after 1 hour 54 minutes in Yosys (2.2 GB peak) and then failed the
-  flow's memory check, because arrays of over 4,096 bits are inferred outside
-  the RAM wrapper: the pre-add tree's delay lines in `bbk_acc_tree` (four
-  16 x 2,048 and two 1 x 10,240), `bbk_fifo` instances (the ingress descriptor
-  queues, 32 x 352, and four 4 x 1,185) and the old counter array of `bbk_csr`
-  (512 x 32, now in RAM banks). These must be written as registers or moved
-  behind `bbk_ram_1r1w` before `make synth` can pass. `make synth` times the
-  netlist with OpenSTA (`syn/sta.tcl`) once synthesis finishes.
-- The result path misses the egress rules of the specification in several
-  tests: a port stays idle while a frame whose trigger is 64 or more cycles old
-  waits (1,479 such idle cycles in `top-lossy_replay`, where replays wait),
-  and results of bursts on one port reach 66 to 117 cycles
-  (`top-inner_parent_lost`, `top-sequence_wrap`, `top-egress_burst`,
-  `top-frames_admission_rate`). The egress scheduler offers one result or replay
-  every five cycles and one NACK every two, which leaves the port idle behind
-  short frames. Every failing figure is in `dv/known_failing.txt`.
-- `top-lossy_replay` passed the egress idle-cycle rule before the pipelined
-  result path and fails it now. The frames that wait there include replays
-  that the model marks optional (the held round was freed soon after the
-  request), and the idle-cycle check counts optional frames that are sent like
-  required ones, so part of the failure may lie in the check rather than in the
-  design; this has not been analysed. `top-stats_reply_pool` passed before the
-  pipelined result path and fails now, because a port takes more reply
-  descriptors out of the pool than the eight frames that the specification
-  states.
-- A teardown's purge reaches only the scheduler's lists, so a frame already
-  taken into the result pipeline is still sent after `TEARDOWN_DONE`, and under
-  backpressure it can be counted in `RESULTS` of a job created again with the
-  same tag.
-- Exact mode sets `SAT` where nothing saturates when a 32-bit line holds fewer
-  elements than lanes: the second beat of an FP32 line whose frame ends after
-  its first beat is read from outside the frame and converted, and `FIX32` lanes
-  past the element count can overflow in the adders. The input converter zeroes
-  lanes past a count it is given, but the issue scheduler does not yet pass the
-  element count of each issued line (`top-soak_2`, `top-soak_3`,
-  `top-arith_exact_scales`, `top-arith_exact_root`). The payloads are bit-exact.
-- Timeout events are reported for slots that a job released in a quota shrink
-  and another job reused (`top-reconfig_quota`).
-- Two-beat frames that all hit one accumulator line from four ports are decided
-  at 0.912 frames a cycle against one a cycle.
-- The reference model counts a frame in `FRAMES` at its `tlast`, while the block
-  counts it a few cycles later at its decision, so a counter read just after a
-  frame can differ from the model. The tests read counters after traffic
-  settles. The model also resends a partial for a parent's NACK that arrives
-  before result-ready, where the specification only stores the parent epoch, and
-  it does not model the discard of a waiting partial after an overwrite.
+- `make synth` has not finished on the full-size design, so the block's clock
+  is not known. Two earlier runs stopped on the flow's 4,096-bit array check
+  and on Yosys's resource sharing. In this release the tree's delay lines and
+  the flop FIFOs are packed vectors, and every wide select with a multiplied
+  index (`bbk_fifo`, the pre-add tree's operands, the accumulator's crossbar,
+  the RAM wrapper's row select) is an AND-OR select, because Yosys maps a
+  multiplied index as a shifter across the whole vector and ran out of memory
+  on it. A flat run of `make synth` on this release was still in Yosys when
+  these figures were written. The units that `make synth-unit` could time are
+  listed under Synthesis.
+- Two egress paths miss 575 MHz in `make synth-unit` (see Synthesis): the
+  scheduler's enqueue bypass, deficit and list pointers (worst -381 ps, depth
+  31, from the done record through `queued_reg`, the job's list tail and the
+  head compare) and the egress buffer's `tuser` bypass (-138 ps, from the
+  commit inputs, which the SDC's input delay overstates). Neither is fixed.
+- The egress port still idles while old frames wait, because the builder, not
+  the scheduler, sets the rate. A port holds at most eight frames from take to
+  last beat and commits them in order, so short frames wait behind the slowest
+  one ahead. A NACK holds its frame about 10 cycles, a re-read result 17 cycles
+  plus its lines and up to 3 cycles of waiting for its bank 0 slot, and a port
+  re-reads one frame at a time, so one-line queued results leave at most one
+  every four cycles. In scratch runs of the egress unit testbench with an
+  accumulator-like bank model, 16 frames a port with commit in any order left
+  no idle cycle in the burst case where eight frames in order left 25. The
+  specification's limit of eight started frames a port will have to change with
+  that. Six top-level tests fail the idle-cycle or latency rule
+  (`top-egress_burst` 184 idle cycles and 110 cycles of latency,
+  `top-sequence_wrap`, `top-inner_parent_lost`, `top-exact_saturation`,
+  `top-reset_mid_traffic`, `top-reconfig_commit_in_flight`), and so does
+  `unit-egress_burst` (30 idle cycles). `top-exact_saturation` sends only six
+  frames on its port, fewer than the ring holds, so its cause lies elsewhere
+  and is not known. Every figure is in `dv/known_failing.txt`.
+- When 64 two-beat contributions from four ports hit one accumulator line,
+  rounds are decided at one frame a cycle but the first result beat comes 81 to
+  84 cycles after the admission cycle of the last contribution
+  (`top-frames_admission_rate`). Where the time goes has not been measured.
+- A teardown leaves `DISCARDS` at 0 where nine frames of the job wait behind a
+  held port, and `REPLY_DROPS` stays below what a full pool must drop
+  (`top-stats_reply_pool`).
+- `bbk_result_port` is about 980 lines, `bbk_egress_sched` about 740, and
+  `bbk_accumulator`, `bbk_reconfig` and `bbk_acc_route` between 610 and 670,
+  past the 600-line guide. The counter unit keeps 13 of its 14 banks in flops
+  (about 20,000 bits), because the RAM wrapper maps only arrays over 4,096 bits
+  to macros.
+- Mutants M012 and M038 survive the egress unit test with no killing test or
+  proof. M012 changes only which job takes the first round robin turn after
+  reset, which the specification leaves free. M025 is waived on an argument
+  that no eqy proof has checked.
+- `make ci` does not run `make formal` or a coverage target, and no coverage
+  measurement exists.
+- Lint at `PORTS = 2` gives 26 width warnings (index widths in the accumulator,
+  the register file, the reconfiguration controller and the admission merge).
+  `make pnr` and the gate-level run from unknown values have not been run.
 - The ingress checker forgets its last descriptor after 1,024 idle cycles,
   because it compares 12-bit cycle stamps.
-- `bbk_result_port` is about 970 lines and `bbk_slot_tracker` about 690, past
-  the 600-line guide for modules. The counter unit keeps 13 of its 14 banks in
-  flops (about 20,000 bits), because the RAM wrapper maps only arrays over
-  4,096 bits to macros.
-- Mutants M012, M036 and M038 survive the egress unit test and M034 the
-  control unit test, with no killing test or proof yet, and M025 is waived on
-  an argument that no eqy proof has checked.
-- `make ci` does not yet run `make formal` or a coverage target, and no coverage
-  measurement exists. The tracker and bank forwarding proofs were not run to
-  their full depth after this release's changes.
-- Lint at `PORTS = 2` has not been rerun, so the reduced layout build may still
-  give width warnings in the accumulator. `make pnr` and the gate-level run from
-  unknown values have not been run.
 - The message model leaves out slot ranges above one, quota changes, teardown,
   sequence wrap and several jobs on one slot.
