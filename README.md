@@ -184,11 +184,11 @@ not known (see Known issues). `make pnr` has not been run.
   one ahead. A NACK holds its frame about 10 cycles, a re-read result 17 cycles
   plus its lines and up to 3 cycles of waiting for its bank 0 slot, and a port
   re-reads one frame at a time, so one-line queued results leave at most one
-  every four cycles. In scratch runs of the egress unit testbench with an
-  accumulator-like bank model, 16 frames a port with commit in any order left
-  no idle cycle in the burst case where eight frames in order left 25. The
-  specification's limit of eight started frames a port will have to change with
-  that. Six top-level tests fail the idle-cycle or latency rule
+  every four cycles. Uncommitted trial edits of the egress unit testbench, with
+  a bank model that behaves like the accumulator, point to 16 frames a port
+  with commit in any order as the change that removes the idle cycles of the
+  burst case, so the specification's limit of eight started frames a port will
+  have to change as well. No make target measures this yet. Six top-level tests fail the idle-cycle or latency rule
   (`top-egress_burst` 184 idle cycles and 110 cycles of latency,
   `top-sequence_wrap`, `top-inner_parent_lost`, `top-exact_saturation`,
   `top-reset_mid_traffic`, `top-reconfig_commit_in_flight`), and so does
