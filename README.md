@@ -116,6 +116,8 @@ Slack is taken before placement, with ideal clocks and no wire load.
 | `bbk_egress_sched`, one egress port | 37,830 | 9,972 | 15 min | 0.37 GB | -381.2 ps | -70,946.7 ps (1,402 endpoints) |
 | `bbk_egress_buffer`, one egress port | 43,853 | 14,130 | 2 min | 0.38 GB | -138.4 ps | -1,475.4 ps (14 endpoints) |
 | `bbk_reply_pool` | 1,087 | 205 | 0.3 min | 0.28 GB | +595.3 ps | 0 |
+| `bbk_acc_free` | 5,796 | 850 | 0.6 min | 0.29 GB | +925.7 ps | 0 |
+| `bbk_cvt_in_line`, one port | 77,557 | 9,585 | 9.7 min | 0.58 GB | +326.7 ps | 0 |
 
 Every failing endpoint of `bbk_egress_buffer` is a bit of `stage1_tuser_reg`,
 and its worst paths start at `commit_frame` or `commit_valid`. `bbk_result_port`
