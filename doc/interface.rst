@@ -607,7 +607,7 @@ partials leave on the job's ``OUT_PORT``.
 A slot has at most one result or partial waiting to be sent. A replay, resend-up
 or NACK waits in a pool of 32 reply descriptors. A reply that finds the pool
 full is dropped and counted in ``REPLY_DROPS``. A descriptor leaves the pool when
-its frame starts to be built, and a port has at most eight frames that have
+its frame starts to be built, and a port has at most 16 frames that have
 started to be built and are not yet wholly sent or discarded. A frame that has
 passed its check is always sent whole, even when its job is torn down. Before a
 waiting result, partial, replay or resend-up is built, the block checks that the

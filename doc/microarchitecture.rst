@@ -538,13 +538,15 @@ Egress
 ``bbk_egress`` holds the reply descriptor pool and, for each port, the egress
 scheduler (``bbk_egress_sched``), the result pipeline (``bbk_result_port``) and
 the egress buffer (``bbk_egress_buffer``). The result pipeline takes at most one
-frame a cycle, direct or queued, and gives it the next free buffer frame. Many
-frames are built at once, each in its own buffer frame with its own checksum,
-and they are committed to the buffer and sent in the order in which they were
-taken. ``bbk_result_port`` holds the frame ring, the re-read and check logic and
-the commit stage. It instantiates ``bbk_result_params`` (entry and parameter
-stages and header sums), ``bbk_result_lines`` (line path) and
-``bbk_result_header`` (header bytes).
+frame a cycle, direct or queued, and gives it a free buffer frame. Many frames
+are built at once, each in its own buffer frame with its own checksum, and each
+is committed to the buffer as soon as it is complete, oldest first. The buffer
+sends frames in commit order. ``bbk_result_port`` holds the frame state, the
+take logic and the line merge. It instantiates ``bbk_result_params`` (entry and
+parameter stages and header sums), ``bbk_result_reread`` (re-read order, pin,
+line requests and build-start checks), ``bbk_result_lines`` (line path) and
+``bbk_result_commit`` (free frames, age order, header records and the commit
+stage, with ``bbk_result_header`` for the header bytes).
 
 The ports of ``bbk_egress`` are:
 
@@ -620,8 +622,8 @@ other job was waiting.
 Result pipeline
 ^^^^^^^^^^^^^^^
 
-The buffer has ``FRAMES`` = 8 frames, used as a ring. A frame is taken in cycle
-``A`` and passes these stages:
+The buffer has ``FRAMES`` = 16 frames a port. A frame is taken in cycle ``A``
+and passes these stages:
 
 =========== ================== ============================================================
 Stage       Cycle              Work
@@ -640,7 +642,7 @@ copy hint   from ``A + 1``     replays and resend-ups only: a build-start check 
 re-read     from ``A + 4``     pin, build-start check and one line request a cycle
 lines       per line           conversion (2 cycles), masking, buffer write and line sum
                                (2 cycles), then the line sum is added into the sum of ``f``
-commit      2 cycles           when ``f`` is complete and every older frame is committed:
+commit      3 cycles           pick of the oldest complete frame and header record read,
                                total sum, then fold, header and commit
 stream      from commit        the buffer sends committed frames back to back
 =========== ================== ============================================================
@@ -661,7 +663,7 @@ payload sum         32-bit sum of the 16-bit payload words written so far
 flags               ``ERROR`` and ``SAT`` of the round, from the round done record or the
                     check answer, and any uncorrectable re-read line
 status bits         parameters ready, header ready, epoch ready, copy known, lines complete,
-                    checked, failed, released
+                    checked, failed, open (taken and not yet picked for commit)
 =================== =========================================================================
 
 Only the take stage and the commit stage are shared by all kinds, and each
@@ -686,14 +688,13 @@ A replay, resend-up or NACK returns its pool entry one cycle after its take,
 because the descriptor leaves the pool when its frame starts to be built. The
 builder keeps every field it needs from the descriptor, so the entry can be
 reused at once. The pool therefore holds only descriptors that wait in the
-scheduler, and a port holds at most eight started frames.
+scheduler, and a port holds at most 16 started frames.
 
-Frames are taken at the ring's take pointer and freed at its retire pointer,
-both in ring order. A frame is released when the buffer has read its last beat,
-or at the commit stage when it failed its check. The retire pointer passes a
-released frame only when every older frame has been released too, so a frame
-that fails while an older one is still on the wire is reused only after that
-one, and the take pointer never reaches a frame that is still streaming.
+A take gets the lowest free frame. A frame is free again when the buffer has
+read its last beat, or at the commit stage when it failed its check, so a frame
+is never taken while it is still streaming. An age matrix (one bit for each
+ordered pair of frames, set at take) records which of two frames in flight was
+taken first.
 
 A context maps ``dl_ctx`` to its frame until the round done record with its
 ``R_CTX`` arrives, and is free again in the next cycle. Direct results do not
@@ -737,8 +738,13 @@ Re-reads, pins and checks
 
 Queued results, partials, replays and resend-ups re-read their copy. They do so
 in take order, one frame at a time on the port's re-read channel and one line
-request a cycle. The frame at the head of this order starts when its line
-parameters are ready and its copy is known:
+request a cycle. The accumulator holds one pin a port, and a copy must stay
+pinned until its last line request is accepted, so a second frame cannot start
+its requests while the first still has lines to read. Overlapping re-reads
+would need a pin for each frame that reads. They would not raise the rate of
+one-line frames either, because line 0 of every copy is in bank 0, which a port
+may request in one cycle of four. The frame at the head of this order starts
+when its line parameters are ready and its copy is known:
 
 - In its first cycle it raises the pin (slot and copy), raises its build-start
   check and requests line 0.
@@ -785,51 +791,75 @@ its frame.
 Commit and buffer
 ^^^^^^^^^^^^^^^^^
 
-The commit stage looks at the oldest uncommitted frame. When it is complete
-(header record written, epoch known, lines complete, and checked or a direct
-round done) it reads the header record from the frame record RAM, adds the payload sum, the header sum and the flags in
-one cycle, and in the next cycle folds the sum, composes the header
-(``bbk_result_header``) and commits the frame. A failed frame is retired without
-a commit. One frame a cycle can commit.
+A frame is complete when its header record is written, its epoch is known, its
+lines are complete, and it is checked or its direct round is done. In each
+cycle the commit stage picks the oldest open frame that is complete and reads
+its header record from the frame record RAM. A frame counts as complete in the
+cycle in which its record is written, its last line sum is added or its round
+done marker leaves, because every value the next stage reads is final one
+cycle later. The record written in the pick cycle is taken from the write port,
+because the RAM returns the old word for a read in the cycle of the write. In
+the next cycle the stage adds the payload sum, the header sum and the flags,
+and in the cycle after that it folds the sum, composes the header
+(``bbk_result_header``) and commits the frame. A failed frame is freed there
+without a commit. One frame a cycle can commit.
 
 The buffer holds ``FRAMES`` frames of eight two-beat words and a header RAM of
-``FRAMES`` words, which is a RAM of its own and not the port's frame record RAM. A committed frame index goes into a queue, and the reader
-sends the queue head beat by beat, so frames leave back to back. Beat 0 reads
-the header RAM in the same cycle as the payload. A frame committed while the
-queue is empty starts in its commit cycle and takes its header from the commit
-port. The frame is free again once its last beat has been read.
+``FRAMES`` words, which is a RAM of its own and not the port's frame record RAM.
+A committed frame goes into a queue with its length, header length and
+``tuser``, and the reader sends the queue head beat by beat, so frames leave
+back to back. Beat 0 reads the header RAM in the same cycle as the payload. A
+frame committed while the queue is empty starts in its commit cycle and takes
+its header from the commit port. The reader selects between the queue head and
+the commit port by the queue's own valid, not by ``commit_valid``, because the
+commit arrives late in the cycle and would otherwise drive every select of the
+beat stage. The frame is free again once its last beat has been read.
 
 Buffer frame count
 ^^^^^^^^^^^^^^^^^^
 
-A port needs enough frames to cover the time from take to the end of streaming
-at line rate. A re-read frame of ``L`` lines needs 16 + ``L`` cycles from take to
-its first beat: four to the first request, ``L - 1`` more requests, five of
-re-read latency, five on the line path, and three through commit and the
-buffer. A replay or resend-up adds its copy hint, 8 cycles. A 512-element round
-has eight lines whatever its type, and its frame has nine beats in BF16 and 17
-in FP32. The longest case at line rate is a run of BF16 replays: each holds its
-frame for 32 + 9 = 41 cycles, one is taken every nine cycles, so five frames are
-in use. The ring also keeps two frames free for the direct reservations, so
-seven frames are needed. We use 8, a power of two, so the ring index wraps
-without a compare. The buffer RAM per port is 8 x 8 words of 2,048 bits.
+A re-read frame of ``L`` lines needs 16 + ``L`` cycles from take to its first
+beat: four to the first request, ``L - 1`` more requests, five of re-read
+latency, five on the line path, and three through commit and the buffer. A
+replay or resend-up adds its copy hint, 8 cycles. A 512-element round has eight
+lines whatever its type, and its frame has nine beats in BF16 and 17 in FP32.
 
-Frames shorter than the time they hold a buffer frame divided by eight cannot
-be sent back to back. A NACK holds its frame for 10 cycles from take to its
-only beat, so eight frames carry at most 0.8 NACKs a cycle, and a one-line
-result holds its frame for at least 18 cycles. The specification allows a port
-no more than eight frames started and not yet sent, so this limit stays (see
-Known limits).
+A frame holds its buffer frame from take to its last beat. To send frames back
+to back, a port must hold every frame taken in the time that a frame spends
+from take to its last beat, and the shortest frame has one beat, so up to one
+frame a cycle is taken. From the latency table below:
+
+- A run of NACKs holds each frame for 8 + 1 cycles, so nine frames.
+- A one-line re-read result holds its frame for 17 + 1 cycles plus up to three
+  cycles to its bank slot, about 21. Line 0 is in bank 0, so a port re-reads at
+  most one such frame in four cycles. The other three cycles of four can be
+  NACKs, which gives 21 / 4 + 3 * 9 / 4, about 12 frames.
+- A run of BF16 replays of 512 elements holds each frame for 16 + 8 + 8 + 9 =
+  41 cycles, one taken every nine cycles, so five frames.
+- Two frames are kept free for the direct reservations.
+
+The largest case needs 14 frames. We use 16, a power of two. The buffer RAM per
+port is 16 x 8 words of 2,048 bits.
+
+This count holds only because frames commit out of order. If they committed in
+take order, a NACK taken behind a one-line result would wait for it, and every
+frame of the mixed case would hold its buffer frame for about 21 cycles, which
+needs 21 frames and more with longer results.
 
 Order
 ^^^^^
 
-Frames of a port are committed and sent in take order. Re-reads run in take
-order among re-read frames. Direct lines and re-read lines may interleave on
-the line path in any order, because each frame keeps its own sum and its own
-buffer frame. Frames of one job are taken in the scheduler's queue order, so
-they also leave in that order. A direct result may be taken ahead of a queued
-result that is still in the scheduler.
+Frames of a port are committed oldest complete first and sent in commit order.
+We chose this over take order because a frame is then never held by an older
+frame that is still reading lines or waiting for its check, so a NACK or a
+short result leaves as soon as it is built and the frame count above stays
+small. The specification leaves the order of frames on a port free. Among
+frames complete in the same cycle the oldest goes first, so frames of one job
+that complete together leave in take order. Re-reads run in take order among
+re-read frames. Direct lines and re-read lines may interleave on the line path
+in any order, because each frame keeps its own sum and its own buffer frame. A
+direct result may be taken ahead of a queued result that is still in the
+scheduler.
 
 Re-read bound
 ^^^^^^^^^^^^^
@@ -858,13 +888,13 @@ Purge, reset and backpressure
   of the job other than a NACK has passed that stage and its count has left the
   port. The count therefore reaches the counters before ``TEARDOWN_DONE``, and
   a later CREATE of the job clears it. The wait is bounded by the build of at
-  most eight frames and does not depend on backpressure. A committed frame held
+  most 16 frames and does not depend on backpressure. A committed frame held
   by backpressure is still sent whole, possibly after ``TEARDOWN_DONE``.
-- Reset clears every valid and status bit, the ring pointers, the pin, the
-  check queues, the line queue and the buffer queue. Frames in flight are lost.
-  RAM contents are never cleared, and no frame is marked complete until it has
-  been taken again and rebuilt.
-- Backpressure stops the buffer reader. Frames stay committed, the ring fills,
+- Reset clears every valid and status bit, the free and open bits, the age
+  matrix, the pin, the check queues, the line queue and the buffer queue.
+  Frames in flight are lost. RAM contents are never cleared, and no frame is
+  marked complete until it has been taken again and rebuilt.
+- Backpressure stops the buffer reader. Frames stay committed, every frame fills,
   ``rsv_ready`` falls and no descriptor is taken, so results wait in the
   scheduler. Frames already taken finish their lines, because each owns its
   buffer frame. A frame stopped in mid-stream continues where it stopped.
@@ -875,7 +905,7 @@ Latency
 ============================================ ==========================================
 Frame                                        Cycles from take to the first beat
 ============================================ ==========================================
-NACK                                         9
+NACK                                         8
 re-read frame of ``L`` lines                 16 + ``L`` (24 for a 512-element result),
                                              when the check answer is back by the last
                                              line, plus up to three cycles to the
@@ -899,27 +929,12 @@ done record.
 Known limits
 ^^^^^^^^^^^^
 
-Two cases fall short of the specification's Performance rules:
-
-- A port has at most eight frames between take and the end of their last
-  beat, so it sends at most eight frames in the time that one frame spends
-  from take to its last beat. Short frames therefore cannot leave back to back.
-  In the egress testbench, sixteen one-beat FP32 results held on
-  a port and then released together with 24 NACKs, one a cycle, leave the port
-  idle for 30 cycles between beats when the case runs alone and 43 when it
-  follows the other tests, while the scheduler misses no cycle in which the
-  builder could take a descriptor.
-- The top-level tests with bursts of short frames (egress_burst,
-  exact_saturation, reset_mid_traffic, inner_parent_lost, sequence_wrap and
-  reconfig_commit_in_flight) still leave a port idle while a frame triggered 64
-  or more cycles earlier waits, with the same figures as when the scheduler
-  offered a descriptor every five cycles, so the scheduler does not set the
-  rate there. Where it is set has not been found. In exact_saturation, port 0
-  sends six 5-beat results with first beats at cycles 523, 542, 553, 575, 588
-  and 593. One candidate is the re-read order: a port re-reads one frame at a
-  time, and every frame's line 0 is in bank 0, which the port may request in
-  one cycle of four. Another is the time the rounds take to complete in the
-  accumulator, which the trigger-based rule also counts.
+A port re-reads one frame at a time, and line 0 of every copy is in bank 0,
+which the port may request in one cycle of four. A port therefore builds at most
+one one-line queued result, partial, replay or resend-up in four cycles, and
+when only such frames wait, it cannot send them back to back. Lifting this
+needs a pin for each frame that reads and a bank for line 0 that depends on the
+copy, both in the accumulator.
 
 Reconfiguration and CSR
 ~~~~~~~~~~~~~~~~~~~~~~~

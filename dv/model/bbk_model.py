@@ -56,10 +56,10 @@ TIMEOUT_SLACK = 2 * 1024
 DECIDE_CYCLES = 64
 
 # Replies wait in a pool of 32 descriptors. A descriptor leaves the pool when its
-# frame starts to be built, and a port has at most eight frames started and not
+# frame starts to be built, and a port has at most 16 frames started and not
 # wholly sent or discarded.
 REPLY_POOL = 32
-STARTED_PER_PORT = 8
+STARTED_PER_PORT = 16
 # An injected error must reach a line that no update of its slot has touched in
 # this many cycles, and a result or replay of the slot must not be on its way,
 # so that the read which finds it is the next one that the model predicts.

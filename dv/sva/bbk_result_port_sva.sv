@@ -1,13 +1,13 @@
-// Bound checks of one port's result pipeline: frame ring, take and commit order, pins and checks.
+// Bound checks of one port's result pipeline: free frames, take and commit, pins and checks.
 module bbk_result_port_sva #(
-    parameter FRAMES = 8,
-    parameter FRAME_W = 3,
+    parameter FRAMES = 16,
+    parameter FRAME_W = 4,
     parameter SLOT_W = 10
 ) (
     input logic clk,
     input logic rst,
     input logic [FRAME_W:0] used,
-    input logic [FRAME_W:0] open_frames,
+    input logic [FRAMES-1:0] open_frames,
     input logic take,
     input logic take_direct,
     input logic take_offer,
@@ -21,14 +21,14 @@ module bbk_result_port_sva #(
     input logic done_ctx,
     input logic [FRAMES-1:0] params_ready,
     input logic [FRAME_W-1:0] dl_frame,
-    input logic commit_step,
-    input logic [FRAME_W-1:0] commit_ptr,
-    input logic [FRAMES-1:0] hdr_ready,
+    input logic c1_valid,
+    input logic [FRAME_W-1:0] c1_frame,
     input logic [FRAMES-1:0] lines_done,
     input logic [FRAMES-1:0] decided,
     input logic commit_valid,
     input logic [FRAME_W-1:0] commit_frame,
     input logic c2_valid,
+    input logic c2_failed,
     input logic [FRAME_W-1:0] c2_frame,
     input logic rq_start,
     input logic [FRAME_W-1:0] rq_frame,
@@ -53,13 +53,31 @@ module bbk_result_port_sva #(
     input logic [FRAME_W-1:0] release_frame
 );
 
-  // FRAME RING
+  // FREE FRAMES
+  // A frame is taken only while free, and is free again after its last beat
+  // was read or after it failed at the commit stage.
+  logic [FRAMES-1:0] taken;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      taken <= '0;
+    end else begin
+      if (release_valid) taken[release_frame] <= 1'b0;
+      if (c2_valid && c2_failed) taken[c2_frame] <= 1'b0;
+      if (take) taken[take_frame] <= 1'b1;
+    end
+  end
+
   a_used_bound :
   assert property (@(posedge clk) disable iff (rst) used <= FRAMES);
-  a_open_within_used :
-  assert property (@(posedge clk) disable iff (rst) open_frames <= used);
+  a_used_count :
+  assert property (@(posedge clk) disable iff (rst) used == $countones(taken));
+  a_open_taken :
+  assert property (@(posedge clk) disable iff (rst) (open_frames & ~taken) == '0);
   a_take_has_frame :
   assert property (@(posedge clk) disable iff (rst) take |-> used < FRAMES);
+  a_take_free :
+  assert property (@(posedge clk) disable iff (rst) take |-> !taken[take_frame]);
   a_one_take :
   assert property (@(posedge clk) disable iff (rst) !(take_direct && take_offer));
 
@@ -82,27 +100,27 @@ module bbk_result_port_sva #(
   a_reread_after_parameters :
   assert property (@(posedge clk) disable iff (rst) line_in |-> params_ready[line_frame]);
 
-  // COMMIT ORDER
-  // Frames leave the commit stage in take order, one a cycle, and only complete.
-  logic [FRAME_W-1:0] expect_commit;
+  // COMMIT
+  // Frames may commit in any order, each once per take and only complete.
+  logic [FRAMES-1:0] picked;
 
   always @(posedge clk) begin
     if (rst) begin
-      expect_commit <= '0;
-    end else if (c2_valid) begin
-      expect_commit <= expect_commit + 1'b1;
+      picked <= '0;
+    end else begin
+      if (c1_valid) picked[c1_frame] <= 1'b1;
+      if (take) picked[take_frame] <= 1'b0;
     end
   end
 
-  a_commit_in_order :
-  assert property (@(posedge clk) disable iff (rst) c2_valid |-> c2_frame == expect_commit);
+  a_commit_once :
+  assert property (@(posedge clk) disable iff (rst) c1_valid |-> !picked[c1_frame] && taken[c1_frame]);
   a_commit_frame :
   assert property (@(posedge clk) disable iff (rst) commit_valid |-> c2_valid && commit_frame == c2_frame);
   a_commit_complete :
-  assert property (@(posedge clk) disable iff (rst)
-      commit_step |-> hdr_ready[commit_ptr] && lines_done[commit_ptr] && decided[commit_ptr]);
-  a_commit_open :
-  assert property (@(posedge clk) disable iff (rst) commit_step |-> open_frames != 0);
+  assert property (@(posedge clk) disable iff (rst) c1_valid |-> lines_done[c1_frame] && decided[c1_frame]);
+  a_commit_not_open :
+  assert property (@(posedge clk) disable iff (rst) c1_valid |-> !open_frames[c1_frame]);
 
   // PINS AND CHECKS
   // A frame's check is requested no earlier than its pin, and its line requests
@@ -114,7 +132,7 @@ module bbk_result_port_sva #(
       pinned <= '0;
     end else begin
       if (take) pinned[take_frame] <= 1'b0;
-      if (rq_start) pinned[rq_frame] <= 1'b1;
+      if (rq_start_unused) pinned[rq_frame] <= 1'b1;
     end
   end
 
@@ -124,7 +142,7 @@ module bbk_result_port_sva #(
   assert property (@(posedge clk) disable iff (rst) rr_valid |-> pin_valid);
   a_pin_stable :
   assert property (@(posedge clk) disable iff (rst)
-      pin_valid && $past(pin_valid) && !$past(rq_start) |-> $stable(pin_slot) && $stable(pin_copy));
+      pin_valid && $past(pin_valid) && !$past(rq_start_unused) |-> $stable(pin_slot) && $stable(pin_copy));
   a_pin_released :
   assert property (@(posedge clk) disable iff (rst)
       rr_last_accept && !rq_start |=> !pin_valid);
@@ -185,31 +203,31 @@ bind bbk_result_port bbk_result_port_sva #(
     .done_ctx       (s_done_data[R_CTX]),
     .params_ready   (params_ready_reg),
     .dl_frame       (in_frame),
-    .commit_step    (c1_step),
-    .commit_ptr     (commit_ptr_reg),
-    .hdr_ready      (hdr_ready_reg),
+    .c1_valid       (c1_valid),
+    .c1_frame       (c1_frame),
     .lines_done     (lines_done_reg),
     .decided        (decided_reg),
     .commit_valid   (commit_valid),
     .commit_frame   (commit_frame),
     .c2_valid       (c2_valid_reg),
-    .c2_frame       (c2_frame_reg),
-    .rq_start       (rq_start),
+    .c2_failed      (c2_failed_reg),
+    .c2_frame       (c2_frame_unused),
+    .rq_start       (rq_start_unused),
     .rq_frame       (rq_frame),
     .pin_valid      (pin_valid),
     .pin_slot       (pin_slot),
     .pin_copy       (pin_copy),
     .rr_valid       (rr_valid),
     .rr_ready       (rr_ready),
-    .rr_last_accept (rr_last_accept),
+    .rr_last_accept (rr_last_accept_unused),
     .chk_valid      (chk_valid),
     .chk_ready      (chk_ready),
-    .chk_pin_request(select_pin),
+    .chk_pin_request(select_pin_unused),
     .chk_frame      (chk_frame),
     .chk_slot       (chk_slot),
     .chk_resp_valid (chk_resp_valid),
     .answers        (answer_count_unused),
-    .tag_count      (rr_tag_count),
+    .tag_count      (rr_tag_count_unused),
     .data_count     (data_q_count_unused),
     .line_in        (reread_in),
     .line_frame     (in_frame),

@@ -76,8 +76,8 @@ module bbk_egress #(
   localparam HDR_W = 90 * 8;
   localparam HLEN_W = 7;
   localparam BYTES_W = 12;
-  localparam FRAMES = 8;
-  localparam FRAME_W = 3;
+  localparam FRAMES = 16;
+  localparam FRAME_W = 4;
   localparam BANK_W = $clog2(BANKS);
 
   input wire clk;

@@ -1,8 +1,8 @@
 // Egress buffer of one port: frames stream back to back in commit order, payload realigned behind the header.
 module bbk_egress_buffer #(
     parameter LANES   = 64,
-    parameter FRAMES  = 8,
-    parameter FRAME_W = 3
+    parameter FRAMES  = 16,
+    parameter FRAME_W = 4
 ) (
     clk,
     rst,
@@ -47,6 +47,7 @@ module bbk_egress_buffer #(
   localparam OUT_W = BEAT_BITS + KEEP_W + 1 + TUSER_W;
   localparam OUT_DEPTH = 4;
   localparam QCOUNT_W = FRAME_W + 1;
+  localparam ORDER_W = TUSER_W + HLEN_W + BYTES_W + FRAME_W;
 
   input wire clk;
   input wire rst;
@@ -98,33 +99,30 @@ module bbk_egress_buffer #(
   end
 
   // FRAME STATE
-  reg [HLEN_W-1:0] hlen_reg[0:FRAMES-1];
-  reg [BYTES_W-1:0] bytes_reg[0:FRAMES-1];
-  reg [TUSER_W-1:0] tuser_reg[0:FRAMES-1];
   reg [BEAT_IDX_W-1:0] beat_reg;
-
-  always @(posedge clk) begin
-    if (commit_valid) begin
-      hlen_reg[commit_frame]  <= commit_hlen;
-      bytes_reg[commit_frame] <= commit_bytes;
-      tuser_reg[commit_frame] <= commit_tuser;
-    end
-  end
 
   // COMMIT ORDER
   // A frame committed while no other waits starts in its commit cycle, with its
-  // header taken from the commit port instead of the header RAM.
+  // header taken from the commit port instead of the header RAM. The length,
+  // header length and tuser of a queued frame travel in the queue with it, so
+  // that the beat stage never indexes a per-frame table by the commit frame.
+  // The commit port fields are selected by an empty queue alone, because
+  // commit_valid arrives late and would otherwise drive every select.
   wire queue_valid;
-  wire [FRAME_W-1:0] queue_frame;
+  wire [ORDER_W-1:0] queue_head;
+  wire [FRAME_W-1:0] queue_frame = queue_head[0+:FRAME_W];
+  wire [BYTES_W-1:0] queue_bytes = queue_head[FRAME_W+:BYTES_W];
+  wire [HLEN_W-1:0] queue_hlen = queue_head[FRAME_W+BYTES_W+:HLEN_W];
+  wire [TUSER_W-1:0] queue_tuser = queue_head[FRAME_W+BYTES_W+HLEN_W+:TUSER_W];
   wire [QCOUNT_W-1:0] queue_count_unused;
   wire queue_ready_unused;  // a port has at most FRAMES frames committed
   wire read_go;
   wire read_last;
   wire bypass = commit_valid & ~queue_valid;
-  wire [FRAME_W-1:0] read_frame = bypass ? commit_frame : queue_frame;
+  wire [FRAME_W-1:0] read_frame = queue_valid ? queue_frame : commit_frame;
 
   bbk_fifo #(
-      .WIDTH  (FRAME_W),
+      .WIDTH  (ORDER_W),
       .DEPTH  (FRAMES),
       .COUNT_W(QCOUNT_W)
   ) u_order (
@@ -132,14 +130,14 @@ module bbk_egress_buffer #(
       .rst    (rst),
       .s_valid(commit_valid & ~(bypass & read_go & read_last)),
       .s_ready(queue_ready_unused),
-      .s_data (commit_frame),
+      .s_data ({commit_tuser, commit_hlen, commit_bytes, commit_frame}),
       .m_valid(queue_valid),
       .m_ready(queue_valid & read_go & read_last),
-      .m_data (queue_frame),
+      .m_data (queue_head),
       .count  (queue_count_unused)
   );
 
-  wire [BYTES_W-1:0] read_bytes = bypass ? commit_bytes : bytes_reg[read_frame];
+  wire [BYTES_W-1:0] read_bytes = queue_valid ? queue_bytes : commit_bytes;
   wire [BYTES_W-1:0] beat_end = {beat_reg, 7'd0} + 12'd128;
   assign read_last = (beat_end >= read_bytes);
 
@@ -148,7 +146,8 @@ module bbk_egress_buffer #(
   reg [1:0] inflight_reg;
   reg stage1_valid_reg;
   wire out_ready_unused;  // credits keep the queue from filling
-  assign read_go = (queue_valid | bypass) && (({1'b0, out_count} + {2'b00, inflight_reg}) < OUT_DEPTH);
+  wire out_credit = (({1'b0, out_count} + {2'b00, inflight_reg}) < OUT_DEPTH);
+  assign read_go = (queue_valid | commit_valid) & out_credit;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -168,7 +167,10 @@ module bbk_egress_buffer #(
 
   // SEGMENT READS
   // Beat k holds the tail of chunk k-1 and the head of chunk k. Even chunks sit
-  // in the lower segments of a word and odd chunks in the upper ones.
+  // in the lower segments of a word and odd chunks in the upper ones. The
+  // segments are read whenever the output has room, not only on read_go, so
+  // that the late commit_valid does not drive every macro's read enable. A read
+  // without read_go is never used.
   wire [  BEAT_IDX_W-1:0] beat_prev = beat_reg - 1'b1;
   wire [  BEAT_IDX_W-1:0] even_chunk = beat_reg[0] ? beat_prev : beat_reg;
   wire [  BEAT_IDX_W-1:0] odd_chunk = beat_reg[0] ? beat_reg : beat_prev;
@@ -189,7 +191,7 @@ module bbk_egress_buffer #(
           .wr_en  (seg_wr_en[seg]),
           .wr_addr({wr_frame, seg_wr_word}),
           .wr_data(seg_wr_data[SEG_W*seg+:SEG_W]),
-          .rd_en  (read_go),
+          .rd_en  (out_credit),
           .rd_addr({read_frame, rd_word}),
           .rd_data(seg_rd_data[SEG_W*seg+:SEG_W])
       );
@@ -212,7 +214,7 @@ module bbk_egress_buffer #(
       .wr_en  (commit_valid),
       .wr_addr(commit_frame),
       .wr_data(commit_header),
-      .rd_en  (read_go & ~bypass & (beat_reg == {BEAT_IDX_W{1'b0}})),
+      .rd_en  (queue_valid & out_credit & (beat_reg == {BEAT_IDX_W{1'b0}})),
       .rd_addr(read_frame),
       .rd_data(header_rd_data)
   );
@@ -231,14 +233,14 @@ module bbk_egress_buffer #(
     stage1_first_reg <= (beat_reg == {BEAT_IDX_W{1'b0}});
     stage1_odd_reg <= beat_reg[0];
     stage1_last_reg <= read_last;
-    stage1_hlen_reg <= bypass ? commit_hlen : hlen_reg[read_frame];
+    stage1_hlen_reg <= queue_valid ? queue_hlen : commit_hlen;
     stage1_bypass_reg <= bypass;
     stage1_keep_bytes_reg <= read_last ? left_bytes[7:0] : 8'd128;
-    stage1_tuser_reg <= bypass ? commit_tuser : tuser_reg[read_frame];
+    stage1_tuser_reg <= queue_valid ? queue_tuser : commit_tuser;
   end
 
   always @(posedge clk) begin
-    if (bypass) begin
+    if (!queue_valid) begin
       bypass_header_reg <= commit_header;
     end
   end

@@ -1,7 +1,7 @@
 // Line path of a result port: converts, masks and writes lines and sums their payload words.
 module bbk_result_lines #(
     parameter LANES   = 64,
-    parameter FRAME_W = 3
+    parameter FRAME_W = 4
 ) (
     clk,
     rst,

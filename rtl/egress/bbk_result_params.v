@@ -1,7 +1,7 @@
 // Entry and parameter stages of a result port: frame parameters and header sums from the job entry.
 module bbk_result_params #(
     parameter LANES   = 64,
-    parameter FRAME_W = 3
+    parameter FRAME_W = 4
 ) (
     clk,
     rst,

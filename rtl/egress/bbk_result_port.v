@@ -1,9 +1,9 @@
-// Result pipeline of one egress port: builds several frames at once and commits them in take order.
+// Result pipeline of one egress port: builds many frames at once and commits each when it is complete.
 module bbk_result_port #(
     parameter PORT    = 0,
     parameter LANES   = 64,
-    parameter FRAMES  = 8,
-    parameter FRAME_W = 3,
+    parameter FRAMES  = 16,
+    parameter FRAME_W = 4,
     parameter BANKS   = 4
 ) (
     clk,
@@ -102,15 +102,11 @@ module bbk_result_port #(
   localparam INDEX_W = 5;
   localparam CONTEXTS = 2;
   localparam COUNT_F_W = FRAME_W + 1;
-  localparam RR_DEPTH = 8;  // re-read lines outstanding or queued
   localparam RR_COUNT_W = 4;
-  localparam ANSWERS = 2 * FRAMES;  // a frame sends at most two checks
   localparam ANSWER_COUNT_W = FRAME_W + 2;
   localparam MARK_DEPTH = CVT_OUT_LATENCY + 1;  // one less than the line path from input to sum
   localparam TAG_W_RR = FRAME_W + LINE_IDX_W + 1;
   localparam BANK_W = $clog2(BANKS);
-
-
 
   input wire clk;
   input wire rst;
@@ -130,8 +126,8 @@ module bbk_result_port #(
   input wire [DONE_W-1:0] s_done_data;
   output wire rr_valid;
   input wire rr_ready;
-  output reg [SLOT_W-1:0] rr_slot;
-  output reg rr_copy;
+  output wire [SLOT_W-1:0] rr_slot;
+  output wire rr_copy;
   output wire [LINE_IDX_W-1:0] rr_line;
   input wire rr_data_valid;
   input wire [LINE_W-1:0] rr_data;
@@ -194,29 +190,14 @@ module bbk_result_port #(
   integer sum_frame_index;
   integer stage;
 
-  function [15:0] fold16;
-    input [31:0] value;
-    reg [16:0] first;
-    reg [16:0] second;
-    begin
-      first  = {1'b0, value[15:0]} + {1'b0, value[31:16]};
-      second = {1'b0, first[15:0]} + {16'd0, first[16]};
-      fold16 = second[15:0] + {15'd0, second[16]};
-    end
-  endfunction
-
-  // FRAME RING
-  reg [FRAME_W-1:0] alloc_ptr_reg;
-  reg [FRAME_W-1:0] retire_ptr_reg;
-  reg [FRAME_W-1:0] commit_ptr_reg;
-  reg [COUNT_F_W-1:0] used_reg;  // taken and not yet retired
-  reg [COUNT_F_W-1:0] open_reg;  // taken and not yet through the commit stage
-  reg [FRAMES-1:0] released_reg;
+  // FRAMES
+  wire [FRAME_W-1:0] take_frame;
+  wire [COUNT_F_W-1:0] used_reg;  // taken and not yet released
   wire [COUNT_F_W-1:0] free_count = FRAMES[COUNT_F_W-1:0] - used_reg;
+  wire [FRAMES-1:0] open_reg;  // taken and not yet picked for commit
 
   // FRAME STATUS
   reg [FRAMES-1:0] params_ready_reg;
-  reg [FRAMES-1:0] hdr_ready_reg;
   reg [FRAMES-1:0] copy_known_reg;
   reg [FRAMES-1:0] lines_done_reg;
   reg [FRAMES-1:0] decided_reg;
@@ -257,7 +238,6 @@ module bbk_result_port #(
   wire take_direct = rsv_valid;
   wire take_offer = offer_valid & ~rsv_valid & ~late_read & (free_count != {COUNT_F_W{1'b0}}) & ~rst;
   wire take = take_direct | take_offer;
-  wire [FRAME_W-1:0] take_frame = alloc_ptr_reg;
   wire take_ctx = rsv_data[R_CTX];
   wire [KIND_W-1:0] take_kind = take_direct ? rsv_data[R_KIND+:KIND_W] : offer_kind;
   wire [JOB_W-1:0] take_job = take_direct ? rsv_data[R_JOB+:JOB_W] : offer_job;
@@ -364,8 +344,8 @@ module bbk_result_port #(
   wire record_valid;
   wire [FRAME_W-1:0] record_frame;
   wire [REC_W-1:0] record_wr;
-  wire record_done;
-  wire [FRAME_W-1:0] record_done_frame;
+  wire record_done_unused;  // the commit stage marks a header ready from its write
+  wire [FRAME_W-1:0] record_done_frame_unused;
 
   bbk_result_params #(
       .LANES  (LANES),
@@ -400,8 +380,8 @@ module bbk_result_port #(
       .record_valid     (record_valid),
       .record_frame     (record_frame),
       .record_data      (record_wr),
-      .record_done      (record_done),
-      .record_done_frame(record_done_frame)
+      .record_done      (record_done_unused),
+      .record_done_frame(record_done_frame_unused)
   );
 
   always @(posedge clk) begin
@@ -423,264 +403,91 @@ module bbk_result_port #(
     end
   end
 
-  wire [REC_W-1:0] record_rd;
-
-  // The commit stage reads the record of the next frame to commit every cycle.
-  // A record is marked ready two cycles after its write, so that read sees it.
-  wire c1_step;
-  wire [FRAME_W-1:0] commit_ptr_next = commit_ptr_reg + {{(FRAME_W - 1) {1'b0}}, c1_step};
-
-  bbk_ram_1r1w #(
-      .WIDTH (REC_W),
-      .DEPTH (FRAMES),
-      .ADDR_W(FRAME_W)
-  ) u_record_ram (
-      .clk    (clk),
-      .wr_en  (record_valid),
-      .wr_addr(record_frame),
-      .wr_data(record_wr),
-      .rd_en  (1'b1),
-      .rd_addr(commit_ptr_next),
-      .rd_data(record_rd)
-  );
-
-  // RE-READ ORDER
-  wire rq_valid;
+  // RE-READS AND CHECKS
   wire [FRAME_W-1:0] rq_frame;
-  wire rq_ready_unused;  // the queue has room for every frame
-  wire [COUNT_F_W-1:0] rq_count_unused;
-  reg pin_reg;
-  reg [FRAME_W-1:0] pin_frame_reg;
-  reg [LINES-1:0] rr_left_reg;
-  wire [RR_COUNT_W-1:0] rr_tag_count;
-  wire rr_accept = rr_valid & rr_ready;
-  wire [LINE_IDX_W-1:0] rr_pick;
-  wire [LINES-1:0] rr_pick_bit = {{(LINES - 1) {1'b0}}, 1'b1} << rr_pick;
-  wire rr_last_accept = rr_accept & ((rr_left_reg & ~rr_pick_bit) == {LINES{1'b0}});
-  wire pin_free_next = ~pin_reg | rr_last_accept;
-  wire rq_skip = rq_valid & failed_reg[rq_frame];
-  wire rq_start = rq_valid & ~failed_reg[rq_frame] & params_ready_reg[rq_frame] &
-      copy_known_reg[rq_frame] & pin_free_next;
-  wire rq_pop = rq_skip | rq_start;
+  wire rq_skip;
+  wire rq_start_unused;
+  wire rr_last_accept_unused;
+  wire [FRAME_W-1:0] chk_frame;
+  wire select_pin_unused;
+  wire [FRAME_W-1:0] answer_frame;
+  wire [ANSWER_COUNT_W-1:0] answer_count_unused;
+  wire hint_pass;
+  wire answer_fail;
+  wire check_pass;
+  wire reread_in;
+  wire [TAG_W_RR-1:0] rr_tag;
+  wire data_q_valid;
+  wire [LINE_W:0] data_q_head;
+  wire [RR_COUNT_W-1:0] rr_tag_count_unused;
+  wire [RR_COUNT_W-1:0] data_q_count_unused;
 
-  bbk_fifo #(
-      .WIDTH  (FRAME_W),
-      .DEPTH  (FRAMES),
-      .COUNT_W(COUNT_F_W)
-  ) u_reread_order (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(take_reread),
-      .s_ready(rq_ready_unused),
-      .s_data (take_frame),
-      .m_valid(rq_valid),
-      .m_ready(rq_pop),
-      .m_data (rq_frame),
-      .count  (rq_count_unused)
-  );
-
-  // PIN AND LINE REQUESTS
-  // The pin goes up with the frame's first request and its check, and comes down
-  // after the accumulator accepts the last request. The next frame pins in the
-  // following cycle, so one pin a port is enough.
-  //
-  // Line l sits in bank l mod BANKS. In each cycle a port may ask only for the
-  // bank read_phase + PORT, so no two ports ever ask for one bank and no port
-  // can be starved by another's re-reads.
-  wire [BANK_W-1:0] read_bank = read_phase + PORT[BANK_W-1:0];
-  reg [LINES-1:0] bank_lines;
-  reg [LINE_IDX_W-1:0] pick_line;
-  integer line_index;
-
-  always @(*) begin
-    for (line_index = 0; line_index < LINES; line_index = line_index + 1) begin
-      bank_lines[line_index] = rr_left_reg[line_index] & (line_index[BANK_W-1:0] == read_bank);
-    end
-    pick_line = {LINE_IDX_W{1'b0}};
-    for (line_index = LINES - 1; line_index >= 0; line_index = line_index - 1) begin
-      if (bank_lines[line_index]) begin
-        pick_line = line_index[LINE_IDX_W-1:0];
-      end
-    end
-  end
-
-  assign rr_pick = pick_line;
-  wire [LINES-1:0] start_lines = ~({LINES{1'b1}} << lines_reg[rq_frame]);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      pin_reg <= 1'b0;
-      rr_left_reg <= {LINES{1'b0}};
-    end else begin
-      if (rq_start) begin
-        pin_reg <= 1'b1;
-        rr_left_reg <= start_lines;
-      end else begin
-        if (rr_last_accept) begin
-          pin_reg <= 1'b0;
-        end
-        if (rr_accept) begin
-          rr_left_reg <= rr_left_reg & ~rr_pick_bit;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rq_start) begin
-      pin_frame_reg <= rq_frame;
-      rr_slot <= slot_reg[rq_frame];
-      rr_copy <= copy_reg[rq_frame];
-    end
-  end
-
-  assign pin_valid = pin_reg;
-  assign pin_slot  = rr_slot;
-  assign pin_copy  = rr_copy;
-  assign rr_valid  = pin_reg & (|bank_lines) & (rr_tag_count < RR_DEPTH[RR_COUNT_W-1:0]);
-  assign rr_line   = rr_pick;
-
-  // BUILD-START CHECKS
-  // Checks of pinned frames go ahead of copy hints. The choice is held while a
-  // request waits, so the request stays stable on the channel.
-  wire pin_q_valid;
-  wire [FRAME_W-1:0] pin_q_frame;
-  wire hint_q_valid;
-  wire [FRAME_W-1:0] hint_q_frame;
-  wire pin_q_ready_unused;  // one entry a frame at most
-  wire hint_q_ready_unused;  // one entry a frame at most
-  wire [COUNT_F_W-1:0] pin_q_count_unused;
-  wire [COUNT_F_W-1:0] hint_q_count_unused;
-  reg hold_reg;
-  reg hold_pin_reg;
-  wire select_pin = hold_reg ? hold_pin_reg : pin_q_valid;
-  wire [FRAME_W-1:0] chk_frame = select_pin ? pin_q_frame : hint_q_frame;
-  wire chk_accept = chk_valid & chk_ready;
-
-  assign chk_valid = pin_q_valid | hint_q_valid;
   assign chk_slot  = slot_reg[chk_frame];
   assign chk_job   = job_reg[chk_frame];
   assign chk_epoch = epoch_reg[chk_frame];
   assign chk_seq   = seq_reg[chk_frame];
 
-  bbk_fifo #(
-      .WIDTH  (FRAME_W),
-      .DEPTH  (FRAMES),
-      .COUNT_W(COUNT_F_W)
-  ) u_pin_checks (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(rq_start),
-      .s_ready(pin_q_ready_unused),
-      .s_data (rq_frame),
-      .m_valid(pin_q_valid),
-      .m_ready(chk_accept & select_pin),
-      .m_data (pin_q_frame),
-      .count  (pin_q_count_unused)
-  );
-
-  bbk_fifo #(
-      .WIDTH  (FRAME_W),
-      .DEPTH  (FRAMES),
-      .COUNT_W(COUNT_F_W)
-  ) u_hints (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(take_hint),
-      .s_ready(hint_q_ready_unused),
-      .s_data (take_frame),
-      .m_valid(hint_q_valid),
-      .m_ready(chk_accept & ~select_pin),
-      .m_data (hint_q_frame),
-      .count  (hint_q_count_unused)
-  );
-
-  always @(posedge clk) begin
-    if (rst) begin
-      hold_reg <= 1'b0;
-      hold_pin_reg <= 1'b0;
-    end else begin
-      hold_reg <= chk_valid & ~chk_ready;
-      hold_pin_reg <= select_pin;
-    end
-  end
-
-  // ANSWERS
-  wire answer_valid_unused;  // every answer has its request queued
-  wire answer_ready_unused;  // at most two requests a frame
-  wire [ANSWER_COUNT_W-1:0] answer_count_unused;
-  wire [FRAME_W:0] answer_head;
-  wire answer_hint = answer_head[FRAME_W];
-  wire [FRAME_W-1:0] answer_frame = answer_head[FRAME_W-1:0];
-  wire answer_partial = (kind_reg[answer_frame] == KIND_PARTIAL) | (kind_reg[answer_frame] == KIND_RESEND);
-  wire answer_pass = chk_ok & (chk_partial == answer_partial) &
-      (answer_hint | (chk_copy == copy_reg[answer_frame]));
-  wire hint_pass = chk_resp_valid & answer_hint & answer_pass;
-  wire answer_fail = chk_resp_valid & ~answer_pass;
-  wire check_pass = chk_resp_valid & ~answer_hint & answer_pass;
-
-  bbk_fifo #(
-      .WIDTH  (FRAME_W + 1),
-      .DEPTH  (ANSWERS),
-      .COUNT_W(ANSWER_COUNT_W)
-  ) u_answers (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(chk_accept),
-      .s_ready(answer_ready_unused),
-      .s_data ({~select_pin, chk_frame}),
-      .m_valid(answer_valid_unused),
-      .m_ready(chk_resp_valid),
-      .m_data (answer_head),
-      .count  (answer_count_unused)
+  bbk_result_reread #(
+      .PORT   (PORT),
+      .LANES  (LANES),
+      .FRAMES (FRAMES),
+      .FRAME_W(FRAME_W),
+      .BANKS  (BANKS)
+  ) u_reread (
+      .clk(clk),
+      .rst(rst),
+      .read_phase(read_phase),
+      .take_reread(take_reread),
+      .take_hint(take_hint),
+      .take_frame(take_frame),
+      .rq_frame(rq_frame),
+      .rq_failed(failed_reg[rq_frame]),
+      .rq_params_ready(params_ready_reg[rq_frame]),
+      .rq_copy_known(copy_known_reg[rq_frame]),
+      .rq_lines(lines_reg[rq_frame]),
+      .rq_slot(slot_reg[rq_frame]),
+      .rq_copy(copy_reg[rq_frame]),
+      .rq_skip(rq_skip),
+      .rq_start(rq_start_unused),
+      .dl_valid(dl_valid),
+      .rr_valid(rr_valid),
+      .rr_ready(rr_ready),
+      .rr_slot(rr_slot),
+      .rr_copy(rr_copy),
+      .rr_line(rr_line),
+      .rr_data_valid(rr_data_valid),
+      .rr_data(rr_data),
+      .rr_err(rr_err),
+      .rr_last_accept(rr_last_accept_unused),
+      .pin_valid(pin_valid),
+      .pin_slot(pin_slot),
+      .pin_copy(pin_copy),
+      .chk_valid(chk_valid),
+      .chk_ready(chk_ready),
+      .chk_frame(chk_frame),
+      .select_pin(select_pin_unused),
+      .chk_resp_valid(chk_resp_valid),
+      .chk_ok(chk_ok),
+      .chk_copy(chk_copy),
+      .chk_partial(chk_partial),
+      .answer_frame(answer_frame),
+      .answer_partial ((kind_reg[answer_frame] == KIND_PARTIAL) | (kind_reg[answer_frame] == KIND_RESEND)),
+      .answer_copy(copy_reg[answer_frame]),
+      .answer_count(answer_count_unused),
+      .hint_pass(hint_pass),
+      .answer_fail(answer_fail),
+      .check_pass(check_pass),
+      .reread_in(reread_in),
+      .rr_tag(rr_tag),
+      .data_q_valid(data_q_valid),
+      .data_q_head(data_q_head),
+      .tag_count(rr_tag_count_unused),
+      .data_count(data_q_count_unused)
   );
 
   // LINE MERGE
   // A direct line cannot wait, so re-read data waits in a queue when it meets
   // one, and passes straight through otherwise.
-  wire [TAG_W_RR-1:0] rr_tag;
-  wire rr_tag_valid_unused;  // data never arrives before its request
-  wire rr_tag_ready_unused;  // requests stop at RR_DEPTH
-  wire data_q_valid;
-  wire data_q_ready_unused;  // never fuller than the requests
-  wire [LINE_W:0] data_q_head;
-  wire [RR_COUNT_W-1:0] data_q_count_unused;
-  wire reread_in = ~dl_valid & (data_q_valid | rr_data_valid);
-  wire data_q_push = rr_data_valid & (dl_valid | data_q_valid);
-  wire data_q_pop = ~dl_valid & data_q_valid;
-
-  bbk_fifo #(
-      .WIDTH  (TAG_W_RR),
-      .DEPTH  (RR_DEPTH),
-      .COUNT_W(RR_COUNT_W)
-  ) u_reread_tags (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(rr_accept),
-      .s_ready(rr_tag_ready_unused),
-      .s_data ({pin_frame_reg, rr_pick, rr_last_accept}),
-      .m_valid(rr_tag_valid_unused),
-      .m_ready(reread_in),
-      .m_data (rr_tag),
-      .count  (rr_tag_count)
-  );
-
-  bbk_fifo #(
-      .WIDTH  (LINE_W + 1),
-      .DEPTH  (RR_DEPTH),
-      .COUNT_W(RR_COUNT_W)
-  ) u_reread_data (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(data_q_push),
-      .s_ready(data_q_ready_unused),
-      .s_data ({rr_err, rr_data}),
-      .m_valid(data_q_valid),
-      .m_ready(data_q_pop),
-      .m_data (data_q_head),
-      .count  (data_q_count_unused)
-  );
-
   wire [FRAME_W-1:0] in_frame = dl_valid ? ctx_frame_reg[dl_ctx] : rr_tag[LINE_IDX_W+1+:FRAME_W];
   wire [LINE_IDX_W-1:0] in_line = dl_valid ? dl_line : rr_tag[1+:LINE_IDX_W];
   wire [LINE_W-1:0] in_data = dl_valid ? dl_data : (data_q_valid ? data_q_head[LINE_W-1:0] : rr_data);
@@ -747,80 +554,61 @@ module bbk_result_port #(
   wire mark_out = mark_valid_reg[MARK_DEPTH-1];
   wire [FRAME_W-1:0] mark_out_frame = mark_frame_reg[MARK_DEPTH-1];
 
-  // COMMIT STAGE 1
-  wire [FRAME_W-1:0] cp = commit_ptr_reg;
-  wire cp_open = (open_reg != {COUNT_F_W{1'b0}});
-  assign c1_step = cp_open & hdr_ready_reg[cp] & lines_done_reg[cp] & decided_reg[cp] & epoch_ready_reg[cp];
+  // COMMIT
+  // A frame whose last line sum or round done marker is in this cycle counts
+  // as complete, because its payload sum is final by the time c1 reads it.
+  wire [FRAMES-1:0] sum_last_now = {{(FRAMES - 1) {1'b0}}, sum_valid & sum_last} << sum_frame;
+  wire [FRAMES-1:0] mark_now = {{(FRAMES - 1) {1'b0}}, mark_out} << mark_out_frame;
+  wire [FRAMES-1:0] complete = (lines_done_reg | sum_last_now | mark_now) & decided_reg & epoch_ready_reg;
+  wire c1_valid;
+  wire [FRAME_W-1:0] c1_frame;
+  wire c2_valid_reg;
+  wire c2_failed_reg;
+  wire [FRAME_W-1:0] c2_frame_unused;
+  wire [KIND_W-1:0] c2_kind_reg;
+  wire [JOB_W-1:0] c2_job_reg;
 
-  reg c2_valid_reg;
-  reg c2_failed_reg;
-  reg [FRAME_W-1:0] c2_frame_reg;
-  reg [KIND_W-1:0] c2_kind_reg;
-  reg [JOB_W-1:0] c2_job_reg;
-  reg [7:0] c2_flags_reg;
-  reg [EPOCH_W-1:0] c2_epoch_reg;
-  reg [REC_W-1:0] c2_record_reg;
-  reg [31:0] total_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      c2_valid_reg <= 1'b0;
-    end else begin
-      c2_valid_reg <= c1_step;
-    end
-  end
-
-  always @(posedge clk) begin
-    c2_failed_reg <= failed_reg[cp];
-    c2_frame_reg <= cp;
-    c2_kind_reg <= kind_reg[cp];
-    c2_job_reg <= job_reg[cp];
-    c2_flags_reg <= record_rd[H_FLAGS+:8] | {4'd0, sat_reg[cp], error_reg[cp], 2'b00};
-    c2_record_reg <= record_rd;
-    c2_epoch_reg <= hdr_epoch_reg[cp];
-    total_reg <= payload_sum_reg[cp] + {11'd0, record_rd[H_SUM+:21]} + {16'd0, hdr_epoch_reg[cp]} +
-        {28'd0, sat_reg[cp], error_reg[cp], 2'b00};
-  end
-
-  // COMMIT STAGE 2
-  // The fold, the header mux and the buffer's header RAM input form one of the
-  // longer paths of the port.
-  wire [15:0] udp_fold = ~fold16(total_reg);
-  wire [15:0] udp_csum = (udp_fold == 16'd0) ? 16'hFFFF : udp_fold;
-  wire c2_commit = c2_valid_reg & ~c2_failed_reg;
-
-  bbk_result_header u_header (
-      .cfg_mac     (cfg_mac),
-      .cfg_ipv4    (cfg_ipv4),
-      .cfg_ipv6    (cfg_ipv6),
-      .cfg_udp_port(cfg_udp_port),
-      .ipv6        (c2_record_reg[H_IPV6]),
-      .vlan        (c2_record_reg[H_VLAN]),
-      .tci         (c2_record_reg[H_TCI+:TCI_W]),
-      .dscp        (c2_record_reg[H_DSCP+:6]),
-      .ttl         (c2_record_reg[H_TTL+:8]),
-      .dst_mac     (c2_record_reg[H_MAC+:MAC_W]),
-      .dst_ip      (c2_record_reg[H_IP+:IP_W]),
-      .dst_udp     (c2_record_reg[H_UDP+:UDP_W]),
-      .udp_len     (c2_record_reg[H_UDP_LEN+:16]),
-      .ip4_csum    (c2_record_reg[H_IP4_CSUM+:16]),
-      .udp_csum    (udp_csum),
-      .flags       (c2_flags_reg),
-      .tag         (c2_record_reg[H_TAG+:TAG_W]),
-      .epoch       (c2_epoch_reg),
-      .rank        (c2_record_reg[H_RANK+:8]),
-      .type_op     (c2_record_reg[H_TYPE_OP+:8]),
-      .seq         (c2_record_reg[H_SEQ+:SEQ_W]),
-      .count       (c2_record_reg[H_COUNT+:COUNT_W]),
-      .reason      (c2_record_reg[H_REASON+:NACK_W]),
-      .header      (commit_header)
+  bbk_result_commit #(
+      .FRAMES (FRAMES),
+      .FRAME_W(FRAME_W)
+  ) u_commit (
+      .clk           (clk),
+      .rst           (rst),
+      .cfg_mac       (cfg_mac),
+      .cfg_ipv4      (cfg_ipv4),
+      .cfg_ipv6      (cfg_ipv6),
+      .cfg_udp_port  (cfg_udp_port),
+      .take          (take),
+      .take_frame    (take_frame),
+      .used          (used_reg),
+      .complete      (complete),
+      .open_frames   (open_reg),
+      .record_valid  (record_valid),
+      .record_frame  (record_frame),
+      .record_data   (record_wr),
+      .c1_valid      (c1_valid),
+      .c1_frame      (c1_frame),
+      .c1_failed     (failed_reg[c1_frame]),
+      .c1_kind       (kind_reg[c1_frame]),
+      .c1_job        (job_reg[c1_frame]),
+      .c1_epoch      (hdr_epoch_reg[c1_frame]),
+      .c1_payload_sum(payload_sum_reg[c1_frame]),
+      .c1_error      (error_reg[c1_frame]),
+      .c1_sat        (sat_reg[c1_frame]),
+      .c2_valid      (c2_valid_reg),
+      .c2_failed     (c2_failed_reg),
+      .c2_frame      (c2_frame_unused),
+      .c2_kind       (c2_kind_reg),
+      .c2_job        (c2_job_reg),
+      .commit_valid  (commit_valid),
+      .commit_frame  (commit_frame),
+      .commit_header (commit_header),
+      .commit_hlen   (commit_hlen),
+      .commit_bytes  (commit_bytes),
+      .commit_tuser  (commit_tuser),
+      .release_valid (release_valid),
+      .release_frame (release_frame)
   );
-
-  assign commit_valid = c2_commit;
-  assign commit_frame = c2_frame_reg;
-  assign commit_hlen  = c2_record_reg[H_HLEN+:HLEN_W];
-  assign commit_bytes = c2_record_reg[H_BYTES+:BYTES_W];
-  assign commit_tuser = c2_record_reg[H_TUSER+:TUSER_W];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -828,7 +616,7 @@ module bbk_result_port #(
       discard_valid <= 1'b0;
       rel_valid <= 1'b0;
     end else begin
-      res_sent_valid <= c2_commit & ((c2_kind_reg == KIND_RESULT) | (c2_kind_reg == KIND_PARTIAL));
+      res_sent_valid <= commit_valid & ((c2_kind_reg == KIND_RESULT) | (c2_kind_reg == KIND_PARTIAL));
       discard_valid <= c2_valid_reg & c2_failed_reg;
       rel_valid <= take_offer & offer_reply;
     end
@@ -839,18 +627,18 @@ module bbk_result_port #(
   // until its RESULTS or DISCARDS event has left, so the count never lands after
   // the job is created again. NACKs are not counted here and do not hold it.
   reg [FRAMES-1:0] purge_match;
-  reg [FRAME_W-1:0] purge_offset;
   integer purge_frame;
 
   always @(*) begin
     for (purge_frame = 0; purge_frame < FRAMES; purge_frame = purge_frame + 1) begin
-      purge_offset = purge_frame[FRAME_W-1:0] - commit_ptr_reg;
-      purge_match[purge_frame] = ({1'b0, purge_offset} < open_reg) & (job_reg[purge_frame] == purge_job) &
+      purge_match[purge_frame] = open_reg[purge_frame] & (job_reg[purge_frame] == purge_job) &
           (kind_reg[purge_frame] != KIND_NACK);
     end
   end
 
-  assign purge_open = (|purge_match) | (c2_valid_reg & (c2_job_reg == purge_job) & (c2_kind_reg != KIND_NACK)) |
+  assign purge_open = (|purge_match) |
+      (c1_valid & (job_reg[c1_frame] == purge_job) & (kind_reg[c1_frame] != KIND_NACK)) |
+      (c2_valid_reg & (c2_job_reg == purge_job) & (c2_kind_reg != KIND_NACK)) |
       (res_sent_valid & (res_sent_job == purge_job)) | (discard_valid & (discard_job == purge_job));
 
   always @(posedge clk) begin
@@ -859,31 +647,10 @@ module bbk_result_port #(
     rel_index <= offer_index;
   end
 
-  // RING POINTERS
-  wire retire = (used_reg != {COUNT_F_W{1'b0}}) & released_reg[retire_ptr_reg];
-
-  always @(posedge clk) begin
-    if (rst) begin
-      alloc_ptr_reg <= {FRAME_W{1'b0}};
-      retire_ptr_reg <= {FRAME_W{1'b0}};
-      commit_ptr_reg <= {FRAME_W{1'b0}};
-      used_reg <= {COUNT_F_W{1'b0}};
-      open_reg <= {COUNT_F_W{1'b0}};
-    end else begin
-      alloc_ptr_reg <= alloc_ptr_reg + {{(FRAME_W - 1) {1'b0}}, take};
-      retire_ptr_reg <= retire_ptr_reg + {{(FRAME_W - 1) {1'b0}}, retire};
-      commit_ptr_reg <= commit_ptr_next;
-      used_reg <= used_reg + {{(COUNT_F_W - 1) {1'b0}}, take} - {{(COUNT_F_W - 1) {1'b0}}, retire};
-      open_reg <= open_reg + {{(COUNT_F_W - 1) {1'b0}}, take} - {{(COUNT_F_W - 1) {1'b0}}, c1_step};
-    end
-  end
-
   // FRAME STATUS UPDATES
   always @(posedge clk) begin
     if (rst) begin
-      released_reg <= {FRAMES{1'b0}};
       params_ready_reg <= {FRAMES{1'b0}};
-      hdr_ready_reg <= {FRAMES{1'b0}};
       copy_known_reg <= {FRAMES{1'b0}};
       lines_done_reg <= {FRAMES{1'b0}};
       decided_reg <= {FRAMES{1'b0}};
@@ -898,9 +665,7 @@ module bbk_result_port #(
     end else begin
       for (status_frame = 0; status_frame < FRAMES; status_frame = status_frame + 1) begin
         if (take && (take_frame == status_frame[FRAME_W-1:0])) begin
-          released_reg[status_frame] <= 1'b0;
           params_ready_reg[status_frame] <= 1'b0;
-          hdr_ready_reg[status_frame] <= 1'b0;
           copy_known_reg[status_frame] <= ~take_hint;
           lines_done_reg[status_frame] <= take_nack;
           decided_reg[status_frame] <= take_nack;
@@ -925,17 +690,8 @@ module bbk_result_port #(
           if (epoch_wait_reg[status_frame] && (decided_reg[status_frame] || !direct_reg[status_frame])) begin
             epoch_armed_reg[status_frame] <= 1'b1;
           end
-          if ((release_valid && (release_frame == status_frame[FRAME_W-1:0])) ||
-              (c2_valid_reg && c2_failed_reg && (c2_frame_reg == status_frame[FRAME_W-1:0]))) begin
-            released_reg[status_frame] <= 1'b1;
-          end else if (retire && (retire_ptr_reg == status_frame[FRAME_W-1:0])) begin
-            released_reg[status_frame] <= 1'b0;
-          end
           if (param_valid && (param_frame == status_frame[FRAME_W-1:0])) begin
             params_ready_reg[status_frame] <= 1'b1;
-          end
-          if (record_done && (record_done_frame == status_frame[FRAME_W-1:0])) begin
-            hdr_ready_reg[status_frame] <= 1'b1;
           end
           if (hint_pass && (answer_frame == status_frame[FRAME_W-1:0])) begin
             copy_known_reg[status_frame] <= 1'b1;

@@ -4,6 +4,8 @@ rtl/egress/bbk_egress_sched.v
 rtl/egress/bbk_result_header.v
 rtl/egress/bbk_result_params.v
 rtl/egress/bbk_result_lines.v
+rtl/egress/bbk_result_reread.v
+rtl/egress/bbk_result_commit.v
 rtl/egress/bbk_result_port.v
 rtl/egress/bbk_egress_buffer.v
 rtl/egress/bbk_egress.v

@@ -960,13 +960,15 @@ module tb_egress #(
       if (size[j] > max_frame) max_frame = size[j];
       sent[j] = 0;
     end
-    for (int k = 0; k < 8; k++) for (int j = 0; j < 3; j++) send_done(queued_record(j, 16 * j + k, 0));
+    // Each job keeps 20 rounds waiting or in flight on 21 slots, so that its list
+    // stays non-empty while the builder holds up to 16 frames of the port.
+    for (int k = 0; k < 20; k++) for (int j = 0; j < 3; j++) send_done(queued_record(j, 21 * j + k, 0));
     frames_total = 0;
     while (frames_total < 600) begin
       @(posedge clk);
       for (int j = 0; j < 3; j++) begin
         while (sent[j] < fair_frames[j]) begin
-          send_done(queued_record(j, 16 * j + (sent[j] + 8) % 16, 0));
+          send_done(queued_record(j, 21 * j + (sent[j] + 20) % 21, 0));
           sent[j]++;
         end
       end
@@ -1078,8 +1080,8 @@ module tb_egress #(
     table_tpl[job_a] = '0;
     table_tpl[job_b] = '0;
     ready_percent[1] = 0;
-    for (int k = 0; k < 6; k++) send_done(queued_record(job_a, 20 + k, 1));
-    for (int k = 0; k < 3; k++) send_done(queued_record(job_b, 30 + k, 1));
+    for (int k = 0; k < 10; k++) send_done(queued_record(job_a, 20 + k, 1));
+    for (int k = 0; k < 6; k++) send_done(queued_record(job_b, 30 + k, 1));
     for (int k = 0; k < 3; k++) send_reply(reply_record(KIND_NACK, job_a, 1));
     for (int k = 0; k < 2; k++) send_reply(reply_record(KIND_REPLAY, job_a, 1));
     repeat (300) @(posedge clk);
@@ -1101,19 +1103,19 @@ module tb_egress #(
     ready_percent[1] = 100;
     repeat (2000) @(posedge clk);
     check(nack_frames[job_a] == 3, $sformatf("purge kept the NACKs: %0d of 3 sent", nack_frames[job_a]));
-    check(fair_frames[job_a] - nack_frames[job_a] + discards[job_a] == 8,
-          $sformatf("purged job: %0d sent before the purge and %0d discarded, 8 queued",
+    check(fair_frames[job_a] - nack_frames[job_a] + discards[job_a] == 12,
+          $sformatf("purged job: %0d sent before the purge and %0d discarded, 12 queued",
                     fair_frames[job_a] - nack_frames[job_a], discards[job_a]));
     check(discards[job_a] > 0, "purge discarded waiting descriptors");
-    check(fair_frames[job_b] == 4, $sformatf("other job sent %0d of 4 results, one on a released slot",
+    check(fair_frames[job_b] == 7, $sformatf("other job sent %0d of 7 results, one on a released slot",
                                              fair_frames[job_b]));
     check(u_dut.occupancy_unused == 0, "pool empty after the purge");
     fair_mode = 1'b0;
   endtask
 
   // POOL FULL
-  // More replies than the pool and the port's eight buffer frames and output
-  // queue can hold, sent while the switch holds the port.
+  // More replies than the pool and the port's 16 buffer frames and output queue
+  // can hold, sent while the switch holds the port.
   localparam POOL_TEST_REPLIES = 56;
   integer commits_port2 = 0;
 
@@ -1154,6 +1156,7 @@ module tb_egress #(
   integer burst_beats = 0;
   integer burst_idle = 0;
   integer burst_missed = 0;
+  integer burst_peak = 0;
   logic burst_watch = 1'b0;
 
   wire burst_can_take = (u_dut.g_port[BURST_PORT].u_builder.free_count != 0) &
@@ -1161,8 +1164,14 @@ module tb_egress #(
   wire burst_waiting = (|u_dut.g_port[BURST_PORT].u_sched.nonempty_reg);
 
   always @(posedge clk) begin
+    if (u_dut.g_port[BURST_PORT].u_builder.used_reg > burst_peak) burst_peak <= u_dut.g_port[BURST_PORT].u_builder.used_reg;
     if (burst_watch && burst_beats < BURST_RESULTS + BURST_NACKS) begin
-      if (burst_can_take && burst_waiting && !u_dut.g_port[BURST_PORT].offer_valid) burst_missed <= burst_missed + 1;
+      if (burst_can_take && burst_waiting && !u_dut.g_port[BURST_PORT].offer_valid) begin
+        burst_missed <= burst_missed + 1;
+        $display("back to back: no offer at cycle %0d, scheduler state %0d, lists %b, frames free %0d", cycle,
+                 u_dut.g_port[BURST_PORT].u_sched.state_reg, u_dut.g_port[BURST_PORT].u_sched.nonempty_reg,
+                 u_dut.g_port[BURST_PORT].u_builder.free_count);
+      end
       if (m_axis_tvalid[BURST_PORT]) burst_beats <= burst_beats + 1;
       else if (burst_beats > 0) burst_idle <= burst_idle + 1;
     end
@@ -1181,6 +1190,7 @@ module tb_egress #(
     table_partial[result_job] = 1'b0;
     ready_percent[BURST_PORT] = 0;
     repeat (20) @(posedge clk);
+    burst_peak = 0;
     for (int k = 0; k < BURST_RESULTS; k++) send_done(queued_record(result_job, 20 + k, BURST_PORT));
     repeat (100) @(posedge clk);
     burst_beats = 0;
@@ -1191,10 +1201,11 @@ module tb_egress #(
     for (int k = 0; k < BURST_NACKS; k++) send_reply(reply_record(KIND_NACK, nack_job, BURST_PORT));
     repeat (400) @(posedge clk);
     burst_watch = 1'b0;
-    $display("back to back: %0d results and %0d NACKs, %0d idle cycles between beats, %0d cycles without an offer",
-             fair_frames[result_job], nack_frames[nack_job], burst_idle, burst_missed);
+    $display("back to back: %0d results and %0d NACKs, %0d idle cycles between beats, %0d cycles without an offer, peak frames in flight %0d",
+             fair_frames[result_job], nack_frames[nack_job], burst_idle, burst_missed, burst_peak);
     check(fair_frames[result_job] == BURST_RESULTS && nack_frames[nack_job] == BURST_NACKS && drops == 0,
           "back to back: every result and NACK sent");
+    check(burst_peak > 8, $sformatf("back to back: the port held at most %0d frames at once", burst_peak));
     check(burst_missed == 0, $sformatf("back to back: %0d cycles in which the builder could take a waiting descriptor and none was offered", burst_missed));
     if (BURST_ONLY != 0) check(burst_idle == 0, $sformatf("back to back: %0d idle cycles while frames waited", burst_idle));
     fair_mode = 1'b0;
@@ -1325,9 +1336,10 @@ module tb_egress #(
       sent_results[k] = 0;
     end
 
-    // Job 1 appends each NACK before its result, so its list alternates. The
-    // reply path links later than the done path, hence the wait between them.
-    // The port is held until both lists are filled.
+    // Job 1 appends two NACKs before their two results, so its list mixes the
+    // kinds. The reply path links later than the done path, hence the wait
+    // between them. Two pairs at a time keep the job backlogged on a port that
+    // sends a beat every cycle. The port is held until both lists are filled.
     frames_total = 0;
     fork
       begin : release_port
@@ -1338,21 +1350,23 @@ module tb_egress #(
         int pairs;
         pairs = 0;
         while (frames_total < MIXED_FRAMES) begin
-          if (2 * pairs - fair_frames[jobs[0]] < 12) begin
+          if (2 * pairs - fair_frames[jobs[0]] < 24) begin
+            reply_queue.push_back(reply_record(KIND_NACK, jobs[0], MIXED_PORT));
             reply_queue.push_back(reply_record(KIND_NACK, jobs[0], MIXED_PORT));
             repeat (6) @(posedge clk);
-            done_queue.push_back(queued_record(jobs[0], pairs % 8, MIXED_PORT));
-            pairs++;
+            done_queue.push_back(queued_record(jobs[0], pairs % 16, MIXED_PORT));
+            done_queue.push_back(queued_record(jobs[0], (pairs + 1) % 16, MIXED_PORT));
+            pairs += 2;
           end
           @(posedge clk);
         end
       end
       begin : job2_results
-        for (int n = 0; n < 8; n++) send_done(queued_record(jobs[1], 16 + n, MIXED_PORT));
+        for (int n = 0; n < 20; n++) send_done(queued_record(jobs[1], 16 + n, MIXED_PORT));
         while (frames_total < MIXED_FRAMES) begin
           @(posedge clk);
           while (sent_results[1] < fair_frames[jobs[1]]) begin
-            done_queue.push_back(queued_record(jobs[1], 16 + (sent_results[1] + 8) % 16, MIXED_PORT));
+            done_queue.push_back(queued_record(jobs[1], 16 + (sent_results[1] + 20) % 24, MIXED_PORT));
             sent_results[1]++;
           end
           frames_total = fair_frames[jobs[0]] + fair_frames[jobs[1]];

@@ -1,0 +1,348 @@
+// Re-read order, pin, line requests and build-start checks of one result port.
+module bbk_result_reread #(
+    parameter PORT    = 0,
+    parameter LANES   = 64,
+    parameter FRAMES  = 16,
+    parameter FRAME_W = 4,
+    parameter BANKS   = 4
+) (
+    clk,
+    rst,
+    read_phase,
+    take_reread,
+    take_hint,
+    take_frame,
+    rq_frame,
+    rq_failed,
+    rq_params_ready,
+    rq_copy_known,
+    rq_lines,
+    rq_slot,
+    rq_copy,
+    rq_skip,
+    rq_start,
+    dl_valid,
+    rr_valid,
+    rr_ready,
+    rr_slot,
+    rr_copy,
+    rr_line,
+    rr_data_valid,
+    rr_data,
+    rr_err,
+    rr_last_accept,
+    pin_valid,
+    pin_slot,
+    pin_copy,
+    chk_valid,
+    chk_ready,
+    chk_frame,
+    select_pin,
+    chk_resp_valid,
+    chk_ok,
+    chk_copy,
+    chk_partial,
+    answer_frame,
+    answer_partial,
+    answer_copy,
+    answer_count,
+    hint_pass,
+    answer_fail,
+    check_pass,
+    reread_in,
+    rr_tag,
+    data_q_valid,
+    data_q_head,
+    tag_count,
+    data_count
+);
+
+  `include "bbk_defs.vh"
+
+  localparam LINE_W = LANES * 32;
+  localparam LINES = MAX_ELEMENTS / LANES;
+  localparam LINE_IDX_W = $clog2(LINES);
+  localparam NLINE_W = LINE_IDX_W + 1;
+  localparam COUNT_F_W = FRAME_W + 1;
+  localparam RR_DEPTH = 8;  // re-read lines outstanding or queued
+  localparam RR_COUNT_W = 4;
+  localparam ANSWERS = 2 * FRAMES;  // a frame sends at most two checks
+  localparam ANSWER_COUNT_W = FRAME_W + 2;
+  localparam TAG_W_RR = FRAME_W + LINE_IDX_W + 1;
+  localparam BANK_W = $clog2(BANKS);
+
+  input wire clk;
+  input wire rst;
+  input wire [BANK_W-1:0] read_phase;  // shared by all ports, one step a cycle
+  input wire take_reread;
+  input wire take_hint;
+  input wire [FRAME_W-1:0] take_frame;
+  output wire [FRAME_W-1:0] rq_frame;
+  input wire rq_failed;
+  input wire rq_params_ready;
+  input wire rq_copy_known;
+  input wire [NLINE_W-1:0] rq_lines;
+  input wire [SLOT_W-1:0] rq_slot;
+  input wire rq_copy;
+  output wire rq_skip;
+  output wire rq_start;
+  input wire dl_valid;
+  output wire rr_valid;
+  input wire rr_ready;
+  output reg [SLOT_W-1:0] rr_slot;
+  output reg rr_copy;
+  output wire [LINE_IDX_W-1:0] rr_line;
+  input wire rr_data_valid;
+  input wire [LINE_W-1:0] rr_data;
+  input wire rr_err;
+  output wire rr_last_accept;
+  output wire pin_valid;
+  output wire [SLOT_W-1:0] pin_slot;
+  output wire pin_copy;
+  output wire chk_valid;
+  input wire chk_ready;
+  output wire [FRAME_W-1:0] chk_frame;
+  output wire select_pin;
+  input wire chk_resp_valid;
+  input wire chk_ok;
+  input wire chk_copy;
+  input wire chk_partial;
+  output wire [FRAME_W-1:0] answer_frame;
+  input wire answer_partial;
+  input wire answer_copy;
+  output wire [ANSWER_COUNT_W-1:0] answer_count;
+  output wire hint_pass;
+  output wire answer_fail;
+  output wire check_pass;
+  output wire reread_in;
+  output wire [TAG_W_RR-1:0] rr_tag;
+  output wire data_q_valid;
+  output wire [LINE_W:0] data_q_head;
+  output wire [RR_COUNT_W-1:0] tag_count;
+  output wire [RR_COUNT_W-1:0] data_count;
+
+  // RE-READ ORDER
+  wire rq_valid;
+  wire rq_ready_unused;  // the queue has room for every frame
+  wire [COUNT_F_W-1:0] rq_count_unused;
+  reg pin_reg;
+  reg [FRAME_W-1:0] pin_frame_reg;
+  reg [LINES-1:0] rr_left_reg;
+  wire rr_accept = rr_valid & rr_ready;
+  wire [LINE_IDX_W-1:0] rr_pick;
+  wire [LINES-1:0] rr_pick_bit = {{(LINES - 1) {1'b0}}, 1'b1} << rr_pick;
+  assign rr_last_accept = rr_accept & ((rr_left_reg & ~rr_pick_bit) == {LINES{1'b0}});
+  wire pin_free_next = ~pin_reg | rr_last_accept;
+  assign rq_skip  = rq_valid & rq_failed;
+  assign rq_start = rq_valid & ~rq_failed & rq_params_ready & rq_copy_known & pin_free_next;
+  wire rq_pop = rq_skip | rq_start;
+
+  bbk_fifo #(
+      .WIDTH  (FRAME_W),
+      .DEPTH  (FRAMES),
+      .COUNT_W(COUNT_F_W)
+  ) u_reread_order (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(take_reread),
+      .s_ready(rq_ready_unused),
+      .s_data (take_frame),
+      .m_valid(rq_valid),
+      .m_ready(rq_pop),
+      .m_data (rq_frame),
+      .count  (rq_count_unused)
+  );
+
+  // PIN AND LINE REQUESTS
+  // The pin goes up with the frame's first request and its check, and comes down
+  // after the accumulator accepts the last request. The next frame pins in the
+  // following cycle, so one pin a port is enough.
+  //
+  // Line l sits in bank l mod BANKS. In each cycle a port may ask only for the
+  // bank read_phase + PORT, so no two ports ever ask for one bank and no port
+  // can be starved by another's re-reads.
+  wire [BANK_W-1:0] read_bank = read_phase + PORT[BANK_W-1:0];
+  reg [LINES-1:0] bank_lines;
+  reg [LINE_IDX_W-1:0] pick_line;
+  integer line_index;
+
+  always @(*) begin
+    for (line_index = 0; line_index < LINES; line_index = line_index + 1) begin
+      bank_lines[line_index] = rr_left_reg[line_index] & (line_index[BANK_W-1:0] == read_bank);
+    end
+    pick_line = {LINE_IDX_W{1'b0}};
+    for (line_index = LINES - 1; line_index >= 0; line_index = line_index - 1) begin
+      if (bank_lines[line_index]) begin
+        pick_line = line_index[LINE_IDX_W-1:0];
+      end
+    end
+  end
+
+  assign rr_pick = pick_line;
+  wire [LINES-1:0] start_lines = ~({LINES{1'b1}} << rq_lines);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pin_reg <= 1'b0;
+      rr_left_reg <= {LINES{1'b0}};
+    end else begin
+      if (rq_start) begin
+        pin_reg <= 1'b1;
+        rr_left_reg <= start_lines;
+      end else begin
+        if (rr_last_accept) begin
+          pin_reg <= 1'b0;
+        end
+        if (rr_accept) begin
+          rr_left_reg <= rr_left_reg & ~rr_pick_bit;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rq_start) begin
+      pin_frame_reg <= rq_frame;
+      rr_slot <= rq_slot;
+      rr_copy <= rq_copy;
+    end
+  end
+
+  assign pin_valid = pin_reg;
+  assign pin_slot  = rr_slot;
+  assign pin_copy  = rr_copy;
+  assign rr_valid  = pin_reg & (|bank_lines) & (tag_count < RR_DEPTH[RR_COUNT_W-1:0]);
+  assign rr_line   = rr_pick;
+
+  // BUILD-START CHECKS
+  // Checks of pinned frames go ahead of copy hints. The choice is held while a
+  // request waits, so the request stays stable on the channel.
+  wire pin_q_valid;
+  wire [FRAME_W-1:0] pin_q_frame;
+  wire hint_q_valid;
+  wire [FRAME_W-1:0] hint_q_frame;
+  wire pin_q_ready_unused;  // one entry a frame at most
+  wire hint_q_ready_unused;  // one entry a frame at most
+  wire [COUNT_F_W-1:0] pin_q_count_unused;
+  wire [COUNT_F_W-1:0] hint_q_count_unused;
+  reg hold_reg;
+  reg hold_pin_reg;
+  assign select_pin = hold_reg ? hold_pin_reg : pin_q_valid;
+  assign chk_frame  = select_pin ? pin_q_frame : hint_q_frame;
+  wire chk_accept = chk_valid & chk_ready;
+
+  assign chk_valid = pin_q_valid | hint_q_valid;
+
+  bbk_fifo #(
+      .WIDTH  (FRAME_W),
+      .DEPTH  (FRAMES),
+      .COUNT_W(COUNT_F_W)
+  ) u_pin_checks (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(rq_start),
+      .s_ready(pin_q_ready_unused),
+      .s_data (rq_frame),
+      .m_valid(pin_q_valid),
+      .m_ready(chk_accept & select_pin),
+      .m_data (pin_q_frame),
+      .count  (pin_q_count_unused)
+  );
+
+  bbk_fifo #(
+      .WIDTH  (FRAME_W),
+      .DEPTH  (FRAMES),
+      .COUNT_W(COUNT_F_W)
+  ) u_hints (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(take_hint),
+      .s_ready(hint_q_ready_unused),
+      .s_data (take_frame),
+      .m_valid(hint_q_valid),
+      .m_ready(chk_accept & ~select_pin),
+      .m_data (hint_q_frame),
+      .count  (hint_q_count_unused)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hold_reg <= 1'b0;
+      hold_pin_reg <= 1'b0;
+    end else begin
+      hold_reg <= chk_valid & ~chk_ready;
+      hold_pin_reg <= select_pin;
+    end
+  end
+
+  // ANSWERS
+  wire answer_valid_unused;  // every answer has its request queued
+  wire answer_ready_unused;  // at most two requests a frame
+  wire [FRAME_W:0] answer_head;
+  wire answer_hint = answer_head[FRAME_W];
+  assign answer_frame = answer_head[FRAME_W-1:0];
+  wire answer_pass = chk_ok & (chk_partial == answer_partial) &
+      (answer_hint | (chk_copy == answer_copy));
+  assign hint_pass   = chk_resp_valid & answer_hint & answer_pass;
+  assign answer_fail = chk_resp_valid & ~answer_pass;
+  assign check_pass  = chk_resp_valid & ~answer_hint & answer_pass;
+
+  bbk_fifo #(
+      .WIDTH  (FRAME_W + 1),
+      .DEPTH  (ANSWERS),
+      .COUNT_W(ANSWER_COUNT_W)
+  ) u_answers (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(chk_accept),
+      .s_ready(answer_ready_unused),
+      .s_data ({~select_pin, chk_frame}),
+      .m_valid(answer_valid_unused),
+      .m_ready(chk_resp_valid),
+      .m_data (answer_head),
+      .count  (answer_count)
+  );
+
+  // LINE MERGE
+  // A direct line cannot wait, so re-read data waits in a queue when it meets
+  // one, and passes straight through otherwise.
+  wire rr_tag_valid_unused;  // data never arrives before its request
+  wire rr_tag_ready_unused;  // requests stop at RR_DEPTH
+  wire data_q_ready_unused;  // never fuller than the requests
+  assign reread_in = ~dl_valid & (data_q_valid | rr_data_valid);
+  wire data_q_push = rr_data_valid & (dl_valid | data_q_valid);
+  wire data_q_pop = ~dl_valid & data_q_valid;
+
+  bbk_fifo #(
+      .WIDTH  (TAG_W_RR),
+      .DEPTH  (RR_DEPTH),
+      .COUNT_W(RR_COUNT_W)
+  ) u_reread_tags (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(rr_accept),
+      .s_ready(rr_tag_ready_unused),
+      .s_data ({pin_frame_reg, rr_pick, rr_last_accept}),
+      .m_valid(rr_tag_valid_unused),
+      .m_ready(reread_in),
+      .m_data (rr_tag),
+      .count  (tag_count)
+  );
+
+  bbk_fifo #(
+      .WIDTH  (LINE_W + 1),
+      .DEPTH  (RR_DEPTH),
+      .COUNT_W(RR_COUNT_W)
+  ) u_reread_data (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(data_q_push),
+      .s_ready(data_q_ready_unused),
+      .s_data ({rr_err, rr_data}),
+      .m_valid(data_q_valid),
+      .m_ready(data_q_pop),
+      .m_data (data_q_head),
+      .count  (data_count)
+  );
+
+endmodule
