@@ -132,7 +132,7 @@ module bbk_result_port_sva #(
       pinned <= '0;
     end else begin
       if (take) pinned[take_frame] <= 1'b0;
-      if (rq_start_unused) pinned[rq_frame] <= 1'b1;
+      if (rq_start) pinned[rq_frame] <= 1'b1;
     end
   end
 
@@ -142,7 +142,7 @@ module bbk_result_port_sva #(
   assert property (@(posedge clk) disable iff (rst) rr_valid |-> pin_valid);
   a_pin_stable :
   assert property (@(posedge clk) disable iff (rst)
-      pin_valid && $past(pin_valid) && !$past(rq_start_unused) |-> $stable(pin_slot) && $stable(pin_copy));
+      pin_valid && $past(pin_valid) && !$past(rq_start) |-> $stable(pin_slot) && $stable(pin_copy));
   a_pin_released :
   assert property (@(posedge clk) disable iff (rst)
       rr_last_accept && !rq_start |=> !pin_valid);
