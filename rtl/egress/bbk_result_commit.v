@@ -88,8 +88,13 @@ module bbk_result_commit #(
   input wire release_valid;
   input wire [FRAME_W-1:0] release_frame;
 
-  integer row;
-  integer column;
+  integer free_index;
+  integer free_frame;
+  integer age_row;
+  integer age_column;
+  integer pick_row;
+  integer pick_column;
+  integer open_frame;
 
   function [15:0] fold16;
     input [31:0] value;
@@ -110,9 +115,9 @@ module bbk_result_commit #(
 
   always @(*) begin
     take_frame = {FRAME_W{1'b0}};
-    for (row = FRAMES - 1; row >= 0; row = row - 1) begin
-      if (free_reg[row]) begin
-        take_frame = row[FRAME_W-1:0];
+    for (free_index = FRAMES - 1; free_index >= 0; free_index = free_index - 1) begin
+      if (free_reg[free_index]) begin
+        take_frame = free_index[FRAME_W-1:0];
       end
     end
   end
@@ -122,12 +127,12 @@ module bbk_result_commit #(
       free_reg <= {FRAMES{1'b1}};
       used <= {COUNT_F_W{1'b0}};
     end else begin
-      for (row = 0; row < FRAMES; row = row + 1) begin
-        if ((release_valid && (release_frame == row[FRAME_W-1:0])) ||
-            (fail_release && (c2_frame == row[FRAME_W-1:0]))) begin
-          free_reg[row] <= 1'b1;
-        end else if (take && (take_frame == row[FRAME_W-1:0])) begin
-          free_reg[row] <= 1'b0;
+      for (free_frame = 0; free_frame < FRAMES; free_frame = free_frame + 1) begin
+        if ((release_valid && (release_frame == free_frame[FRAME_W-1:0])) ||
+            (fail_release && (c2_frame == free_frame[FRAME_W-1:0]))) begin
+          free_reg[free_frame] <= 1'b1;
+        end else if (take && (take_frame == free_frame[FRAME_W-1:0])) begin
+          free_reg[free_frame] <= 1'b0;
         end
       end
       used <= used + {{(COUNT_F_W - 1) {1'b0}}, take} - {{(COUNT_F_W - 1) {1'b0}}, release_valid} -
@@ -143,12 +148,12 @@ module bbk_result_commit #(
     if (rst) begin
       older_reg <= {(FRAMES * FRAMES) {1'b0}};
     end else if (take) begin
-      for (row = 0; row < FRAMES; row = row + 1) begin
-        for (column = 0; column < FRAMES; column = column + 1) begin
-          if (take_frame == row[FRAME_W-1:0]) begin
-            older_reg[FRAMES*row+column] <= 1'b0;
-          end else if (take_frame == column[FRAME_W-1:0]) begin
-            older_reg[FRAMES*row+column] <= 1'b1;
+      for (age_row = 0; age_row < FRAMES; age_row = age_row + 1) begin
+        for (age_column = 0; age_column < FRAMES; age_column = age_column + 1) begin
+          if (take_frame == age_row[FRAME_W-1:0]) begin
+            older_reg[FRAMES*age_row+age_column] <= 1'b0;
+          end else if (take_frame == age_column[FRAME_W-1:0]) begin
+            older_reg[FRAMES*age_row+age_column] <= 1'b1;
           end
         end
       end
@@ -168,13 +173,13 @@ module bbk_result_commit #(
 
   always @(*) begin
     pick_frame = {FRAME_W{1'b0}};
-    for (row = 0; row < FRAMES; row = row + 1) begin
-      for (column = 0; column < FRAMES; column = column + 1) begin
-        elder[column] = older_reg[FRAMES*column+row];
+    for (pick_row = 0; pick_row < FRAMES; pick_row = pick_row + 1) begin
+      for (pick_column = 0; pick_column < FRAMES; pick_column = pick_column + 1) begin
+        elder[pick_column] = older_reg[FRAMES*pick_column+pick_row];
       end
-      pick_onehot[row] = ready[row] & ~(|(ready & elder));
-      if (pick_onehot[row]) begin
-        pick_frame = pick_frame | row[FRAME_W-1:0];
+      pick_onehot[pick_row] = ready[pick_row] & ~(|(ready & elder));
+      if (pick_onehot[pick_row]) begin
+        pick_frame = pick_frame | pick_row[FRAME_W-1:0];
       end
     end
   end
@@ -186,16 +191,16 @@ module bbk_result_commit #(
       open_frames   <= {FRAMES{1'b0}};
       hdr_ready_reg <= {FRAMES{1'b0}};
     end else begin
-      for (row = 0; row < FRAMES; row = row + 1) begin
-        if (take && (take_frame == row[FRAME_W-1:0])) begin
-          open_frames[row]   <= 1'b1;
-          hdr_ready_reg[row] <= 1'b0;
+      for (open_frame = 0; open_frame < FRAMES; open_frame = open_frame + 1) begin
+        if (take && (take_frame == open_frame[FRAME_W-1:0])) begin
+          open_frames[open_frame]   <= 1'b1;
+          hdr_ready_reg[open_frame] <= 1'b0;
         end else begin
-          if (pick_onehot[row]) begin
-            open_frames[row] <= 1'b0;
+          if (pick_onehot[open_frame]) begin
+            open_frames[open_frame] <= 1'b0;
           end
-          if (record_now[row]) begin
-            hdr_ready_reg[row] <= 1'b1;
+          if (record_now[open_frame]) begin
+            hdr_ready_reg[open_frame] <= 1'b1;
           end
         end
       end
