@@ -846,6 +846,10 @@ take order, a NACK taken behind a one-line result would wait for it, and every
 frame of the mixed case would hold its buffer frame for about 21 cycles, which
 needs 21 frames and more with longer results.
 
+In the egress testbench, sixteen one-beat FP32 results held on a port and then
+released together with 24 NACKs arriving one a cycle leave no idle cycle
+between beats, with 16 frames of the port in flight at the peak.
+
 Order
 ^^^^^
 
