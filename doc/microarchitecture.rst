@@ -940,6 +940,25 @@ when only such frames wait, it cannot send them back to back. Lifting this
 needs a pin for each frame that reads and a bank for line 0 that depends on the
 copy, both in the accumulator.
 
+Four top-level tests still leave a port idle while a frame triggered 64 or more
+cycles earlier waits:
+
+================== ====================== ============================
+Test               Worst result latency   Idle cycles while a frame
+                                          waited 64 cycles or more
+================== ====================== ============================
+egress_burst       74                     110
+exact_saturation   53                     8
+sequence_wrap      69                     68
+reset_mid_traffic  52                     10
+================== ====================== ============================
+
+With eight frames a port and commit in take order, egress_burst gave 108 and
+176. The other three give the same figures as then, so neither the frame count
+nor the commit order sets the rate there, and where it is set has not been
+found. The time the rounds take to complete in the accumulator is one
+candidate, because the trigger-based rule counts it.
+
 Reconfiguration and CSR
 ~~~~~~~~~~~~~~~~~~~~~~~
 
