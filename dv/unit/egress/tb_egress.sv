@@ -1151,7 +1151,7 @@ module tb_egress #(
   // BURST_ONLY set also requires a beat in every cycle until every frame has
   // left.
   localparam BURST_PORT = 1;
-  localparam BURST_RESULTS = 16;
+  localparam BURST_RESULTS = 24;
   localparam BURST_NACKS = 24;
   integer burst_beats = 0;
   integer burst_idle = 0;
