@@ -179,8 +179,8 @@ def test_stats_counters(stim):
 
 
 def test_stats_reply_pool(stim):
-    """With every egress port held, six results and three replays of job 14 wait until a teardown
-    discards them, then ninety-six NACKs overflow the reply pool."""
+    """With every egress port held, six results and twelve replays of job 14 wait until a teardown
+    discards those that no port has started, then 128 NACKs overflow the reply pool."""
     stim.egress_held = True
     stim.configure_engine()
     held = fp32_job(None, 14, members=2, count=16, out_port=1, rng_range=8, base=200)
@@ -192,8 +192,10 @@ def test_stats_reply_pool(stim):
         for worker in workers:
             sent[(worker["id"], seq)] = small(stim, worker, 14, 1, seq, count=16)
             stim.frame(worker, sent[(worker["id"], seq)], not_before=20 + 10 * seq, job=14, seq=seq)
-    for seq in range(3):
-        stim.frame(workers[0], sent[(workers[0]["id"], seq)], not_before=400, job=14, seq=seq)
+    # Eighteen frames wait for port 1, more than the 16 that it can start.
+    for seq in range(6):
+        for worker in workers:
+            stim.frame(worker, sent[(worker["id"], seq)], not_before=400, job=14, seq=seq)
     # Held egress leaves the drain nothing to wait for, so the decisions get time of their own.
     stim.drain()
     stim.delay(500)
@@ -206,10 +208,10 @@ def test_stats_reply_pool(stim):
     stim.read("REPLY_DROPS")
 
     stim.start()
-    # The pool and eight started frames on each of the four ports hold 64 replies, so 96
+    # The pool and 16 started frames on each of the four ports hold 96 replies, so 128
     # NACKs overflow it by at least 32.
     askers = [stim.worker(3, port=port % 4, ipv6=port >= 4) for port in range(8)]
-    for index in range(96):
+    for index in range(128):
         worker = askers[index % 8]
         stim.frame(worker, small(stim, worker, 40 + index % 8, 1, index, count=4), not_before=10)
     stim.drain()
