@@ -56,93 +56,47 @@ module bbk_result_header (
   input wire [NACK_W-1:0] reason;
   output reg [HDR_W-1:0] header;
 
-  integer mac_byte;
-  integer ip6_byte;
-  integer ip4_byte;
-  integer seq_byte;
-  integer ether_at;
-  integer ip_at;
-  integer udp_at;
-  integer agg_at;
+  localparam ETH_W = 12 * 8;
+  localparam VLAN_W = 4 * 8;
+  localparam TYPE_FIELD_W = 2 * 8;
+  localparam IP4_W = 20 * 8;
+  localparam IP6_W = 40 * 8;
+  localparam UDP_HDR_W = 8 * 8;
+  localparam AGG_W = 15 * 8;  // bytes after the reason are zero
+  localparam L3_W = TYPE_FIELD_W + IP6_W + UDP_HDR_W + AGG_W;
+
+  integer header_byte;
 
   wire [15:0] ip4_total = udp_len + 16'd20;
 
+  // WIRE ORDER FIELDS
+  // Each field is written first byte in its top bits, as it goes on the wire.
+  wire [ETH_W-1:0] eth_field = {dst_mac, cfg_mac};
+  wire [VLAN_W-1:0] vlan_field = {16'h8100, tci};
+  wire [TYPE_FIELD_W-1:0] type_field = ipv6 ? 16'h86DD : 16'h0800;
+  wire [IP4_W-1:0] ip4_field = {
+    8'h45, dscp, 2'b00, ip4_total, 16'h0000, 16'h4000, ttl, 8'd17, ip4_csum, cfg_ipv4, dst_ip[31:0]
+  };
+  wire [IP6_W-1:0] ip6_field = {4'h6, dscp, 22'd0, udp_len, 8'd17, ttl, cfg_ipv6, dst_ip};
+  wire [UDP_HDR_W-1:0] udp_field = {cfg_udp_port, dst_udp, udp_len, udp_csum};
+  wire [AGG_W-1:0] agg_field = {
+    AGG_VERSION, flags, tag[15:0], epoch[15:0], rank, type_op, seq[31:0], 6'd0, count[9:0], reason
+  };
+
+  // LAYOUT
+  // The four layouts are built from constant slices. A field placed at a
+  // computed byte offset gives Yosys a shifter across the whole header, and
+  // the 80 of them ran it out of memory.
+  wire [L3_W-1:0] l3_field = ipv6 ? {type_field, ip6_field, udp_field, agg_field} :
+      {type_field, ip4_field, udp_field, agg_field, {(IP6_W - IP4_W) {1'b0}}};
+  wire [HDR_W-1:0] wire_order = vlan ? {eth_field, vlan_field, l3_field, {(HDR_W - ETH_W - VLAN_W - L3_W) {1'b0}}} :
+      {eth_field, l3_field, {(HDR_W - ETH_W - L3_W) {1'b0}}};
+
+  // Byte 0 of the frame goes in the low byte of the header bus.
   always @(*) begin
-    header = {HDR_W{1'b0}};
-    ip6_byte = 0;
-    ip4_byte = 0;
-    ether_at = vlan ? 16 : 12;
-    ip_at = ether_at + 2;
-    udp_at = ip_at + (ipv6 ? 40 : 20);
-    agg_at = udp_at + 8;
-
-    // ETHERNET
-    for (mac_byte = 0; mac_byte < 6; mac_byte = mac_byte + 1) begin
-      header[8*mac_byte+:8] = dst_mac[8*(5-mac_byte)+:8];
-      header[8*(6+mac_byte)+:8] = cfg_mac[8*(5-mac_byte)+:8];
+    for (header_byte = 0; header_byte < HDR_BYTES; header_byte = header_byte + 1) begin
+      header[8*header_byte+:8] = wire_order[8*(HDR_BYTES-1-header_byte)+:8];
     end
-    if (vlan) begin
-      header[8*12+:8] = 8'h81;
-      header[8*13+:8] = 8'h00;
-      header[8*14+:8] = tci[15:8];
-      header[8*15+:8] = tci[7:0];
-    end
-    header[8*ether_at+:8] = ipv6 ? 8'h86 : 8'h08;
-    header[8*(ether_at+1)+:8] = ipv6 ? 8'hDD : 8'h00;
-
-    // IP
-    if (ipv6) begin
-      header[8*ip_at+:8] = {4'h6, dscp[5:2]};
-      header[8*(ip_at+1)+:8] = {dscp[1:0], 6'd0};
-      header[8*(ip_at+4)+:8] = udp_len[15:8];
-      header[8*(ip_at+5)+:8] = udp_len[7:0];
-      header[8*(ip_at+6)+:8] = 8'd17;
-      header[8*(ip_at+7)+:8] = ttl;
-      for (ip6_byte = 0; ip6_byte < 16; ip6_byte = ip6_byte + 1) begin
-        header[8*(ip_at+8+ip6_byte)+:8]  = cfg_ipv6[8*(15-ip6_byte)+:8];
-        header[8*(ip_at+24+ip6_byte)+:8] = dst_ip[8*(15-ip6_byte)+:8];
-      end
-    end else begin
-      header[8*ip_at+:8] = 8'h45;
-      header[8*(ip_at+1)+:8] = {dscp, 2'b00};
-      header[8*(ip_at+2)+:8] = ip4_total[15:8];
-      header[8*(ip_at+3)+:8] = ip4_total[7:0];
-      header[8*(ip_at+6)+:8] = 8'h40;
-      header[8*(ip_at+8)+:8] = ttl;
-      header[8*(ip_at+9)+:8] = 8'd17;
-      header[8*(ip_at+10)+:8] = ip4_csum[15:8];
-      header[8*(ip_at+11)+:8] = ip4_csum[7:0];
-      for (ip4_byte = 0; ip4_byte < 4; ip4_byte = ip4_byte + 1) begin
-        header[8*(ip_at+12+ip4_byte)+:8] = cfg_ipv4[8*(3-ip4_byte)+:8];
-        header[8*(ip_at+16+ip4_byte)+:8] = dst_ip[8*(3-ip4_byte)+:8];
-      end
-    end
-
-    // UDP
-    header[8*udp_at+:8] = cfg_udp_port[15:8];
-    header[8*(udp_at+1)+:8] = cfg_udp_port[7:0];
-    header[8*(udp_at+2)+:8] = dst_udp[15:8];
-    header[8*(udp_at+3)+:8] = dst_udp[7:0];
-    header[8*(udp_at+4)+:8] = udp_len[15:8];
-    header[8*(udp_at+5)+:8] = udp_len[7:0];
-    header[8*(udp_at+6)+:8] = udp_csum[15:8];
-    header[8*(udp_at+7)+:8] = udp_csum[7:0];
-
-    // AGGREGATION HEADER
-    header[8*agg_at+:8] = AGG_VERSION;
-    header[8*(agg_at+1)+:8] = flags;
-    header[8*(agg_at+2)+:8] = tag[15:8];
-    header[8*(agg_at+3)+:8] = tag[7:0];
-    header[8*(agg_at+4)+:8] = epoch[15:8];
-    header[8*(agg_at+5)+:8] = epoch[7:0];
-    header[8*(agg_at+6)+:8] = rank;
-    header[8*(agg_at+7)+:8] = type_op;
-    for (seq_byte = 0; seq_byte < 4; seq_byte = seq_byte + 1) begin
-      header[8*(agg_at+8+seq_byte)+:8] = seq[8*(3-seq_byte)+:8];
-    end
-    header[8*(agg_at+12)+:8] = {6'd0, count[9:8]};
-    header[8*(agg_at+13)+:8] = count[7:0];
-    header[8*(agg_at+14)+:8] = reason;
   end
 
 endmodule
