@@ -202,7 +202,9 @@ compares the frame with that decision's input state, with its accumulating
 round taken as a held round, and with its frame. The decision stage picks among
 these by what the decision ahead wrote (a new round, a completed round, or
 neither), so its loop holds only a few multiplexers and the decision table.
-Aging is tested the same way.
+Aging is tested the same way. ``bbk_slot_store`` holds the slot state RAM with
+the write and forward registers and the compare stage's pick of the newest
+state.
 
 The cycle after a check takes no descriptor or close marker, which keeps the
 two-cycle spacing below now that the output queue adds no cycle.
@@ -951,7 +953,9 @@ Signal                    Dir   Width                        Meaning
 ``job_busy`` of the tracker and the accumulator and ``now_unit``. Teardown runs:
 state to tearing down, wait until neither the tracker nor the accumulator is
 busy with the job, purge its egress descriptors, clear its slots (and any
-pending ones), state to free.
+pending ones), state to free. The teardowns and the releases of departing slots
+run in ``bbk_reconfig_release``, one job at a time, and the ownership tables
+and the command sequence stay in ``bbk_reconfig``.
 
 ``bbk_csr`` takes ``drop_*`` and ``pay_level`` from ingress, ``m_stat_*`` and
 ``m_timeout_*`` from the tracker, ``ecc_*`` from the accumulator,

@@ -88,6 +88,7 @@ module bbk_csr_regs #(
   localparam INT_CMD_DONE = 4;
   localparam INT_REPLY_DROP = 5;
   localparam LEVEL_W = 7;
+  localparam PORT_INDEX_W = (PORTS > 1) ? $clog2(PORTS) : 1;
   localparam QUEUE_DEPTH = 16;
   localparam QUEUE_COUNT_W = 5;
   localparam EVENT_W = JOB_W + SLOT_W;
@@ -494,12 +495,14 @@ module bbk_csr_regs #(
   // Counters are read through the counter unit, so only flops are muxed here.
   wire [63:0] live_wide = {{(64 - JOBS) {1'b0}}, job_live};
   wire [63:0] down_wide = {{(64 - JOBS) {1'b0}}, job_down};
-  wire [ 1:0] rd_port = rd_word[7:6];
+  wire [1:0] rd_port = rd_word[7:6];
+  wire rd_port_ok = ({30'd0, rd_port} < PORTS);
+  wire [PORT_INDEX_W-1:0] rd_peak = rd_port[PORT_INDEX_W-1:0];
 
   always @(*) begin
     rd_value = 32'd0;
     if (rd_word >= A_PORT_BASE) begin
-      rd_value = {{(32 - LEVEL_W) {1'b0}}, peak_reg[rd_port]};
+      rd_value = rd_port_ok ? {{(32 - LEVEL_W) {1'b0}}, peak_reg[rd_peak]} : 32'd0;
     end else if (rd_word >= A_SHADOW) begin
       rd_value = shadow_reg[rd_word[6:2]];
     end else begin

@@ -50,8 +50,7 @@ module bbk_reconfig #(
   localparam QUOT_STEPS = RECIP_SHIFT + 1;
   localparam STEP_W = 6;
   localparam WAIT_W = 3;
-  localparam SETTLE_CYCLES = JT_RD_LATENCY + 2;
-  localparam QUIET_CYCLES = 2;
+  localparam [PORT_W:0] PORT_LIMIT = PORTS;
 
   // COMMAND STATES
   localparam [2:0] C_IDLE = 3'd0;
@@ -61,15 +60,6 @@ module bbk_reconfig #(
   localparam [2:0] C_COMMIT = 3'd4;
   localparam [2:0] C_DOWN = 3'd5;
   localparam [2:0] C_DONE = 3'd6;
-
-  // BACKGROUND STATES
-  localparam [2:0] B_IDLE = 3'd0;
-  localparam [2:0] B_SETTLE = 3'd1;
-  localparam [2:0] B_DRAIN = 3'd2;
-  localparam [2:0] B_PURGE = 3'd3;
-  localparam [2:0] B_CLEAR = 3'd4;
-  localparam [2:0] B_CLEAR_WAIT = 3'd5;
-  localparam [2:0] B_FINISH = 3'd6;
 
   input wire clk;
   input wire rst;
@@ -174,7 +164,7 @@ module bbk_reconfig #(
     config_bad_reg <= (new_range == {RANGE_W{1'b0}}) || (new_end > SLOTS)
         || (new_members == {MEMBERS_W{1'b0}}) || (new_count == {COUNT_W{1'b0}})
         || (new_count > MAX_ELEMENTS) || !type_known || !out_known || !op_known
-        || exact_bad || out_bad || ({1'b0, new_out_port} >= PORTS);
+        || exact_bad || out_bad || ({1'b0, new_out_port} >= PORT_LIMIT);
   end
 
   wire [EPOCH_W-1:0] epoch_step = new_epoch - old_epoch;
@@ -390,160 +380,39 @@ module bbk_reconfig #(
   // Teardowns go first and then releases of departing slots, one job at a
   // time. Commands keep running meanwhile, so a draining teardown holds up
   // only the state port, and only for the one cycle it writes free.
-  reg [2:0] bstate_reg;
-  reg [JOB_W-1:0] bjob_reg;
-  reg bteardown_reg;
-  reg [WAIT_W-1:0] bwait_reg;
-  reg [1:0] span_valid_reg;
-  reg [SLOT_W-1:0] span_base_reg[0:1];
-  reg [RANGE_W-1:0] span_range_reg[0:1];
-  reg [1:0] span_reg;
-  reg clr_reg;
-  reg purge_reg;
-  reg teardown_done_reg;
+  wire [JOB_W-1:0] bjob;
+  wire bteardown;
+  wire bg_finish_write;
+  wire bg_free_now;
 
-  reg [JOB_W-1:0] down_pick;
-  reg down_any;
-  reg [JOB_W-1:0] expired_pick;
-  reg expired_any;
-
-  integer p;
-
-  always @(*) begin
-    down_pick = {JOB_W{1'b0}};
-    down_any = 1'b0;
-    expired_pick = {JOB_W{1'b0}};
-    expired_any = 1'b0;
-    for (p = JOBS - 1; p >= 0; p = p - 1) begin
-      if (down_reg[p]) begin
-        down_pick = p[JOB_W-1:0];
-        down_any  = 1'b1;
-      end
-      if (pend_expired_reg[p]) begin
-        expired_pick = p[JOB_W-1:0];
-        expired_any  = 1'b1;
-      end
-    end
-  end
-
-  // Departing slots of a quota change are the old range less the new one.
-  wire [SLOT_W-1:0] cur_base = base_reg[bjob_reg];
-  wire [END_W-1:0] cur_end = end_reg[bjob_reg];
-  wire [SLOT_W-1:0] dep_base = pend_base_reg[bjob_reg];
-  wire [END_W-1:0] dep_end = pend_end_reg[bjob_reg];
-  wire [END_W-1:0] cur_base_wide = {{(END_W - SLOT_W) {1'b0}}, cur_base};
-  wire [END_W-1:0] dep_base_wide = {{(END_W - SLOT_W) {1'b0}}, dep_base};
-  wire [RANGE_W-1:0] low_end = (dep_end < cur_base_wide) ? dep_end[RANGE_W-1:0] : cur_base_wide[RANGE_W-1:0];
-  wire [RANGE_W-1:0] high_base = (dep_base_wide > cur_end) ? dep_base_wide[RANGE_W-1:0] : cur_end[RANGE_W-1:0];
-  wire [RANGE_W-1:0] low_size = low_end - dep_base_wide[RANGE_W-1:0];
-  wire [RANGE_W-1:0] high_size = dep_end[RANGE_W-1:0] - high_base;
-  wire [RANGE_W-1:0] own_size = cur_end[RANGE_W-1:0] - cur_base_wide[RANGE_W-1:0];
-  wire [RANGE_W-1:0] dep_size = dep_end[RANGE_W-1:0] - dep_base_wide[RANGE_W-1:0];
-
-  // The command path owns the state port in the cycle it writes.
-  wire bg_free_now = (bstate_reg == B_FINISH) && bteardown_reg && !cmd_state_reg;
-  wire bg_finish_write = (bstate_reg == B_FINISH) && (!bteardown_reg || !cmd_state_reg);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      bstate_reg <= B_IDLE;
-      bjob_reg <= {JOB_W{1'b0}};
-      bteardown_reg <= 1'b0;
-      bwait_reg <= {WAIT_W{1'b0}};
-      span_valid_reg <= 2'd0;
-      span_reg <= 2'd0;
-      clr_reg <= 1'b0;
-      purge_reg <= 1'b0;
-      teardown_done_reg <= 1'b0;
-      span_base_reg[0] <= {SLOT_W{1'b0}};
-      span_range_reg[0] <= {RANGE_W{1'b0}};
-      span_base_reg[1] <= {SLOT_W{1'b0}};
-      span_range_reg[1] <= {RANGE_W{1'b0}};
-    end else begin
-      clr_reg <= 1'b0;
-      purge_reg <= 1'b0;
-      teardown_done_reg <= 1'b0;
-      case (bstate_reg)
-        B_IDLE: begin
-          bwait_reg <= {WAIT_W{1'b0}};
-          if (down_any) begin
-            bjob_reg <= down_pick;
-            bteardown_reg <= 1'b1;
-            bstate_reg <= B_SETTLE;
-          end else if (expired_any) begin
-            bjob_reg <= expired_pick;
-            bteardown_reg <= 1'b0;
-            bstate_reg <= B_CLEAR;
-            span_reg <= 2'd3;
-          end
-        end
-        B_SETTLE: begin
-          bwait_reg <= bwait_reg + 1'b1;
-          if (bwait_reg == SETTLE_CYCLES) begin
-            bwait_reg  <= {WAIT_W{1'b0}};
-            bstate_reg <= B_DRAIN;
-          end
-        end
-        B_DRAIN: begin
-          if (trk_job_busy[bjob_reg] || acc_job_busy[bjob_reg]) begin
-            bwait_reg <= {WAIT_W{1'b0}};
-          end else if (bwait_reg == QUIET_CYCLES - 1) begin
-            purge_reg  <= 1'b1;
-            bstate_reg <= B_PURGE;
-          end else begin
-            bwait_reg <= bwait_reg + 1'b1;
-          end
-        end
-        B_PURGE: begin
-          if (purge_done) begin
-            span_reg   <= 2'd3;
-            bstate_reg <= B_CLEAR;
-          end
-        end
-        B_CLEAR: begin
-          // Build the span list on entry, then issue one clear at a time.
-          if (span_reg == 2'd3) begin
-            if (bteardown_reg) begin
-              span_valid_reg <= {pend_valid_reg[bjob_reg], 1'b1};
-              span_base_reg[0] <= cur_base;
-              span_range_reg[0] <= own_size;
-              span_base_reg[1] <= dep_base;
-              span_range_reg[1] <= dep_size;
-            end else begin
-              span_valid_reg <= {dep_end > cur_end, dep_base_wide < cur_base_wide};
-              span_base_reg[0] <= dep_base;
-              span_range_reg[0] <= low_size;
-              span_base_reg[1] <= high_base[SLOT_W-1:0];
-              span_range_reg[1] <= high_size;
-            end
-            span_reg <= 2'd0;
-          end else if (span_reg == 2'd2) begin
-            bstate_reg <= B_FINISH;
-          end else if (span_valid_reg[span_reg[0]]) begin
-            clr_reg <= 1'b1;
-            bstate_reg <= B_CLEAR_WAIT;
-          end else begin
-            span_reg <= span_reg + 1'b1;
-          end
-        end
-        B_CLEAR_WAIT: begin
-          if (clr_done) begin
-            span_reg   <= span_reg + 1'b1;
-            bstate_reg <= B_CLEAR;
-          end
-        end
-        B_FINISH: begin
-          if (bg_finish_write) begin
-            teardown_done_reg <= bteardown_reg;
-            bstate_reg <= B_IDLE;
-          end
-        end
-        default: begin
-          bstate_reg <= B_IDLE;
-        end
-      endcase
-    end
-  end
+  bbk_reconfig_release #(
+      .JOBS(JOBS)
+  ) u_release (
+      .clk          (clk),
+      .rst          (rst),
+      .down_jobs    (down_reg),
+      .expired_jobs (pend_expired_reg),
+      .cur_base     (base_reg[bjob]),
+      .cur_end      (end_reg[bjob]),
+      .dep_valid    (pend_valid_reg[bjob]),
+      .dep_base     (pend_base_reg[bjob]),
+      .dep_end      (pend_end_reg[bjob]),
+      .cmd_state    (cmd_state_reg),
+      .trk_job_busy (trk_job_busy),
+      .acc_job_busy (acc_job_busy),
+      .job          (bjob),
+      .teardown     (bteardown),
+      .finish_write (bg_finish_write),
+      .free_now     (bg_free_now),
+      .clr_valid    (clr_valid),
+      .clr_base     (clr_base),
+      .clr_range    (clr_range),
+      .clr_done     (clr_done),
+      .purge_valid  (purge_valid),
+      .purge_job    (purge_job),
+      .purge_done   (purge_done),
+      .teardown_done(teardown_done)
+  );
 
   // TABLE UPDATES
   // The release scanner visits one job a cycle, so it sees every time unit of
@@ -602,12 +471,12 @@ module bbk_reconfig #(
       end
 
       if (bg_finish_write) begin
-        pend_valid_reg[bjob_reg]   <= 1'b0;
-        pend_armed_reg[bjob_reg]   <= 1'b0;
-        pend_expired_reg[bjob_reg] <= 1'b0;
-        if (bteardown_reg) begin
-          state_reg[bjob_reg] <= JOB_FREE;
-          down_reg[bjob_reg]  <= 1'b0;
+        pend_valid_reg[bjob]   <= 1'b0;
+        pend_armed_reg[bjob]   <= 1'b0;
+        pend_expired_reg[bjob] <= 1'b0;
+        if (bteardown) begin
+          state_reg[bjob] <= JOB_FREE;
+          down_reg[bjob]  <= 1'b0;
         end
       end
     end
@@ -622,20 +491,14 @@ module bbk_reconfig #(
   assign load_tpl = cfg_rd_tpl;
   assign stat_clear_valid = clear_stat_reg;
   assign stat_clear_job = job_reg;
-  assign teardown_done = teardown_done_reg;
   assign commit_valid = commit_reg;
   assign commit_job = job_reg;
   assign commit_entry = commit_entry_reg;
   assign commit_tpl = tpl_reg;
   assign state_valid = cmd_state_reg || bg_free_now;
-  assign state_job = cmd_state_reg ? job_reg : bjob_reg;
+  assign state_job = cmd_state_reg ? job_reg : bjob;
   assign state_value = cmd_state_reg ? JOB_DOWN : JOB_FREE;
   assign cfg_rd_en = (cstate_reg == C_START) && !op_bad && job_ok;
   assign cfg_rd_job = job_reg;
-  assign clr_valid = clr_reg;
-  assign clr_base = span_base_reg[span_reg[0]];
-  assign clr_range = span_range_reg[span_reg[0]];
-  assign purge_valid = purge_reg;
-  assign purge_job = bjob_reg;
 
 endmodule

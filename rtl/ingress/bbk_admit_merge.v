@@ -33,6 +33,7 @@ module bbk_admit_merge #(
   localparam [2:0] CLOSE_PHASE = CLOSE_SPAN % WINDOW_CYCLES;
   localparam ORDER_DEPTH = PORTS * DESC_DEPTH;  // one entry holds at least one queued descriptor
   localparam ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
+  localparam PICK_W = (PORTS > 1) ? $clog2(PORTS) : 1;
 
   input wire clk;
   input wire rst;
@@ -115,7 +116,7 @@ module bbk_admit_merge #(
 
   always @(*) begin
     s_head_pop = {PORTS{1'b0}};
-    s_head_pop[pick] = desc_taken;
+    s_head_pop[pick[PICK_W-1:0]] = desc_taken;
   end
 
   always @(posedge clk) begin

@@ -228,7 +228,9 @@ module bbk_slot_tracker #(
     for (pipe_stage = 2; pipe_stage <= READ_STAGE; pipe_stage = pipe_stage + 1) begin
       check_slot_reg[pipe_stage] <= check_slot_reg[pipe_stage-1];
     end
-    for (pipe_stage = ENTRY_STAGE + 2; pipe_stage <= DECIDE_STAGE; pipe_stage = pipe_stage + 1) begin
+    for (
+        pipe_stage = ENTRY_STAGE + 2; pipe_stage <= DECIDE_STAGE; pipe_stage = pipe_stage + 1
+    ) begin
       info_reg[pipe_stage] <= info_reg[pipe_stage-1];
     end
   end
@@ -303,51 +305,19 @@ module bbk_slot_tracker #(
     end
   end
 
-  wire [SLOT_STATE_W-1:0] ram_state;
-  reg wr_valid_reg;
-  reg [SLOT_W-1:0] wr_slot_reg;
-  reg [SLOT_STATE_W-1:0] wr_state_reg;
-  reg wr_started_reg;
-  reg wr_from_acc_reg;
-  reg wr_from_frame_reg;
-  reg fwd_valid_reg;
-  reg [SLOT_W-1:0] fwd_slot_reg;
-  reg [SLOT_STATE_W-1:0] fwd_state_reg;
-
-  bbk_ram_1r1w #(
-      .WIDTH (SLOT_STATE_W),
-      .DEPTH (SLOTS),
-      .ADDR_W(SLOT_IDX_W)
-  ) u_state_ram (
-      .clk    (clk),
-      .wr_en  (wr_valid_reg),
-      .wr_addr(wr_slot_reg[SLOT_IDX_W-1:0]),
-      .wr_data(wr_state_reg),
-      .rd_en  (1'b1),
-      .rd_addr(read_slot[SLOT_IDX_W-1:0]),
-      .rd_data(ram_state)
-  );
+  wire [SLOT_STATE_W-1:0] base_state;
+  wire [SLOT_STATE_W-1:0] slot_state;
+  wire prev_hit;
+  wire prev_started;
+  wire prev_from_acc;
+  wire prev_from_frame;
 
   // COMPARE STAGE
-  // The write register holds the decision two ahead of this one and the
-  // forward register the one three ahead, whose RAM write coincided with this
-  // slot's read. The decision one ahead is still being made, so its effect is
-  // picked at the decision stage from compares against what it can write.
-  wire [SLOT_STATE_W-1:0] base_state = (wr_valid_reg && wr_slot_reg == compare_slot_reg) ? wr_state_reg :
-                                       (fwd_valid_reg && fwd_slot_reg == compare_slot_reg) ? fwd_state_reg :
-                                       ram_state;
-  wire prev_hit = wr_valid_reg & (wr_slot_reg == slot_reg);
-  reg [SLOT_STATE_W-1:0] base_state_reg;
-  wire [SLOT_STATE_W-1:0] slot_state = prev_hit ? wr_state_reg : base_state_reg;
   wire [JOB_W-1:0] compare_job = desc_reg[COMPARE_STAGE][D_TAG+:JOB_W];
   wire [EPOCH_W-1:0] compare_epoch = desc_reg[COMPARE_STAGE][D_EPOCH+:EPOCH_W];
   wire [SEQ_W-1:0] compare_seq = desc_reg[COMPARE_STAGE][D_SEQ+:SEQ_W];
   wire [DESC_W-1:0] desc = desc_reg[DECIDE_STAGE];
   wire [MATCH_W-1:0] slot_match;
-
-  always @(posedge clk) begin
-    base_state_reg <= base_state;
-  end
 
   bbk_slot_compare u_compare (
       .clk            (clk),
@@ -360,9 +330,9 @@ module bbk_slot_tracker #(
       .prev_epoch     (desc[D_EPOCH+:EPOCH_W]),
       .prev_seq       (desc[D_SEQ+:SEQ_W]),
       .prev_hit       (prev_hit),
-      .prev_started   (wr_started_reg),
-      .prev_from_acc  (wr_from_acc_reg),
-      .prev_from_frame(wr_from_frame_reg),
+      .prev_started   (prev_started),
+      .prev_from_acc  (prev_from_acc),
+      .prev_from_frame(prev_from_frame),
       .match          (slot_match)
   );
 
@@ -469,7 +439,7 @@ module bbk_slot_tracker #(
   );
 
   // A round that the previous decision started is new, so it has not aged.
-  wire aged = prev_hit ? (prev_aged & ~wr_started_reg) : base_aged;
+  wire aged = prev_hit ? (prev_aged & ~prev_started) : base_aged;
   wire timeout_hit = scan_reg & slot_valid & slot_state[S_A_OPEN] & ~slot_state[S_A_REPORTED] & aged;
 
   // BUILD-START CHECK
@@ -488,22 +458,26 @@ module bbk_slot_tracker #(
     end
   end
 
-  always @(posedge clk) begin
-    if (rst) begin
-      wr_valid_reg  <= 1'b0;
-      fwd_valid_reg <= 1'b0;
-    end else begin
-      wr_valid_reg  <= state_write;
-      fwd_valid_reg <= wr_valid_reg;
-    end
-    wr_slot_reg <= slot_reg;
-    wr_state_reg <= next_state;
-    wr_started_reg <= desc_write & decide_set_valid;
-    wr_from_acc_reg <= desc_write & work_complete & (work_kind == WORK_ADD);
-    wr_from_frame_reg <= desc_write & work_complete & decide_set_valid;
-    fwd_slot_reg <= wr_slot_reg;
-    fwd_state_reg <= wr_state_reg;
-  end
+  bbk_slot_store #(
+      .SLOTS(SLOTS)
+  ) u_store (
+      .clk             (clk),
+      .rst             (rst),
+      .read_address    (read_slot[SLOT_IDX_W-1:0]),
+      .compare_slot    (compare_slot_reg),
+      .slot            (slot_reg),
+      .state_write     (state_write),
+      .next_state      (next_state),
+      .write_started   (desc_write & decide_set_valid),
+      .write_from_acc  (desc_write & work_complete & (work_kind == WORK_ADD)),
+      .write_from_frame(desc_write & work_complete & decide_set_valid),
+      .base_state      (base_state),
+      .slot_state      (slot_state),
+      .prev_hit        (prev_hit),
+      .prev_started    (prev_started),
+      .prev_from_acc   (prev_from_acc),
+      .prev_from_frame (prev_from_frame)
+  );
 
   // SLOT FLAGS
   wire [SLOTS-1:0] clr_mask;

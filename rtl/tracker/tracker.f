@@ -8,4 +8,5 @@ rtl/tracker/bbk_slot_clear.v
 rtl/tracker/bbk_slot_flags.v
 rtl/tracker/bbk_slot_out.v
 rtl/tracker/bbk_slot_issue.v
+rtl/tracker/bbk_slot_store.v
 rtl/tracker/bbk_slot_tracker.v
