@@ -1,16 +1,19 @@
 # Both designs start from the state that one reset cycle leaves (sim -w), so
-# the reset value of end_reg is their only difference. A job's end_reg is read
-# only while the job is live, in teardown or holding departing slots, and each
-# of these follows a commit of the job, which writes end_reg. The registers
-# without a reset and the registered outputs are matched, no other net is, and
-# the PDR engine has to find the invariant. The wrapper's register hides the
-# outputs only in reset cycles.
+# the reset value of end_reg is their only difference. Registers without a
+# reset start at zero in both, standing for any value that they share, because
+# eqy would otherwise give them separate values in the two designs. A job's
+# end_reg is read only while the job is live, in teardown or holding departing
+# slots, and each of these follows a commit of the job, which writes end_reg.
+# The registers without a reset and the registered outputs are matched, no
+# other net is, and the PDR engine has to find the invariant. The wrapper's
+# register hides the outputs only in reset cycles.
 [gold]
 read_slang -D SYNTHESIS +incdir+gold/rtl gold/rtl/control/bbk_reconfig_release.v gold/rtl/control/bbk_reconfig.v gold/dv/mutants/eqy/reconfig_observed.v --top reconfig_observed
 prep -flatten -top reconfig_observed
 memory_map
 opt_clean
 sim -clock clk -reset rst -rstlen 1 -n 1 -w
+setundef -zero -init
 
 [gate]
 read_slang -D SYNTHESIS +incdir+rtl rtl/control/bbk_reconfig_release.v rtl/control/bbk_reconfig.v gold/dv/mutants/eqy/reconfig_observed.v --top reconfig_observed
@@ -18,6 +21,7 @@ prep -flatten -top reconfig_observed
 memory_map
 opt_clean
 sim -clock clk -reset rst -rstlen 1 -n 1 -w
+setundef -zero -init
 
 [match *]
 gold-match u_reconfig.entry_reg
