@@ -95,24 +95,28 @@ when a report is missing or cannot be parsed, or when a path misses 575 MHz.
   keep their hierarchical names. The modules listed for a path are those of its
   ends and of the named nets along it.
 
-The units below were run with `make synth-unit` one or two at a time on an
-8-core machine that was also running two full-size syntheses, so the run times
-are only a guide. The runs came before the last changes to `bbk_fifo`, the
-admission merge and the egress scheduler in this release, and before ABC was
-given the clock period as its delay target. Cells and area include the RAM macros.
-The job table and the reconfiguration controller sit beside `bbk_csr` in
-`bbk_top` and were run on their own. The egress was also run by its parts, each
+The tracker, ingress, CSR, job table, reconfiguration and time base rows were
+measured on this release, one run at a time on an 8-core machine busy with
+other builds, so their run times are only a guide. The tracker was run before
+its slot state store moved into a module of its own, which changes no logic.
+The other rows were run one or two at a time beside two full-size syntheses,
+before the last changes to `bbk_fifo`, the admission merge and the egress
+scheduler in this release, and before ABC was given the clock period as its
+delay target. Cells and area include the RAM macros. The job table, the
+reconfiguration controller and the time base sit beside `bbk_csr` in `bbk_top`
+and were run on their own. The egress was also run by its parts, each
 of which `bbk_egress` instantiates with the sizes that `make synth-unit` gives
 it (port 0 for the per-port parts).
 Slack is taken before placement, with ideal clocks and no wire load.
 
 | Unit | Cells | Area (um2) | Run time | Peak memory | Worst setup slack | Total negative slack |
 |---|---|---|---|---|---|---|
-| `bbk_slot_tracker` | 77,118 | 19,480 | 19 min | 0.46 GB | +175.6 ps | 0 |
-| `bbk_ingress` | 391,942 | 67,967 | 25 min | 1.28 GB | +317.7 ps | 0 |
-| `bbk_csr` | 142,261 | 20,727 | 12 min | 0.61 GB | +545.2 ps | 0 |
-| `bbk_job_table` | 32,537 | 20,214 | 1.5 min | 0.36 GB | +949.6 ps | 0 |
-| `bbk_reconfig` | 40,495 | 5,390 | 3.6 min | 0.37 GB | +487.3 ps | 0 |
+| `bbk_slot_tracker` | 72,909 | 19,144 | 25 min | 0.45 GB | +146.6 ps | 0 |
+| `bbk_ingress` | 327,209 | 63,664 | 38 min | 1.15 GB | +353.3 ps | 0 |
+| `bbk_csr` | 141,957 | 21,124 | 19 min | 0.62 GB | +564.4 ps | 0 |
+| `bbk_job_table` | 32,537 | 20,214 | 2.4 min | 0.36 GB | +949.6 ps | 0 |
+| `bbk_reconfig` | 41,893 | 5,551 | 4.0 min | 0.37 GB | +637.1 ps | 0 |
+| `bbk_timebase` | 270 | 41 | 0.7 min | 0.28 GB | +1,283.7 ps | 0 |
 | `bbk_egress_sched`, one egress port | 37,830 | 9,972 | 15 min | 0.37 GB | -381.2 ps | -70,946.7 ps (1,402 endpoints) |
 | `bbk_egress_buffer`, one egress port | 43,853 | 14,130 | 2 min | 0.38 GB | -138.4 ps | -1,475.4 ps (14 endpoints) |
 | `bbk_reply_pool` | 1,087 | 205 | 0.3 min | 0.28 GB | +595.3 ps | 0 |
@@ -155,7 +159,7 @@ Each figure names the make target that measured it. Figures were taken on an
 | Admission, two-beat frames from four ports to one line | 1.00 frame a cycle decided (target 1); result latency 84 cycles worst from the admission cycle of the last contribution (target 64) | `make top-frames_admission_rate` |
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, no ingress stall cycle with or without the commits, teardowns finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
 | Mutants | 29 deliberate one-line bugs: 23 killed, 2 proved equivalent with eqy (M006, M034), 2 waived with reasons (M017, M025), 2 open (M012, M038) | `make mutants` |
-| Units alone at full size, ASAP7 slow corner, 575 MHz, before placement | tracker +176 ps, ingress +318 ps, CSR +545 ps, job table +950 ps, reconfiguration +487 ps, reply pool +595 ps; egress scheduler -381 ps and egress buffer -138 ps (see Synthesis) | `make synth-unit` |
+| Units alone at full size, ASAP7 slow corner, 575 MHz, before placement | tracker +147 ps, ingress +353 ps, CSR +564 ps, job table +950 ps, reconfiguration +637 ps, time base +1,284 ps, reply pool +595 ps; egress scheduler -381 ps and egress buffer -138 ps (see Synthesis) | `make synth-unit` |
 | One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis (measured on an earlier release) | the flow on `syn/lane_alu/config.mk`, which `make synth-lane-alu` runs |
 | Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error (measured on an earlier release) | `make model` |
 | Proofs, each run on its own from its `.sby` file | bank forwarding equals sequential read-modify-write (bounded, depth 20, passes), tracker proofs (bounded, depth 16, pass, also after the tracker split); job table commit atomicity and bank drain (unbounded, passed on an earlier release); `make formal` as a whole has not been run | `make formal` runs the same files |
