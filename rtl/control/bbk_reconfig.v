@@ -50,7 +50,7 @@ module bbk_reconfig #(
   localparam QUOT_STEPS = RECIP_SHIFT + 1;
   localparam STEP_W = 6;
   localparam WAIT_W = 3;
-  localparam [PORT_W:0] PORT_LIMIT = PORTS;
+  localparam [PORT_W:0] PORT_LIMIT = PORTS[PORT_W:0];
 
   // COMMAND STATES
   localparam [2:0] C_IDLE = 3'd0;
