@@ -225,7 +225,7 @@ module bbk_acc_groups #(
     for (g = GROUPS - 1; g >= 0; g = g - 1) begin
       sc_match[g] = valid_reg[g] & (sc_reg[g] == w_sc);
       join_match[g] = sc_match[g] & open_reg[g] & newest_reg[g] & ~item_later &
-          ~ports_reg[g][w_port] & (kind_reg[g] != WORK_OVERWRITE);
+          ~(|(ports_reg[g] & form_port)) & (kind_reg[g] != WORK_OVERWRITE);
       if (join_match[g]) begin
         join_index = g[ENTRY_W-1:0];
       end
@@ -328,7 +328,7 @@ module bbk_acc_groups #(
       end
     end
     if (join_group) begin
-      ports_reg[join_index][w_port]   <= 1'b1;
+      ports_reg[join_index]           <= ports_reg[join_index] | form_port;
       addr_reg[{join_index, w_port}]  <= w_addr;
       token_reg[{join_index, w_port}] <= token_tail[TOKEN_W*w_port+:TOKEN_W];
       if (w_complete) begin

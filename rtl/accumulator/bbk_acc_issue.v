@@ -157,7 +157,14 @@ module bbk_acc_issue #(
   assign active = (valid & started) | (start_sel & ~discard);
 
   // Context 0 is taken first when both are free.
-  wire [1:0] start_free = rsv_ready[{cand_out, 1'b0}+:2] & ~direct_busy_reg[{cand_out, 1'b0}+:2];
+  reg [1:0] start_free;
+  always @(*) begin : start_contexts
+    integer p;
+    start_free = 2'b00;
+    for (p = 0; p < PORTS; p = p + 1) begin
+      start_free = start_free | ({2{cand_out == p[PORT_W-1:0]}} & rsv_ready[2*p+:2] & ~direct_busy_reg[2*p+:2]);
+    end
+  end
   assign start_ctx = ~start_free[0];
   assign context_busy = direct_busy_reg;
   assign start_group = cand;
@@ -175,6 +182,7 @@ module bbk_acc_issue #(
 
   always @(*) begin : bank_choice
     integer g;
+    integer p;
     for (g = 0; g < GROUPS; g = g + 1) begin
       usable = ~last_bank_reg[BANKS*g+:BANKS] & ~rr_take;
       first_bank = plan_first[BANKS*g+:BANKS];
@@ -191,12 +199,9 @@ module bbk_acc_issue #(
       // A result port takes one direct line a cycle, because the lines of its
       // two reserved rounds share one channel.
       out_port = record[DONE_W*g+R_OUT_PORT+:PORT_W];
-      result_port[g] = {PORTS{1'b0}};
-      if (started[g] && complete[g] && direct[g]) begin
-        result_port[g][out_port] = 1'b1;
-      end
-      if (start_sel[g] && cand_complete && (|start_free)) begin
-        result_port[g][cand_out] = 1'b1;
+      for (p = 0; p < PORTS; p = p + 1) begin
+        result_port[g][p] = (started[g] & complete[g] & direct[g] & (out_port == p[PORT_W-1:0])) |
+            (start_sel[g] & cand_complete & (|start_free) & (cand_out == p[PORT_W-1:0]));
       end
     end
   end

@@ -350,7 +350,11 @@ module bbk_acc_plan #(
       end
     end
     for (g = 0; g < GROUPS; g = g + 1) begin
-      channel_wait[g] = complete_next[g] & channel_busy[out_next[g]] & context_free[out_next[g]];
+      channel_wait[g] = 1'b0;
+      for (p = 0; p < PORTS; p = p + 1) begin
+        channel_wait[g] = channel_wait[g] |
+            (complete_next[g] & channel_busy[p] & context_free[p] & (out_next[g] == p[PORT_W-1:0]));
+      end
     end
   end
 
@@ -382,7 +386,14 @@ module bbk_acc_plan #(
   end
 
   wire down_new = job_down[form_job];
-  wire channel_wait_new = channel_busy[form_out_port] & context_free[form_out_port];
+  reg channel_wait_new;
+  always @(*) begin : new_channel_wait
+    integer p;
+    channel_wait_new = 1'b0;
+    for (p = 0; p < PORTS; p = p + 1) begin
+      channel_wait_new = channel_wait_new | (channel_busy[p] & context_free[p] & (form_out_port == p[PORT_W-1:0]));
+    end
+  end
   wire startable_new = (|form_new) & form_complete & ~(|(form_port & (port_unstarted | port_busy))) &
       (down_new | (~hold_new & rec_available & (|pick_new) & ~channel_wait_new));
   wire any_row = |startable;

@@ -105,9 +105,12 @@ module bbk_acc_route #(
   localparam CNT_FULL_W = CNT_W + 1;
   localparam LANE_COUNT_W = $clog2(LANES + 1);
   localparam [LANE_COUNT_W-1:0] FULL_LINE = LANES;
-  localparam [SRC_W-1:0] SRC_A = PORTS;
-  localparam [SRC_W-1:0] SRC_B = PORTS + 1;
-  localparam [SRC_W-1:0] SRC_C = PORTS + 2;
+  localparam SOURCE_A = PORTS;
+  localparam SOURCE_B = PORTS + 1;
+  localparam SOURCE_C = PORTS + 2;
+  localparam [SRC_W-1:0] SRC_A = SOURCE_A[SRC_W-1:0];
+  localparam [SRC_W-1:0] SRC_B = SOURCE_B[SRC_W-1:0];
+  localparam [SRC_W-1:0] SRC_C = SOURCE_C[SRC_W-1:0];
 
   input wire clk;
   input wire rst;

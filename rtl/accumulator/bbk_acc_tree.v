@@ -78,6 +78,10 @@ module bbk_acc_tree #(
   reg [LINE_W-1:0] a_op_b;
   reg [LINE_W-1:0] b_op_a;
   reg [LINE_W-1:0] b_op_b;
+  reg a_sat_a;
+  reg a_sat_b;
+  reg b_sat_a;
+  reg b_sat_b;
 
   always @(*) begin : operand_select
     integer line;
@@ -85,7 +89,15 @@ module bbk_acc_tree #(
     a_op_b = {LINE_W{1'b0}};
     b_op_a = {LINE_W{1'b0}};
     b_op_b = {LINE_W{1'b0}};
+    a_sat_a = 1'b0;
+    a_sat_b = 1'b0;
+    b_sat_a = 1'b0;
+    b_sat_b = 1'b0;
     for (line = 0; line < PORTS; line = line + 1) begin
+      a_sat_a = a_sat_a | ((a_sel_a == line[PORT_W-1:0]) & in_sat[line]);
+      a_sat_b = a_sat_b | ((a_sel_b == line[PORT_W-1:0]) & in_sat[line]);
+      b_sat_a = b_sat_a | ((b_sel_a == line[PORT_W-1:0]) & in_sat[line]);
+      b_sat_b = b_sat_b | ((b_sel_b == line[PORT_W-1:0]) & in_sat[line]);
       a_op_a = a_op_a | ({LINE_W{a_sel_a == line[PORT_W-1:0]}} & in_line[LINE_W*line+:LINE_W]);
       a_op_b = a_op_b | ({LINE_W{a_sel_b == line[PORT_W-1:0]}} & in_line[LINE_W*line+:LINE_W]);
       b_op_a = b_op_a | ({LINE_W{b_sel_a == line[PORT_W-1:0]}} & in_line[LINE_W*line+:LINE_W]);
@@ -98,8 +110,8 @@ module bbk_acc_tree #(
     a_op_b_reg <= a_op_b;
     b_op_a_reg <= b_op_a;
     b_op_b_reg <= b_op_b;
-    a_sat_reg  <= in_sat[a_sel_a] | (~a_pass & in_sat[a_sel_b]);
-    b_sat_reg  <= in_sat[b_sel_a] | (~b_pass & in_sat[b_sel_b]);
+    a_sat_reg  <= a_sat_a | (~a_pass & a_sat_b);
+    b_sat_reg  <= b_sat_a | (~b_pass & b_sat_b);
     a_mode_reg <= a_mode;
     b_mode_reg <= b_mode;
   end
