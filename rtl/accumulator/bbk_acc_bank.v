@@ -3,7 +3,7 @@ module bbk_acc_bank #(
     parameter LANES = 64,
     parameter DEPTH = 4096,
     parameter LINE_ADDR_W = 12,
-    parameter SIDE_W = 8
+    parameter SIDE_W = 22
 ) (
     clk,
     rst,

@@ -50,7 +50,6 @@ module bbk_accumulator #(
   `include "bbk_defs.vh"
 
   localparam LINE_W = LANES * 32;
-  localparam HALF_W = LANES * 16;
   localparam LINES = MAX_ELEMENTS / LANES;
   localparam LINE_IDX_W = $clog2(LINES);
   localparam LOG_LANES = $clog2(LANES);
@@ -62,7 +61,6 @@ module bbk_accumulator #(
   localparam BANK_DEPTH = 2 * SLOTS * LINES / BANKS;
   localparam NLINE_W = LINE_IDX_W + 1;
   localparam SLICE_W = (LOG_LANES < 6) ? 6 - LOG_LANES : 1;
-  localparam SLICES = (LOG_LANES < 6) ? 1 << (6 - LOG_LANES) : 1;
   localparam SOURCES = PORTS + 3;
   localparam SRC_W = $clog2(SOURCES);
   localparam REC_W = 3;
@@ -138,7 +136,6 @@ module bbk_accumulator #(
   // Windows are closed by the tracker's markers, so the time base is not used here.
   wire unused_time = ^{now_window, now_phase};
 
-  genvar port;
   genvar bank;
 
   // SCHEDULER
@@ -282,98 +279,22 @@ module bbk_accumulator #(
   wire [PORTS*LINE_W-1:0] cvt_line;
   wire [PORTS-1:0] cvt_sat;
 
-  generate
-    for (port = 0; port < PORTS; port = port + 1) begin : g_port
-      reg [PAY_RD_LATENCY-1:0] valid_reg;
-      reg [SLICE_W-1:0] slice_reg[0:PAY_RD_LATENCY-1];
-      reg [TYPE_W-1:0] type_reg[0:PAY_RD_LATENCY-1];
-      reg [PAY_RD_LATENCY-1:0] exact_reg;
-      reg [SCALE_W-1:0] scale_reg[0:PAY_RD_LATENCY-1];
-      reg [PAY_RD_LATENCY*LANE_COUNT_W-1:0] count_reg;
-      integer depth;
-
-      always @(posedge clk) begin
-        if (rst) begin
-          valid_reg <= {PAY_RD_LATENCY{1'b0}};
-        end else begin
-          valid_reg <= {valid_reg[PAY_RD_LATENCY-2:0], port_valid[port]};
-        end
-      end
-
-      always @(posedge clk) begin
-        slice_reg[0] <= port_slice[SLICE_W*port+:SLICE_W];
-        type_reg[0]  <= port_type[TYPE_W*port+:TYPE_W];
-        scale_reg[0] <= port_scale[SCALE_W*port+:SCALE_W];
-        exact_reg    <= {exact_reg[PAY_RD_LATENCY-2:0], port_exact[port]};
-        count_reg    <= {count_reg[(PAY_RD_LATENCY-1)*LANE_COUNT_W-1:0], port_count[LANE_COUNT_W*port+:LANE_COUNT_W]};
-        for (depth = 1; depth < PAY_RD_LATENCY; depth = depth + 1) begin
-          slice_reg[depth] <= slice_reg[depth-1];
-          type_reg[depth]  <= type_reg[depth-1];
-          scale_reg[depth] <= scale_reg[depth-1];
-        end
-      end
-
-      // Line slice of the two-beat read
-      wire [PAIR_W-1:0] pair = pay_rd_data[PAIR_W*port+:PAIR_W];
-      wire [SLICE_W-1:0] slice = slice_reg[PAY_RD_LATENCY-1];
-      wire [TYPE_W-1:0] elem_type = type_reg[PAY_RD_LATENCY-1];
-      wire half = (elem_type == BBK_TYPE_BF16) | (elem_type == BBK_TYPE_FP16);
-      reg [LINE_W-1:0] picked;
-      integer position;
-      always @(*) begin
-        picked = pair[LINE_W-1:0];
-        for (position = 1; position < SLICES; position = position + 1) begin
-          if (slice == position[SLICE_W-1:0]) begin
-            picked = pair[HALF_W*position+:LINE_W];
-          end
-        end
-        if (half) begin
-          picked[LINE_W-1:HALF_W] = {HALF_W{1'b0}};
-        end
-      end
-
-      reg line_valid_reg;
-      reg [LINE_W-1:0] line_reg;
-      reg [TYPE_W-1:0] line_type_reg;
-      reg line_exact_reg;
-      reg [SCALE_W-1:0] line_scale_reg;
-      reg [LANE_COUNT_W-1:0] line_count_reg;
-
-      always @(posedge clk) begin
-        if (rst) begin
-          line_valid_reg <= 1'b0;
-        end else begin
-          line_valid_reg <= valid_reg[PAY_RD_LATENCY-1];
-        end
-      end
-
-      always @(posedge clk) begin
-        line_reg       <= picked;
-        line_type_reg  <= elem_type;
-        line_exact_reg <= exact_reg[PAY_RD_LATENCY-1];
-        line_scale_reg <= scale_reg[PAY_RD_LATENCY-1];
-        line_count_reg <= count_reg[(PAY_RD_LATENCY-1)*LANE_COUNT_W+:LANE_COUNT_W];
-      end
-
-      wire unused_converted_valid;
-
-      bbk_cvt_in_line #(
-          .LANES(LANES)
-      ) u_cvt (
-          .clk      (clk),
-          .rst      (rst),
-          .in_valid (line_valid_reg),
-          .in_type  (line_type_reg),
-          .in_exact (line_exact_reg),
-          .in_scale (line_scale_reg),
-          .in_count (line_count_reg),
-          .in_line  (line_reg),
-          .out_valid(unused_converted_valid),
-          .out_line (cvt_line[LINE_W*port+:LINE_W]),
-          .out_sat  (cvt_sat[port])
-      );
-    end
-  endgenerate
+  bbk_acc_payload #(
+      .PORTS(PORTS),
+      .LANES(LANES)
+  ) u_payload (
+      .clk        (clk),
+      .rst        (rst),
+      .port_valid (port_valid),
+      .port_slice (port_slice),
+      .port_type  (port_type),
+      .port_exact (port_exact),
+      .port_scale (port_scale),
+      .port_count (port_count),
+      .pay_rd_data(pay_rd_data),
+      .cvt_line   (cvt_line),
+      .cvt_sat    (cvt_sat)
+  );
 
   // TREE CONTROL, DELAYED TO THE TREE INPUT
   localparam TREE_CTL_W = 3 + 4 * PORT_W + 3 * ALU_MODE_W;
