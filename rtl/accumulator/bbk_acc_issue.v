@@ -110,19 +110,28 @@ module bbk_acc_issue #(
   reg [2*PORTS-1:0] direct_busy_reg;
 
   // RE-READS
-  // A lower builder port wins a bank over a higher one.
+  // A lower builder port wins a bank over a higher one. A bank is taken when
+  // any port asks for it, so the priority stays off the bank choice path.
   reg [BANKS-1:0] rr_take;
   reg [PORTS-1:0] rr_accept;
-  reg [BANK_W-1:0] rr_bank;
+  reg [BANKS-1:0] rr_asked;
   always @(*) begin : reread_pick
     integer p;
+    integer b;
     rr_take   = {BANKS{1'b0}};
     rr_accept = {PORTS{1'b0}};
+    rr_asked  = {BANKS{1'b0}};
     for (p = 0; p < PORTS; p = p + 1) begin
-      rr_bank = rr_line[LINE_IDX_W*p+:BANK_W];
-      if (rr_valid[p] && !rr_take[rr_bank]) begin
-        rr_accept[p] = 1'b1;
-        rr_take[rr_bank] = 1'b1;
+      for (b = 0; b < BANKS; b = b + 1) begin
+        rr_take[b] = rr_take[b] | (rr_valid[p] & (rr_line[LINE_IDX_W*p+:BANK_W] == b[BANK_W-1:0]));
+      end
+    end
+    for (p = 0; p < PORTS; p = p + 1) begin
+      for (b = 0; b < BANKS; b = b + 1) begin
+        if (rr_valid[p] && (rr_line[LINE_IDX_W*p+:BANK_W] == b[BANK_W-1:0])) begin
+          rr_accept[p] = ~rr_asked[b];
+          rr_asked[b]  = 1'b1;
+        end
       end
     end
   end

@@ -397,46 +397,58 @@ module bbk_acc_plan #(
   wire startable_new = (|form_new) & form_complete & ~(|(form_port & (port_unstarted | port_busy))) &
       (down_new | (~hold_new & rec_available & (|pick_new) & ~channel_wait_new));
   wire any_row = |startable;
-  wire two_rows = |second_row;
+  // Two rows exist exactly when two groups are startable. Taking this from
+  // startable directly keeps the second-row search off the select path.
+  wire two_rows = several(startable);
 
   // The new group is the youngest.
   wire [GROUPS-1:0] first_next = any_row ? first_row : (startable_new ? form_new : {GROUPS{1'b0}});
   wire [GROUPS-1:0] second_next = two_rows ? second_row : ((any_row & startable_new) ? form_new : {GROUPS{1'b0}});
 
-  reg [PORTS-1:0] first_ports;
-  reg [PORTS-1:0] second_ports;
-  reg [PORT_W-1:0] first_out;
-  reg [PORT_W-1:0] second_out;
-  reg first_complete;
-  reg second_complete;
-  reg first_down;
-  reg second_down;
+  // The table rows and the new group are selected apart, because a new group
+  // is never a row, so the late new-group terms meet the rows only at the end.
+  reg [PORTS-1:0] first_row_ports;
+  reg [PORTS-1:0] second_row_ports;
+  reg [PORT_W-1:0] first_row_out;
+  reg [PORT_W-1:0] second_row_out;
+  reg first_row_complete;
+  reg second_row_complete;
+  reg first_row_down;
+  reg second_row_down;
 
   always @(*) begin : candidate_fields
     integer g;
-    first_ports = {PORTS{1'b0}};
-    second_ports = {PORTS{1'b0}};
-    first_out = {PORT_W{1'b0}};
-    second_out = {PORT_W{1'b0}};
-    first_complete = 1'b0;
-    second_complete = 1'b0;
-    first_down = 1'b0;
-    second_down = 1'b0;
+    first_row_ports = {PORTS{1'b0}};
+    second_row_ports = {PORTS{1'b0}};
+    first_row_out = {PORT_W{1'b0}};
+    second_row_out = {PORT_W{1'b0}};
+    first_row_complete = 1'b0;
+    second_row_complete = 1'b0;
+    first_row_down = 1'b0;
+    second_row_down = 1'b0;
     for (g = 0; g < GROUPS; g = g + 1) begin
-      if (first_next[g]) begin
-        first_ports = first_ports | (form_new[g] ? form_port : ports_next[g]);
-        first_out = first_out | out_next[g];
-        first_complete = first_complete | (form_new[g] ? form_complete : complete_next[g]);
-        first_down = first_down | (form_new[g] ? down_new : down[g]);
-      end
-      if (second_next[g]) begin
-        second_ports = second_ports | (form_new[g] ? form_port : ports_next[g]);
-        second_out = second_out | out_next[g];
-        second_complete = second_complete | (form_new[g] ? form_complete : complete_next[g]);
-        second_down = second_down | (form_new[g] ? down_new : down[g]);
-      end
+      first_row_ports = first_row_ports | ({PORTS{first_row[g]}} & ports_next[g]);
+      first_row_out = first_row_out | ({PORT_W{first_row[g]}} & out_next[g]);
+      first_row_complete = first_row_complete | (first_row[g] & complete_next[g]);
+      first_row_down = first_row_down | (first_row[g] & down[g]);
+      second_row_ports = second_row_ports | ({PORTS{second_row[g]}} & ports_next[g]);
+      second_row_out = second_row_out | ({PORT_W{second_row[g]}} & out_next[g]);
+      second_row_complete = second_row_complete | (second_row[g] & complete_next[g]);
+      second_row_down = second_row_down | (second_row[g] & down[g]);
     end
   end
+
+  wire first_new = ~any_row & startable_new;
+  wire second_new = ~two_rows & any_row & startable_new;
+
+  wire [PORTS-1:0] first_ports = any_row ? first_row_ports : ({PORTS{first_new}} & form_port);
+  wire [PORTS-1:0] second_ports = two_rows ? second_row_ports : ({PORTS{second_new}} & form_port);
+  wire [PORT_W-1:0] first_out = any_row ? first_row_out : ({PORT_W{first_new}} & form_out_port);
+  wire [PORT_W-1:0] second_out = two_rows ? second_row_out : ({PORT_W{second_new}} & form_out_port);
+  wire first_complete = any_row ? first_row_complete : (first_new & form_complete);
+  wire second_complete = two_rows ? second_row_complete : (second_new & form_complete);
+  wire first_down = any_row ? first_row_down : (first_new & down_new);
+  wire second_down = two_rows ? second_row_down : (second_new & down_new);
 
   // PLAN REGISTERS
   always @(posedge clk) begin : plan_regs
