@@ -267,7 +267,10 @@ Accumulator
 
 ``bbk_accumulator`` forms groups from work items over the five-cycle windows,
 issues them under the bank, tree and same-line rules, converts, adds and writes,
-and raises round done.
+and raises round done. Its parts are the scheduler (``bbk_acc_sched``), the
+payload line slice and input converters (``bbk_acc_payload``), the pre-add tree
+(``bbk_acc_tree``), one ``bbk_acc_bank`` a bank with its lane ALUs, the payload
+release (``bbk_acc_free``) and round done (``bbk_acc_done``).
 
 ============================ ===== ============================ ==========================================================
 Signal                       Dir   Width                        Meaning
@@ -346,6 +349,8 @@ Module              Contents
                     arbitration, context busy bits
 ``bbk_acc_route``   the winners' lines to the payload ports, tree and banks,
                     the issue history and the registered issue outputs
+``bbk_acc_fields``  inside ``bbk_acc_route``: each group's line on its winning
+                    bank, the line's element count and the group's tree use
 =================== ==========================================================
 
 Registered state

@@ -6,8 +6,10 @@ rtl/accumulator/bbk_acc_tree.v
 rtl/accumulator/bbk_acc_groups.v
 rtl/accumulator/bbk_acc_plan.v
 rtl/accumulator/bbk_acc_issue.v
+rtl/accumulator/bbk_acc_fields.v
 rtl/accumulator/bbk_acc_route.v
 rtl/accumulator/bbk_acc_sched.v
 rtl/accumulator/bbk_acc_free.v
+rtl/accumulator/bbk_acc_payload.v
 rtl/accumulator/bbk_acc_done.v
 rtl/accumulator/bbk_accumulator.v

@@ -104,13 +104,6 @@ module bbk_acc_route #(
   localparam HISTORY = SPACING - 1;
   localparam CNT_FULL_W = CNT_W + 1;
   localparam LANE_COUNT_W = $clog2(LANES + 1);
-  localparam [LANE_COUNT_W-1:0] FULL_LINE = LANES;
-  localparam SOURCE_A = PORTS;
-  localparam SOURCE_B = PORTS + 1;
-  localparam SOURCE_C = PORTS + 2;
-  localparam [SRC_W-1:0] SRC_A = SOURCE_A[SRC_W-1:0];
-  localparam [SRC_W-1:0] SRC_B = SOURCE_B[SRC_W-1:0];
-  localparam [SRC_W-1:0] SRC_C = SOURCE_C[SRC_W-1:0];
 
   input wire clk;
   input wire rst;
@@ -232,106 +225,46 @@ module bbk_acc_route #(
   endfunction
 
   // PER-GROUP ISSUE FIELDS
-  reg [LINE_IDX_W-1:0] issue_line[0:GROUPS-1];
-  reg [GROUPS-1:0] half_line;
-  reg [SRC_W-1:0] source[0:GROUPS-1];
-  reg [GROUPS-1:0] uses_a;
-  reg [GROUPS-1:0] uses_b;
-  reg [GROUPS-1:0] uses_c;
-  reg [PORT_W-1:0] a_sel_a[0:GROUPS-1];
-  reg [PORT_W-1:0] a_sel_b[0:GROUPS-1];
-  reg [ALU_MODE_W-1:0] a_mode[0:GROUPS-1];
-  reg [PORT_W-1:0] b_sel_a[0:GROUPS-1];
-  reg [PORT_W-1:0] b_sel_b[0:GROUPS-1];
-  reg [ALU_MODE_W-1:0] b_mode[0:GROUPS-1];
-  reg [CNT_W-1:0] line_cnt;
-  reg [BANK_W-1:0] line_bank;
-  reg [2:0] members;
-  reg [PORT_W-1:0] low_port;
-  reg [PORT_W-1:0] high_port;
-  reg [ALU_MODE_W-1:0] group_mode;
-  reg [3:0] mask;
+  wire [GROUPS*LINE_IDX_W-1:0] issue_line;
+  wire [GROUPS*LANE_COUNT_W-1:0] issue_count;
+  wire [GROUPS-1:0] half_line;
+  wire [GROUPS*SRC_W-1:0] source;
+  wire [GROUPS-1:0] uses_a;
+  wire [GROUPS-1:0] uses_b;
+  wire [GROUPS-1:0] uses_c;
+  wire [GROUPS*PORT_W-1:0] a_sel_a;
+  wire [GROUPS*PORT_W-1:0] a_sel_b;
+  wire [GROUPS*ALU_MODE_W-1:0] a_mode;
+  wire [GROUPS*PORT_W-1:0] b_sel_a;
+  wire [GROUPS*PORT_W-1:0] b_sel_b;
+  wire [GROUPS*ALU_MODE_W-1:0] b_mode;
 
-  always @(*) begin : group_fields
-    integer g;
-    integer b;
-    integer p;
-    for (g = 0; g < GROUPS; g = g + 1) begin
-      line_cnt  = {CNT_W{1'b0}};
-      line_bank = {BANK_W{1'b0}};
-      for (b = 0; b < BANKS; b = b + 1) begin
-        line_cnt  = line_cnt | ({CNT_W{win_bank[BANKS*g+b]}} & cnt[CNT_FULL_W*(g*BANKS+b)+:CNT_W]);
-        line_bank = line_bank | ({BANK_W{win_bank[BANKS*g+b]}} & b[BANK_W-1:0]);
-      end
-      issue_line[g] = {line_cnt, line_bank};
-      half_line[g] = (elem_type[TYPE_W*g+:TYPE_W] == BBK_TYPE_BF16) | (elem_type[TYPE_W*g+:TYPE_W] == BBK_TYPE_FP16);
-
-      // Tree resources follow from the member set alone.
-      members = 3'd0;
-      low_port = {PORT_W{1'b0}};
-      high_port = {PORT_W{1'b0}};
-      for (p = PORTS - 1; p >= 0; p = p - 1) begin
-        if (ports[PORTS*g+p]) begin
-          members  = members + 3'd1;
-          low_port = p[PORT_W-1:0];
-        end
-      end
-      for (p = 0; p < PORTS; p = p + 1) begin
-        if (ports[PORTS*g+p]) begin
-          high_port = p[PORT_W-1:0];
-        end
-      end
-      group_mode = mode[ALU_MODE_W*g+:ALU_MODE_W];
-      mask = 4'd0;
-      mask[PORTS-1:0] = ports[PORTS*g+:PORTS];
-      uses_a[g] = 1'b0;
-      uses_b[g] = 1'b0;
-      uses_c[g] = 1'b0;
-      a_sel_a[g] = low_port;
-      a_sel_b[g] = high_port;
-      a_mode[g] = group_mode;
-      b_sel_a[g] = low_port;
-      b_sel_b[g] = high_port;
-      b_mode[g] = group_mode;
-      if (members == 3'd1) begin
-        source[g] = {{(SRC_W - PORT_W) {1'b0}}, low_port};
-      end else if (members == 3'd2) begin
-        uses_a[g] = mask[0];
-        uses_b[g] = ~mask[0];
-        source[g] = mask[0] ? SRC_A : SRC_B;
-      end else begin
-        uses_a[g]  = 1'b1;
-        uses_b[g]  = 1'b1;
-        uses_c[g]  = 1'b1;
-        a_sel_a[g] = mask[0] ? 2'd0 : 2'd1;
-        a_sel_b[g] = 2'd1;
-        a_mode[g]  = (mask[0] & mask[1]) ? group_mode : BBK_ALU_PASS;
-        b_sel_a[g] = mask[2] ? 2'd2 : 2'd3;
-        b_sel_b[g] = 2'd3;
-        b_mode[g]  = (mask[2] & mask[3]) ? group_mode : BBK_ALU_PASS;
-        source[g]  = SRC_C;
-      end
-    end
-  end
-
-  // ELEMENTS IN EACH WINNER'S LINE
-  // Whether the next line on a bank is the round's last is known from the table
-  // before arbitration, so only the bank select follows the win.
-  reg [BANKS-1:0] last_on_bank;
-  reg [LANE_COUNT_W-1:0] issue_count[0:GROUPS-1];
-  reg [NLINE_W-1:0] final_line;
-
-  always @(*) begin : line_counts
-    integer g;
-    integer b;
-    for (g = 0; g < GROUPS; g = g + 1) begin
-      final_line = lines[NLINE_W*g+:NLINE_W] - 1'b1;
-      for (b = 0; b < BANKS; b = b + 1) begin
-        last_on_bank[b] = ({cnt[CNT_FULL_W*(g*BANKS+b)+:CNT_FULL_W], b[BANK_W-1:0]} == final_line);
-      end
-      issue_count[g] = (|(win_bank[BANKS*g+:BANKS] & last_on_bank)) ? tail[LANE_COUNT_W*g+:LANE_COUNT_W] : FULL_LINE;
-    end
-  end
+  bbk_acc_fields #(
+      .PORTS(PORTS),
+      .LANES(LANES),
+      .BANKS(BANKS)
+  ) u_fields (
+      .ports      (ports),
+      .elem_type  (elem_type),
+      .mode       (mode),
+      .lines      (lines),
+      .tail       (tail),
+      .cnt        (cnt),
+      .win_bank   (win_bank),
+      .issue_line (issue_line),
+      .issue_count(issue_count),
+      .half_line  (half_line),
+      .source     (source),
+      .uses_a     (uses_a),
+      .uses_b     (uses_b),
+      .uses_c     (uses_c),
+      .a_sel_a    (a_sel_a),
+      .a_sel_b    (a_sel_b),
+      .a_mode     (a_mode),
+      .b_sel_a    (b_sel_a),
+      .b_sel_b    (b_sel_b),
+      .b_mode     (b_mode)
+  );
 
   // ISSUE OUTPUTS
   reg [PORTS-1:0] port_valid_next;
@@ -443,12 +376,12 @@ module bbk_acc_route #(
         bank_read_next[b] = bank_read_next[b] | (on_bank & add_group);
         bank_write_next[b] = bank_write_next[b] | on_bank;
         bank_addr_next[BANK_ADDR_W*b+:BANK_ADDR_W] = bank_addr_next[BANK_ADDR_W*b+:BANK_ADDR_W] |
-            ({BANK_ADDR_W{on_bank}} & {sc[SC_W*g+:SC_W], issue_line[g][LINE_IDX_W-1:BANK_W]});
+            ({BANK_ADDR_W{on_bank}} & {sc[SC_W*g+:SC_W], issue_line[LINE_IDX_W*g+BANK_W+:CNT_W]});
         bank_mode_next[ALU_MODE_W*b+:ALU_MODE_W] = bank_mode_next[ALU_MODE_W*b+:ALU_MODE_W] |
             ({ALU_MODE_W{on_bank}} & (add_group ? mode[ALU_MODE_W*g+:ALU_MODE_W] : BBK_ALU_PASS));
-        bank_src_next[SRC_W*b+:SRC_W] = bank_src_next[SRC_W*b+:SRC_W] | ({SRC_W{on_bank}} & source[g]);
+        bank_src_next[SRC_W*b+:SRC_W] = bank_src_next[SRC_W*b+:SRC_W] | ({SRC_W{on_bank}} & source[SRC_W*g+:SRC_W]);
         bank_line_next[LINE_IDX_W*b+:LINE_IDX_W] = bank_line_next[LINE_IDX_W*b+:LINE_IDX_W] |
-            ({LINE_IDX_W{on_bank}} & issue_line[g]);
+            ({LINE_IDX_W{on_bank}} & issue_line[LINE_IDX_W*g+:LINE_IDX_W]);
         bank_start_next[b] = bank_start_next[b] | (on_bank & ~started[g] & ~add_group);
         bank_rec_valid_next[b] = bank_rec_valid_next[b] | (on_bank & complete[g]);
         bank_rec_next[REC_W*b+:REC_W] = bank_rec_next[REC_W*b+:REC_W] |
@@ -457,12 +390,12 @@ module bbk_acc_route #(
 
       on_a = win[g] & uses_a[g];
       on_b = win[g] & uses_b[g];
-      tree_a_sel_a_next = tree_a_sel_a_next | ({PORT_W{on_a}} & a_sel_a[g]);
-      tree_a_sel_b_next = tree_a_sel_b_next | ({PORT_W{on_a}} & a_sel_b[g]);
-      a_mode_or = a_mode_or | ({ALU_MODE_W{on_a}} & a_mode[g]);
-      tree_b_sel_a_next = tree_b_sel_a_next | ({PORT_W{on_b}} & b_sel_a[g]);
-      tree_b_sel_b_next = tree_b_sel_b_next | ({PORT_W{on_b}} & b_sel_b[g]);
-      b_mode_or = b_mode_or | ({ALU_MODE_W{on_b}} & b_mode[g]);
+      tree_a_sel_a_next = tree_a_sel_a_next | ({PORT_W{on_a}} & a_sel_a[PORT_W*g+:PORT_W]);
+      tree_a_sel_b_next = tree_a_sel_b_next | ({PORT_W{on_a}} & a_sel_b[PORT_W*g+:PORT_W]);
+      a_mode_or = a_mode_or | ({ALU_MODE_W{on_a}} & a_mode[ALU_MODE_W*g+:ALU_MODE_W]);
+      tree_b_sel_a_next = tree_b_sel_a_next | ({PORT_W{on_b}} & b_sel_a[PORT_W*g+:PORT_W]);
+      tree_b_sel_b_next = tree_b_sel_b_next | ({PORT_W{on_b}} & b_sel_b[PORT_W*g+:PORT_W]);
+      b_mode_or = b_mode_or | ({ALU_MODE_W{on_b}} & b_mode[ALU_MODE_W*g+:ALU_MODE_W]);
       c_mode_or = c_mode_or | ({ALU_MODE_W{win[g] & uses_c[g]}} & mode[ALU_MODE_W*g+:ALU_MODE_W]);
 
       // Member frames of a leaving group are read
@@ -489,7 +422,7 @@ module bbk_acc_route #(
       for (g = 0; g < GROUPS; g = g + 1) begin
         on_port = win[g] & ports[PORTS*g+p];
         port_valid_next[p] = port_valid_next[p] | on_port;
-        read_line = read_line | ({LINE_IDX_W{on_port}} & issue_line[g]);
+        read_line = read_line | ({LINE_IDX_W{on_port}} & issue_line[LINE_IDX_W*g+:LINE_IDX_W]);
         read_base = read_base | ({BEAT_ADDR_W{on_port}} & addr[BEAT_ADDR_W*(g*PORT_SLOTS+p)+:BEAT_ADDR_W]);
         read_half = read_half | (on_port & half_line[g]);
         port_type_next[TYPE_W*p+:TYPE_W] = port_type_next[TYPE_W*p+:TYPE_W] |
@@ -498,7 +431,7 @@ module bbk_acc_route #(
         port_scale_next[SCALE_W*p+:SCALE_W] = port_scale_next[SCALE_W*p+:SCALE_W] |
             ({SCALE_W{on_port}} & scale[SCALE_W*g+:SCALE_W]);
         port_count_next[LANE_COUNT_W*p+:LANE_COUNT_W] = port_count_next[LANE_COUNT_W*p+:LANE_COUNT_W] |
-            ({LANE_COUNT_W{on_port}} & issue_count[g]);
+            ({LANE_COUNT_W{on_port}} & issue_count[LANE_COUNT_W*g+:LANE_COUNT_W]);
       end
       place = payload_place(read_line, read_half);
       port_addr_next[BEAT_ADDR_W*p+:BEAT_ADDR_W] = read_base + place[SLICE_W+:BEAT_ADDR_W];
