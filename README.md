@@ -118,6 +118,8 @@ Slack is taken before placement, with ideal clocks and no wire load.
 | `bbk_reply_pool` | 1,087 | 205 | 0.3 min | 0.28 GB | +595.3 ps | 0 |
 | `bbk_acc_free` | 5,796 | 850 | 0.6 min | 0.29 GB | +925.7 ps | 0 |
 | `bbk_cvt_in_line`, one port | 77,557 | 9,585 | 9.7 min | 0.58 GB | +326.7 ps | 0 |
+| `bbk_acc_sched`, the accumulator's scheduler (1 in the design) | 75,056 | 9,632 | 38.0 min | 0.72 GB | -82.9 ps | -2,407.3 ps (42 endpoints) |
+| `bbk_acc_bank`, one bank with its 64 lane ALUs and 1,152 RAM macros (4 in the design) | 254,229 | 352,671 | 40.1 min | 1.46 GB | -10,598.3 ps | -105,086,000 ps (12,171 endpoints) |
 
 Every failing endpoint of `bbk_egress_buffer` is a bit of `stage1_tuser_reg`,
 and its worst paths start at `commit_frame` or `commit_valid`. `bbk_result_port`
@@ -125,6 +127,39 @@ drives these from a register and from one gate after two registers, so the SDC's
 input delay overstates them. The failing paths of `bbk_egress_sched` end in its
 enqueue bypass, deficit counters, list pointers and link RAM address. They start
 at `s_done_data` or pass through the current list head (`head_reg[cur_reg]`).
+
+The accumulator does not fit `make synth-unit` as a whole, so we also ran it by
+its parts. These are parts, not units, and the design holds one scheduler, four
+banks and one round-done unit. The top-level sizes give the scheduler what
+`bbk_accumulator` passes at full size, and the bank's defaults are its
+full-size depth (4,096 lines), address width (12 bits) and sideband width (22
+bits). Each part ran while up to four other syntheses shared the machine. The
+scheduler was run before the plan-stage change described below, which
+`make synth-unit` has not timed yet.
+
+- All 42 failing endpoints of `bbk_acc_sched` are start-candidate registers of
+  the plan stage (`cand_first_*`, `cand_second*`). Their paths start at the
+  work item (`s_work_data`) and pass the slot compare, the startable test of
+  every group and the candidate select, 29 to 30 cells deep. Three route
+  registers (`port_addr`, `port_count`) missed by 4 to 15 ps from the re-read
+  request. In the top level the work item is the head select of the
+  tracker's output FIFO, a few gates after its registers, where the SDC
+  assumes 348 ps. The plan stage now selects the candidates' fields from the
+  table rows apart from the new group and takes the two-row test from the
+  count of startable groups, and the issue stage marks a re-read bank without
+  the port priority. No cycle was added.
+- Every failing endpoint of `bbk_acc_bank` is reached from the write address
+  register, which drives the write address pins of all 1,152 macros and the
+  three forwarding compares, 1,156 loads on one net with no buffer. That net
+  alone takes 9.4 ns before placement. With the timing arcs of that register
+  disabled in OpenSTA, the bank has no failing path and its worst slack is
+  +40.5 ps, on the read enable of one macro row. Placement buffers such nets,
+  so the bank's real margin is not known until `make pnr` runs. The forwarding
+  compares do not yet have their own copy of the address, so after placement
+  they will sit behind the write address buffer tree.
+- The run of `bbk_acc_done` (one in the design) had not finished when these
+  figures were written. `bbk_acc_tree` (one in the design, three vectors of 64
+  lane ALUs) and `bbk_cvt_out_line` (one an egress port) have not been run.
 
 `make synth-unit` did not finish on the egress or the accumulator, nor on one
 egress port's result builder (`bbk_result_port`). The first runs spent their
