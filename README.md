@@ -157,8 +157,8 @@ scheduler was run before the plan-stage change described below, which
   so the bank's real margin is not known until `make pnr` runs. The forwarding
   compares do not yet have their own copy of the address, so after placement
   they will sit behind the write address buffer tree.
-- The run of `bbk_acc_done` (one in the design) had not finished when these
-  figures were written. `bbk_acc_tree` (one in the design, three vectors of 64
+- The run of `bbk_acc_done` (one in the design) was stopped after 33 minutes,
+  31 of them in ABC, at 0.9 GB, so it has no figures. `bbk_acc_tree` (one in the design, three vectors of 64
   lane ALUs) and `bbk_cvt_out_line` (one an egress port) have not been run.
 
 `make synth-unit` did not finish on the egress or the accumulator, nor on one
