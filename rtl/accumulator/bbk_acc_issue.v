@@ -110,19 +110,28 @@ module bbk_acc_issue #(
   reg [2*PORTS-1:0] direct_busy_reg;
 
   // RE-READS
-  // A lower builder port wins a bank over a higher one.
+  // A lower builder port wins a bank over a higher one. A bank is taken when
+  // any port asks for it, so the priority stays off the bank choice path.
   reg [BANKS-1:0] rr_take;
   reg [PORTS-1:0] rr_accept;
-  reg [BANK_W-1:0] rr_bank;
+  reg [BANKS-1:0] rr_asked;
   always @(*) begin : reread_pick
     integer p;
+    integer b;
     rr_take   = {BANKS{1'b0}};
     rr_accept = {PORTS{1'b0}};
+    rr_asked  = {BANKS{1'b0}};
     for (p = 0; p < PORTS; p = p + 1) begin
-      rr_bank = rr_line[LINE_IDX_W*p+:BANK_W];
-      if (rr_valid[p] && !rr_take[rr_bank]) begin
-        rr_accept[p] = 1'b1;
-        rr_take[rr_bank] = 1'b1;
+      for (b = 0; b < BANKS; b = b + 1) begin
+        rr_take[b] = rr_take[b] | (rr_valid[p] & (rr_line[LINE_IDX_W*p+:BANK_W] == b[BANK_W-1:0]));
+      end
+    end
+    for (p = 0; p < PORTS; p = p + 1) begin
+      for (b = 0; b < BANKS; b = b + 1) begin
+        if (rr_valid[p] && (rr_line[LINE_IDX_W*p+:BANK_W] == b[BANK_W-1:0])) begin
+          rr_accept[p] = ~rr_asked[b];
+          rr_asked[b]  = 1'b1;
+        end
       end
     end
   end
@@ -157,7 +166,14 @@ module bbk_acc_issue #(
   assign active = (valid & started) | (start_sel & ~discard);
 
   // Context 0 is taken first when both are free.
-  wire [1:0] start_free = rsv_ready[{cand_out, 1'b0}+:2] & ~direct_busy_reg[{cand_out, 1'b0}+:2];
+  reg [1:0] start_free;
+  always @(*) begin : start_contexts
+    integer p;
+    start_free = 2'b00;
+    for (p = 0; p < PORTS; p = p + 1) begin
+      start_free = start_free | ({2{cand_out == p[PORT_W-1:0]}} & rsv_ready[2*p+:2] & ~direct_busy_reg[2*p+:2]);
+    end
+  end
   assign start_ctx = ~start_free[0];
   assign context_busy = direct_busy_reg;
   assign start_group = cand;
@@ -175,6 +191,7 @@ module bbk_acc_issue #(
 
   always @(*) begin : bank_choice
     integer g;
+    integer p;
     for (g = 0; g < GROUPS; g = g + 1) begin
       usable = ~last_bank_reg[BANKS*g+:BANKS] & ~rr_take;
       first_bank = plan_first[BANKS*g+:BANKS];
@@ -191,12 +208,9 @@ module bbk_acc_issue #(
       // A result port takes one direct line a cycle, because the lines of its
       // two reserved rounds share one channel.
       out_port = record[DONE_W*g+R_OUT_PORT+:PORT_W];
-      result_port[g] = {PORTS{1'b0}};
-      if (started[g] && complete[g] && direct[g]) begin
-        result_port[g][out_port] = 1'b1;
-      end
-      if (start_sel[g] && cand_complete && (|start_free)) begin
-        result_port[g][cand_out] = 1'b1;
+      for (p = 0; p < PORTS; p = p + 1) begin
+        result_port[g][p] = (started[g] & complete[g] & direct[g] & (out_port == p[PORT_W-1:0])) |
+            (start_sel[g] & cand_complete & (|start_free) & (cand_out == p[PORT_W-1:0]));
       end
     end
   end
