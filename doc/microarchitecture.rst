@@ -322,7 +322,12 @@ can interleave, because groups of different slots issue together. The
 scheduler therefore issues at most one line a cycle from completing groups that
 use a port's direct channel, where a group that has not started counts when a
 context of its port is free. A group whose completing contribution has arrived
-is closed at once, because no later contribution can join its round.
+is closed at once, because no later contribution can join its round. A group is
+also closed when a younger group of its slot and copy is opened, because only the
+newest group of a copy can be joined. Otherwise it stays open until its window
+closes. Under a backlog of admitted frames a window's work items reach the
+scheduler well after the window itself, so a replaced group would otherwise wait
+for the last item of its window before it could start.
 
 Issue scheduler
 ^^^^^^^^^^^^^^^

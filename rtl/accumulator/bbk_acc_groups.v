@@ -247,7 +247,7 @@ module bbk_acc_groups #(
 
   assign form_new = {GROUPS{open_new}} & free_first;
   assign form_join = {GROUPS{accept & (w_kind == WORK_ADD)}} & join_match;
-  assign form_close = open_reg & ({GROUPS{closing}} | complete_hit);
+  assign form_close = open_reg & ({GROUPS{closing}} | complete_hit | ({GROUPS{open_new}} & sc_match));
   assign form_match = sc_match;
   assign form_port = {{(PORTS - 1) {1'b0}}, 1'b1} << w_port;
   assign form_complete = w_complete;
@@ -284,7 +284,9 @@ module bbk_acc_groups #(
         window_reg <= w_window;
       end
       // The completing contribution is the last one of its round, so the round's
-      // groups close at once instead of waiting for the window to close.
+      // groups close at once instead of waiting for the window to close. A group
+      // that a younger group of its copy has replaced as the newest can take no
+      // more members, so it closes as well.
       for (g = 0; g < GROUPS; g = g + 1) begin
         if (closing || (accept && w_complete && sc_match[g])) begin
           open_reg[g] <= 1'b0;
@@ -297,6 +299,7 @@ module bbk_acc_groups #(
         end
         if (open_new && sc_match[g]) begin
           newest_reg[g] <= 1'b0;
+          open_reg[g]   <= 1'b0;
         end
       end
       if (open_new) begin

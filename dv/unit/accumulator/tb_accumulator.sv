@@ -754,6 +754,19 @@ module tb_accumulator #(
   bit p4_held_before = 0;
   int p4_contexts[2];
 
+  // Replaced group case: first port 0 read and last item of the window
+  bit replaced_on = 0;
+  int replaced_window = -1;
+  int replaced_read = -1;
+  int replaced_last = -1;
+  always @(posedge clk) begin
+    if (replaced_on) begin
+      if (pay_rd_en[0] && replaced_read < 0) replaced_read = cyc;
+      if (s_work_valid && s_work_ready && s_work_data[W_WINDOW+:WINDOW_W] == WINDOW_W'(replaced_window))
+        replaced_last = cyc;
+    end
+  end
+
   // MAIN LOOP
   int close_sent = -1;
   int last_item_window = -1;
@@ -1302,6 +1315,27 @@ module tb_accumulator #(
     $display("start behind a group with no bank: slot 13 done %0d cycles after tlast, %0d alone", latency_behind,
              latency_alone);
     check(latency_behind <= latency_alone + 2, "a group with no bank holds back no younger start");
+
+    // A group replaced as its copy's newest takes no more members, so it starts
+    // while items of its window still arrive: slot 4's group on port 0 is
+    // replaced by the slot's next frame on port 0, and nine items of slots 5 to 7
+    // keep the window open behind it.
+    t0 = next_window_start(cyc + 2);
+    replaced_window = (t0 / WINDOW_CYCLES) % 1024;
+    replaced_read = -1;
+    replaced_last = -1;
+    replaced_on = 1;
+    plan(t0, 0, 4, 3);
+    plan(t0 + 1, 0, 4, 3);
+    for (int k = 0; k < 3; k++) begin
+      for (int p = 1; p < PORTS; p++) plan(t0 + k, p, 5 + k, 3);
+    end
+    plan(t0 + 40, 1, 4, 3);
+    drain("group replaced inside its window");
+    replaced_on = 0;
+    $display("replaced group: first port 0 read at +%0d, last item of its window accepted at +%0d", replaced_read - t0,
+             replaced_last - t0);
+    check(replaced_read >= 0 && replaced_read < replaced_last, "a replaced group starts before its window's last item");
 
     // design review P4: two rounds complete on one result port with both of its
     // contexts free. The younger is no start candidate while the older holds the
