@@ -1317,20 +1317,22 @@ module tb_accumulator #(
     check(latency_behind <= latency_alone + 2, "a group with no bank holds back no younger start");
 
     // A group replaced as its copy's newest takes no more members, so it starts
-    // while items of its window still arrive: slot 4's group on port 0 is
-    // replaced by the slot's next frame on port 0, and nine items of slots 5 to 7
-    // keep the window open behind it.
+    // while items of its window still arrive: slot 10's first group on port 0 is
+    // replaced by the slot's next frame on port 0, and nine items of slots 12 to
+    // 14 keep the window open behind it.
+    check(!round_open[10] && !round_open[12] && !round_open[13] && !round_open[14],
+          "slots of the replaced group case start new rounds");
     t0 = next_window_start(cyc + 2);
     replaced_window = (t0 / WINDOW_CYCLES) % 1024;
     replaced_read = -1;
     replaced_last = -1;
     replaced_on = 1;
-    plan(t0, 0, 4, 3);
-    plan(t0 + 1, 0, 4, 3);
+    plan(t0, 0, 10, 3);
+    plan(t0 + 1, 0, 10, 3);
     for (int k = 0; k < 3; k++) begin
-      for (int p = 1; p < PORTS; p++) plan(t0 + k, p, 5 + k, 3);
+      for (int p = 1; p < PORTS; p++) plan(t0 + k, p, 12 + k, 3);
     end
-    plan(t0 + 40, 1, 4, 3);
+    plan(t0 + 40, 1, 10, 3);
     drain("group replaced inside its window");
     replaced_on = 0;
     $display("replaced group: first port 0 read at +%0d, last item of its window accepted at +%0d", replaced_read - t0,
