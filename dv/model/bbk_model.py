@@ -1240,9 +1240,12 @@ class Model:
         held = state.get("held")
         if held is None:
             return
+        # A replay that is already optional, because its request raced the round's completion,
+        # may still be decided and wait, so its discard is allowed as well.
         for requested, item in held.get("replies", []):
-            if cycle - requested <= REPLY_RACE and not item["optional"]:
+            if cycle - requested <= REPLY_RACE and not item.get("discardable"):
                 item["optional"] = True
+                item["discardable"] = True
                 self.count(state["job"], "DISCARDS", 0, 1)
                 self.notes.append(f"cycle {cycle}: held round freed {cycle - requested} cycles after a "
                                   f"{item['kind']} request, the reply is optional")
