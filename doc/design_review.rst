@@ -132,14 +132,14 @@ E3   A direct partial reads its job entry at its reservation. high     A partial
                                                                        checksum at commit.
 E4   Sixteen one-beat results queue on one port, and a burst  medium   The scheduler reads the next head and picks  egress unit test (back-to-back burst, no
      of NACKs arrives one a cycle. The scheduler offers a              the next turn in the cycle of the take, so   cycle without an offer while the builder
-     result every five cycles and a NACK every two, so the             it offers in every cycle the builder can     can take); unit-egress_burst fails (30
-     port idles while frames older than 64 cycles wait.                take. Frame lengths come from a per-job      idle cycles); top-level egress_burst
-                                                                       table of lengths the builder returned, and
+     result every five cycles and a NACK every two, so the             it offers in every cycle the builder can     can take); unit-egress_burst (no idle
+     port idles while frames older than 64 cycles wait.                take. Frame lengths come from a per-job      cycle); top-level egress_burst (fails,
+                                                                       table of lengths the builder returned, and   listed as a known issue)
                                                                        the charge is corrected when the frame's own
-                                                                       length returns. The port still idles,
-                                                                       because eight frames in flight cannot cover
-                                                                       the build time of one-beat frames. Listed
-                                                                       as a known issue.
+                                                                       length returns. Eight frames in flight could
+                                                                       not cover the build time of one-beat frames,
+                                                                       so a port now holds 16 and commits the
+                                                                       oldest complete frame first.
 E5   A committed frame of a torn-down job waits under         medium   purge_done waits until every taken frame of  egress unit test (purge while six
      backpressure, TEARDOWN_DONE is set, the job is created            the job but NACKs has passed the commit      results are built on a held port, all
      again and the frame leaves, counted in the new job's              stage and its RESULTS or DISCARDS event has  counted before purge_done, none after)
