@@ -127,7 +127,7 @@ its slot state store moved into a module of its own, which changes no logic.
 |---|---|---|---|---|---|---|---|
 | `bbk_ingress` | 1 | 327,209 | 63,664 | 38 min | 1.15 GB | +353.3 ps | 0 |
 | `bbk_slot_tracker` | 1 | 72,909 | 19,144 | 25 min | 0.45 GB | +146.6 ps | 0 |
-| `bbk_acc_sched` (before the plan-stage and group-close changes) | 1 | 75,056 | 9,632 | 38.0 min | 0.72 GB | -82.9 ps | -2,407.3 ps (42 endpoints) |
+| `bbk_acc_sched` | 1 | 73,583 | 9,497 | 29.2 min | 0.71 GB | -86.8 ps | -2,364.1 ps (60 endpoints) |
 | `bbk_cvt_in_line` (earlier release) | 4 | 77,557 | 9,585 | 9.7 min | 0.58 GB | +326.7 ps | 0 |
 | `bbk_acc_tree` | 1 | not finished | | | | | |
 | `bbk_acc_bank` | 4 | 254,229 | 352,671 | 40.1 min | 1.46 GB | -10,598.3 ps | -105,086,000 ps (12,171 endpoints) |
@@ -141,7 +141,7 @@ its slot state store moved into a module of its own, which changes no logic.
 | `bbk_job_table` | 1 | 32,537 | 20,214 | 2.4 min | 0.36 GB | +949.6 ps | 0 |
 | `bbk_reconfig` | 1 | 41,893 | 5,551 | 4.0 min | 0.37 GB | +637.1 ps | 0 |
 | `bbk_timebase` | 1 | 270 | 41 | 0.7 min | 0.28 GB | +1,283.7 ps | 0 |
-| Sum over the design | | 3,217,126 | 1,814,009 | | | -10,598.3 ps (-381.2 ps without the bank's write address net) | |
+| Sum over the design | | 3,215,653 | 1,813,874 | | | -10,598.3 ps (-381.2 ps without the bank's write address net) | |
 
 The sum multiplies each row by its instances. It leaves out the pre-add tree
 (`bbk_acc_tree`, three vectors of 64 lane ALUs) and the round-done unit
@@ -183,8 +183,11 @@ Failing paths, by unit:
   (`port_addr`, `port_count`) 4 to 15 ps short from the re-read request. The
   plan stage now selects the candidates' fields from the table rows apart from
   the new group and takes the two-row test from the count of startable groups,
-  and the issue stage marks a re-read bank without the port priority. No cycle
-  was added, and `make synth-unit` has not timed the change.
+  and the issue stage marks a re-read bank without the port priority. That
+  version, in the table, still misses by -86.8 ps at 60 endpoints of the same
+  registers, from `s_work_data` (the run before the change gave -82.9 ps at 42
+  endpoints), so the candidate pick needs a stage of its own or a candidate
+  worked out a cycle ahead.
 
 ## Measured results
 
@@ -204,7 +207,7 @@ Each figure names the make target that measured it. Figures were taken on an
 | Admission, two-beat frames from four ports to one line | 1.00 frame a cycle decided (target 1); result latency 76 cycles worst from the admission cycle of the last contribution (target 64) | `make top-frames_admission_rate` |
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, no ingress stall cycle with or without the commits, teardowns finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
 | Mutants | 29 deliberate one-line bugs: 23 killed, 2 proved equivalent with eqy (M006, M034), 2 waived with reasons (M017, M025), 2 open (M012, M038) | `make mutants` |
-| Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement | 3,217,126 cells and 1.81 mm2 summed over the units that finished; worst slack -381.2 ps in the egress scheduler, -222.3 ps in the result port, -82.9 ps in the accumulator scheduler, and -10,598.3 ps in the bank from one unbuffered write address net; every other unit meets 575 MHz (see Synthesis) | `make synth-unit` |
+| Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement | 3,215,653 cells and 1.81 mm2 summed over the units that finished; worst slack -381.2 ps in the egress scheduler, -222.3 ps in the result port, -86.8 ps in the accumulator scheduler, and -10,598.3 ps in the bank from one unbuffered write address net; every other unit meets 575 MHz (see Synthesis) | `make synth-unit` |
 | One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis (measured on an earlier release) | the flow on `syn/lane_alu/config.mk`, which `make synth-lane-alu` runs |
 | Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error (measured on an earlier release) | `make model` |
 | Proofs, each run on its own from its `.sby` file | bank forwarding equals sequential read-modify-write (bounded, depth 20, passes), tracker proofs (bounded, depth 16, pass, also after the tracker split); job table commit atomicity and bank drain (unbounded, passed on an earlier release); `make formal` as a whole has not been run | `make formal` runs the same files |
@@ -226,7 +229,7 @@ known only from its units (see Synthesis). `make pnr` has not been run.
   not kept), the result port's output converter first stage behind the line
   input select (-222.3 ps), its `purge_open` (-106.6 ps) and header address
   sums (-101.8 ps), the accumulator scheduler's plan-stage candidates
-  (-82.9 ps, changed since and not re-timed), and the bank's write address
+  (-82.9 ps before and -86.8 ps after a rewrite of the candidate selects), and the bank's write address
   net to 1,152 macros (-10,598.3 ps before placement, +40.5 ps without it).
 - The egress port still idles while old frames wait in six top-level tests
   (`top-egress_burst` 110 idle cycles and 74 cycles of latency,
