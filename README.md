@@ -229,8 +229,9 @@ known only from its units (see Synthesis). `make pnr` has not been run.
   not kept), the result port's output converter first stage behind the line
   input select (-222.3 ps), its `purge_open` (-106.6 ps) and header address
   sums (-101.8 ps), the accumulator scheduler's plan-stage candidates
-  (-82.9 ps before and -86.8 ps after a rewrite of the candidate selects), and the bank's write address
-  net to 1,152 macros (-10,598.3 ps before placement, +40.5 ps without it).
+  (-82.9 ps before and -86.8 ps after a rewrite of the candidate selects),
+  and the bank's write address net to 1,152 macros (-10,598.3 ps before
+  placement, +40.5 ps without it).
 - The egress port still idles while old frames wait in six top-level tests
   (`top-egress_burst` 110 idle cycles and 74 cycles of latency,
   `top-sequence_wrap`, `top-inner_parent_lost`, `top-exact_saturation`,
