@@ -206,7 +206,7 @@ Each figure names the make target that measured it. Figures were taken on an
 | Egress unit burst, 24 one-beat results held on one port, then 24 NACKs one a cycle | 0 idle cycles between beats, 16 frames in flight at the peak, no cycle without an offer | `make unit-egress_burst` |
 | Admission, two-beat frames from four ports to one line | 1.00 frame a cycle decided (target 1); result latency 76 cycles worst from the admission cycle of the last contribution (target 64) | `make top-frames_admission_rate` |
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, no ingress stall cycle with or without the commits, teardowns finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
-| Mutants | 29 deliberate one-line bugs: 23 killed, 2 proved equivalent with eqy (M006, M034), 2 waived with reasons (M017, M025), 2 open (M012, M038) | `make mutants` |
+| Mutants | 29 deliberate one-line bugs: 22 killed, 2 proved equivalent with eqy (M006, M034), 2 waived with reasons (M017, M025), 3 open (M012, M036, M038) | `make mutants` |
 | Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement | 3,215,653 cells and 1.81 mm2 summed over the units that finished; worst slack -381.2 ps in the egress scheduler, -222.3 ps in the result port, -86.8 ps in the accumulator scheduler, and -10,598.3 ps in the bank from one unbuffered write address net; every other unit meets 575 MHz (see Synthesis) | `make synth-unit` |
 | One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis (measured on an earlier release) | the flow on `syn/lane_alu/config.mk`, which `make synth-lane-alu` runs |
 | Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error (measured on an earlier release) | `make model` |
@@ -256,8 +256,10 @@ known only from its units (see Synthesis). `make pnr` has not been run.
   the 600-line guide. The counter unit keeps 13 of its 14 banks in flops (about
   20,000 bits), because the RAM wrapper maps only arrays over 4,096 bits to
   macros.
-- Mutants M012 and M038 survive the egress unit test with no killing test or
-  proof. M012 changes only which job takes the first round robin turn after
+- Mutants M012, M036 and M038 survive the egress unit test with no killing
+  test or proof. M036 was killed while a port started at most eight frames,
+  and no test yet puts a frame through the scheduler's uncharged bypass ahead
+  of a mixed backlog. M012 changes only which job takes the first round robin turn after
   reset, which the specification leaves free. M025 is waived on an argument
   that eqy has not confirmed: its proof (`dv/mutants/eqy/M025.eqy`) does not
   finish within the mutant runner's time limit.
