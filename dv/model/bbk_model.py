@@ -1215,13 +1215,19 @@ class Model:
         self._emit("replay", fields["port"], fields["tuser"], frame, trigger=fields["cycle"], optional=optional)
         held.setdefault("replies", []).append((fields["cycle"], self.egress[-1]))
 
+    def _allow_discard(self, state, item):
+        """The frame may fail its build-start check, so it becomes optional and DISCARDS may
+        count it, once whichever event allows it first."""
+        item["optional"] = True
+        item["discardable"] = True
+        self.count(state["job"], "DISCARDS", 0, 1)
+
     def _drop_resend_ups(self, state, cycle):
         """The round leaves partial-sent, so a resend-up still waiting fails its build-start check.
         Egress backpressure can hold a resend-up for any time, so every earlier one is optional."""
         for requested, item in state["held"].get("replies", []):
             if item["kind"] == "resend-up" and not item["optional"]:
-                item["optional"] = True
-                self.count(state["job"], "DISCARDS", 0, 1)
+                self._allow_discard(state, item)
                 self.notes.append(f"cycle {cycle}: parent result {cycle - requested} cycles after a resend-up "
                                   "request, the resend-up is optional")
 
@@ -1230,8 +1236,7 @@ class Model:
         result overwrites the round, so a partial whose trigger is recent becomes optional."""
         for item in held_partials(self.egress, state, cycle):
             if cycle - item["trigger"] <= REPLY_RACE and not item["optional"]:
-                item["optional"] = True
-                self.count(state["job"], "DISCARDS", 0, 1)
+                self._allow_discard(state, item)
                 self.notes.append(f"cycle {cycle}: parent result {cycle - item['trigger']} cycles after the "
                                   "partial was due, the partial is optional")
 
@@ -1244,9 +1249,7 @@ class Model:
         # may still be decided and wait, so its discard is allowed as well.
         for requested, item in held.get("replies", []):
             if cycle - requested <= REPLY_RACE and not item.get("discardable"):
-                item["optional"] = True
-                item["discardable"] = True
-                self.count(state["job"], "DISCARDS", 0, 1)
+                self._allow_discard(state, item)
                 self.notes.append(f"cycle {cycle}: held round freed {cycle - requested} cycles after a "
                                   f"{item['kind']} request, the reply is optional")
         held["replies"] = []
