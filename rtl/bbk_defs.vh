@@ -25,6 +25,7 @@ localparam [ALU_MODE_W-1:0] BBK_ALU_XADD = 3'd6;  // saturating fixed-point add
 localparam [ALU_MODE_W-1:0] BBK_ALU_PASS = 3'd7;  // operand a unchanged
 
 localparam ALU_LATENCY = 5;
+localparam LINE_SPACING = 5;  // cycles between bank issues of one line
 localparam CVT_IN_LATENCY = 2;
 localparam CVT_OUT_LATENCY = 2;
 

@@ -1,5 +1,5 @@
 // verilator lint_off BLKSEQ
-// Bank pipeline checks: forwarding equals sequential read-modify-write, and the pipeline drains.
+// Bank pipeline checks: forwarding equals sequential read-modify-write, no RAM access in reset, and the pipeline drains.
 module bbk_acc_bank_sva #(
     parameter LANES       = 64,
     parameter LINE_ADDR_W = 12
@@ -7,11 +7,13 @@ module bbk_acc_bank_sva #(
     input logic                   clk,
     input logic                   rst,
     input logic                   in_valid,
+    input logic                   ram_wr_en,
+    input logic                   ram_rd_en,
     input logic                   e_valid_reg,
     input logic                   e_read_reg,
     input logic                   e_write_reg,
     input logic                   e_uncorrectable_reg,
-    input logic [LANES*32-1:0]    e_old_reg,
+    input logic [LANES*32-1:0]    e_operand,
     input logic                   wr_valid,
     input logic [LINE_ADDR_W-1:0] wr_addr,
     input logic [LANES*32-1:0]    wr_value
@@ -19,7 +21,7 @@ module bbk_acc_bank_sva #(
 
   localparam LINE_W = LANES * 32;
   localparam TO_WRITE = 6;  // ALU entry to the write stage
-  localparam DRAIN = 10;  // read issue to the write stage, plus one
+  localparam DRAIN = 11;  // control to the write stage, plus one
 
   // Operand that each update took at the ALU, carried to its write.
   logic [TO_WRITE-1:0] used_read;
@@ -30,7 +32,7 @@ module bbk_acc_bank_sva #(
     end else begin
       used_read <= {used_read[TO_WRITE-2:0], e_valid_reg & e_write_reg & e_read_reg & ~e_uncorrectable_reg};
     end
-    used_old[0] <= e_old_reg;
+    used_old[0] <= e_operand;
     for (int k = 1; k < TO_WRITE; k++) used_old[k] <= used_old[k-1];
   end
 
@@ -59,6 +61,9 @@ module bbk_acc_bank_sva #(
     else if (idle < 1000) idle <= idle + 1;
   end
 
+  // The RAM's input copies have no reset, so nothing reaches them in reset.
+  p_quiet_in_reset : assert property (@(posedge clk) rst |-> !ram_wr_en && !ram_rd_en);
+
   p_drain : assert property (@(posedge clk) disable iff (rst) idle >= DRAIN |-> !wr_valid && !e_valid_reg);
 
 endmodule
@@ -70,11 +75,13 @@ bind bbk_acc_bank bbk_acc_bank_sva #(
     .clk                (clk),
     .rst                (rst),
     .in_valid           (in_valid),
+    .ram_wr_en          (ram_wr_en),
+    .ram_rd_en          (ram_rd_en),
     .e_valid_reg        (e_valid_reg),
     .e_read_reg         (e_read_reg),
     .e_write_reg        (e_write_reg),
     .e_uncorrectable_reg(e_uncorrectable_reg),
-    .e_old_reg          (e_old_reg),
+    .e_operand          (e_operand),
     .wr_valid           (wr_valid),
     .wr_addr            (wr_addr),
     .wr_value           (wr_value)

@@ -43,7 +43,7 @@ module bbk_acc_bank #(
   input wire clk;
   input wire rst;
 
-  // Control comes three cycles ahead of the value, when the read is issued.
+  // Control comes four cycles ahead of the value.
   input wire in_valid;
   input wire in_read;
   input wire in_write;
@@ -68,46 +68,83 @@ module bbk_acc_bank #(
 
   // WRITE STAGE REGISTERS
   reg w_valid_reg;
-  reg [LINE_ADDR_W-1:0] w_addr_reg;
+  reg [LINE_ADDR_W-1:0] w_addr_reg;  // forwarding compares only
   reg [LINE_W-1:0] w_value_reg;
-  reg [RAM_W-1:0] w_word_reg;
   reg w_sat_reg;
   reg w_err_reg;
   reg [SIDE_W-1:0] w_side_reg;
 
-  // ALU OUTPUT STAGE CONTROL
+  // ALU STAGE CONTROL
   wire a_valid;
   wire [LINE_W-1:0] a_result;
   wire a_sat;
+  reg [ALU_LATENCY-2:0] a_update_reg;
   reg [LINE_ADDR_W-1:0] a_addr_reg[0:ALU_LATENCY-1];
   reg [SIDE_W-1:0] a_side_reg[0:ALU_LATENCY-1];
   reg [ALU_LATENCY-1:0] a_err_reg;
   reg [ALU_LATENCY-1:0] a_in_sat_reg;
 
-  wire a_out_valid = a_valid;
   wire [LINE_ADDR_W-1:0] a_out_addr = a_addr_reg[ALU_LATENCY-1];
+  wire [PAD_W-1:0] a_padded = {{(PAD_W - LINE_W) {1'b0}}, a_result};
+  wire [RAM_W-1:0] a_word;
 
   // RAM
+  // The wrapper registers its inputs in one copy a macro row, so the line is
+  // read one cycle after the control and written one cycle after the ALU
+  // result. The enables are gated with reset ahead of those copies, because
+  // the wrapper has no reset of its own.
+  wire ram_wr_en = a_valid & ~rst;
+  wire ram_rd_en = in_valid & in_read & ~rst;
   wire [RAM_W-1:0] ram_rd_word;
 
   bbk_ram_1r1w #(
-      .WIDTH (RAM_W),
-      .DEPTH (DEPTH),
-      .ADDR_W(LINE_ADDR_W)
+      .WIDTH      (RAM_W),
+      .DEPTH      (DEPTH),
+      .ADDR_W     (LINE_ADDR_W),
+      .INPUT_STAGE(1)
   ) u_ram (
       .clk    (clk),
-      .wr_en  (w_valid_reg),
-      .wr_addr(w_addr_reg),
-      .wr_data(w_word_reg),
-      .rd_en  (in_valid & in_read),
+      .wr_en  (ram_wr_en),
+      .wr_addr(a_out_addr),
+      .wr_data(a_word),
+      .rd_en  (ram_rd_en),
       .rd_addr(in_addr),
       .rd_data(ram_rd_word)
   );
 
-  // READ ISSUE STAGE
-  // The RAM returns the old word when the write stage hits the address being
+  // CONTROL STAGE
+  reg r_valid_reg;
+  reg r_read_reg;
+  reg r_write_reg;
+  reg [LINE_ADDR_W-1:0] r_addr_reg;
+  reg [ALU_MODE_W-1:0] r_mode_reg;
+  reg [SIDE_W-1:0] r_side_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      r_valid_reg <= 1'b0;
+    end else begin
+      r_valid_reg <= in_valid;
+    end
+  end
+
+  // The address has its own register apart from the wrapper's row copies.
+  (* keep *)
+  always @(posedge clk) begin
+    r_addr_reg <= in_addr;
+  end
+
+  always @(posedge clk) begin
+    r_read_reg  <= in_read;
+    r_write_reg <= in_write;
+    r_mode_reg  <= in_mode;
+    r_side_reg  <= in_side;
+  end
+
+  // READ STAGE
+  // The macros return the old word when the write stage hits the line being
   // read, so that write is captured here.
-  wire t_hit_w = w_valid_reg & (w_addr_reg == in_addr);
+  wire r_hit_w = w_valid_reg & (w_addr_reg == r_addr_reg);
 
   reg s1_valid_reg;
   reg s1_read_reg;
@@ -122,17 +159,17 @@ module bbk_acc_bank #(
     if (rst) begin
       s1_valid_reg <= 1'b0;
     end else begin
-      s1_valid_reg <= in_valid;
+      s1_valid_reg <= r_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    s1_read_reg <= in_read;
-    s1_write_reg <= in_write;
-    s1_addr_reg <= in_addr;
-    s1_mode_reg <= in_mode;
-    s1_side_reg <= in_side;
-    s1_fwd_reg <= t_hit_w;
+    s1_read_reg <= r_read_reg;
+    s1_write_reg <= r_write_reg;
+    s1_addr_reg <= r_addr_reg;
+    s1_mode_reg <= r_mode_reg;
+    s1_side_reg <= r_side_reg;
+    s1_fwd_reg <= r_hit_w;
     s1_fwd_value_reg <= w_value_reg;
   end
 
@@ -204,12 +241,14 @@ module bbk_acc_bank #(
     end
   endgenerate
 
-  // The newest value wins: the ALU output is younger than the write stage.
-  wire s2_hit_a = a_out_valid & (a_out_addr == s2_addr_reg);
+  // The newest value wins. An update one cycle from the ALU output is too late
+  // for this stage, so its result is taken at the ALU input in the next cycle.
+  wire s2_hit_b = a_update_reg[ALU_LATENCY-2] & (a_addr_reg[ALU_LATENCY-2] == s2_addr_reg);
+  wire s2_hit_a = a_valid & (a_out_addr == s2_addr_reg);
   wire s2_hit_w = w_valid_reg & (w_addr_reg == s2_addr_reg);
   wire s2_fwd = s2_fwd_reg | s2_hit_a | s2_hit_w;
   wire [LINE_W-1:0] s2_fwd_value = s2_hit_a ? a_result : s2_hit_w ? w_value_reg : s2_fwd_value_reg;
-  wire s2_use_ram = s2_read_reg & ~s2_fwd;
+  wire s2_use_ram = s2_read_reg & ~s2_fwd & ~s2_hit_b;
 
   reg e_valid_reg;
   reg e_read_reg;
@@ -240,8 +279,31 @@ module bbk_acc_bank #(
     e_uncorrectable_reg <= s2_use_ram & (|s2_word_uncorrectable);
   end
 
+  // ALU OPERAND
+  // Each lane has its own copy of the bypass select, in its own kept register,
+  // because Yosys merges equal bits of one register even when it is kept.
+  wire [LINE_W-1:0] e_operand;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_operand
+      reg e_bypass_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          e_bypass_reg <= 1'b0;
+        end else begin
+          e_bypass_reg <= s2_hit_b;
+        end
+      end
+
+      assign e_operand[32*lane+:32] = e_bypass_reg ? a_result[32*lane+:32] : e_old_reg[32*lane+:32];
+    end
+  endgenerate
+
   assign rd_valid = e_valid_reg & e_read_reg;
-  assign rd_data = e_old_reg;
+  assign rd_data = e_operand;
   assign rd_corrected = rd_valid & e_corrected_reg;
   assign rd_uncorrectable = rd_valid & e_uncorrectable_reg;
   assign rd_side = e_side_reg;
@@ -257,11 +319,19 @@ module bbk_acc_bank #(
       .in_valid  (e_update),
       .in_mode   (e_mode_reg),
       .in_a      (in_value),
-      .in_b      (e_old_reg),
+      .in_b      (e_operand),
       .out_valid (a_valid),
       .out_result(a_result),
       .out_sat   (a_sat)
   );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      a_update_reg <= {(ALU_LATENCY - 1) {1'b0}};
+    end else begin
+      a_update_reg <= {a_update_reg[ALU_LATENCY-3:0], e_update};
+    end
+  end
 
   always @(posedge clk) begin : alu_delay
     integer stage;
@@ -276,9 +346,6 @@ module bbk_acc_bank #(
   end
 
   // ENCODE AND WRITE
-  wire [PAD_W-1:0] a_padded = {{(PAD_W - LINE_W) {1'b0}}, a_result};
-  wire [RAM_W-1:0] a_word;
-
   generate
     for (word = 0; word < WORDS; word = word + 1) begin : g_encode
       wire [ECC_CHECK_W-1:0] check;
@@ -294,17 +361,22 @@ module bbk_acc_bank #(
     if (rst) begin
       w_valid_reg <= 1'b0;
     end else begin
-      w_valid_reg <= a_out_valid;
+      w_valid_reg <= a_valid;
     end
   end
 
+  // These take the same inputs as the wrapper's write copies and are kept apart
+  // from them.
+  (* keep *)
   always @(posedge clk) begin
     w_addr_reg  <= a_out_addr;
     w_value_reg <= a_result;
-    w_word_reg  <= a_word;
-    w_sat_reg   <= a_sat | a_in_sat_reg[ALU_LATENCY-1];
-    w_err_reg   <= a_err_reg[ALU_LATENCY-1];
-    w_side_reg  <= a_side_reg[ALU_LATENCY-1];
+  end
+
+  always @(posedge clk) begin
+    w_sat_reg  <= a_sat | a_in_sat_reg[ALU_LATENCY-1];
+    w_err_reg  <= a_err_reg[ALU_LATENCY-1];
+    w_side_reg <= a_side_reg[ALU_LATENCY-1];
   end
 
   assign wr_valid = w_valid_reg;
