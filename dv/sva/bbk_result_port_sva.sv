@@ -2,7 +2,10 @@
 module bbk_result_port_sva #(
     parameter FRAMES = 16,
     parameter FRAME_W = 4,
-    parameter SLOT_W = 10
+    parameter SLOT_W = 10,
+    parameter JOB_W = 6,
+    parameter KIND_W = 3,
+    parameter [KIND_W-1:0] NACK_KIND = 3'd4
 ) (
     input logic clk,
     input logic rst,
@@ -50,7 +53,17 @@ module bbk_result_port_sva #(
     input logic line_in,
     input logic [FRAME_W-1:0] line_frame,
     input logic release_valid,
-    input logic [FRAME_W-1:0] release_frame
+    input logic [FRAME_W-1:0] release_frame,
+    input logic [JOB_W-1:0] jobs[FRAMES],
+    input logic [KIND_W-1:0] kinds[FRAMES],
+    input logic [KIND_W-1:0] c2_kind,
+    input logic [JOB_W-1:0] c2_job,
+    input logic res_sent_valid,
+    input logic [JOB_W-1:0] res_sent_job,
+    input logic discard_valid,
+    input logic [JOB_W-1:0] discard_job,
+    input logic [JOB_W-1:0] purge_job,
+    input logic purge_open
 );
 
   // FREE FRAMES
@@ -179,12 +192,38 @@ module bbk_result_port_sva #(
   a_no_take_of_committed :
   assert property (@(posedge clk) disable iff (rst) take |-> !committed[take_frame]);
 
+  // PURGE
+  // purge_open is raised while a taken frame of purge_job other than a NACK
+  // has not yet passed the commit stage or its count has not yet left. It may
+  // also be raised in a cycle in which purge_job changes, and at no other time.
+  logic [FRAMES-1:0] purge_frames;
+  logic purge_expected;
+
+  always_comb begin
+    for (int frame = 0; frame < FRAMES; frame++) begin
+      purge_frames[frame] = open_frames[frame] && jobs[frame] == purge_job && kinds[frame] != NACK_KIND;
+    end
+    purge_expected = (|purge_frames) ||
+        (c1_valid && jobs[c1_frame] == purge_job && kinds[c1_frame] != NACK_KIND) ||
+        (c2_valid && c2_job == purge_job && c2_kind != NACK_KIND) ||
+        (res_sent_valid && res_sent_job == purge_job) || (discard_valid && discard_job == purge_job);
+  end
+
+  a_purge_covers :
+  assert property (@(posedge clk) disable iff (rst) purge_expected |-> purge_open);
+  a_purge_exact :
+  assert property (@(posedge clk) disable iff (rst)
+      purge_open && purge_job == $past(purge_job) |-> purge_expected);
+
 endmodule
 
 bind bbk_result_port bbk_result_port_sva #(
-    .FRAMES (FRAMES),
-    .FRAME_W(FRAME_W),
-    .SLOT_W (SLOT_W)
+    .FRAMES   (FRAMES),
+    .FRAME_W  (FRAME_W),
+    .SLOT_W   (SLOT_W),
+    .JOB_W    (JOB_W),
+    .KIND_W   (KIND_W),
+    .NACK_KIND(KIND_NACK)
 ) u_result_port_sva (
     .clk            (clk),
     .rst            (rst),
@@ -195,23 +234,23 @@ bind bbk_result_port bbk_result_port_sva #(
     .take_offer     (take_offer),
     .take_frame     (take_frame),
     .rsv_ready      (rsv_ready),
-    .rsv_ctx        (take_ctx),
-    .ctx_busy       (ctx_busy_reg),
+    .rsv_ctx        (take_ctx_unused),
+    .ctx_busy       (ctx_busy_unused),
     .dl_valid       (dl_valid),
     .dl_ctx         (dl_ctx),
     .done_valid     (done_mine),
     .done_ctx       (s_done_data[R_CTX]),
     .params_ready   (params_ready_reg),
     .dl_frame       (in_frame),
-    .c1_valid       (c1_valid),
+    .c1_valid       (c1_valid_unused),
     .c1_frame       (c1_frame),
-    .lines_done     (lines_done_reg),
-    .decided        (decided_reg),
+    .lines_done     (lines_done_unused),
+    .decided        (decided_unused),
     .commit_valid   (commit_valid),
     .commit_frame   (commit_frame),
     .c2_valid       (c2_valid_reg),
     .c2_failed      (c2_failed_reg),
-    .c2_frame       (c2_frame_unused),
+    .c2_frame       (c2_frame),
     .rq_start       (rq_start_unused),
     .rq_frame       (rq_frame),
     .pin_valid      (pin_valid),
@@ -232,5 +271,15 @@ bind bbk_result_port bbk_result_port_sva #(
     .line_in        (reread_in),
     .line_frame     (in_frame),
     .release_valid  (release_valid),
-    .release_frame  (release_frame)
+    .release_frame  (release_frame),
+    .jobs           (job_reg),
+    .kinds          (kind_reg),
+    .c2_kind        (c2_kind_reg),
+    .c2_job         (c2_job_reg),
+    .res_sent_valid (res_sent_valid),
+    .res_sent_job   (res_sent_job),
+    .discard_valid  (discard_valid),
+    .discard_job    (discard_job),
+    .purge_job      (purge_job),
+    .purge_open     (purge_open)
 );

@@ -24,6 +24,7 @@ module bbk_result_commit #(
     c1_job,
     c1_epoch,
     c1_payload_sum,
+    c1_line_sum,
     c1_error,
     c1_sat,
     c2_valid,
@@ -49,6 +50,7 @@ module bbk_result_commit #(
   localparam BYTES_W = 12;
 
   `include "bbk_result_record.vh"
+  `include "bbk_result_fold.vh"
   localparam COUNT_F_W = FRAME_W + 1;
 
   input wire clk;
@@ -72,6 +74,7 @@ module bbk_result_commit #(
   input wire [JOB_W-1:0] c1_job;
   input wire [EPOCH_W-1:0] c1_epoch;
   input wire [31:0] c1_payload_sum;
+  input wire [23:0] c1_line_sum;  // a last line sum not yet in c1_payload_sum
   input wire c1_error;
   input wire c1_sat;
   output reg c2_valid;
@@ -95,17 +98,6 @@ module bbk_result_commit #(
   integer pick_row;
   integer pick_column;
   integer open_frame;
-
-  function [15:0] fold16;
-    input [31:0] value;
-    reg [16:0] first;
-    reg [16:0] second;
-    begin
-      first  = {1'b0, value[15:0]} + {1'b0, value[31:16]};
-      second = {1'b0, first[15:0]} + {16'd0, first[16]};
-      fold16 = second[15:0] + {15'd0, second[16]};
-    end
-  endfunction
 
   // FREE FRAMES
   // A frame is free again once the buffer has read its last beat, or when it
@@ -259,8 +251,8 @@ module bbk_result_commit #(
     c2_flags_reg <= c1_record[H_FLAGS+:8] | {4'd0, c1_sat, c1_error, 2'b00};
     c2_record_reg <= c1_record;
     c2_epoch_reg <= c1_epoch;
-    total_reg <= c1_payload_sum + {11'd0, c1_record[H_SUM+:21]} + {16'd0, c1_epoch} +
-        {28'd0, c1_sat, c1_error, 2'b00};
+    total_reg <= c1_payload_sum + {8'd0, c1_line_sum} + {11'd0, c1_record[H_SUM+:21]} +
+        {16'd0, c1_epoch} + {28'd0, c1_sat, c1_error, 2'b00};
   end
 
   // COMMIT STAGE 2

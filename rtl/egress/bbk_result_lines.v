@@ -22,11 +22,13 @@ module bbk_result_lines #(
     wr_line,
     wr_half,
     wr_data,
+    group_valid,
+    group_frame,
+    group_err,
+    group_last,
     sum_valid,
     sum_frame,
-    sum_value,
-    sum_err,
-    sum_last
+    sum_value
 );
 
   `include "bbk_defs.vh"
@@ -60,17 +62,46 @@ module bbk_result_lines #(
   output reg [LINE_IDX_W-1:0] wr_line;
   output reg wr_half;
   output reg [LINE_W-1:0] wr_data;
+  output reg group_valid;  // word sums of a line registered
+  output reg [FRAME_W-1:0] group_frame;
+  output reg group_err;
+  output reg group_last;
   output reg sum_valid;
   output reg [FRAME_W-1:0] sum_frame;
   output reg [23:0] sum_value;
-  output reg sum_err;
-  output reg sum_last;
 
   integer stage;
   integer byte_index;
   integer group;
   integer group_reg_index;
   integer group_index;
+
+  // INPUT REGISTER
+  // The selected line is registered before the converter, because the direct
+  // line select and the frame's parameter lookup leave too little of the cycle
+  // for the converter's first stage.
+  reg in_valid_reg;
+  reg [LINE_W-1:0] in_data_reg;
+  reg [TYPE_W-1:0] in_type_reg;
+  reg in_exact_reg;
+  reg [SCALE_W-1:0] in_scale_reg;
+  reg [SIDE_W-1:0] in_side_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      in_valid_reg <= 1'b0;
+    end else begin
+      in_valid_reg <= in_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    in_data_reg  <= in_data;
+    in_type_reg  <= in_type;
+    in_exact_reg <= in_exact;
+    in_scale_reg <= in_scale;
+    in_side_reg  <= {in_frame, in_line, in_err, in_last, in_half, in_lines, in_last_bytes};
+  end
 
   // CONVERSION
   wire cvt_valid;
@@ -81,11 +112,11 @@ module bbk_result_lines #(
   ) u_cvt (
       .clk      (clk),
       .rst      (rst),
-      .in_valid (in_valid),
-      .in_type  (in_type),
-      .in_exact (in_exact),
-      .in_scale (in_scale),
-      .in_line  (in_data),
+      .in_valid (in_valid_reg),
+      .in_type  (in_type_reg),
+      .in_exact (in_exact_reg),
+      .in_scale (in_scale_reg),
+      .in_line  (in_data_reg),
       .out_valid(cvt_valid),
       .out_line (cvt_line)
   );
@@ -94,7 +125,7 @@ module bbk_result_lines #(
   reg [SIDE_W-1:0] side_pipe_reg[0:CVT_OUT_LATENCY-1];
 
   always @(posedge clk) begin
-    side_pipe_reg[0] <= {in_frame, in_line, in_err, in_last, in_half, in_lines, in_last_bytes};
+    side_pipe_reg[0] <= in_side_reg;
     for (stage = 1; stage < CVT_OUT_LATENCY; stage = stage + 1) begin
       side_pipe_reg[stage] <= side_pipe_reg[stage-1];
     end
@@ -142,10 +173,6 @@ module bbk_result_lines #(
   // Payload starts at an even frame offset, so byte 2i is the high byte of a word.
   reg [19*GROUPS-1:0] group_sum;
   reg [18:0] group_sum_reg[0:GROUPS-1];
-  reg group_valid_reg;
-  reg [FRAME_W-1:0] group_frame_reg;
-  reg group_err_reg;
-  reg group_last_reg;
   reg [23:0] line_sum;
 
   always @(*) begin
@@ -165,9 +192,9 @@ module bbk_result_lines #(
     for (group_reg_index = 0; group_reg_index < GROUPS; group_reg_index = group_reg_index + 1) begin
       group_sum_reg[group_reg_index] <= group_sum[19*group_reg_index+:19];
     end
-    group_frame_reg <= cvt_frame;
-    group_err_reg   <= cvt_err;
-    group_last_reg  <= cvt_tail;
+    group_frame <= cvt_frame;
+    group_err   <= cvt_err;
+    group_last  <= cvt_tail;
   end
 
   always @(*) begin
@@ -179,19 +206,17 @@ module bbk_result_lines #(
 
   always @(posedge clk) begin
     if (rst) begin
-      group_valid_reg <= 1'b0;
-      sum_valid <= 1'b0;
+      group_valid <= 1'b0;
+      sum_valid   <= 1'b0;
     end else begin
-      group_valid_reg <= cvt_valid;
-      sum_valid <= group_valid_reg;
+      group_valid <= cvt_valid;
+      sum_valid   <= group_valid;
     end
   end
 
   always @(posedge clk) begin
-    sum_frame <= group_frame_reg;
+    sum_frame <= group_frame;
     sum_value <= line_sum;
-    sum_err   <= group_err_reg;
-    sum_last  <= group_last_reg;
   end
 
 endmodule

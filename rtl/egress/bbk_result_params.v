@@ -47,6 +47,7 @@ module bbk_result_params #(
   localparam BYTES_W = 12;
 
   `include "bbk_result_record.vh"
+  `include "bbk_result_fold.vh"
 
   // REQUESTER ADDRESS FIELDS
   localparam A_IPV6 = Q_ADDR;
@@ -90,17 +91,7 @@ module bbk_result_params #(
   output wire [FRAME_W-1:0] record_done_frame;
 
   integer word;
-
-  function [15:0] fold16;
-    input [31:0] value;
-    reg [16:0] first;
-    reg [16:0] second;
-    begin
-      first  = {1'b0, value[15:0]} + {1'b0, value[31:16]};
-      second = {1'b0, first[15:0]} + {16'd0, first[16]};
-      fold16 = second[15:0] + {15'd0, second[16]};
-    end
-  endfunction
+  integer source_word;
 
   // ENTRY STAGES
   reg e1_valid_reg;
@@ -246,15 +237,32 @@ module bbk_result_params #(
 
   wire h1_ipv6 = h1_fields_reg[H_IPV6];
   wire [IP_W-1:0] h1_dst_ip = h1_fields_reg[H_IP+:IP_W];
-  wire [IP_W-1:0] src_ip = h1_ipv6 ? cfg_ipv6 : {96'd0, cfg_ipv4};
   wire [15:0] h1_udp_len = h1_fields_reg[H_UDP_LEN+:16];
   wire [15:0] ip4_total = h1_udp_len + 16'd20;
   wire [15:0] ip4_word0 = {8'h45, h1_fields_reg[H_DSCP+:6], 2'b00};
 
+  // The source address words are summed a cycle ahead from the configuration,
+  // so the address sum adds one term for them.
+  reg [18:0] src6_sum;
+  reg [18:0] src6_sum_reg;
+  reg [18:0] src4_sum_reg;
+
   always @(*) begin
-    addr_sum = 20'd0;
+    src6_sum = 19'd0;
+    for (source_word = 0; source_word < 8; source_word = source_word + 1) begin
+      src6_sum = src6_sum + {3'd0, cfg_ipv6[16*source_word+:16]};
+    end
+  end
+
+  always @(posedge clk) begin
+    src6_sum_reg <= src6_sum;
+    src4_sum_reg <= {3'd0, cfg_ipv4[31:16]} + {3'd0, cfg_ipv4[15:0]};
+  end
+
+  always @(*) begin
+    addr_sum = {1'b0, h1_ipv6 ? src6_sum_reg : src4_sum_reg};
     for (word = 0; word < 8; word = word + 1) begin
-      addr_sum = addr_sum + {4'd0, src_ip[16*word+:16]} + {4'd0, h1_dst_ip[16*word+:16]};
+      addr_sum = addr_sum + {4'd0, h1_dst_ip[16*word+:16]};
     end
   end
 

@@ -104,7 +104,6 @@ module bbk_result_port #(
   localparam COUNT_F_W = FRAME_W + 1;
   localparam RR_COUNT_W = 4;
   localparam ANSWER_COUNT_W = FRAME_W + 2;
-  localparam MARK_DEPTH = CVT_OUT_LATENCY + 1;  // one less than the line path from input to sum
   localparam TAG_W_RR = FRAME_W + LINE_IDX_W + 1;
   localparam BANK_W = $clog2(BANKS);
 
@@ -186,30 +185,35 @@ module bbk_result_port #(
   input wire [JOB_W-1:0] purge_job;
   output wire purge_open;
 
-  integer status_frame;
-  integer sum_frame_index;
-  integer stage;
-
-  // FRAMES
+  // TAKE AND CONTEXTS
+  wire take;
+  wire take_direct;
+  wire take_offer;
+  wire take_ctx_unused;
+  wire [KIND_W-1:0] take_kind;
+  wire [SLOT_W-1:0] take_slot;
+  wire [JOB_W-1:0] take_job;
+  wire [EPOCH_W-1:0] take_epoch;
+  wire [SEQ_W-1:0] take_seq;
+  wire take_nack;
+  wire take_hint;
+  wire take_reread;
+  wire take_partial;
+  wire take_charge;
   wire [FRAME_W-1:0] take_frame;
   wire [COUNT_F_W-1:0] used_reg;  // taken and not yet released
   wire [COUNT_F_W-1:0] free_count = FRAMES[COUNT_F_W-1:0] - used_reg;
   wire [FRAMES-1:0] open_reg;  // taken and not yet picked for commit
-
-  // FRAME STATUS
-  reg [FRAMES-1:0] params_ready_reg;
-  reg [FRAMES-1:0] copy_known_reg;
-  reg [FRAMES-1:0] lines_done_reg;
-  reg [FRAMES-1:0] decided_reg;
-  reg [FRAMES-1:0] failed_reg;
-  reg [FRAMES-1:0] error_reg;
-  reg [FRAMES-1:0] sat_reg;
-  reg [FRAMES-1:0] copy_reg;
-  reg [FRAMES-1:0] direct_reg;
-  reg [FRAMES-1:0] epoch_ready_reg;
-  reg [FRAMES-1:0] epoch_wait_reg;  // a partial that reads its parent epoch again
-  reg [FRAMES-1:0] epoch_armed_reg;
-  reg [EPOCH_W-1:0] hdr_epoch_reg[0:FRAMES-1];
+  wire [FRAMES-1:0] open_unused = open_reg;  // for the checker and the testbench
+  wire [CONTEXTS-1:0] ctx_busy_unused;
+  wire [FRAME_W-1:0] dl_frame;
+  wire done_mine;
+  wire [FRAME_W-1:0] done_frame;
+  wire [FRAMES-1:0] late_eligible;
+  wire late_read;
+  wire [FRAME_W-1:0] late_frame;
+  wire late_valid;
+  wire [FRAME_W-1:0] late_valid_frame;
 
   // FRAME DESCRIPTORS
   reg [KIND_W-1:0] kind_reg[0:FRAMES-1];
@@ -217,7 +221,7 @@ module bbk_result_port #(
   reg [JOB_W-1:0] job_reg[0:FRAMES-1];
   reg [EPOCH_W-1:0] epoch_reg[0:FRAMES-1];
   reg [SEQ_W-1:0] seq_reg[0:FRAMES-1];
-  reg [31:0] payload_sum_reg[0:FRAMES-1];
+  reg [EPOCH_W-1:0] hdr_epoch_reg[0:FRAMES-1];
 
   // LINE PARAMETERS
   reg [TYPE_W-1:0] type_reg[0:FRAMES-1];
@@ -227,107 +231,75 @@ module bbk_result_port #(
   reg [NLINE_W-1:0] lines_reg[0:FRAMES-1];
   reg [LAST_W-1:0] last_bytes_reg[0:FRAMES-1];
 
-  // DIRECT CONTEXTS
-  reg [CONTEXTS-1:0] ctx_busy_reg;
-  reg [FRAME_W-1:0] ctx_frame_reg[0:CONTEXTS-1];
+  // FRAME STATUS
+  wire [FRAMES-1:0] params_ready_reg;
+  wire [FRAMES-1:0] copy_known_reg;
+  wire [FRAMES-1:0] copy_reg;
+  wire [FRAMES-1:0] lines_done_unused;
+  wire [FRAMES-1:0] decided_unused;
+  wire [FRAMES-1:0] failed_reg;
+  wire [FRAMES-1:0] error_reg;
+  wire [FRAMES-1:0] sat_reg;
+  wire [FRAMES-1:0] complete;
 
-  // TAKE
-  // A reservation always finds a frame, because rsv_ready asks for two free
-  // frames and at most one frame is taken a cycle.
-  wire late_read;
-  wire take_direct = rsv_valid;
-  wire take_offer = offer_valid & ~rsv_valid & ~late_read & (free_count != {COUNT_F_W{1'b0}}) & ~rst;
-  wire take = take_direct | take_offer;
-  wire take_ctx = rsv_data[R_CTX];
-  wire [KIND_W-1:0] take_kind = take_direct ? rsv_data[R_KIND+:KIND_W] : offer_kind;
-  wire [JOB_W-1:0] take_job = take_direct ? rsv_data[R_JOB+:JOB_W] : offer_job;
-  wire take_nack = take_offer & (offer_kind == KIND_NACK);
-  wire take_hint = take_offer & ((offer_kind == KIND_REPLAY) | (offer_kind == KIND_RESEND));
-  wire take_reread = take_offer & (offer_kind != KIND_NACK);
-  wire take_partial = (take_kind == KIND_PARTIAL) & (take_direct | ~offer_charge);
-
-  // LATE PARENT EPOCH
-  // A row 1 NACK that finds the round not yet result-ready stores a new parent
-  // epoch, and the partial still to be sent must carry it. A partial taken at
-  // its reservation, or straight from its round done record, therefore reads
-  // the job entry again two cycles after the round done record.
-  wire [FRAMES-1:0] late_eligible = epoch_wait_reg & epoch_armed_reg;
-  reg [FRAME_W-1:0] late_frame;
-  integer late_index;
-
-  always @(*) begin
-    late_frame = {FRAME_W{1'b0}};
-    for (late_index = FRAMES - 1; late_index >= 0; late_index = late_index - 1) begin
-      if (late_eligible[late_index]) begin
-        late_frame = late_index[FRAME_W-1:0];
-      end
-    end
-  end
-
-  assign late_read  = (|late_eligible) & ~rsv_valid & ~rst;
-  assign offer_take = take_offer;
-  assign egr_rd_en  = ~rst & (take | late_read);
-  assign egr_rd_job = late_read ? job_reg[late_frame] : take_job;
-
-  reg late1_valid_reg;
-  reg late2_valid_reg;
-  reg [FRAME_W-1:0] late1_frame_reg;
-  reg [FRAME_W-1:0] late2_frame_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      late1_valid_reg <= 1'b0;
-      late2_valid_reg <= 1'b0;
-    end else begin
-      late1_valid_reg <= late_read;
-      late2_valid_reg <= late1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    late1_frame_reg <= late_frame;
-    late2_frame_reg <= late1_frame_reg;
-  end
-
-  genvar c;
-  generate
-    for (c = 0; c < CONTEXTS; c = c + 1) begin : g_ready
-      assign rsv_ready[c] = ~rst & ~ctx_busy_reg[c] & ~(rsv_valid & (take_ctx == c[0])) &
-          (free_count >= 2);
-    end
-  endgenerate
+  bbk_result_take #(
+      .PORT   (PORT),
+      .FRAMES (FRAMES),
+      .FRAME_W(FRAME_W)
+  ) u_take (
+      .clk             (clk),
+      .rst             (rst),
+      .free_count      (free_count),
+      .take_frame      (take_frame),
+      .rsv_ready       (rsv_ready),
+      .rsv_valid       (rsv_valid),
+      .rsv_data        (rsv_data),
+      .s_done_valid    (s_done_valid),
+      .s_done_data     (s_done_data),
+      .offer_valid     (offer_valid),
+      .offer_take      (offer_take),
+      .offer_slot      (offer_slot),
+      .offer_job       (offer_job),
+      .offer_kind      (offer_kind),
+      .offer_epoch     (offer_epoch),
+      .offer_seq       (offer_seq),
+      .offer_charge    (offer_charge),
+      .dl_ctx          (dl_ctx),
+      .dl_frame        (dl_frame),
+      .take            (take),
+      .take_direct     (take_direct),
+      .take_offer      (take_offer),
+      .take_ctx        (take_ctx_unused),
+      .take_kind       (take_kind),
+      .take_slot       (take_slot),
+      .take_job        (take_job),
+      .take_epoch      (take_epoch),
+      .take_seq        (take_seq),
+      .take_nack       (take_nack),
+      .take_hint       (take_hint),
+      .take_reread     (take_reread),
+      .take_partial    (take_partial),
+      .take_charge     (take_charge),
+      .ctx_busy        (ctx_busy_unused),
+      .done_mine       (done_mine),
+      .done_frame      (done_frame),
+      .late_eligible   (late_eligible),
+      .late_job        (job_reg[late_frame]),
+      .late_read       (late_read),
+      .late_frame      (late_frame),
+      .late_valid      (late_valid),
+      .late_valid_frame(late_valid_frame),
+      .egr_rd_en       (egr_rd_en),
+      .egr_rd_job      (egr_rd_job)
+  );
 
   always @(posedge clk) begin
     if (take) begin
       kind_reg[take_frame]  <= take_kind;
       job_reg[take_frame]   <= take_job;
-      slot_reg[take_frame]  <= take_direct ? rsv_data[R_SLOT+:SLOT_W] : offer_slot;
-      epoch_reg[take_frame] <= take_direct ? rsv_data[R_EPOCH+:EPOCH_W] : offer_epoch;
-      seq_reg[take_frame]   <= take_direct ? rsv_data[R_SEQ+:SEQ_W] : offer_seq;
-    end
-  end
-
-  // ROUND DONE OF A CONTEXT
-  wire done_mine = s_done_valid & s_done_data[R_DIRECT] &
-      (s_done_data[R_OUT_PORT+:PORT_W] == PORT[PORT_W-1:0]);
-  wire [FRAME_W-1:0] done_frame = ctx_frame_reg[s_done_data[R_CTX]];
-
-  always @(posedge clk) begin
-    if (rst) begin
-      ctx_busy_reg <= {CONTEXTS{1'b0}};
-    end else begin
-      if (done_mine) begin
-        ctx_busy_reg[s_done_data[R_CTX]] <= 1'b0;
-      end
-      if (take_direct) begin
-        ctx_busy_reg[take_ctx] <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (take_direct) begin
-      ctx_frame_reg[take_ctx] <= take_frame;
+      slot_reg[take_frame]  <= take_slot;
+      epoch_reg[take_frame] <= take_epoch;
+      seq_reg[take_frame]   <= take_seq;
     end
   end
 
@@ -360,9 +332,9 @@ module bbk_result_port #(
       .take_frame       (take_frame),
       .take_kind        (take_kind),
       .take_job         (take_job),
-      .take_epoch       (take_direct ? rsv_data[R_EPOCH+:EPOCH_W] : offer_epoch),
-      .take_seq         (take_direct ? rsv_data[R_SEQ+:SEQ_W] : offer_seq),
-      .take_charge      (take_offer & offer_charge & (offer_kind != KIND_NACK)),
+      .take_epoch       (take_epoch),
+      .take_seq         (take_seq),
+      .take_charge      (take_charge),
       .take_reply       (offer_data),
       .egr_rd_entry     (egr_rd_entry),
       .egr_rd_tpl       (egr_rd_tpl),
@@ -396,8 +368,8 @@ module bbk_result_port #(
   end
 
   always @(posedge clk) begin
-    if (late2_valid_reg) begin
-      hdr_epoch_reg[late2_frame_reg] <= egr_rd_entry[J_PARENT_EPOCH+:EPOCH_W];
+    if (late_valid) begin
+      hdr_epoch_reg[late_valid_frame] <= egr_rd_entry[J_PARENT_EPOCH+:EPOCH_W];
     end else if (param_valid) begin
       hdr_epoch_reg[param_frame] <= param_epoch;
     end
@@ -488,17 +460,19 @@ module bbk_result_port #(
   // LINE MERGE
   // A direct line cannot wait, so re-read data waits in a queue when it meets
   // one, and passes straight through otherwise.
-  wire [FRAME_W-1:0] in_frame = dl_valid ? ctx_frame_reg[dl_ctx] : rr_tag[LINE_IDX_W+1+:FRAME_W];
+  wire [FRAME_W-1:0] in_frame = dl_valid ? dl_frame : rr_tag[LINE_IDX_W+1+:FRAME_W];
   wire [LINE_IDX_W-1:0] in_line = dl_valid ? dl_line : rr_tag[1+:LINE_IDX_W];
   wire [LINE_W-1:0] in_data = dl_valid ? dl_data : (data_q_valid ? data_q_head[LINE_W-1:0] : rr_data);
   wire in_err = ~dl_valid & (data_q_valid ? data_q_head[LINE_W] : rr_err);
   wire in_last = ~dl_valid & rr_tag[0];
 
+  wire group_valid;
+  wire [FRAME_W-1:0] group_frame;
+  wire group_err;
+  wire group_last;
   wire sum_valid;
   wire [FRAME_W-1:0] sum_frame;
   wire [23:0] sum_value;
-  wire sum_err;
-  wire sum_last;
 
   bbk_result_lines #(
       .LANES  (LANES),
@@ -523,48 +497,78 @@ module bbk_result_port #(
       .wr_line      (wr_line),
       .wr_half      (wr_half),
       .wr_data      (wr_data),
+      .group_valid  (group_valid),
+      .group_frame  (group_frame),
+      .group_err    (group_err),
+      .group_last   (group_last),
       .sum_valid    (sum_valid),
       .sum_frame    (sum_frame),
-      .sum_value    (sum_value),
-      .sum_err      (sum_err),
-      .sum_last     (sum_last)
+      .sum_value    (sum_value)
   );
 
-  // The round done of a context marks its frame complete once every line the
-  // round sent has passed the line path. The record comes at least one cycle
-  // after the round's last line, so the marker can run one stage shorter.
-  reg [MARK_DEPTH-1:0] mark_valid_reg;
-  reg [FRAME_W-1:0] mark_frame_reg[0:MARK_DEPTH-1];
+  // STATUS AND PAYLOAD SUMS
+  wire c1_valid_unused;
+  wire [FRAME_W-1:0] c1_frame;
+  wire [31:0] c1_payload_sum;
+  wire [23:0] c1_line_sum;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      mark_valid_reg <= {MARK_DEPTH{1'b0}};
-    end else begin
-      mark_valid_reg <= {mark_valid_reg[MARK_DEPTH-2:0], done_mine};
-    end
-  end
-
-  always @(posedge clk) begin
-    mark_frame_reg[0] <= done_frame;
-    for (stage = 1; stage < MARK_DEPTH; stage = stage + 1) begin
-      mark_frame_reg[stage] <= mark_frame_reg[stage-1];
-    end
-  end
-
-  wire mark_out = mark_valid_reg[MARK_DEPTH-1];
-  wire [FRAME_W-1:0] mark_out_frame = mark_frame_reg[MARK_DEPTH-1];
+  bbk_result_status #(
+      .FRAMES (FRAMES),
+      .FRAME_W(FRAME_W)
+  ) u_status (
+      .clk             (clk),
+      .rst             (rst),
+      .take            (take),
+      .take_frame      (take_frame),
+      .take_direct     (take_direct),
+      .take_nack       (take_nack),
+      .take_hint       (take_hint),
+      .take_partial    (take_partial),
+      .take_copy       (offer_copy),
+      .param_valid     (param_valid),
+      .param_frame     (param_frame),
+      .late_read       (late_read),
+      .late_frame      (late_frame),
+      .late_valid      (late_valid),
+      .late_valid_frame(late_valid_frame),
+      .done_mine       (done_mine),
+      .done_frame      (done_frame),
+      .done_error      (s_done_data[R_ERROR]),
+      .done_sat        (s_done_data[R_SAT]),
+      .hint_pass       (hint_pass),
+      .check_pass      (check_pass),
+      .answer_fail     (answer_fail),
+      .answer_frame    (answer_frame),
+      .chk_copy        (chk_copy),
+      .chk_flags       (chk_flags),
+      .rq_skip         (rq_skip),
+      .rq_frame        (rq_frame),
+      .group_valid     (group_valid),
+      .group_frame     (group_frame),
+      .group_err       (group_err),
+      .group_last      (group_last),
+      .sum_valid       (sum_valid),
+      .sum_frame       (sum_frame),
+      .sum_value       (sum_value),
+      .params_ready    (params_ready_reg),
+      .copy_known      (copy_known_reg),
+      .copy            (copy_reg),
+      .lines_done      (lines_done_unused),
+      .decided         (decided_unused),
+      .failed          (failed_reg),
+      .error           (error_reg),
+      .sat             (sat_reg),
+      .late_eligible   (late_eligible),
+      .complete        (complete),
+      .c1_frame        (c1_frame),
+      .c1_payload_sum  (c1_payload_sum),
+      .c1_line_sum     (c1_line_sum)
+  );
 
   // COMMIT
-  // A frame whose last line sum or round done marker is in this cycle counts
-  // as complete, because its payload sum is final by the time c1 reads it.
-  wire [FRAMES-1:0] sum_last_now = {{(FRAMES - 1) {1'b0}}, sum_valid & sum_last} << sum_frame;
-  wire [FRAMES-1:0] mark_now = {{(FRAMES - 1) {1'b0}}, mark_out} << mark_out_frame;
-  wire [FRAMES-1:0] complete = (lines_done_reg | sum_last_now | mark_now) & decided_reg & epoch_ready_reg;
-  wire c1_valid;
-  wire [FRAME_W-1:0] c1_frame;
   wire c2_valid_reg;
   wire c2_failed_reg;
-  wire [FRAME_W-1:0] c2_frame_unused;
+  wire [FRAME_W-1:0] c2_frame;
   wire [KIND_W-1:0] c2_kind_reg;
   wire [JOB_W-1:0] c2_job_reg;
 
@@ -586,18 +590,19 @@ module bbk_result_port #(
       .record_valid  (record_valid),
       .record_frame  (record_frame),
       .record_data   (record_wr),
-      .c1_valid      (c1_valid),
+      .c1_valid      (c1_valid_unused),
       .c1_frame      (c1_frame),
       .c1_failed     (failed_reg[c1_frame]),
       .c1_kind       (kind_reg[c1_frame]),
       .c1_job        (job_reg[c1_frame]),
       .c1_epoch      (hdr_epoch_reg[c1_frame]),
-      .c1_payload_sum(payload_sum_reg[c1_frame]),
+      .c1_payload_sum(c1_payload_sum),
+      .c1_line_sum   (c1_line_sum),
       .c1_error      (error_reg[c1_frame]),
       .c1_sat        (sat_reg[c1_frame]),
       .c2_valid      (c2_valid_reg),
       .c2_failed     (c2_failed_reg),
-      .c2_frame      (c2_frame_unused),
+      .c2_frame      (c2_frame),
       .c2_kind       (c2_kind_reg),
       .c2_job        (c2_job_reg),
       .commit_valid  (commit_valid),
@@ -610,6 +615,7 @@ module bbk_result_port #(
       .release_frame (release_frame)
   );
 
+  // EVENTS
   always @(posedge clk) begin
     if (rst) begin
       res_sent_valid <= 1'b0;
@@ -622,118 +628,52 @@ module bbk_result_port #(
     end
   end
 
-  // PURGE
-  // A taken frame of the purged job is built to the end, and the purge waits
-  // until its RESULTS or DISCARDS event has left, so the count never lands after
-  // the job is created again. NACKs are not counted here and do not hold it.
-  reg [FRAMES-1:0] purge_match;
-  integer purge_frame;
-
-  always @(*) begin
-    for (purge_frame = 0; purge_frame < FRAMES; purge_frame = purge_frame + 1) begin
-      purge_match[purge_frame] = open_reg[purge_frame] & (job_reg[purge_frame] == purge_job) &
-          (kind_reg[purge_frame] != KIND_NACK);
-    end
-  end
-
-  assign purge_open = (|purge_match) |
-      (c1_valid & (job_reg[c1_frame] == purge_job) & (kind_reg[c1_frame] != KIND_NACK)) |
-      (c2_valid_reg & (c2_job_reg == purge_job) & (c2_kind_reg != KIND_NACK)) |
-      (res_sent_valid & (res_sent_job == purge_job)) | (discard_valid & (discard_job == purge_job));
-
   always @(posedge clk) begin
     res_sent_job <= c2_job_reg;
     discard_job <= c2_job_reg;
     rel_index <= offer_index;
   end
 
-  // FRAME STATUS UPDATES
+  // PURGE
+  // A taken frame of the purged job is built to the end, and the purge waits
+  // until its RESULTS or DISCARDS event has left, so the count never lands after
+  // the job is created again. NACKs are not counted here and do not hold it.
+  // The job compares are registered against the previous cycle's purge_job, and
+  // a cycle in which purge_job changes shows the port open, so that purge_open
+  // is a few gates from flops.
+  reg [FRAMES-1:0] count_due_reg;  // taken, not a NACK, count not yet made
+  reg [FRAMES-1:0] job_match_reg;
+  reg event_match_reg;
+  reg [JOB_W-1:0] last_purge_job_reg;
+  integer due_frame;
+  integer match_frame;
+
   always @(posedge clk) begin
     if (rst) begin
-      params_ready_reg <= {FRAMES{1'b0}};
-      copy_known_reg <= {FRAMES{1'b0}};
-      lines_done_reg <= {FRAMES{1'b0}};
-      decided_reg <= {FRAMES{1'b0}};
-      failed_reg <= {FRAMES{1'b0}};
-      error_reg <= {FRAMES{1'b0}};
-      sat_reg <= {FRAMES{1'b0}};
-      copy_reg <= {FRAMES{1'b0}};
-      direct_reg <= {FRAMES{1'b0}};
-      epoch_ready_reg <= {FRAMES{1'b0}};
-      epoch_wait_reg <= {FRAMES{1'b0}};
-      epoch_armed_reg <= {FRAMES{1'b0}};
+      count_due_reg <= {FRAMES{1'b0}};
     end else begin
-      for (status_frame = 0; status_frame < FRAMES; status_frame = status_frame + 1) begin
-        if (take && (take_frame == status_frame[FRAME_W-1:0])) begin
-          params_ready_reg[status_frame] <= 1'b0;
-          copy_known_reg[status_frame] <= ~take_hint;
-          lines_done_reg[status_frame] <= take_nack;
-          decided_reg[status_frame] <= take_nack;
-          failed_reg[status_frame] <= 1'b0;
-          error_reg[status_frame] <= 1'b0;
-          sat_reg[status_frame] <= 1'b0;
-          copy_reg[status_frame] <= offer_copy;
-          direct_reg[status_frame] <= take_direct;
-          epoch_ready_reg[status_frame] <= 1'b0;
-          epoch_wait_reg[status_frame] <= take_partial;
-          epoch_armed_reg[status_frame] <= 1'b0;
-        end else begin
-          if (param_valid && (param_frame == status_frame[FRAME_W-1:0]) && !epoch_wait_reg[status_frame]) begin
-            epoch_ready_reg[status_frame] <= 1'b1;
-          end
-          if (late2_valid_reg && (late2_frame_reg == status_frame[FRAME_W-1:0])) begin
-            epoch_ready_reg[status_frame] <= 1'b1;
-          end
-          if (late_read && (late_frame == status_frame[FRAME_W-1:0])) begin
-            epoch_wait_reg[status_frame] <= 1'b0;
-          end
-          if (epoch_wait_reg[status_frame] && (decided_reg[status_frame] || !direct_reg[status_frame])) begin
-            epoch_armed_reg[status_frame] <= 1'b1;
-          end
-          if (param_valid && (param_frame == status_frame[FRAME_W-1:0])) begin
-            params_ready_reg[status_frame] <= 1'b1;
-          end
-          if (hint_pass && (answer_frame == status_frame[FRAME_W-1:0])) begin
-            copy_known_reg[status_frame] <= 1'b1;
-            copy_reg[status_frame] <= chk_copy;
-          end
-          if ((sum_valid && sum_last && (sum_frame == status_frame[FRAME_W-1:0])) ||
-              (mark_out && (mark_out_frame == status_frame[FRAME_W-1:0])) ||
-              (rq_skip && (rq_frame == status_frame[FRAME_W-1:0]))) begin
-            lines_done_reg[status_frame] <= 1'b1;
-          end
-          if ((check_pass || answer_fail) && (answer_frame == status_frame[FRAME_W-1:0])) begin
-            decided_reg[status_frame] <= 1'b1;
-          end
-          if (done_mine && (done_frame == status_frame[FRAME_W-1:0])) begin
-            decided_reg[status_frame] <= 1'b1;
-          end
-          if (answer_fail && (answer_frame == status_frame[FRAME_W-1:0])) begin
-            failed_reg[status_frame] <= 1'b1;
-          end
-          if ((check_pass && (answer_frame == status_frame[FRAME_W-1:0]) && chk_flags[0]) ||
-              (done_mine && (done_frame == status_frame[FRAME_W-1:0]) && s_done_data[R_ERROR]) ||
-              (sum_valid && sum_err && (sum_frame == status_frame[FRAME_W-1:0]))) begin
-            error_reg[status_frame] <= 1'b1;
-          end
-          if ((check_pass && (answer_frame == status_frame[FRAME_W-1:0]) && chk_flags[1]) ||
-              (done_mine && (done_frame == status_frame[FRAME_W-1:0]) && s_done_data[R_SAT])) begin
-            sat_reg[status_frame] <= 1'b1;
-          end
+      for (due_frame = 0; due_frame < FRAMES; due_frame = due_frame + 1) begin
+        if (take && (take_frame == due_frame[FRAME_W-1:0])) begin
+          count_due_reg[due_frame] <= (take_kind != KIND_NACK);
+        end else if (c2_valid_reg && (c2_frame == due_frame[FRAME_W-1:0])) begin
+          count_due_reg[due_frame] <= 1'b0;
         end
       end
     end
   end
 
-  // PAYLOAD SUMS
   always @(posedge clk) begin
-    for (sum_frame_index = 0; sum_frame_index < FRAMES; sum_frame_index = sum_frame_index + 1) begin
-      if (take && (take_frame == sum_frame_index[FRAME_W-1:0])) begin
-        payload_sum_reg[sum_frame_index] <= 32'd0;
-      end else if (sum_valid && (sum_frame == sum_frame_index[FRAME_W-1:0])) begin
-        payload_sum_reg[sum_frame_index] <= payload_sum_reg[sum_frame_index] + {8'd0, sum_value};
+    for (match_frame = 0; match_frame < FRAMES; match_frame = match_frame + 1) begin
+      if (take && (take_frame == match_frame[FRAME_W-1:0])) begin
+        job_match_reg[match_frame] <= (take_job == purge_job);
+      end else begin
+        job_match_reg[match_frame] <= (job_reg[match_frame] == purge_job);
       end
     end
+    event_match_reg <= (c2_job_reg == purge_job);
+    last_purge_job_reg <= purge_job;
   end
 
+  assign purge_open = (purge_job != last_purge_job_reg) | (|(count_due_reg & job_match_reg)) |
+      ((res_sent_valid | discard_valid) & event_match_reg);
 endmodule

@@ -6,6 +6,8 @@ rtl/egress/bbk_result_params.v
 rtl/egress/bbk_result_lines.v
 rtl/egress/bbk_result_reread.v
 rtl/egress/bbk_result_commit.v
+rtl/egress/bbk_result_take.v
+rtl/egress/bbk_result_status.v
 rtl/egress/bbk_result_port.v
 rtl/egress/bbk_egress_buffer.v
 rtl/egress/bbk_egress.v

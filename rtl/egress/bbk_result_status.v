@@ -1,0 +1,246 @@
+// Status bits, completion and payload sums of the frames of one result port.
+module bbk_result_status #(
+    parameter FRAMES  = 16,
+    parameter FRAME_W = 4
+) (
+    clk,
+    rst,
+    take,
+    take_frame,
+    take_direct,
+    take_nack,
+    take_hint,
+    take_partial,
+    take_copy,
+    param_valid,
+    param_frame,
+    late_read,
+    late_frame,
+    late_valid,
+    late_valid_frame,
+    done_mine,
+    done_frame,
+    done_error,
+    done_sat,
+    hint_pass,
+    check_pass,
+    answer_fail,
+    answer_frame,
+    chk_copy,
+    chk_flags,
+    rq_skip,
+    rq_frame,
+    group_valid,
+    group_frame,
+    group_err,
+    group_last,
+    sum_valid,
+    sum_frame,
+    sum_value,
+    params_ready,
+    copy_known,
+    copy,
+    lines_done,
+    decided,
+    failed,
+    error,
+    sat,
+    late_eligible,
+    complete,
+    c1_frame,
+    c1_payload_sum,
+    c1_line_sum
+);
+
+  `include "bbk_defs.vh"
+
+  localparam MARK_DEPTH = CVT_OUT_LATENCY + 1;  // one less than the line path from input to word sums
+
+  input wire clk;
+  input wire rst;
+  input wire take;
+  input wire [FRAME_W-1:0] take_frame;
+  input wire take_direct;
+  input wire take_nack;
+  input wire take_hint;
+  input wire take_partial;
+  input wire take_copy;
+  input wire param_valid;
+  input wire [FRAME_W-1:0] param_frame;
+  input wire late_read;
+  input wire [FRAME_W-1:0] late_frame;
+  input wire late_valid;
+  input wire [FRAME_W-1:0] late_valid_frame;
+  input wire done_mine;
+  input wire [FRAME_W-1:0] done_frame;
+  input wire done_error;
+  input wire done_sat;
+  input wire hint_pass;
+  input wire check_pass;
+  input wire answer_fail;
+  input wire [FRAME_W-1:0] answer_frame;
+  input wire chk_copy;
+  input wire [1:0] chk_flags;
+  input wire rq_skip;
+  input wire [FRAME_W-1:0] rq_frame;
+  input wire group_valid;
+  input wire [FRAME_W-1:0] group_frame;
+  input wire group_err;
+  input wire group_last;
+  input wire sum_valid;
+  input wire [FRAME_W-1:0] sum_frame;
+  input wire [23:0] sum_value;
+  output reg [FRAMES-1:0] params_ready;
+  output reg [FRAMES-1:0] copy_known;
+  output reg [FRAMES-1:0] copy;
+  output reg [FRAMES-1:0] lines_done;
+  output reg [FRAMES-1:0] decided;
+  output reg [FRAMES-1:0] failed;
+  output reg [FRAMES-1:0] error;
+  output reg [FRAMES-1:0] sat;
+  output wire [FRAMES-1:0] late_eligible;
+  output wire [FRAMES-1:0] complete;  // every part but the header record
+  input wire [FRAME_W-1:0] c1_frame;
+  output wire [31:0] c1_payload_sum;
+  output wire [23:0] c1_line_sum;  // a last line sum not yet in c1_payload_sum
+
+  integer status_frame;
+  integer sum_frame_index;
+  integer stage;
+
+  reg [FRAMES-1:0] direct_reg;
+  reg [FRAMES-1:0] epoch_ready_reg;
+  reg [FRAMES-1:0] epoch_wait_reg;  // a partial that reads its parent epoch again
+  reg [FRAMES-1:0] epoch_armed_reg;
+  reg [31:0] payload_sum_reg[0:FRAMES-1];
+
+  assign late_eligible = epoch_wait_reg & epoch_armed_reg;
+
+  // ROUND DONE MARKER
+  // The round done of a context marks its frame complete once every line the
+  // round sent has reached the word sum stage. The record comes at least one
+  // cycle after the round's last line, so the marker can run one stage shorter.
+  reg [MARK_DEPTH-1:0] mark_valid_reg;
+  reg [FRAME_W-1:0] mark_frame_reg[0:MARK_DEPTH-1];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      mark_valid_reg <= {MARK_DEPTH{1'b0}};
+    end else begin
+      mark_valid_reg <= {mark_valid_reg[MARK_DEPTH-2:0], done_mine};
+    end
+  end
+
+  always @(posedge clk) begin
+    mark_frame_reg[0] <= done_frame;
+    for (stage = 1; stage < MARK_DEPTH; stage = stage + 1) begin
+      mark_frame_reg[stage] <= mark_frame_reg[stage-1];
+    end
+  end
+
+  wire mark_out = mark_valid_reg[MARK_DEPTH-1];
+  wire [FRAME_W-1:0] mark_out_frame = mark_frame_reg[MARK_DEPTH-1];
+
+  // COMPLETION
+  // A frame whose last line is in the word sum stage, or whose round done
+  // marker leaves, counts as complete in this cycle. Its last line sum is then
+  // in the line sum register while c1 reads the payload sum, and c1 adds it from
+  // there, because it reaches the payload sum only at the end of that cycle.
+  wire [FRAMES-1:0] group_last_now = {{(FRAMES - 1) {1'b0}}, group_valid & group_last} << group_frame;
+  wire [FRAMES-1:0] mark_now = {{(FRAMES - 1) {1'b0}}, mark_out} << mark_out_frame;
+
+  assign complete = (lines_done | group_last_now | mark_now) & decided & epoch_ready_reg;
+
+  // STATUS UPDATES
+  always @(posedge clk) begin
+    if (rst) begin
+      params_ready <= {FRAMES{1'b0}};
+      copy_known <= {FRAMES{1'b0}};
+      lines_done <= {FRAMES{1'b0}};
+      decided <= {FRAMES{1'b0}};
+      failed <= {FRAMES{1'b0}};
+      error <= {FRAMES{1'b0}};
+      sat <= {FRAMES{1'b0}};
+      copy <= {FRAMES{1'b0}};
+      direct_reg <= {FRAMES{1'b0}};
+      epoch_ready_reg <= {FRAMES{1'b0}};
+      epoch_wait_reg <= {FRAMES{1'b0}};
+      epoch_armed_reg <= {FRAMES{1'b0}};
+    end else begin
+      for (status_frame = 0; status_frame < FRAMES; status_frame = status_frame + 1) begin
+        if (take && (take_frame == status_frame[FRAME_W-1:0])) begin
+          params_ready[status_frame] <= 1'b0;
+          copy_known[status_frame] <= ~take_hint;
+          lines_done[status_frame] <= take_nack;
+          decided[status_frame] <= take_nack;
+          failed[status_frame] <= 1'b0;
+          error[status_frame] <= 1'b0;
+          sat[status_frame] <= 1'b0;
+          copy[status_frame] <= take_copy;
+          direct_reg[status_frame] <= take_direct;
+          epoch_ready_reg[status_frame] <= 1'b0;
+          epoch_wait_reg[status_frame] <= take_partial;
+          epoch_armed_reg[status_frame] <= 1'b0;
+        end else begin
+          if (param_valid && (param_frame == status_frame[FRAME_W-1:0]) && !epoch_wait_reg[status_frame]) begin
+            epoch_ready_reg[status_frame] <= 1'b1;
+          end
+          if (late_valid && (late_valid_frame == status_frame[FRAME_W-1:0])) begin
+            epoch_ready_reg[status_frame] <= 1'b1;
+          end
+          if (late_read && (late_frame == status_frame[FRAME_W-1:0])) begin
+            epoch_wait_reg[status_frame] <= 1'b0;
+          end
+          if (epoch_wait_reg[status_frame] && (decided[status_frame] || !direct_reg[status_frame])) begin
+            epoch_armed_reg[status_frame] <= 1'b1;
+          end
+          if (param_valid && (param_frame == status_frame[FRAME_W-1:0])) begin
+            params_ready[status_frame] <= 1'b1;
+          end
+          if (hint_pass && (answer_frame == status_frame[FRAME_W-1:0])) begin
+            copy_known[status_frame] <= 1'b1;
+            copy[status_frame] <= chk_copy;
+          end
+          if ((group_valid && group_last && (group_frame == status_frame[FRAME_W-1:0])) ||
+              (mark_out && (mark_out_frame == status_frame[FRAME_W-1:0])) ||
+              (rq_skip && (rq_frame == status_frame[FRAME_W-1:0]))) begin
+            lines_done[status_frame] <= 1'b1;
+          end
+          if ((check_pass || answer_fail) && (answer_frame == status_frame[FRAME_W-1:0])) begin
+            decided[status_frame] <= 1'b1;
+          end
+          if (done_mine && (done_frame == status_frame[FRAME_W-1:0])) begin
+            decided[status_frame] <= 1'b1;
+          end
+          if (answer_fail && (answer_frame == status_frame[FRAME_W-1:0])) begin
+            failed[status_frame] <= 1'b1;
+          end
+          if ((check_pass && (answer_frame == status_frame[FRAME_W-1:0]) && chk_flags[0]) ||
+              (done_mine && (done_frame == status_frame[FRAME_W-1:0]) && done_error) ||
+              (group_valid && group_err && (group_frame == status_frame[FRAME_W-1:0]))) begin
+            error[status_frame] <= 1'b1;
+          end
+          if ((check_pass && (answer_frame == status_frame[FRAME_W-1:0]) && chk_flags[1]) ||
+              (done_mine && (done_frame == status_frame[FRAME_W-1:0]) && done_sat)) begin
+            sat[status_frame] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // PAYLOAD SUMS
+  always @(posedge clk) begin
+    for (sum_frame_index = 0; sum_frame_index < FRAMES; sum_frame_index = sum_frame_index + 1) begin
+      if (take && (take_frame == sum_frame_index[FRAME_W-1:0])) begin
+        payload_sum_reg[sum_frame_index] <= 32'd0;
+      end else if (sum_valid && (sum_frame == sum_frame_index[FRAME_W-1:0])) begin
+        payload_sum_reg[sum_frame_index] <= payload_sum_reg[sum_frame_index] + {8'd0, sum_value};
+      end
+    end
+  end
+
+  assign c1_payload_sum = payload_sum_reg[c1_frame];
+  assign c1_line_sum = (sum_valid && (sum_frame == c1_frame)) ? sum_value : 24'd0;
+
+endmodule
