@@ -7,7 +7,9 @@ module bbk_acc_issue_sva #(
     parameter CNT_FULL_W  = 2,
     parameter NLINE_W     = 4,
     parameter LINE_IDX_W  = 3,
-    parameter LANES       = 8
+    parameter LANES       = 8,
+    parameter SPACING     = 5,
+    parameter SC_W        = 5
 ) (
     input logic                                clk,
     input logic                                rst,
@@ -24,13 +26,13 @@ module bbk_acc_issue_sva #(
     input logic [PORTS-1:0]                    ports_reg  [GROUPS],
     input logic [GROUPS-1:0]                   older_reg  [GROUPS],
     input logic [GROUPS-1:0]                   dep_reg    [GROUPS],
+    input logic [SC_W-1:0]                     sc_reg     [GROUPS],
     input logic [GROUPS*BANKS*CNT_FULL_W-1:0]  cnt,
     input logic [GROUPS*NLINE_W-1:0]           lines,
     input logic [GROUPS*$clog2(LANES+1)-1:0]   tail,
     input logic [PORTS*$clog2(LANES+1)-1:0]    port_count
 );
 
-  localparam SPACING = 6;
   localparam BANK_W = $clog2(BANKS);
   localparam LANE_COUNT_W = $clog2(LANES + 1);
 
@@ -61,6 +63,21 @@ module bbk_acc_issue_sva #(
   p_closed_window : assert property (@(posedge clk) disable iff (rst) (win & open_reg) == '0);
   p_valid_winner : assert property (@(posedge clk) disable iff (rst) (win & ~valid_reg) == '0);
   p_one_start : assert property (@(posedge clk) disable iff (rst) $countones(win & ~started_reg) <= 1);
+
+  // ONE OPEN GROUP A COPY
+  // The plan adds a group closed by a work item of its own copy to the start
+  // choice as a single row, which needs this.
+  logic open_twice;
+  always_comb begin
+    open_twice = 1'b0;
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int h = g + 1; h < GROUPS; h++) begin
+        if (valid_reg[g] && open_reg[g] && valid_reg[h] && open_reg[h] && sc_reg[g] == sc_reg[h]) open_twice = 1'b1;
+      end
+    end
+  end
+
+  p_one_open_copy : assert property (@(posedge clk) disable iff (rst) !open_twice);
 
   // STARTS IN PORT ORDER
   logic [GROUPS-1:0] start_passes;
@@ -210,7 +227,9 @@ bind bbk_acc_sched bbk_acc_issue_sva #(
     .CNT_FULL_W (CNT_FULL_W),
     .NLINE_W    (NLINE_W),
     .LINE_IDX_W (LINE_IDX_W),
-    .LANES      (LANES)
+    .LANES      (LANES),
+    .SPACING    (SPACING),
+    .SC_W       (SC_W)
 ) u_issue_sva (
     .clk        (clk),
     .rst        (rst),
@@ -227,6 +246,7 @@ bind bbk_acc_sched bbk_acc_issue_sva #(
     .ports_reg  (ports_reg),
     .older_reg  (older_reg),
     .dep_reg    (dep_reg),
+    .sc_reg     (sc_reg),
     .cnt        (cnt),
     .lines      (lines),
     .tail       (tail),

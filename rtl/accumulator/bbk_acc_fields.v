@@ -1,4 +1,4 @@
-// Issue fields of every group: the line on its winning bank, its element count and its tree use.
+// Issue fields of every group: the line on the bank it wants, its element count and its tree use.
 module bbk_acc_fields #(
     parameter PORTS = 4,
     parameter LANES = 64,
@@ -10,7 +10,7 @@ module bbk_acc_fields #(
     lines,
     tail,
     cnt,
-    win_bank,
+    choice_bank,
     issue_line,
     issue_count,
     half_line,
@@ -52,7 +52,7 @@ module bbk_acc_fields #(
   input wire [GROUPS*NLINE_W-1:0] lines;
   input wire [GROUPS*LANE_COUNT_W-1:0] tail;
   input wire [GROUPS*BANKS*CNT_FULL_W-1:0] cnt;
-  input wire [GROUPS*BANKS-1:0] win_bank;  // one-hot bank of each winner
+  input wire [GROUPS*BANKS-1:0] choice_bank;  // one-hot bank each group wants
 
   output reg [GROUPS*LINE_IDX_W-1:0] issue_line;
   output reg [GROUPS*LANE_COUNT_W-1:0] issue_count;
@@ -85,8 +85,8 @@ module bbk_acc_fields #(
       line_cnt  = {CNT_W{1'b0}};
       line_bank = {BANK_W{1'b0}};
       for (b = 0; b < BANKS; b = b + 1) begin
-        line_cnt  = line_cnt | ({CNT_W{win_bank[BANKS*g+b]}} & cnt[CNT_FULL_W*(g*BANKS+b)+:CNT_W]);
-        line_bank = line_bank | ({BANK_W{win_bank[BANKS*g+b]}} & b[BANK_W-1:0]);
+        line_cnt  = line_cnt | ({CNT_W{choice_bank[BANKS*g+b]}} & cnt[CNT_FULL_W*(g*BANKS+b)+:CNT_W]);
+        line_bank = line_bank | ({BANK_W{choice_bank[BANKS*g+b]}} & b[BANK_W-1:0]);
       end
       issue_line[LINE_IDX_W*g+:LINE_IDX_W] = {line_cnt, line_bank};
       half_line[g] = (elem_type[TYPE_W*g+:TYPE_W] == BBK_TYPE_BF16) | (elem_type[TYPE_W*g+:TYPE_W] == BBK_TYPE_FP16);
@@ -125,24 +125,24 @@ module bbk_acc_fields #(
         uses_b[g] = ~mask[0];
         source[SRC_W*g+:SRC_W] = mask[0] ? SRC_A : SRC_B;
       end else begin
-        uses_a[g]  = 1'b1;
-        uses_b[g]  = 1'b1;
-        uses_c[g]  = 1'b1;
+        uses_a[g] = 1'b1;
+        uses_b[g] = 1'b1;
+        uses_c[g] = 1'b1;
         a_sel_a[PORT_W*g+:PORT_W] = mask[0] ? 2'd0 : 2'd1;
         a_sel_b[PORT_W*g+:PORT_W] = 2'd1;
-        a_mode[ALU_MODE_W*g+:ALU_MODE_W]  = (mask[0] & mask[1]) ? group_mode : BBK_ALU_PASS;
+        a_mode[ALU_MODE_W*g+:ALU_MODE_W] = (mask[0] & mask[1]) ? group_mode : BBK_ALU_PASS;
         b_sel_a[PORT_W*g+:PORT_W] = mask[2] ? 2'd2 : 2'd3;
         b_sel_b[PORT_W*g+:PORT_W] = 2'd3;
-        b_mode[ALU_MODE_W*g+:ALU_MODE_W]  = (mask[2] & mask[3]) ? group_mode : BBK_ALU_PASS;
-        source[SRC_W*g+:SRC_W]  = SRC_C;
+        b_mode[ALU_MODE_W*g+:ALU_MODE_W] = (mask[2] & mask[3]) ? group_mode : BBK_ALU_PASS;
+        source[SRC_W*g+:SRC_W] = SRC_C;
       end
     end
   end
 
   // ELEMENTS IN EACH WINNER'S LINE
-  // Whether the next line on a bank is the round's last is known from the table
-  // before arbitration, so only the bank select follows the win.
-  reg [BANKS-1:0] last_on_bank;
+  // Whether the next line on a bank is the round's last is known from the table,
+  // and the bank is the one wanted before arbitration, so no part follows the win.
+  reg [  BANKS-1:0] last_on_bank;
   reg [NLINE_W-1:0] final_line;
 
   always @(*) begin : line_counts
@@ -153,7 +153,7 @@ module bbk_acc_fields #(
       for (b = 0; b < BANKS; b = b + 1) begin
         last_on_bank[b] = ({cnt[CNT_FULL_W*(g*BANKS+b)+:CNT_FULL_W], b[BANK_W-1:0]} == final_line);
       end
-      issue_count[LANE_COUNT_W*g+:LANE_COUNT_W] = (|(win_bank[BANKS*g+:BANKS] & last_on_bank)) ? tail[LANE_COUNT_W*g+:LANE_COUNT_W] : FULL_LINE;
+      issue_count[LANE_COUNT_W*g+:LANE_COUNT_W] = (|(choice_bank[BANKS*g+:BANKS] & last_on_bank)) ? tail[LANE_COUNT_W*g+:LANE_COUNT_W] : FULL_LINE;
     end
   end
 

@@ -23,6 +23,7 @@ module bbk_acc_groups #(
     form_new,
     form_join,
     form_close,
+    form_closing,
     form_match,
     form_port,
     form_complete,
@@ -100,6 +101,7 @@ module bbk_acc_groups #(
   output wire [GROUPS-1:0] form_new;
   output wire [GROUPS-1:0] form_join;
   output wire [GROUPS-1:0] form_close;
+  output wire form_closing;
   output wire [GROUPS-1:0] form_match;
   output wire [PORTS-1:0] form_port;
   output wire form_complete;
@@ -248,6 +250,7 @@ module bbk_acc_groups #(
   assign form_new = {GROUPS{open_new}} & free_first;
   assign form_join = {GROUPS{accept & (w_kind == WORK_ADD)}} & join_match;
   assign form_close = open_reg & ({GROUPS{closing}} | complete_hit | ({GROUPS{open_new}} & sc_match));
+  assign form_closing = closing;
   assign form_match = sc_match;
   assign form_port = {{(PORTS - 1) {1'b0}}, 1'b1} << w_port;
   assign form_complete = w_complete;

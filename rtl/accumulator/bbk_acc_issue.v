@@ -36,6 +36,7 @@ module bbk_acc_issue #(
     alloc_index,
     active,
     want,
+    choice_bank,
     win,
     win_bank,
     retire,
@@ -94,6 +95,7 @@ module bbk_acc_issue #(
 
   output wire [GROUPS-1:0] active;
   output reg [GROUPS-1:0] want;
+  output reg [GROUPS*BANKS-1:0] choice_bank;  // one-hot bank each group wants
   output reg [GROUPS-1:0] win;
   output reg [GROUPS*BANKS-1:0] win_bank;  // one-hot bank of each winner
   output wire [GROUPS-1:0] retire;
@@ -159,7 +161,23 @@ module bbk_acc_issue #(
   // The record allocated last cycle shows as taken one cycle later.
   wire [RECORDS-1:0] rec_open = rec_free & ~({{(RECORDS - 1) {1'b0}}, alloc_valid} << alloc_index);
   wire rec_available = |rec_open;
-  wire cand_fresh = |(cand & valid & ~started);
+  // The plan saw the table rows without the join of its own cycle, so a row
+  // younger than the joined group may share the joining port with it. Starts
+  // keep port order against the table as it is now.
+  reg [GROUPS-1:0] port_order_wait;
+  reg [GROUPS-1:0] shares_with;
+  always @(*) begin : port_order
+    integer g;
+    integer h;
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      for (h = 0; h < GROUPS; h = h + 1) begin
+        shares_with[h] = older[GROUPS*g+h] & valid[h] & ~started[h] & (|(ports[PORTS*g+:PORTS] & ports[PORTS*h+:PORTS]));
+      end
+      port_order_wait[g] = |shares_with;
+    end
+  end
+
+  wire cand_fresh = |(cand & valid & ~started & ~port_order_wait);
   wire start_ok = cand_fresh & ~(|(cand_ports & port_held)) & (cand_down | ~cand_complete | rec_available);
   wire [GROUPS-1:0] start_sel = cand & {GROUPS{start_ok}};
   wire [GROUPS-1:0] discard = start_sel & {GROUPS{cand_down}};
@@ -204,6 +222,7 @@ module bbk_acc_issue #(
         choice[g] = {BANKS{1'b0}};
       end
       want[g] = active[g] & (|choice[g]);
+      choice_bank[BANKS*g+:BANKS] = choice[g];
 
       // A result port takes one direct line a cycle, because the lines of its
       // two reserved rounds share one channel.

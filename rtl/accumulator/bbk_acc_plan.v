@@ -27,6 +27,7 @@ module bbk_acc_plan #(
     form_new,
     form_join,
     form_close,
+    form_closing,
     form_match,
     form_port,
     form_complete,
@@ -75,7 +76,7 @@ module bbk_acc_plan #(
   localparam GROUPS = 24;
   localparam RECORDS = 8;
   localparam REC_W = 3;
-  localparam SPACING = 6;  // cycles between issues of one line
+  localparam SPACING = LINE_SPACING;
   localparam HISTORY = SPACING - 1;
   // The issue of the cycle being planned is not in the history yet, and the
   // dependency check covers it, so the plan compares one entry fewer.
@@ -105,6 +106,7 @@ module bbk_acc_plan #(
   input wire [GROUPS-1:0] form_new;
   input wire [GROUPS-1:0] form_join;
   input wire [GROUPS-1:0] form_close;
+  input wire form_closing;  // every open group closes
   input wire [GROUPS-1:0] form_match;
   input wire [PORTS-1:0] form_port;
   input wire form_complete;
@@ -263,10 +265,12 @@ module bbk_acc_plan #(
 
   wire [2*BANKS-1:0] pick_new = rotate_pick(eligible_new, {BANK_W{1'b0}});
   reg [2*BANKS-1:0] pick[0:GROUPS-1];
+  reg [GROUPS-1:0] pick_any;
   always @(*) begin : bank_pick
     integer g;
     for (g = 0; g < GROUPS; g = g + 1) begin
       pick[g] = rotate_pick(eligible[g], pref[BANK_W*g+:BANK_W]);
+      pick_any[g] = |pick[g];
     end
   end
 
@@ -311,17 +315,18 @@ module bbk_acc_plan #(
   wire [RECORDS-1:0] rec_open = rec_free & ~({{(RECORDS - 1) {1'b0}}, alloc_valid} << alloc_index);
   wire rec_available = |rec_open;
 
-  // PORTS AFTER THIS CYCLE'S FORMATION
-  reg [PORTS-1:0] ports_next[0:GROUPS-1];
+  // TABLE VIEW WITHOUT THIS CYCLE'S FORMATION
+  // Rows are judged from the registered table alone. A joined group is left to
+  // the formed-group path below, and the issue stage rechecks the port order,
+  // so the work item's slot compare stays off the row pick.
   reg [PORTS-1:0] port_unstarted;
   reg [PORTS-1:0] port_busy;  // held by a started group beyond its last line
   reg [PORTS-1:0] channel_busy;  // direct channel, likewise
   reg [PORTS-1:0] context_free;
-  reg [PORT_W-1:0] out_next[0:GROUPS-1];
-  reg [GROUPS-1:0] channel_wait;
+  reg [PORT_W-1:0] out_port[0:GROUPS-1];
   reg [GROUPS-1:0] down;
-  wire [GROUPS-1:0] complete_next = complete | (form_join & {GROUPS{form_complete}});
-  wire [GROUPS-1:0] closed_next = ~open | form_close;
+  reg [GROUPS-1:0] unstarted;
+  reg [GROUPS-1:0] port_column[0:PORTS-1];  // [p][h]: group h has port p
 
   always @(*) begin : port_owners
     integer g;
@@ -333,58 +338,146 @@ module bbk_acc_plan #(
       context_free[p] = |(rsv_ready[2*p+:2] & ~context_busy[2*p+:2]);
     end
     for (g = 0; g < GROUPS; g = g + 1) begin
-      ports_next[g] = ports[PORTS*g+:PORTS] | ({PORTS{form_join[g]}} & form_port);
-      out_next[g] = (form_join[g] & form_complete) ? form_out_port : record[DONE_W*g+R_OUT_PORT+:PORT_W];
-      if (form_new[g]) begin
-        out_next[g] = form_out_port;
-      end
+      out_port[g] = record[DONE_W*g+R_OUT_PORT+:PORT_W];
       down[g] = job_down[job[JOB_W*g+:JOB_W]];
+      unstarted[g] = valid[g] & ~started[g];
+      for (p = 0; p < PORTS; p = p + 1) begin
+        port_column[p][g] = ports[PORTS*g+p];
+      end
       if (valid[g] && !started[g]) begin
-        port_unstarted = port_unstarted | ports_next[g];
+        port_unstarted = port_unstarted | ports[PORTS*g+:PORTS];
       end
       if (valid[g] && started[g] && (left[NLINE_W*g+:NLINE_W] != {{(NLINE_W - 1) {1'b0}}, 1'b1})) begin
         port_busy = port_busy | ports[PORTS*g+:PORTS];
         if (complete[g] && direct[g]) begin
-          channel_busy = channel_busy | ({{(PORTS - 1) {1'b0}}, 1'b1} << out_next[g]);
+          channel_busy = channel_busy | ({{(PORTS - 1) {1'b0}}, 1'b1} << out_port[g]);
         end
-      end
-    end
-    for (g = 0; g < GROUPS; g = g + 1) begin
-      channel_wait[g] = 1'b0;
-      for (p = 0; p < PORTS; p = p + 1) begin
-        channel_wait[g] = channel_wait[g] |
-            (complete_next[g] & channel_busy[p] & context_free[p] & (out_next[g] == p[PORT_W-1:0]));
       end
     end
   end
 
-  // START CANDIDATES
+  // ROW STARTABILITY
   // A started group on its last line does not hold its ports or its direct
   // channel here. The issue stage checks both in the cycle of the start. A group
   // with no bank now, or that would take a busy direct channel, is passed over,
   // so it cannot hold back the starts of younger groups.
-  reg [GROUPS-1:0] startable;
   reg [GROUPS-1:0] sharing;
-  reg [GROUPS-1:0] first_row;
-  reg [GROUPS-1:0] second_row;
+  reg [GROUPS-1:0] shares_older;
+  reg [GROUPS-1:0] busy_hit;
+  reg [GROUPS-1:0] channel_wait;
+  reg [GROUPS-1:0] ready;  // startable once closed
+  reg [GROUPS-1:0] run_ready;  // the same without the port tests, for a job not tearing down
+  reg [GROUPS-1:0] older_on_port[0:PORTS-1];  // [p][g]: an older unstarted group has port p
 
-  always @(*) begin : start_choice
+  always @(*) begin : row_ready
     integer g;
     integer h;
+    integer p;
     for (g = 0; g < GROUPS; g = g + 1) begin
       for (h = 0; h < GROUPS; h = h + 1) begin
-        sharing[h] = older[GROUPS*g+h] & valid[h] & ~started[h] & (|(ports_next[g] & ports_next[h]));
+        sharing[h] = older[GROUPS*g+h] & unstarted[h] & (|(ports[PORTS*g+:PORTS] & ports[PORTS*h+:PORTS]));
       end
-      startable[g] = valid[g] & closed_next[g] & ~started[g] & ~(|sharing) & ~(|(ports_next[g] & port_busy)) &
-          (down[g] | (~copy_hold[g] & (~complete_next[g] | rec_available) & (|pick[g]) & ~channel_wait[g]));
-    end
-    for (g = 0; g < GROUPS; g = g + 1) begin
-      first_row[g] = startable[g] & ~(|(older[GROUPS*g+:GROUPS] & startable));
-      second_row[g] = startable[g] &
-          (|(older[GROUPS*g+:GROUPS] & startable)) & ~several(older[GROUPS*g+:GROUPS] & startable);
+      shares_older[g] = |sharing;
+      for (p = 0; p < PORTS; p = p + 1) begin
+        older_on_port[p][g] = |(older[GROUPS*g+:GROUPS] & unstarted & port_column[p]);
+      end
+      busy_hit[g] = |(ports[PORTS*g+:PORTS] & port_busy);
+      channel_wait[g] = 1'b0;
+      for (p = 0; p < PORTS; p = p + 1) begin
+        channel_wait[g] = channel_wait[g] |
+            (complete[g] & channel_busy[p] & context_free[p] & (out_port[g] == p[PORT_W-1:0]));
+      end
+      run_ready[g] = ~copy_hold[g] & (~complete[g] | rec_available) & pick_any[g] & ~channel_wait[g];
+      ready[g] = unstarted[g] & ~shares_older[g] & ~busy_hit[g] & (down[g] | run_ready[g]);
     end
   end
 
+  // ROW PICKS
+  // Two pictures are picked in full: every open group still open, and every
+  // open group closed by the window. The late close tests only select between
+  // them.
+  wire [GROUPS-1:0] rows_open = ready & ~open;
+  wire [GROUPS-1:0] rows_closed = ready;
+  reg  [GROUPS-1:0] none_older;  // no row of the open picture is older
+  reg  [GROUPS-1:0] one_older;  // exactly one is
+  reg  [GROUPS-1:0] first_open;
+  reg  [GROUPS-1:0] second_open;
+  reg  [GROUPS-1:0] first_closed;
+  reg  [GROUPS-1:0] second_closed;
+
+  always @(*) begin : row_pick
+    integer g;
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      none_older[g] = ~(|(older[GROUPS*g+:GROUPS] & rows_open));
+      one_older[g] = ~none_older[g] & ~several(older[GROUPS*g+:GROUPS] & rows_open);
+      first_open[g] = rows_open[g] & none_older[g];
+      second_open[g] = rows_open[g] & one_older[g];
+      first_closed[g] = rows_closed[g] & ~(|(older[GROUPS*g+:GROUPS] & rows_closed));
+      second_closed[g] = rows_closed[g] & (|(older[GROUPS*g+:GROUPS] & rows_closed)) & ~several(
+          older[GROUPS*g+:GROUPS] & rows_closed);
+    end
+  end
+
+  wire any_open = |rows_open;
+  wire two_open = several(rows_open);
+  wire any_closed = |rows_closed;
+  wire two_closed = several(rows_closed);
+
+  // Fields of a one-hot choice of rows.
+  localparam FIELDS_W = PORTS + PORT_W + 2;
+  function automatic [FIELDS_W-1:0] row_fields;
+    input [GROUPS-1:0] chosen;
+    input [GROUPS*PORTS-1:0] row_ports;
+    input [GROUPS*DONE_W-1:0] row_record;
+    input [GROUPS-1:0] row_complete;
+    input [GROUPS-1:0] row_down;
+    integer g;
+    begin
+      row_fields = {FIELDS_W{1'b0}};
+      for (g = 0; g < GROUPS; g = g + 1) begin
+        row_fields = row_fields | ({FIELDS_W{chosen[g]}} & {
+          row_ports[PORTS*g+:PORTS], row_record[DONE_W*g+R_OUT_PORT+:PORT_W], row_complete[g], row_down[g]
+        });
+      end
+    end
+  endfunction
+
+  wire [FIELDS_W-1:0] first_open_fields = row_fields(first_open, ports, record, complete, down);
+  wire [FIELDS_W-1:0] second_open_fields = row_fields(second_open, ports, record, complete, down);
+  wire [FIELDS_W-1:0] first_closed_fields = row_fields(first_closed, ports, record, complete, down);
+  wire [FIELDS_W-1:0] second_closed_fields = row_fields(
+      second_closed, ports, record, complete, down
+  );
+
+  // GROUP CLOSED BY ITS OWN SLOT
+  // Without a window close, the item closes at most the one open group of its
+  // slot and copy that it does not join. That group joins the open picture at
+  // its place in age.
+  wire closes_all = form_closing & ~(|form_join);
+  wire [GROUPS-1:0] slot_close = form_close & ~form_join & {GROUPS{~form_closing}} & ready;
+  wire slot_close_any = |slot_close;
+  wire slot_close_first = |(slot_close & none_older);
+  wire slot_close_second = |(slot_close & one_older);
+  wire [FIELDS_W-1:0] slot_close_fields = row_fields(slot_close, ports, record, complete, down);
+
+  wire [GROUPS-1:0] first_late = slot_close_first ? slot_close : first_open;
+  wire [GROUPS-1:0] second_late = slot_close_first ? first_open : (slot_close_second ? slot_close : second_open);
+  wire [FIELDS_W-1:0] first_late_fields = slot_close_first ? slot_close_fields : first_open_fields;
+  wire [FIELDS_W-1:0] second_late_fields = slot_close_first ? first_open_fields :
+      (slot_close_second ? slot_close_fields : second_open_fields);
+  wire any_late = any_open | slot_close_any;
+  wire two_late = two_open | (any_open & slot_close_any);
+
+  wire [GROUPS-1:0] first_row = closes_all ? first_closed : first_late;
+  wire [GROUPS-1:0] second_row = closes_all ? second_closed : second_late;
+  wire [FIELDS_W-1:0] first_row_fields = closes_all ? first_closed_fields : first_late_fields;
+  wire [FIELDS_W-1:0] second_row_fields = closes_all ? second_closed_fields : second_late_fields;
+  wire any_row = closes_all ? any_closed : any_late;
+  wire two_rows = closes_all ? two_closed : two_late;
+
+  // FORMED GROUP
+  // A new group or a group joined by its completing member. It is taken after
+  // the rows, as the youngest.
   wire down_new = job_down[form_job];
   reg channel_wait_new;
   always @(*) begin : new_channel_wait
@@ -394,61 +487,47 @@ module bbk_acc_plan #(
       channel_wait_new = channel_wait_new | (channel_busy[p] & context_free[p] & (form_out_port == p[PORT_W-1:0]));
     end
   end
+
   wire startable_new = (|form_new) & form_complete & ~(|(form_port & (port_unstarted | port_busy))) &
       (down_new | (~hold_new & rec_available & (|pick_new) & ~channel_wait_new));
-  wire any_row = |startable;
-  // Two rows exist exactly when two groups are startable. Taking this from
-  // startable directly keeps the second-row search off the select path.
-  wire two_rows = several(startable);
 
-  // The new group is the youngest.
-  wire [GROUPS-1:0] first_next = any_row ? first_row : (startable_new ? form_new : {GROUPS{1'b0}});
-  wire [GROUPS-1:0] second_next = two_rows ? second_row : ((any_row & startable_new) ? form_new : {GROUPS{1'b0}});
-
-  // The table rows and the new group are selected apart, because a new group
-  // is never a row, so the late new-group terms meet the rows only at the end.
-  reg [PORTS-1:0] first_row_ports;
-  reg [PORTS-1:0] second_row_ports;
-  reg [PORT_W-1:0] first_row_out;
-  reg [PORT_W-1:0] second_row_out;
-  reg first_row_complete;
-  reg second_row_complete;
-  reg first_row_down;
-  reg second_row_down;
-
-  always @(*) begin : candidate_fields
-    integer g;
-    first_row_ports = {PORTS{1'b0}};
-    second_row_ports = {PORTS{1'b0}};
-    first_row_out = {PORT_W{1'b0}};
-    second_row_out = {PORT_W{1'b0}};
-    first_row_complete = 1'b0;
-    second_row_complete = 1'b0;
-    first_row_down = 1'b0;
-    second_row_down = 1'b0;
-    for (g = 0; g < GROUPS; g = g + 1) begin
-      first_row_ports = first_row_ports | ({PORTS{first_row[g]}} & ports_next[g]);
-      first_row_out = first_row_out | ({PORT_W{first_row[g]}} & out_next[g]);
-      first_row_complete = first_row_complete | (first_row[g] & complete_next[g]);
-      first_row_down = first_row_down | (first_row[g] & down[g]);
-      second_row_ports = second_row_ports | ({PORTS{second_row[g]}} & ports_next[g]);
-      second_row_out = second_row_out | ({PORT_W{second_row[g]}} & out_next[g]);
-      second_row_complete = second_row_complete | (second_row[g] & complete_next[g]);
-      second_row_down = second_row_down | (second_row[g] & down[g]);
+  reg [GROUPS-1:0] older_on_item_port;
+  always @(*) begin : item_port_owners
+    integer p;
+    older_on_item_port = {GROUPS{1'b0}};
+    for (p = 0; p < PORTS; p = p + 1) begin
+      older_on_item_port = older_on_item_port | ({GROUPS{form_port[p]}} & older_on_port[p]);
     end
   end
 
-  wire first_new = ~any_row & startable_new;
-  wire second_new = ~two_rows & any_row & startable_new;
+  wire [GROUPS-1:0] join_ready = ~shares_older & ~busy_hit & ~older_on_item_port &
+      (down | (~copy_hold & {GROUPS{rec_available & ~channel_wait_new}} & pick_any));
+  wire startable_join = form_complete & ~(|(form_port & port_busy)) & (|(form_join & join_ready));
+  wire [GROUPS-1:0] formed = (form_new & {GROUPS{startable_new}}) | (form_join & {GROUPS{startable_join}});
+  wire formed_ok = startable_new | startable_join;
 
-  wire [PORTS-1:0] first_ports = any_row ? first_row_ports : ({PORTS{first_new}} & form_port);
-  wire [PORTS-1:0] second_ports = two_rows ? second_row_ports : ({PORTS{second_new}} & form_port);
-  wire [PORT_W-1:0] first_out = any_row ? first_row_out : ({PORT_W{first_new}} & form_out_port);
-  wire [PORT_W-1:0] second_out = two_rows ? second_row_out : ({PORT_W{second_new}} & form_out_port);
-  wire first_complete = any_row ? first_row_complete : (first_new & form_complete);
-  wire second_complete = two_rows ? second_row_complete : (second_new & form_complete);
-  wire first_down = any_row ? first_row_down : (first_new & down_new);
-  wire second_down = two_rows ? second_row_down : (second_new & down_new);
+  reg [PORTS-1:0] join_ports;
+  always @(*) begin : joined_ports
+    integer g;
+    join_ports = {PORTS{1'b0}};
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      join_ports = join_ports | ({PORTS{form_join[g]}} & ports[PORTS*g+:PORTS]);
+    end
+  end
+  wire [FIELDS_W-1:0] formed_fields = {
+    form_port | join_ports,
+    form_out_port,
+    form_complete,
+    (|form_new) ? down_new : (|(form_join & down))
+  };
+
+  // CANDIDATES
+  wire [GROUPS-1:0] first_next = any_row ? first_row : (formed_ok ? formed : {GROUPS{1'b0}});
+  wire [GROUPS-1:0] second_next = two_rows ? second_row : ((any_row & formed_ok) ? formed : {GROUPS{1'b0}});
+  wire first_formed = ~any_row & formed_ok;
+  wire second_formed = ~two_rows & any_row & formed_ok;
+  wire [FIELDS_W-1:0] first_fields = any_row ? first_row_fields : ({FIELDS_W{first_formed}} & formed_fields);
+  wire [FIELDS_W-1:0] second_fields = two_rows ? second_row_fields : ({FIELDS_W{second_formed}} & formed_fields);
 
   // PLAN REGISTERS
   always @(posedge clk) begin : plan_regs
@@ -469,14 +548,8 @@ module bbk_acc_plan #(
   end
 
   always @(posedge clk) begin
-    cand_first_ports <= first_ports;
-    cand_second_ports <= second_ports;
-    cand_first_out <= first_out;
-    cand_second_out <= second_out;
-    cand_first_complete <= first_complete;
-    cand_second_complete <= second_complete;
-    cand_first_down <= first_down;
-    cand_second_down <= second_down;
+    {cand_first_ports, cand_first_out, cand_first_complete, cand_first_down} <= first_fields;
+    {cand_second_ports, cand_second_out, cand_second_complete, cand_second_down} <= second_fields;
   end
 
 endmodule

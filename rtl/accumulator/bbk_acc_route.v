@@ -28,6 +28,7 @@ module bbk_acc_route #(
     rec,
     win,
     win_bank,
+    choice_bank,
     retire,
     start_group,
     start_out,
@@ -100,7 +101,7 @@ module bbk_acc_route #(
   localparam REC_W = 3;
   localparam TOKEN_W = 5;
   localparam PORT_SLOTS = 1 << PORT_W;
-  localparam SPACING = 6;  // cycles between issues of one line
+  localparam SPACING = LINE_SPACING;
   localparam HISTORY = SPACING - 1;
   localparam CNT_FULL_W = CNT_W + 1;
   localparam LANE_COUNT_W = $clog2(LANES + 1);
@@ -129,6 +130,7 @@ module bbk_acc_route #(
 
   input wire [GROUPS-1:0] win;
   input wire [GROUPS*BANKS-1:0] win_bank;
+  input wire [GROUPS*BANKS-1:0] choice_bank;  // bank each group wants, before arbitration
   input wire [GROUPS-1:0] retire;
   input wire [GROUPS-1:0] start_group;
   input wire [PORT_W-1:0] start_out;
@@ -250,7 +252,7 @@ module bbk_acc_route #(
       .lines      (lines),
       .tail       (tail),
       .cnt        (cnt),
-      .win_bank   (win_bank),
+      .choice_bank(choice_bank),
       .issue_line (issue_line),
       .issue_count(issue_count),
       .half_line  (half_line),
@@ -265,6 +267,26 @@ module bbk_acc_route #(
       .b_sel_b    (b_sel_b),
       .b_mode     (b_mode)
   );
+
+  // PAYLOAD ADDRESS OF EACH GROUP'S LINE
+  // The line's beat is added to every member's frame address beside the bank
+  // arbitration, so only a select follows the win.
+  reg [GROUPS*PORT_SLOTS*BEAT_ADDR_W-1:0] line_addr;
+  reg [GROUPS*SLICE_W-1:0] line_slice;
+  reg [BEAT_ADDR_W+SLICE_W-1:0] place;
+
+  always @(*) begin : line_place
+    integer g;
+    integer p;
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      place = payload_place(issue_line[LINE_IDX_W*g+:LINE_IDX_W], half_line[g]);
+      line_slice[SLICE_W*g+:SLICE_W] = place[SLICE_W-1:0];
+      for (p = 0; p < PORT_SLOTS; p = p + 1) begin
+        line_addr[BEAT_ADDR_W*(g*PORT_SLOTS+p)+:BEAT_ADDR_W] =
+            addr[BEAT_ADDR_W*(g*PORT_SLOTS+p)+:BEAT_ADDR_W] + place[SLICE_W+:BEAT_ADDR_W];
+      end
+    end
+  end
 
   // ISSUE OUTPUTS
   reg [PORTS-1:0] port_valid_next;
@@ -301,10 +323,6 @@ module bbk_acc_route #(
   reg [JOBS-1:0] job_issued_next;
   reg [JOBS-1:0] job_waiting_next;
 
-  reg [BEAT_ADDR_W+SLICE_W-1:0] place;
-  reg [LINE_IDX_W-1:0] read_line;
-  reg [BEAT_ADDR_W-1:0] read_base;
-  reg read_half;
   reg on_bank;
   reg on_port;
   reg on_a;
@@ -416,15 +434,13 @@ module bbk_acc_route #(
 
     // Member ports read the same line.
     for (p = 0; p < PORTS; p = p + 1) begin
-      read_line = {LINE_IDX_W{1'b0}};
-      read_base = {BEAT_ADDR_W{1'b0}};
-      read_half = 1'b0;
       for (g = 0; g < GROUPS; g = g + 1) begin
         on_port = win[g] & ports[PORTS*g+p];
         port_valid_next[p] = port_valid_next[p] | on_port;
-        read_line = read_line | ({LINE_IDX_W{on_port}} & issue_line[LINE_IDX_W*g+:LINE_IDX_W]);
-        read_base = read_base | ({BEAT_ADDR_W{on_port}} & addr[BEAT_ADDR_W*(g*PORT_SLOTS+p)+:BEAT_ADDR_W]);
-        read_half = read_half | (on_port & half_line[g]);
+        port_addr_next[BEAT_ADDR_W*p+:BEAT_ADDR_W] = port_addr_next[BEAT_ADDR_W*p+:BEAT_ADDR_W] |
+            ({BEAT_ADDR_W{on_port}} & line_addr[BEAT_ADDR_W*(g*PORT_SLOTS+p)+:BEAT_ADDR_W]);
+        port_slice_next[SLICE_W*p+:SLICE_W] = port_slice_next[SLICE_W*p+:SLICE_W] |
+            ({SLICE_W{on_port}} & line_slice[SLICE_W*g+:SLICE_W]);
         port_type_next[TYPE_W*p+:TYPE_W] = port_type_next[TYPE_W*p+:TYPE_W] |
             ({TYPE_W{on_port}} & elem_type[TYPE_W*g+:TYPE_W]);
         port_exact_next[p] = port_exact_next[p] | (on_port & exact[g]);
@@ -433,9 +449,6 @@ module bbk_acc_route #(
         port_count_next[LANE_COUNT_W*p+:LANE_COUNT_W] = port_count_next[LANE_COUNT_W*p+:LANE_COUNT_W] |
             ({LANE_COUNT_W{on_port}} & issue_count[LANE_COUNT_W*g+:LANE_COUNT_W]);
       end
-      place = payload_place(read_line, read_half);
-      port_addr_next[BEAT_ADDR_W*p+:BEAT_ADDR_W] = read_base + place[SLICE_W+:BEAT_ADDR_W];
-      port_slice_next[SLICE_W*p+:SLICE_W] = place[SLICE_W-1:0];
     end
   end
 

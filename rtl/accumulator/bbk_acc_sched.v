@@ -89,7 +89,7 @@ module bbk_acc_sched #(
   localparam REC_W = 3;
   localparam TOKEN_W = 5;
   localparam PORT_SLOTS = 1 << PORT_W;
-  localparam SPACING = 6;  // cycles between issues of one line
+  localparam SPACING = LINE_SPACING;
   localparam HISTORY = SPACING - 1;
   localparam CNT_FULL_W = CNT_W + 1;
   localparam LANE_COUNT_W = $clog2(LANES + 1);
@@ -195,6 +195,7 @@ module bbk_acc_sched #(
   wire [GROUPS-1:0] form_new;
   wire [GROUPS-1:0] form_join;
   wire [GROUPS-1:0] form_close;
+  wire form_closing;
   wire [GROUPS-1:0] form_match;
   wire [PORTS-1:0] form_port;
   wire form_complete;
@@ -228,6 +229,7 @@ module bbk_acc_sched #(
   wire [GROUPS-1:0] active;
   wire [GROUPS-1:0] want;
   // verilator lint_on UNUSEDSIGNAL
+  wire [GROUPS*BANKS-1:0] choice_bank;
   wire [GROUPS-1:0] win;
   wire [GROUPS*BANKS-1:0] win_bank;
   wire [GROUPS-1:0] retire;
@@ -265,6 +267,7 @@ module bbk_acc_sched #(
       .form_new      (form_new),
       .form_join     (form_join),
       .form_close    (form_close),
+      .form_closing  (form_closing),
       .form_match    (form_match),
       .form_port     (form_port),
       .form_complete (form_complete),
@@ -327,6 +330,7 @@ module bbk_acc_sched #(
       .form_new            (form_new),
       .form_join           (form_join),
       .form_close          (form_close),
+      .form_closing        (form_closing),
       .form_match          (form_match),
       .form_port           (form_port),
       .form_complete       (form_complete),
@@ -399,6 +403,7 @@ module bbk_acc_sched #(
       .alloc_index         (alloc_index),
       .active              (active),
       .want                (want),
+      .choice_bank         (choice_bank),
       .win                 (win),
       .win_bank            (win_bank),
       .retire              (retire),
@@ -440,6 +445,7 @@ module bbk_acc_sched #(
       .rec            (rec),
       .win            (win),
       .win_bank       (win_bank),
+      .choice_bank    (choice_bank),
       .retire         (retire),
       .start_group    (start_group),
       .start_out      (start_out),

@@ -73,8 +73,8 @@ module bbk_accumulator #(
   localparam TREE_AT = PAY_RD_LATENCY + 1 + CVT_IN_LATENCY;  // converted lines enter the tree
   localparam TREE_LATENCY = 2 * ALU_LATENCY + 1;
   localparam SELECT_AT = TREE_AT + TREE_LATENCY;  // crossbar select
-  localparam READ_AT = SELECT_AT - 2;  // bank read, three cycles ahead of the value
-  localparam BANK_LATENCY = 3 + ALU_LATENCY + 1;
+  localparam READ_AT = SELECT_AT - 3;  // bank control, four cycles ahead of the value
+  localparam BANK_LATENCY = 4 + ALU_LATENCY + 1;
   localparam FLIGHT = READ_AT + BANK_LATENCY + 2;
 
   // SIDEBAND CARRIED THROUGH A BANK
@@ -412,13 +412,13 @@ module bbk_accumulator #(
         end
       end
 
-      wire [CTL_W-1:0] ctl = ctl_reg[READ_AT-1];
-      wire [SRC_W-1:0] src = src_reg[SELECT_AT-1];
+      wire [ CTL_W-1:0] ctl = ctl_reg[READ_AT-1];
+      wire [ SRC_W-1:0] src = src_reg[SELECT_AT-1];
 
       // CROSSBAR
       // An AND-OR select over constant slices, because a multiplied index gives
       // synthesis a shifter as wide as every tree output.
-      reg [LINE_W-1:0] value;
+      reg  [LINE_W-1:0] value;
       always @(*) begin : value_select
         integer source;
         value = {LINE_W{1'b0}};

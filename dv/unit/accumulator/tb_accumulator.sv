@@ -1095,6 +1095,321 @@ module tb_accumulator #(
     end
   end
 
+  // BANK CASES
+  // A bank of its own, driven at its ports: same-line operations at every
+  // distance of the forwarding window and past it, against a sequential model.
+  localparam BK_DEPTH = 16;
+  localparam BK_ADDR_W = 4;
+  localparam BK_VALUE_AT = 4;  // value after the control
+  localparam BK_WRITE_AT = 10;  // line write after the control
+  localparam BK_FAR = 16;  // distances from here on are counted together
+  localparam BK_FIRST = 0;
+  localparam BK_ADD = 1;
+  localparam BK_REREAD = 2;
+
+  logic bk_in_valid = 1'b0;
+  logic bk_in_read;
+  logic bk_in_write;
+  logic [BK_ADDR_W-1:0] bk_in_addr;
+  logic [ALU_MODE_W-1:0] bk_in_mode;
+  logic [0:0] bk_in_side;
+  logic [LINE_W-1:0] bk_in_value;
+  logic bk_rd_valid;
+  logic [LINE_W-1:0] bk_rd_data;
+  logic bk_rd_corrected;
+  logic bk_rd_uncorrectable;
+  logic [0:0] bk_rd_side;
+  logic bk_wr_valid;
+  logic [BK_ADDR_W-1:0] bk_wr_addr;
+  logic [LINE_W-1:0] bk_wr_value;
+  logic bk_wr_sat;
+  logic bk_wr_err;
+  logic [0:0] bk_wr_side;
+
+  bbk_acc_bank #(
+      .LANES      (LANES),
+      .DEPTH      (BK_DEPTH),
+      .LINE_ADDR_W(BK_ADDR_W),
+      .SIDE_W     (1)
+  ) bank_dut (
+      .clk             (clk),
+      .rst             (rst),
+      .in_valid        (bk_in_valid),
+      .in_read         (bk_in_read),
+      .in_write        (bk_in_write),
+      .in_addr         (bk_in_addr),
+      .in_mode         (bk_in_mode),
+      .in_side         (bk_in_side),
+      .in_value        (bk_in_value),
+      .in_value_sat    (1'b0),
+      .rd_valid        (bk_rd_valid),
+      .rd_data         (bk_rd_data),
+      .rd_corrected    (bk_rd_corrected),
+      .rd_uncorrectable(bk_rd_uncorrectable),
+      .rd_side         (bk_rd_side),
+      .wr_valid        (bk_wr_valid),
+      .wr_addr         (bk_wr_addr),
+      .wr_value        (bk_wr_value),
+      .wr_sat          (bk_wr_sat),
+      .wr_err          (bk_wr_err),
+      .wr_side         (bk_wr_side)
+  );
+
+  typedef struct {
+    int at;
+    int kind;
+    int addr;
+  } bk_op_t;
+
+  typedef struct {
+    int due;
+    int addr;
+    logic [LINE_W-1:0] data;
+    int distance;
+    bit add;
+  } bk_expect_t;
+
+  bk_op_t bk_prog[$];
+  bk_expect_t bk_writes[$];
+  bk_expect_t bk_reads[$];
+  logic [LINE_W-1:0] bk_values[int];
+  bit [31:0] bk_line[BK_DEPTH][LANES];
+  int bk_last_update[BK_DEPTH];
+  int bk_now = 0;
+  int bk_add_hits[BK_FAR+1];  // checked adds by distance to the line's last update
+  int bk_reread_hits[BK_FAR+1];
+  int bk_errors = 0;
+
+  // Lines 0, 1 and 5 hold FP32 sums, the others integer sums.
+  function automatic int bk_mode(int addr);
+    return (addr == 0 || addr == 1 || addr == 5) ? BBK_ALU_FADD : BBK_ALU_IADD;
+  endfunction
+
+  function automatic bit [31:0] bk_random_value(int addr);
+    if (bk_mode(addr) == BBK_ALU_FADD) return {1'($urandom), 8'($urandom_range(100, 150)), 23'($urandom)};
+    return $urandom;
+  endfunction
+
+  function automatic int bk_distance(int addr);
+    int d = bk_now - bk_last_update[addr];
+    return (d > BK_FAR) ? BK_FAR : d;
+  endfunction
+
+  // Operations and values at the bank inputs, and its outputs of the cycle just ended
+  always @(posedge clk) begin
+    bk_now++;
+    bk_in_valid <= 1'b0;
+    bk_in_read <= 1'bx;
+    bk_in_write <= 1'bx;
+    bk_in_addr <= 'x;
+    bk_in_mode <= 'x;
+    bk_in_side <= 'x;
+    if (!rst && bk_prog.size() && bk_prog[0].at <= bk_now) begin
+      automatic bk_op_t op = bk_prog.pop_front();
+      automatic logic [LINE_W-1:0] value = 'x;
+      automatic bk_expect_t e;
+      bk_in_valid <= 1'b1;
+      bk_in_read <= (op.kind != BK_FIRST);
+      bk_in_write <= (op.kind != BK_REREAD);
+      bk_in_addr <= op.addr;
+      bk_in_mode <= (op.kind == BK_FIRST) ? BBK_ALU_PASS : bk_mode(op.addr);
+      bk_in_side <= (op.kind == BK_REREAD);
+      e.addr = op.addr;
+      e.distance = bk_distance(op.addr);
+      e.add = (op.kind == BK_ADD);
+      if (op.kind == BK_REREAD) begin
+        e.due = bk_now + BK_VALUE_AT;
+        for (int k = 0; k < LANES; k++) e.data[32*k+:32] = bk_line[op.addr][k];
+        bk_reads.push_back(e);
+      end else begin
+        for (int k = 0; k < LANES; k++) begin
+          automatic bit s;
+          value[32*k+:32] = bk_random_value(op.addr);
+          if (op.kind == BK_FIRST) bk_line[op.addr][k] = value[32*k+:32];
+          else bk_line[op.addr][k] = ref_alu(bk_mode(op.addr), value[32*k+:32], bk_line[op.addr][k], s);
+          e.data[32*k+:32] = bk_line[op.addr][k];
+        end
+        e.due = bk_now + BK_WRITE_AT;
+        bk_writes.push_back(e);
+        bk_last_update[op.addr] = bk_now;
+      end
+      bk_values[bk_now+BK_VALUE_AT] = value;
+    end
+    if (bk_values.exists(bk_now)) begin
+      bk_in_value <= bk_values[bk_now];
+      bk_values.delete(bk_now);
+    end else begin
+      bk_in_value <= 'x;
+    end
+
+    // The outputs seen at this edge belong to the cycle that began one edge ago.
+    if (!rst && bk_wr_valid) begin
+      automatic bk_expect_t e;
+      check(bk_writes.size() > 0, "bank case: a write was issued");
+      if (bk_writes.size()) begin
+        e = bk_writes.pop_front();
+        check(e.due == bk_now - 1, $sformatf("bank case: line %0d written %0d cycles after its control", e.addr,
+                                             bk_now - 1 - e.due + BK_WRITE_AT));
+        check(bk_wr_value === e.data, $sformatf("bank case: line %0d write after an update %0d cycles earlier",
+                                                e.addr, e.distance));
+        if (bk_wr_value === e.data && e.add) bk_add_hits[e.distance]++;
+      end
+    end
+    if (!rst && bk_rd_valid) begin
+      check(!bk_rd_corrected && !bk_rd_uncorrectable, "bank case: no ECC event on written lines");
+      if (bk_rd_side[0]) begin
+        automatic bk_expect_t e;
+        check(bk_reads.size() > 0, "bank case: a re-read was issued");
+        if (bk_reads.size()) begin
+          e = bk_reads.pop_front();
+          check(e.due == bk_now - 1, "bank case: re-read data four cycles after its control");
+          check(bk_rd_data === e.data, $sformatf("bank case: re-read of line %0d %0d cycles after an update",
+                                                 e.addr, e.distance));
+          if (bk_rd_data === e.data) bk_reread_hits[e.distance]++;
+        end
+      end
+    end
+  end
+
+  function automatic void bk_plan(int at, int kind, int addr);
+    bk_op_t op;
+    op.at = at;
+    op.kind = kind;
+    op.addr = addr;
+    bk_prog.push_back(op);
+  endfunction
+
+  task automatic bk_run(input string phase);
+    int start = bk_now;
+    while (bk_prog.size() || bk_writes.size() || bk_reads.size()) begin
+      @(posedge clk);
+      if (bk_now - start > 100000) begin
+        $display("FAIL: bank case %s did not finish", phase);
+        failed++;
+        break;
+      end
+    end
+  endtask
+
+  // Plans are made in cycles from now and must be in time order.
+  task automatic bank_cases();
+    int t;
+    int ops;
+    for (int a = 0; a < BK_DEPTH; a++) bk_last_update[a] = -1000;
+
+    // Every line first written, then an add and a re-read at each distance
+    t = bk_now + 2;
+    for (int a = 0; a < BK_DEPTH; a++) bk_plan(t + a, BK_FIRST, a);
+    bk_run("first writes");
+    for (int d = LINE_SPACING; d <= BK_WRITE_AT + 1; d++) begin
+      t = bk_now + 2;
+      bk_plan(t, BK_ADD, 1);
+      bk_plan(t + 1, BK_ADD, 2);
+      bk_plan(t + d, BK_ADD, 1);
+      bk_plan(t + d + 1, BK_REREAD, 2);
+      bk_run($sformatf("distance %0d", d));
+    end
+
+    // Three updates of one line at every pair of distances in the window, with
+    // other lines issued in the cycles between
+    for (int d1 = LINE_SPACING; d1 <= BK_WRITE_AT; d1++) begin
+      for (int d2 = LINE_SPACING; d2 <= BK_WRITE_AT; d2++) begin
+        t = bk_now + 2;
+        for (int c = 0; c <= d1 + d2 + LINE_SPACING; c++) begin
+          if (c == 0 || c == d1 || c == d1 + d2) bk_plan(t + c, BK_ADD, 3);
+          else if (c == d1 + d2 + LINE_SPACING) bk_plan(t + c, BK_REREAD, 3);
+          else bk_plan(t + c, BK_ADD, 4 + (c % 8));
+        end
+        bk_run($sformatf("distances %0d and %0d", d1, d2));
+      end
+    end
+
+    // A line updated at full rate, every LINE_SPACING cycles, beside random work
+    t = bk_now + 2;
+    for (int c = 0; c < 40 * LINE_SPACING; c++) begin
+      if (c % LINE_SPACING == 0) bk_plan(t + c, BK_ADD, 5);
+      else if (c % 3 != 0) bk_plan(t + c, BK_ADD, 6 + c % 8);
+    end
+    bk_run("full rate on one line");
+
+    // Random operations on four hot lines and the rest, every same-line pair at
+    // least LINE_SPACING apart
+    ops = 0;
+    t = bk_now + 2;
+    begin
+      int last[BK_DEPTH];
+      for (int a = 0; a < BK_DEPTH; a++) last[a] = -1000;
+      for (int c = 0; c < 4000; c++) begin
+        automatic int a = ($urandom_range(0, 3) != 0) ? $urandom_range(0, 3) : $urandom_range(4, BK_DEPTH - 1);
+        automatic int dice = $urandom_range(0, 99);
+        if ($urandom_range(0, 9) < 2 || c - last[a] < LINE_SPACING) continue;
+        if (dice < 10) bk_plan(t + c, BK_FIRST, a);
+        else if (dice < 80) bk_plan(t + c, BK_ADD, a);
+        else bk_plan(t + c, BK_REREAD, a);
+        if (dice < 80) last[a] = c;
+        ops++;
+      end
+    end
+    bk_run("random");
+
+    begin
+      string adds = "";
+      string rereads = "";
+      for (int d = LINE_SPACING; d <= BK_FAR; d++) begin
+        adds = {adds, $sformatf(" %0d", bk_add_hits[d])};
+        rereads = {rereads, $sformatf(" %0d", bk_reread_hits[d])};
+      end
+      $display("bank case: checked adds by distance %0d to %0d (the last counts %0d or more):%s", LINE_SPACING, BK_FAR,
+               BK_FAR, adds);
+      $display("bank case: checked re-reads by distance:%s; %0d random operations", rereads, ops);
+    end
+    for (int d = LINE_SPACING; d <= BK_WRITE_AT + 1; d++) begin
+      check(bk_add_hits[d] > 0, $sformatf("bank case: an add %0d cycles after an update of its line", d));
+      check(bk_reread_hits[d] > 0, $sformatf("bank case: a re-read %0d cycles after an update of its line", d));
+    end
+  endtask
+
+  // SAME-LINE ISSUES THROUGH THE SCHEDULER
+  // Distance between issues of one bank address that both write, from the
+  // accumulator's registered issue outputs.
+  localparam ACC_BANK_ADDR_W = LINE_IDX_W - $clog2(BANKS) + SLOT_IDX_W + 1;
+  int acc_last_issue[BANKS][int];
+  int acc_same_line[BK_FAR+1];
+  always @(posedge clk) begin
+    if (!rst) begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (dut.bank_valid[b] && dut.bank_write[b]) begin
+          automatic int a = dut.bank_addr[ACC_BANK_ADDR_W*b+:ACC_BANK_ADDR_W];
+          if (acc_last_issue[b].exists(a)) begin
+            automatic int d = cyc - acc_last_issue[b][a];
+            check(d >= LINE_SPACING, $sformatf("bank %0d address %h issued again after %0d cycles", b, a, d));
+            acc_same_line[(d > BK_FAR) ? BK_FAR : d]++;
+          end
+          acc_last_issue[b][a] = cyc;
+        end
+      end
+    end
+  end
+
+  // Sixteen members of one slot, four frames a cycle for four cycles, make four
+  // groups of one copy that update the same lines one after the other.
+  task automatic hot_line_case();
+    int spaced_before = acc_same_line[LINE_SPACING];
+    int slot = 15;
+    int lines = lines_of(slot_job[slot]);
+    int at;
+    int spaced;
+    at = next_window_start(cyc + 2);
+    for (int k = 0; k < 4; k++) begin
+      for (int p = 0; p < PORTS; p++) plan(at + k, p, slot, 16);
+    end
+    drain("sixteen members on one line");
+    spaced = acc_same_line[LINE_SPACING] - spaced_before;
+    $display("hot line: %0d lines a group, %0d same-line issues %0d cycles apart, round done %0d cycles after the last tlast",
+             lines, spaced, LINE_SPACING, done_cycle_of_slot[slot] - (at + 3));
+    check(spaced > 0, "groups of one copy update a line LINE_SPACING cycles apart");
+  endtask
+
   // SEQUENCE
   task automatic wait_cycles(int n);
     repeat (n) @(posedge clk);
@@ -1183,6 +1498,10 @@ module tb_accumulator #(
     rst <= 0;
     @(posedge clk);
 
+    // Bank forwarding window and same-line spacing
+    bank_cases();
+    hot_line_case();
+
     // design review R4: {0,2} and {1,3} in one window must use both first-level adders together
     t0 = next_window_start(cyc + 2);
     all_ports_cycles = 0;
@@ -1222,6 +1541,10 @@ module tb_accumulator #(
     wait_cycles(CYCLES);
     random_on = 0;
     drain("random traffic");
+    // Rounds that random traffic left short of members are abandoned, as the
+    // tracker's timeout would, so that the directed cases below start new
+    // rounds whatever the random draws were.
+    for (int s = 0; s < SLOTS; s++) round_open[s] = 0;
     $display("random: %0d frames, %0d rounds, %0d direct lines, %0d re-read lines", frames_made, completions,
              direct_lines, rereads_checked);
     $display("random: %0d cycles with a first write waiting on a pin or an older round, %0d lost bank arbitrations, %0d group-cycles held by the same-line rule",
