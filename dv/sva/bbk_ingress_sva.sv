@@ -29,35 +29,77 @@ module bbk_ingress_sva #(
   localparam PUSH_DELAY = 2;  // tlast acceptance to the descriptor queue push, every format
 
   // MERGE ORDER
+  // The checker keeps the full tlast cycle of every queued descriptor, so the
+  // order holds exactly after any idle time and the 12-bit stamp is checked
+  // against the cycle it names.
+  localparam TIME_W = 64;
+  localparam STAMP_W = 12;
+  localparam STAMP_DEPTH = 2 * DESC_DEPTH;
+  localparam STAMP_PTR_W = $clog2(STAMP_DEPTH);
+
+  logic [TIME_W-1:0] now_time;
+  logic [TIME_W-1:0] tlast_time[PORTS][STAMP_DEPTH];
+  logic [STAMP_PTR_W-1:0] time_wr[PORTS];
+  logic [STAMP_PTR_W-1:0] time_rd[PORTS];
+  logic [STAMP_PTR_W:0] time_count[PORTS];
   logic have_last;
-  logic [11:0] last_cycle;
+  logic [TIME_W-1:0] last_time;
   logic [1:0] last_port;
 
-  wire [11:0] desc_cycle = m_desc_data[CYCLE_LSB+:12];
-  wire [11:0] cycle_step = desc_cycle - last_cycle;
-  wire ordered = !have_last || (cycle_step != 0 && !cycle_step[11])
-               || (cycle_step == 0 && m_desc_port > last_port);
+  wire desc_taken = m_desc_valid && m_desc_ready;
+  wire [TIME_W-1:0] desc_time = tlast_time[m_desc_port][time_rd[m_desc_port]];
+  wire [STAMP_W-1:0] desc_cycle = m_desc_data[CYCLE_LSB+:STAMP_W];
+  wire ordered = !have_last || desc_time > last_time || (desc_time == last_time && m_desc_port > last_port);
 
-  // The stamps are 12 bits and compare as serial numbers, so the order is only known
-  // between descriptors close in time. The checker forgets the last descriptor after
-  // 1,024 cycles without one, to avoid a false failure after an idle gap.
-  logic [9:0] quiet;
+  // Cycle 0 is the first cycle after reset, as in the block's time base.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      now_time <= '0;
+    end else begin
+      now_time <= now_time + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int port = 0; port < PORTS; port++) begin
+        time_wr[port] <= '0;
+        time_rd[port] <= '0;
+        time_count[port] <= '0;
+      end
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        logic push;
+        logic pop;
+        push = s_axis_tvalid[port] && s_axis_tready[port] && s_axis_tlast[port];
+        pop = desc_taken && (int'(m_desc_port) == port);
+        if (push) begin
+          tlast_time[port][time_wr[port]] <= now_time;
+          time_wr[port] <= time_wr[port] + 1'b1;
+        end
+        if (pop) begin
+          time_rd[port] <= time_rd[port] + 1'b1;
+        end
+        time_count[port] <= time_count[port] + (STAMP_PTR_W + 1)'(push) - (STAMP_PTR_W + 1)'(pop);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       have_last <= 1'b0;
-      quiet <= '0;
-    end else if (m_desc_valid && m_desc_ready) begin
-      have_last  <= 1'b1;
-      last_cycle <= desc_cycle;
-      last_port  <= m_desc_port;
-      quiet <= '0;
-    end else if (&quiet) begin
-      have_last <= 1'b0;
-    end else begin
-      quiet <= quiet + 10'd1;
+    end else if (desc_taken) begin
+      have_last <= 1'b1;
+      last_time <= desc_time;
+      last_port <= m_desc_port;
     end
   end
+
+  a_desc_has_tlast :
+  assert property (@(posedge clk) disable iff (rst) m_desc_valid |-> time_count[m_desc_port] != 0);
+
+  a_stamp_is_tlast :
+  assert property (@(posedge clk) disable iff (rst) m_desc_valid |-> desc_cycle == desc_time[STAMP_W-1:0]);
 
   a_tlast_order :
   assert property (@(posedge clk) disable iff (rst) m_desc_valid && m_desc_ready |-> ordered);

@@ -29,6 +29,7 @@ module bbk_tracker_sva #(
     work_kind,
     work_complete,
     set_valid,
+    held_state,
     job_state,
     nmembers,
     map_base,
@@ -68,6 +69,7 @@ module bbk_tracker_sva #(
   input logic [WORK_W-1:0] work_kind;
   input logic work_complete;
   input logic set_valid;
+  input logic [1:0] held_state;
   input logic [1:0] job_state;
   input logic [NMEMBERS_W-1:0] nmembers;
   input logic [SLOT_W-1:0] map_base;
@@ -203,11 +205,18 @@ module bbk_tracker_sva #(
   a_clear_free :
   assert property (@(posedge clk) disable iff (rst) clr_done |-> (valid & cleared) == '0);
 
+  // OVERWRITE ONLY OF A PARTIAL-SENT ROUND
+  a_overwrite_partial :
+  assert property (@(posedge clk) disable iff (rst) is_desc && work_kind == WORK_OVERWRITE
+      |-> held_state == HELD_PARTIAL);
+
   // REACHED CASES
   c_complete_by_add :
   cover property (@(posedge clk) disable iff (rst) add_group && completes);
   c_clear :
   cover property (@(posedge clk) disable iff (rst) clr_done && cleared != '0);
+  c_overwrite :
+  cover property (@(posedge clk) disable iff (rst) is_desc && work_kind == WORK_OVERWRITE);
 
 endmodule
 
@@ -242,6 +251,7 @@ bind bbk_slot_tracker bbk_tracker_sva #(
     .work_kind     (work_kind),
     .work_complete (work_complete),
     .set_valid     (decide_set_valid),
+    .held_state    (slot_state[S_H_STATE+:2]),
     .job_state     (info[I_STATE+:2]),
     .nmembers      (info[I_NMEMBERS+:NMEMBERS_W]),
     .map_base      (u_map.base1_reg),

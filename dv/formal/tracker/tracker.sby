@@ -2,11 +2,14 @@
 bmc
 cover
 
+# A descriptor is decided seven or eight cycles after it is accepted, so 14
+# steps hold a whole four-member round and a duplicate of one of its ranks.
+# Each further step about triples the run time.
 [options]
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 14
 cover: mode cover
-cover: depth 16
+cover: depth 14
 
 [engines]
 smtbmc yices
