@@ -40,18 +40,18 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall +incdir+rtl rtl/lint.vlt
 SLANG_WAIVERS := $(shell sed -n 's|^// slang: *||p' rtl/lint.vlt)
 SLANG_LINT := $(SLANG) -q --std 1364-2005 -Wextra -Werror $(SLANG_WAIVERS) +incdir+rtl
 
-.PHONY: all ci lint test top-build elab mutants formal model synth synth-timing synth-unit synth-lane-alu pnr clean
+.PHONY: all ci lint test top-build coverage elab mutants formal model synth synth-timing synth-unit synth-lane-alu pnr clean
 all: ci
 
 # CI
 ci:
 	@failed=; \
-	for target in lint test elab mutants; do \
+	for target in lint test elab formal mutants; do \
 	  echo "=== make $$target"; \
 	  $(MAKE) --no-print-directory $$target || failed="$$failed $$target"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "ci: FAILED:$$failed"; exit 1; fi; \
-	echo "ci: lint, test, elab and mutants passed"
+	echo "ci: lint, test, elab, formal and mutants passed"
 
 # LINT
 ifneq ($(HAVE_TOP),)
@@ -96,6 +96,13 @@ lint-unit-%:
 # runs exit 0 and the summary below decides.
 # Tests that fail on the design as it stands, each with its reason. They still run.
 KNOWN_FAILING := dv/known_failing.txt
+
+# BBK_COVERAGE=1 builds the unit and top-level simulators with line, branch and
+# cover point counts, which make coverage merges. It is off by default because the
+# counted top-level build takes several times as long to compile as the plain one.
+BBK_COVERAGE ?= 0
+export BBK_COVERAGE
+UNIT_COVERAGE_FLAGS := $(if $(filter-out 0,$(BBK_COVERAGE)),--coverage-line)
 TEST_RUNS := $(addprefix unit-,$(TB_UNITS)) $(addprefix top-,$(TOP_TESTS))
 RESULT_FILES := $(patsubst unit-%,build/unit/%.result,$(patsubst top-%,build/top/%.result,$(TEST_RUNS)))
 
@@ -122,11 +129,12 @@ unit-%:
 	if [ -f dv/unit/$*/gen.py ] && ! $(PYTHON) dv/unit/$*/gen.py $$out $(SEED) > $$out.gen.log 2>&1; then \
 	  result="FAIL build (gen.py, see $$out.gen.log)"; \
 	elif ! $(VERILATOR) --binary --assert --timing -Wall +incdir+rtl rtl/lint.vlt -f dv/unit/$*/tb.f \
-	    --top-module tb_$* -Mdir $$out > $$out.build.log 2>&1; then \
+	    --top-module tb_$* -Mdir $$out $(UNIT_COVERAGE_FLAGS) > $$out.build.log 2>&1; then \
 	  result="FAIL build (see $$out.build.log)"; \
 	else \
+	  rm -f $$out/coverage.dat; \
 	  timeout $(TIMEOUT) $$out/Vtb_$* +verilator+seed+$(SEED) +verilator+rand+reset+2 +outdir=$$out \
-	    > $$out.log 2>&1 < /dev/null; status=$$?; \
+	    $(if $(UNIT_COVERAGE_FLAGS),+verilator+coverage+file+$$out/coverage.dat) > $$out.log 2>&1 < /dev/null; status=$$?; \
 	  counts=$$(grep -oE '[0-9]+ passed, [0-9]+ failed' $$out.log | tail -n1); \
 	  if [ $$status -eq 124 ]; then result="FAIL timeout ($(TIMEOUT) s, see $$out.log)"; \
 	  elif [ $$status -ne 0 ]; then result="FAIL check (exit $$status, see $$out.log)"; \
@@ -158,6 +166,15 @@ top-%: | top-build
 	  else result="PASS"; fi; \
 	fi; \
 	echo "$$result" > $$out.result; echo "top-$*: $$result"; [[ "$$result" == PASS* || -n "$(SUMMARY_ONLY)" ]]
+
+# COVERAGE
+# Merges the counts that the last make test BBK_COVERAGE=1 left, and fails on a run
+# that left none.
+COVERAGE_TARGET := 90
+
+coverage:
+	@$(PYTHON_SYS) dv/coverage/report.py --target $(COVERAGE_TARGET) --exclusions dv/coverage/exclusions.txt \
+	  --filelist rtl/bbk_sim.f --outdir build/coverage $(TEST_RUNS)
 
 # ELABORATION
 ifneq ($(HAVE_TOP),)
@@ -215,19 +232,47 @@ model:
 	[ -z "$$failed" ] || { echo "model: FAILED:$$failed"; exit 1; }
 
 # FORMAL
-# Every task of every proof must end in PASS; a bounded task states its depth in its .sby file.
+# Each task of each .sby file under dv/formal/<unit>/ is a run of its own,
+# named formal-<unit>-<file>-<task> (or formal-<unit>-<file> without tasks).
+# A task passes only on sby's PASS. A bounded task states its depth in its .sby
+# file, and a time-out or an undecided proof fails.
 PROOFS := $(wildcard dv/formal/*/*.sby)
+FORMAL_JOBS ?= 3
 
 formal:
 	@[ -n "$(PROOFS)" ] || { echo "formal: FAILED, no proof in dv/formal"; exit 1; }
-	@mkdir -p build/formal; failed=; \
+	@mkdir -p build/formal; runs=; \
 	for proof in $(PROOFS); do \
-	  name=$$(basename $$(dirname $$proof))_$$(basename $$proof .sby); \
-	  if (cd $$(dirname $$proof) && timeout $(FORMAL_TIMEOUT) sby -f --prefix $(CURDIR)/build/formal/$$name $$(basename $$proof)) \
-	      > build/formal/$$name.log 2>&1; then result=PASS; else result=FAIL; fi; \
-	  echo "formal $$name: $$result (see build/formal/$$name.log)"; [ $$result = PASS ] || failed="$$failed $$name"; \
+	  base=formal-$$(basename $$(dirname $$proof))-$$(basename $$proof .sby); \
+	  tasks=$$(sby --dumptasks $$proof 2>/dev/null) || { echo "formal: FAILED, sby cannot read $$proof"; exit 1; }; \
+	  if [ -z "$$tasks" ]; then runs="$$runs $$base"; else for task in $$tasks; do runs="$$runs $$base-$$task"; done; fi; \
 	done; \
-	[ -z "$$failed" ] || { echo "formal: FAILED:$$failed"; exit 1; }
+	rm -f $$(for run in $$runs; do echo build/formal/$${run#formal-}.result; done); \
+	$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $$runs SUMMARY_ONLY=1; \
+	passed=0; failed=; \
+	for run in $$runs; do \
+	  result=build/formal/$${run#formal-}.result; \
+	  if [ -f $$result ] && grep -q '^PASS' $$result; then passed=$$((passed + 1)); \
+	  else failed="$$failed $$run"; [ -f $$result ] || echo "$$run: FAIL (did not run)"; fi; \
+	done; \
+	[ -z "$$failed" ] || { echo "formal: FAILED:$$failed"; exit 1; }; \
+	echo "formal: $$passed proofs passed"
+
+formal-%:
+	@parts=($(subst -, ,$*)); unit=$${parts[0]}; file=$${parts[1]}; task=$${parts[2]:-}; \
+	proof=dv/formal/$$unit/$$file.sby; out=build/formal/$*; rm -f $$out.result; mkdir -p build/formal; \
+	if [ ! -f $$proof ]; then result="FAIL (no proof $$proof)"; \
+	else \
+	  start=$$(date +%s); \
+	  (cd dv/formal/$$unit && timeout $(FORMAL_TIMEOUT) sby -f -d $(CURDIR)/$$out $$file.sby $$task) \
+	    > $$out.log 2>&1 < /dev/null; status=$$?; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  if [ $$status -eq 124 ]; then result="FAIL timeout ($(FORMAL_TIMEOUT) s, see $$out.log)"; \
+	  elif [ $$status -ne 0 ] || ! grep -q 'DONE (PASS, rc=0)' $$out.log; then \
+	    result="FAIL $$(grep -o 'DONE ([A-Z]*' $$out.log | tail -n1 | sed 's/DONE (//') (exit $$status, see $$out.log)"; \
+	  else result="PASS ($$seconds s)"; fi; \
+	fi; \
+	echo "$$result" > $$out.result; echo "formal-$*: $$result"; [[ "$$result" == PASS* || -n "$(SUMMARY_ONLY)" ]]
 
 # SYNTHESIS AND LAYOUT
 ORFS = $(MAKE) -C $(FLOW_HOME) --no-print-directory TMPDIR=/tmp

@@ -21,6 +21,13 @@ export SYNTH_HDL_FRONTEND = slang
 # design without finishing, and sharing an adder between exclusive conditions
 # only lengthens the path through it, so it is left out.
 export SYNTH_ARGS = -noabc -noshare
+
+# HIERARCHY
+# Units and repeated parts (lane ALU vectors, a port's parser, a result port)
+# stay modules, so each distinct module is mapped once and not once for every
+# instance. Modules below the keep size are flattened into their parents.
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 1000
 export ADDER_MAP_FILE :=
 export TMPDIR = /tmp
 

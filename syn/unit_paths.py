@@ -73,8 +73,15 @@ def main(home, unit):
     modules = module_map(f"{base}/1_1_yosys_canonicalize.rtlil", unit)
     stat = open(f"{home}/reports/asap7/{unit}/base/synth_stat.txt").read()
     report = open(f"{home}/timing.rpt").read()
-    cells = re.search(r"^\s+(\d+)\s+\S+\s+cells$", stat, re.M)
-    area = re.search(r"^\s+Chip area for (?:top )?module .*: ([\d.]+)", stat, re.M)
+    # A hierarchical run lists each module alone first, so the unit's totals are
+    # taken from the design hierarchy section when there is one.
+    hierarchy = stat.split("=== design hierarchy ===", 1)
+    if len(hierarchy) == 2:
+        cells = re.search(r"^\s+(\d+)\s+\S+\s+" + re.escape(unit) + r"$", hierarchy[1], re.M)
+        area = re.search(r"^\s+Chip area for top module .*: ([\d.]+)", hierarchy[1], re.M)
+    else:
+        cells = re.search(r"^\s+(\d+)\s+\S+\s+cells$", stat, re.M)
+        area = re.search(r"^\s+Chip area for (?:top )?module .*: ([\d.]+)", stat, re.M)
     wns = re.search(r"^worst slack max (-?[\d.]+)", report, re.M)
     tns = re.search(r"^tns max (-?[\d.]+)", report, re.M)
     if not (cells and area and wns and tns and "== paths\n" in report and "== end" in report):

@@ -22,6 +22,10 @@ VERILATOR = os.environ.get("VERILATOR", "verilator")
 DUT_LIST = os.environ.get("BBK_DUT_F", "rtl/bbk_sim.f")
 BUILD_DIR = os.environ.get("BBK_TOP_BUILD", os.path.join(ROOT, "build", "top", "_build"))
 BUILD_JOBS = os.environ.get("BBK_BUILD_JOBS", str(min(os.cpu_count() or 1, 8)))
+# With BBK_COVERAGE=1 the tests run on a build that counts lines, branches and cover
+# points, so make coverage needs no build or run of its own.
+COVERAGE = os.environ.get("BBK_COVERAGE", "0") != "0"
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"] if COVERAGE else []
 LATENCY_TARGET = 64
 
 ENGINE = {"mac": 0x02BB00000001, "ipv4": 0x0A000001, "ipv6": 0xFD0000000000000000000000000000E1,
@@ -37,7 +41,7 @@ def build():
     # every bound checker of the units runs at the top as well
     sources = [os.path.join(ROOT, "dv", "top", "tb_top.sv")] + sorted(glob.glob(os.path.join(ROOT, "dv", "sva", "*.sv")))
     dut_list = os.path.join(ROOT, DUT_LIST)
-    digest = hashlib.sha256()
+    digest = hashlib.sha256(" ".join(COVERAGE_FLAGS).encode())
     try:
         for path in sources + listed_files(dut_list):
             with open(path, "rb") as source:
@@ -53,7 +57,7 @@ def build():
         command = [VERILATOR, "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-WIDTH",
                    "--timescale", "1ns/1ps", "--x-assign", "unique", "--x-initial", "unique",
                    "+incdir+" + os.path.join(ROOT, "rtl"), "-f", dut_list] + sources + [
-                   "--top-module", "tb_top", "-Mdir", BUILD_DIR, "-j", BUILD_JOBS]
+                   "--top-module", "tb_top", "-Mdir", BUILD_DIR, "-j", BUILD_JOBS] + COVERAGE_FLAGS
         lint_waivers = os.path.join(ROOT, "rtl", "lint.vlt")
         if os.path.exists(lint_waivers) and DUT_LIST == "rtl/bbk_sim.f":
             command.insert(1, lint_waivers)
@@ -1434,6 +1438,11 @@ def simulate(binary, stim, seed, outdir, name, regs, plusargs, extra_plusargs, c
     command = [binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2", f"+frames={outdir}/frames.txt",
                f"+regs={outdir}/{regs}", f"+workers={outdir}/workers.txt", f"+log={log_path}"]
     command += [f"+{key}={value}" for key, value in plusargs.items()] + extra_plusargs
+    if COVERAGE:
+        coverage_file = os.path.join(outdir, f"{name}.dat")
+        if os.path.exists(coverage_file):
+            os.remove(coverage_file)
+        command.append(f"+verilator+coverage+file+{coverage_file}")
     with open(os.path.join(outdir, f"{name}.out"), "w") as out:
         try:
             status = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, timeout=600).returncode

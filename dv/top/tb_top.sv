@@ -797,4 +797,328 @@ module tb_top;
     s_axil_araddr = '0;
   end
 
+  // COVER POINTS
+  // The test plan's cover points are sampled from the ports alone. Job formats and
+  // slot ranges are followed from the register writes that software makes.
+  localparam int SLOT_LINES = 512 / LANES;
+  localparam int TRAFFIC_WINDOW = 256;  // cycles since a beat that count as running traffic
+  localparam logic [15:0] REG_CMD = 16'h0040;
+  localparam logic [15:0] REG_CMD_STATUS = 16'h0044;
+  localparam logic [15:0] REG_SH_MEMBERS_LO = 16'h0080;
+  localparam logic [15:0] REG_SH_MEMBERS_HI = 16'h0084;
+  localparam logic [15:0] REG_SH_SLOTS = 16'h0088;
+  localparam logic [15:0] REG_SH_FORMAT = 16'h008C;
+  localparam logic [15:0] REG_DROP_BASE = 16'h0400;
+  localparam int FLAG_NACK = 2;
+  localparam int FLAG_ERROR = 4;
+  localparam int FLAG_REPLAY = 16;
+  localparam int FLAG_PARTIAL = 32;
+
+  covergroup cg_element_op with function sample (bit inner, bit [7:0] type_op);
+    role: coverpoint inner {
+      bins root = {1'b0};
+      bins inner_node = {1'b1};
+    }
+    element_op: coverpoint type_op {
+      bins fp32_sum = {8'h00};
+      bins fp32_min = {8'h01};
+      bins fp32_max = {8'h02};
+      bins fp32_exact = {8'h03};
+      bins bf16_sum = {8'h10};
+      bins bf16_min = {8'h11};
+      bins bf16_max = {8'h12};
+      bins bf16_exact = {8'h13};
+      bins fp16_sum = {8'h20};
+      bins fp16_min = {8'h21};
+      bins fp16_max = {8'h22};
+      bins fp16_exact = {8'h23};
+      bins int32_sum = {8'h30};
+      bins int32_min = {8'h31};
+      bins int32_max = {8'h32};
+      bins fix32_exact = {8'h43};
+    }
+    role_x_element_op: cross role, element_op;
+  endgroup
+
+  covergroup cg_layout with function sample (bit is_egress, int layout);
+    direction: coverpoint is_egress {
+      bins ingress = {1'b0};
+      bins egress = {1'b1};
+    }
+    encapsulation: coverpoint layout {
+      bins ipv4 = {0};
+      bins vlan_ipv4 = {1};
+      bins ipv6 = {2};
+      bins vlan_ipv6 = {3};
+    }
+    direction_x_encapsulation: cross direction, encapsulation;
+  endgroup
+
+  covergroup cg_drop with function sample (int port_index, int reason);
+    drop_port: coverpoint port_index {bins port[] = {[0 : PORTS - 1]};}
+    drop_reason: coverpoint reason {
+      bins disabled = {1};
+      bins tkeep = {2};
+      bins oversize = {3};
+      bins eth = {4};
+      bins ip = {5};
+      bins ip_csum = {6};
+      bins udp_port = {7};
+      bins length = {8};
+      bins header = {9};
+      bins udp_csum = {10};
+    }
+    port_x_reason: cross drop_port, drop_reason;
+  endgroup
+
+  covergroup cg_reply with function sample (int kind);
+    reply_kind: coverpoint kind {
+      bins replay = {0};
+      bins resend_up = {1};
+      bins nack_stale_epoch = {2};
+      bins nack_no_job = {3};
+      bins nack_result_lost = {4};
+    }
+  endgroup
+
+  covergroup cg_reconfig with function sample (int kind);
+    command_kind: coverpoint kind {
+      bins create = {0};
+      bins membership_change = {1};
+      bins quota_grow = {2};
+      bins quota_shrink = {3};
+      bins teardown = {4};
+    }
+  endgroup
+
+  covergroup cg_ecc with function sample (bit double_error, bit held);
+    error: coverpoint double_error {
+      bins single = {1'b0};
+      bins double = {1'b1};
+    }
+    line_state: coverpoint held {
+      bins summing = {1'b0};
+      bins held = {1'b1};
+    }
+    error_x_line: cross error, line_state;
+  endgroup
+
+  covergroup cg_backpressure with function sample (int port_index);
+    egress_port: coverpoint port_index {bins port[] = {[0 : PORTS - 1]};}
+  endgroup
+
+  cg_element_op cover_element_op = new;
+  cg_layout cover_layout = new;
+  cg_drop cover_drop = new;
+  cg_reply cover_reply = new;
+  cg_reconfig cover_reconfig = new;
+  cg_ecc cover_ecc = new;
+  cg_backpressure cover_backpressure = new;
+
+  reset_mid_traffic: cover property (@(posedge clk) !rst && (|s_axis_tvalid || |m_axis_tvalid) ##1 rst);
+
+  // Frame fields
+  function automatic logic [7:0] byte_at(logic [BEAT-1:0] data, int index);
+    return data[index*8+:8];
+  endfunction
+
+  // 0 IPv4, 1 802.1Q IPv4, 2 IPv6, 3 802.1Q IPv6, -1 anything else
+  function automatic int layout_of(logic [BEAT-1:0] data);
+    int ether = {byte_at(data, 12), byte_at(data, 13)} == 16'h8100 ? 16 : 12;
+    logic [15:0] ether_type = {byte_at(data, ether), byte_at(data, ether + 1)};
+    if (ether_type == 16'h0800) return ether == 16 ? 1 : 0;
+    if (ether_type == 16'h86DD) return ether == 16 ? 3 : 2;
+    return -1;
+  endfunction
+
+  function automatic int agg_offset(int layout);
+    return (layout % 2 ? 18 : 14) + (layout >= 2 ? 40 : 20) + 8;
+  endfunction
+
+  // Job entries as software committed them
+  logic [31:0] shadow_members_lo, shadow_members_hi, shadow_slots, shadow_format;
+  logic [63:0] job_members[JOBS];
+  logic [31:0] job_slots[JOBS];
+  logic [31:0] job_format[JOBS];
+  bit job_live[JOBS];
+  logic [15:0] write_addr, read_addr;
+  logic [31:0] write_data;
+  logic [3:0] write_strb;
+  bit command_pending = 0;
+  int command_opcode, command_job;
+  bit command_beside_traffic;
+  longint last_beat_cycle = -TRAFFIC_WINDOW;
+
+  // Frames in flight
+  logic [BEAT-1:0] ingress_first[PORTS];
+  logic [BEAT-1:0] egress_first[PORTS];
+  bit ingress_open[PORTS];
+  bit egress_open[PORTS];
+  int partials_of[longint];
+  int injected[int];  // slot: 1 single, 2 double
+  int injection_pc = 0;
+
+  function automatic logic [31:0] merge_strobes(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
+    for (int i = 0; i < 4; i++) if (strb[i]) old[i*8+:8] = data[i*8+:8];
+    return old;
+  endfunction
+
+  task automatic cover_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb);
+    case (addr)
+      REG_SH_MEMBERS_LO: shadow_members_lo = merge_strobes(shadow_members_lo, data, strb);
+      REG_SH_MEMBERS_HI: shadow_members_hi = merge_strobes(shadow_members_hi, data, strb);
+      REG_SH_SLOTS: shadow_slots = merge_strobes(shadow_slots, data, strb);
+      REG_SH_FORMAT: shadow_format = merge_strobes(shadow_format, data, strb);
+      REG_CMD: begin
+        command_pending = 1;
+        command_opcode = data[2:0];
+        command_job = data[21:16];
+        command_beside_traffic = abs_cycle - last_beat_cycle < TRAFFIC_WINDOW;
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic command_done(int job);
+    logic [10:0] old_range = job_slots[job][26:16];
+    logic [10:0] new_range = shadow_slots[26:16];
+    case (command_opcode)
+      1: begin
+        if (command_beside_traffic) cover_reconfig.sample(0);
+        job_live[job] = 1;
+      end
+      2: begin
+        if (command_beside_traffic && job_members[job] != {shadow_members_hi, shadow_members_lo})
+          cover_reconfig.sample(1);
+        if (command_beside_traffic && new_range > old_range) cover_reconfig.sample(2);
+        if (command_beside_traffic && new_range < old_range) cover_reconfig.sample(3);
+      end
+      3: begin
+        if (command_beside_traffic) cover_reconfig.sample(4);
+        job_live[job] = 0;
+      end
+      4: begin
+        {shadow_members_hi, shadow_members_lo} = job_members[job];
+        shadow_slots = job_slots[job];
+        shadow_format = job_format[job];
+      end
+      default: ;
+    endcase
+    if (command_opcode == 1 || command_opcode == 2) begin
+      job_members[job] = {shadow_members_hi, shadow_members_lo};
+      job_slots[job] = shadow_slots;
+      job_format[job] = shadow_format;
+    end
+  endtask
+
+  task automatic cover_read(logic [15:0] addr, logic [31:0] data);
+    int port = (addr - REG_DROP_BASE) / 'h40;
+    int reason = ((addr - REG_DROP_BASE) % 'h40) / 4;
+    if (addr == REG_CMD_STATUS && command_pending && !data[31] && data[21:16] == command_job) begin
+      command_pending = 0;
+      if (data[2:0] == 0) command_done(command_job);
+    end
+    if (addr >= REG_DROP_BASE && port < PORTS && reason >= 1 && reason <= 10 && data != 0)
+      cover_drop.sample(port, reason);
+  endtask
+
+  task automatic cover_ingress(logic [BEAT-1:0] data);
+    int layout = layout_of(data);
+    int agg, tag;
+    if (layout < 0) return;
+    cover_layout.sample(0, layout);
+    agg = agg_offset(layout);
+    tag = {byte_at(data, agg + 2), byte_at(data, agg + 3)};
+    if (byte_at(data, agg) != 1 || (byte_at(data, agg + 1) & FLAG_NACK) || tag >= JOBS || !job_live[tag]) return;
+    cover_element_op.sample(job_format[tag][31], byte_at(data, agg + 7));
+  endtask
+
+  task automatic cover_egress(logic [BEAT-1:0] data);
+    int layout = layout_of(data);
+    int agg, tag, flags, slot;
+    int unsigned seq;
+    bit held;
+    if (layout < 0) return;
+    cover_layout.sample(1, layout);
+    agg = agg_offset(layout);
+    flags = byte_at(data, agg + 1);
+    tag = {byte_at(data, agg + 2), byte_at(data, agg + 3)};
+    seq = {byte_at(data, agg + 8), byte_at(data, agg + 9), byte_at(data, agg + 10), byte_at(data, agg + 11)};
+    if (flags & FLAG_NACK) begin
+      if (byte_at(data, agg + 14) >= 1 && byte_at(data, agg + 14) <= 3) cover_reply.sample(1 + byte_at(data, agg + 14));
+      return;
+    end
+    held = (flags & FLAG_REPLAY) != 0;
+    if (flags & FLAG_REPLAY) cover_reply.sample(0);
+    if (flags & FLAG_PARTIAL) begin
+      if (partials_of.exists(key(0, tag, seq))) begin
+        cover_reply.sample(1);
+        held = 1;
+      end else partials_of[key(0, tag, seq)] = 1;
+    end
+
+    // The first frame built from an injected slot tells whether the error was in a
+    // summing line or in a held one.
+    if (tag >= JOBS || job_slots[tag][26:16] == 0) return;
+    slot = job_slots[tag][10:0] + seq % job_slots[tag][26:16];
+    if (!injected.exists(slot)) return;
+    if ((injected[slot] == 2) == ((flags & FLAG_ERROR) != 0)) cover_ecc.sample(injected[slot] == 2, held);
+    injected.delete(slot);
+  endtask
+
+  task automatic cover_injections();
+    for (; injection_pc < reg_pc && injection_pc < reg_ops.size(); injection_pc++)
+      if (reg_ops[injection_pc].op == "J") begin
+        int line = (reg_ops[injection_pc].a & 16'hFFFF) * BANKS + (reg_ops[injection_pc].a >>> 16);
+        injected[line / (2 * SLOT_LINES)] = reg_ops[injection_pc].c >= 0 ? 2 : 1;
+      end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst) begin
+      foreach (job_live[j]) job_live[j] = 0;
+      foreach (job_slots[j]) begin
+        job_members[j] = '0;
+        job_slots[j] = '0;
+        job_format[j] = '0;
+      end
+      {shadow_members_hi, shadow_members_lo, shadow_slots, shadow_format} = '0;
+      command_pending = 0;
+      partials_of.delete();
+      injected.delete();
+      for (int p = 0; p < PORTS; p++) begin
+        ingress_open[p] = 0;
+        egress_open[p] = 0;
+      end
+    end else begin
+      // control port
+      if (s_axil_awvalid && s_axil_awready) write_addr = s_axil_awaddr;
+      if (s_axil_wvalid && s_axil_wready) begin
+        write_data = s_axil_wdata;
+        write_strb = s_axil_wstrb;
+      end
+      if (s_axil_bvalid && s_axil_bready && s_axil_bresp == 2'b00) cover_write(write_addr, write_data, write_strb);
+      if (s_axil_arvalid && s_axil_arready) read_addr = s_axil_araddr;
+      if (s_axil_rvalid && s_axil_rready && s_axil_rresp == 2'b00) cover_read(read_addr, s_axil_rdata);
+
+      // streams
+      for (int p = 0; p < PORTS; p++) begin
+        if (s_axis_tvalid[p] && s_axis_tready[p]) begin
+          last_beat_cycle = abs_cycle;
+          if (!ingress_open[p]) ingress_first[p] = s_axis_tdata[p*BEAT+:BEAT];
+          ingress_open[p] = !s_axis_tlast[p];
+          if (s_axis_tlast[p]) cover_ingress(ingress_first[p]);
+        end
+        if (m_axis_tvalid[p] && m_axis_tready[p]) begin
+          last_beat_cycle = abs_cycle;
+          if (!egress_open[p]) egress_first[p] = m_axis_tdata[p*BEAT+:BEAT];
+          egress_open[p] = !m_axis_tlast[p];
+          if (m_axis_tlast[p]) cover_egress(egress_first[p]);
+        end
+        if (m_axis_tvalid[p] && !m_axis_tready[p]) cover_backpressure.sample(p);
+      end
+    end
+    cover_injections();
+  end
+
 endmodule

@@ -1,5 +1,7 @@
 // Reconfiguration controller with every output registered for the equivalence proof.
-module reconfig_observed (
+module reconfig_observed #(
+    parameter JOBS = 64
+) (
     clk,
     rst,
     cmd_valid,
@@ -19,7 +21,6 @@ module reconfig_observed (
 
   `include "bbk_defs.vh"
 
-  localparam JOBS = 64;
   localparam SLOTS = 1024;
   localparam PORTS = 4;
   localparam OBSERVED_W = 15 + 5 * JOB_W + 2 * JOB_ENTRY_W + 2 * TPL_W + SLOT_W + RANGE_W;
