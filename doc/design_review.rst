@@ -161,3 +161,25 @@ E9   A queued partial waits under backpressure while the      low      The speci
      check did not cover partials, so it would be sent with            round, and results and replays for a done    does not model this discard yet
      the overwritten data.                                             one, as the RTL does.
 ==== ======================================================== ======== ============================================ ========================================
+
+
+Bank register copies and bypass
+-------------------------------
+
+The bank's register copies, its five-cycle same-line bypass and the spacing of
+5 were reviewed in the same way, from the requirements, the specification and
+the bank's design text.
+
+==== ======================================================== ======== ============================================ ========================================
+ID   Failing case                                             Severity Fix                                          Covered by
+==== ======================================================== ======== ============================================ ========================================
+B1   Two adds of one line five cycles apart. The text had the high     The compare is with the operation whose      accumulator unit test (bank case, an
+     bypass compare look at ALU stage 4 in the newer add's             result leaves the ALU in the next cycle      add and a re-read at every distance from
+     cycle 3, which holds an operation issued four cycles              (ALU stage 5, ``a_addr_reg[ALU_LATENCY -     5 to 11 and three adds at every pair of
+     earlier, so the older add is missed and its group lost.           2]``). The text had the stage wrong, and     distances); bank forwarding proof
+                                                                       both tables now name the register.           (bounded, spacing 5) and its cover task
+B2   A one-cycle reset while an update is in the ALU output   low      The bank gates the enables it gives the RAM  bank checker (no RAM access in reset) in
+     stage. An enable copy without reset still performs its            wrapper with reset, so the copies load zero  every test, with resets under traffic in
+     write after reset, and the copies are unknown after               at every reset edge. The bypass selects take top-level reset_mid_traffic
+     reset in a run from X.                                            the bank's reset.
+==== ======================================================== ======== ============================================ ========================================

@@ -356,8 +356,8 @@ Module              Contents
                     arbitration, context busy bits
 ``bbk_acc_route``   the winners' lines to the payload ports, tree and banks,
                     the issue history and the registered issue outputs
-``bbk_acc_fields``  inside ``bbk_acc_route``: each group's line on its winning
-                    bank, the line's element count and the group's tree use
+``bbk_acc_fields``  inside ``bbk_acc_route``: each group's line on the bank
+                    it wants, the line's element count and the group's tree use
 =================== ==========================================================
 
 Registered state
@@ -376,54 +376,72 @@ Registered state
   down.
 - Issue stage: the bank each group issued on in the previous cycle
   (``last[g]``) and the busy bit of each build context.
-- Issue history: for each bank, one entry for each of the last five cycles,
+- Issue history: for each bank, one entry for each of the last four cycles,
   holding the address written in that cycle. The history shifts every cycle,
   and an entry is empty when the bank took no update in its cycle (an idle bank
-  or a re-read), so an address leaves it five cycles after its issue whatever
+  or a re-read), so an address leaves it four cycles after its issue whatever
   the bank does.
 
 Plan stage
 """"""""""
 
-The plan of cycle ``t`` reads the fields that group formation writes (valid,
-open, ports, complete, record, and the new entry) as they will be at ``t + 1``,
-so the work item and close marker of cycle ``t`` are already in it. It reads the
+The plan of cycle ``t`` reads the table as registered at ``t``. It reads the
 fields that the issue stage writes (started, next lines, lines left, preferred
-bank, and the valid bit that a retiring group clears) as they are at ``t``,
-without cycle ``t``'s issue.
+bank, and the valid bit that a retiring group clears) without cycle ``t``'s
+issue, and it takes cycle ``t``'s work item and close marker into account only
+where the list below says so. The slot compare of the work item is too slow to
+feed every group's start test, so the table rows are judged without it and the
+group that the work item forms or completes is judged on its own.
 
 - A group may take bank ``b`` when it has a line left there, that line's
-  address is not among history entries 0 to 3 of bank ``b``, and no group in
+  address is not among history entries 0 to 2 of bank ``b``, and no group in
   ``dep[g]`` still has that line to issue (its next line on ``b`` is at or
   below ``g``'s).
 - The first and second banks are the first two such banks in rotation from
   the preferred bank.
-- A group is startable when it is valid, closed and not started, no older
-  unstarted group shares a port with it, no started group with more than one
-  line left shares a port with it, and either its job is tearing down, or all
-  of the following hold: it is not held by its copy, it is not complete or a
-  record is free, it has a first bank, and it would not take a direct channel
-  that a started group with more than one line left holds. A first write or
-  overwrite is held by its copy while an older group of the copy is valid, a
-  record of the copy waits for its round done, or a builder pins the copy. A
-  complete group would take the direct channel of its result port when a
-  context of that port is free and ready.
-- The first candidate is the oldest startable group and the second candidate
-  the second oldest. A group formed in cycle ``t`` is the youngest. Its banks
-  and startability come from the work item. It has issued nothing, so its line
-  on bank ``b`` is line ``b``, whose address is compared with history entries 0
-  to 3 of bank ``b`` as for any other group. Its ``dep`` is the valid groups of
-  its slot and copy, and bank ``b`` is left out while any of them still has line
-  ``b`` to issue. Its rotation starts at bank 0.
+- A row is ready when it is valid and not started, no older unstarted group
+  shares a port with it, no started group with more than one line left shares
+  a port with it, and either its job is tearing down, or all of the following
+  hold: it is not held by its copy, it is not complete or a record is free, it
+  has a first bank, and it would not take a direct channel that a started group
+  with more than one line left holds. A first write or overwrite is held by its
+  copy while an older group of the copy is valid, a record of the copy waits
+  for its round done, or a builder pins the copy. A complete group would take
+  the direct channel of its result port when a context of that port is free
+  and ready. Ports, completion and result port are the registered ones.
+- A row is startable when it is ready and closed. Two start choices are made
+  in full, one with the open groups left open and one with every open group
+  closed. The window test of cycle ``t`` (a work item of a later window or a
+  close marker) selects the second, unless the work item joins a group.
+  Otherwise the work item closes at most one open group, the open group of
+  its slot and copy that it does not join. That group is added to the first
+  choice at its place in age, because each group has registered whether no
+  ready row or exactly one ready row is older than it.
+- The formed group is the group that cycle ``t``'s work item opens, or the
+  group that its completing contribution joins. It is startable when the
+  contribution completes the round, no unstarted group that the new group
+  would follow (for a joined group, no older unstarted group) has one of its
+  ports, and the tests of a row hold with the work item's port, result port
+  and completion. A new group's banks come from the work item. It has issued
+  nothing, so its line on bank ``b`` is line ``b``, whose address is compared
+  with history entries 0 to 2 of bank ``b`` as for any other group. Its
+  ``dep`` is the valid groups of its slot and copy, and bank ``b`` is left out
+  while any of them still has line ``b`` to issue. Its rotation starts at bank
+  0.
+- The first candidate is the oldest startable row and the second candidate
+  the second oldest. The formed group comes after the rows, whatever its age.
 
 Issue stage
 """""""""""
 
 - The start candidate is the first candidate, unless it started or left the
   table in cycle ``t``, in which case it is the second. It starts only if it is
-  still valid and not started, none of its ports is held by a valid started
-  group as registered at ``t + 1``, and, when it is complete and its job is not
-  tearing down, a record is free at ``t + 1``.
+  still valid and not started, no older valid unstarted group shares a port
+  with it, none of its ports is held by a valid started group, all as
+  registered at ``t + 1``, and, when it is complete and its job is not tearing
+  down, a record is free at ``t + 1``. The older-group test is needed because
+  the plan judged the rows without cycle ``t``'s join, so a row younger than
+  the joined group may share the joining port with it.
 - A candidate of a job tearing down is discarded: it leaves the table without
   issuing and its payload is freed.
 - The active groups are the valid started groups and the start candidate.
@@ -448,9 +466,10 @@ every line but the last is full. The lanes past the count hold buffer contents
 that are not the frame's: the rest of the last beat and, for a 32-bit line at
 ``LANES = 64``, a second beat past the frame's end. They are converted as zero,
 so they raise no ``SAT`` in exact mode and add nothing. The group table keeps
-the elements in the round's last line, and each bank's next line is compared
-with the last line straight from the table, so only a select of the count
-follows the bank arbitration.
+the elements in the round's last line. Each group's line count and its
+members' payload addresses (frame address plus the line's beat) are worked out
+for the bank that the group wants, beside the bank arbitration, so only a
+select by the winners follows it.
 
 Hazards of the pipelined decision
 """""""""""""""""""""""""""""""""
@@ -466,11 +485,11 @@ saw none of this, and the plan of ``t + 1`` sees all of it.
   and copy, so one of the two is in the other's ``dep``. When the issuer is the
   older, the younger's plan of ``t`` found the line still to issue and left
   bank ``b`` out. From ``t + 1`` the address is in history entry 0, and the
-  plans of ``t + 1`` to ``t + 4`` find it in entries 0 to 3, so the earliest
-  issue of the same line again is ``t + 6``. This is the spacing of six cycles
-  that the single-cycle scheduler kept and that the bank's forwarding proof
-  assumes. When the issuer is the younger, the older had already issued the
-  line at least six cycles before and no longer wants it.
+  plans of ``t + 1`` to ``t + 3`` find it in entries 0 to 2, so the earliest
+  issue of the same line again is ``t + 5``. This is the spacing of
+  ``LINE_SPACING`` (5) cycles that the bank's forwarding proof assumes. When
+  the issuer is the younger, the older had already issued the line at least
+  five cycles before and no longer wants it.
 - A group that retires in cycle ``t`` is invalid at ``t + 1``, which masks its
   plan, and the ports it held are free in the issue stage's port check at
   ``t + 1``.
@@ -484,7 +503,7 @@ Rules
 - Bank rule. Each bank takes at most one line a cycle: re-reads first, then the
   oldest group that wants the bank.
 - Same-line rule. Exact, as shown above: every older update to a line issues
-  first, and two issues of one line are at least six cycles apart.
+  first, and two issues of one line are at least five cycles apart.
 - Ports. Each member port reads one line a cycle, so at most one started group
   holds a port. The issue stage checks the candidate's ports against every
   started group, whatever its age. This also covers a case that the
@@ -503,13 +522,15 @@ Rules
   and no two issuing groups need one adder. The oldest wins only in the sense
   that a younger group cannot start while an older group shares its ports.
 - Start order. At most one group starts a cycle. It is the oldest startable
-  group in the plan's view (the table after cycle ``t``'s formation and before
-  cycle ``t``'s issue), or the second oldest when the oldest has just started.
-  A group that waits for a bank or for a busy direct channel is not startable,
-  so it holds back no younger group of other ports. A group that becomes
-  startable only through cycle ``t``'s issue (an older group of its copy
-  retires, or a one-line group frees its port) is first seen by the plan of
-  ``t + 1``, so a younger candidate already planned can start ahead of it once.
+  row in the plan's view, or the second oldest when the oldest has just
+  started, and the formed group only when fewer rows are startable. A group
+  that waits for a bank or for a busy direct channel is not startable, so it
+  holds back no younger group of other ports. A group that becomes startable
+  only through cycle ``t``'s issue (an older group of its copy retires, or a
+  one-line group frees its port) is first seen by the plan of ``t + 1``, so a
+  younger candidate already planned can start ahead of it once. Whatever the
+  plan chose, no group starts while an older unstarted group shares one of its
+  ports.
 - Teardown. The plan samples ``job_down``, so the candidate is discarded one
   cycle after teardown reached the scheduler. A group that starts in that cycle
   issues normally, and teardown waits for it through ``job_busy`` as for any
@@ -527,10 +548,12 @@ Latency
 
 A completing group whose table is not contended issues in the same cycle as in
 the single-cycle scheduler. Its work item is accepted in cycle ``a``, the plan
-of ``a`` already sees it as the new or joined group, closed, so the group
-starts in cycle ``a + 1`` and its first issue leaves the output registers in
-``a + 2``. Four groups that complete in consecutive cycles on four result
-ports start in consecutive cycles through the second candidate.
+of ``a`` takes it as the formed group, closed, so the group starts in cycle
+``a + 1`` and its first issue leaves the output registers in ``a + 2``. A group
+closed in cycle ``a`` by the window or by a younger group of its copy is also
+a candidate for ``a + 1``. Four groups that complete in consecutive cycles on
+four result ports start in consecutive cycles through the second candidate,
+as long as no older row is startable at the same time.
 
 Two completing groups that take the direct channel of one result port issue
 one after the other, because the channel carries one line a cycle. The older
@@ -542,7 +565,239 @@ Otherwise a cycle is added only when a group waits on a change made by the
 previous cycle's issue: a port held by a one-line group, a first write behind
 an older group of its copy, a record freed in that cycle, a group whose only
 free bank is the one it has just issued on, or a first candidate whose bank a
-builder re-read takes.
+builder re-read takes. A cycle is also added when a row candidate loses its
+start to the older-group port test, when two rows are startable ahead of the
+formed group, and when a close marker closes groups in the cycle of a join.
+
+Accumulator bank
+^^^^^^^^^^^^^^^^
+
+``bbk_acc_bank`` holds one ``bbk_ram_1r1w`` of ``BANK_DEPTH`` lines and the
+read, correct, forward, add, encode and write pipeline in front of it. A line
+of ``LANES`` FP32 words is kept as ``(LANES + 1) / 2`` SECDED words of 64 data
+and 8 check bits. At full size a bank is 4,096 x 2,304 bits, which the
+synthesis wrapper maps onto 32 macro rows (128 consecutive lines each) by 36
+macro columns (64 bits of the word each) of ``fakeregfile_128x64``, 1,152
+macros.
+
+The control of an operation reaches the bank four cycles ahead of its value.
+
+================== ===== =========================================================
+Port               Cycle Meaning
+================== ===== =========================================================
+``in_valid`` and   0     read, update or both, with address, ALU mode and sideband
+the other ``in_*``
+``in_value``,      4     the tree's value for the update
+``in_value_sat``
+``rd_*``           4     the line as read and forwarded, for re-reads
+``wr_*``           10    the line being written, to round done and the direct
+                         channel
+================== ===== =========================================================
+
+Pipeline
+""""""""
+
+Cycles count from the bank input of one operation.
+
+===== ======= ====================================================================
+Cycle Stage   Work
+===== ======= ====================================================================
+0     input   The wrapper registers its read copies, and the bank registers the
+              control and ``r_addr_reg``.
+1     r       The macros read the line. ``r_addr_reg`` is compared with the write
+              stage (distance 9).
+2     s1      Macro outputs, row select and syndrome. The address is compared
+              with the write stage (distance 8).
+3     s2      Correction. The address is compared with the ALU output (distance
+              6), with the write stage (distance 7), and with the operation in
+              ALU stage 5, whose result leaves the ALU in the next cycle
+              (``a_addr_reg[ALU_LATENCY - 2]``, distance 5), which sets the
+              bypass select. The newest forwarded value or the corrected word is
+              registered in ``e_old_reg``.
+4     e       The value arrives. The ALU's second operand is the ALU output when
+              the bypass select is set and ``e_old_reg`` otherwise, and the same
+              operand leaves as ``rd_data``. ALU stage 1.
+5-8   a       ALU stages 2 to 5.
+9     a out   ALU result, encoded. The wrapper registers its write copies and
+              data, and the bank registers ``w_valid_reg``, ``w_addr_reg``,
+              ``w_value_reg`` and the sideband.
+10    w       The macros write the line, and ``wr_*`` leave the bank.
+===== ======= ====================================================================
+
+Forwarding window
+"""""""""""""""""
+
+Updates of one line reach the bank at least ``LINE_SPACING`` (5) cycles apart,
+which the scheduler keeps. An operation ``d`` cycles behind an update of its
+line takes that update's result as follows:
+
+===== ========================================== ==================================
+``d`` Older update                               Taken by
+===== ========================================== ==================================
+5     ALU output in the newer one's cycle 4      the bypass: ALU output straight
+                                                 into the operand multiplexer
+6     ALU output in cycle 3                      cycle-3 compare, into
+                                                 ``e_old_reg``
+7     write stage in cycle 3                     cycle-3 compare with
+                                                 ``w_addr_reg``
+8     write stage in cycle 2                     cycle-2 compare, held in
+                                                 ``s2_fwd_value_reg``
+9     write stage in cycle 1, while the macros   cycle-1 compare, held in
+      return the old word                        ``s1_fwd_value_reg``
+10 or written before cycle 1                     macro read
+more
+===== ========================================== ==================================
+
+Every compare is qualified by the valid of an update in the stage it looks at
+(``a_update_reg`` along the ALU, the ALU's output valid, ``w_valid_reg``), so a
+re-read is never a forwarding source. Two updates of a line in the window would
+be at most four cycles apart, so at most one older update can be forwarded, but
+the selects still take the youngest source first. An operation that takes a
+forwarded value counts no ECC event. First writes and overwrites write the line
+too and are forwarded like adds. A re-read obeys the same spacing and takes the
+same operand as an add would.
+
+The bank forwarding proof drives one lane of four lines with first writes,
+integer adds and re-reads under the spacing of 5 and compares every write and
+re-read with sequential read-modify-write. It is bounded at depth 30, enough
+for a first write and two adds each nine cycles behind the one before, with
+the last add's write checked. Its cover task reaches a checked add at every
+distance from 5 to 10 and a re-read through the bypass, and its drain task is
+unbounded. All three passed, the bounded task in about eight minutes.
+
+The bypass adds a 2:1 multiplexer in front of the lane ALU's first stage, which
+met 575 MHz with 553 ps to spare on its own (measured on an earlier release).
+
+Register copies
+"""""""""""""""
+
+No register drives the address, enable or write data pins of more than one
+macro row. These pins are driven by registers with no gate between, so
+synthesis has no logic in which to buffer them, and one write address register
+on every macro of a bank made a 1,156-load net that missed 575 MHz by 10.6 ns
+before placement. The copies are made inside ``bbk_ram_1r1w`` when its
+``INPUT_STAGE`` parameter is 1, which only the banks set. The wrapper then
+registers all its inputs, so a read is performed one cycle after ``rd_en`` and
+its word returns one cycle after that, and a write is performed one cycle after
+``wr_en``. A read and a write of one address performed in the same cycle still
+return the old word. The simulation model registers its inputs the same way in
+one register.
+
+The fan-out limit is 36 loads a register, the pins of one macro row. At full
+size:
+
+=============================== ====== ========================================= =====
+Register                        Copies Drives                                    Loads
+=============================== ====== ========================================= =====
+write address, 7 bits           32     ``waddr_in`` of the 36 macros of its row  36
+write enable, decoded from the  32     ``wen_in`` of its row                     36
+row bits
+write data                      1      each bit to ``wdata_in`` of one macro a   32
+                                       row, in its column
+read address, 7 bits            32     ``raddr_in`` of its row                   36
+read enable, decoded            32     ``ren_in`` of its row                     36
+read row                        1      the output select, through gates          gates
+``w_addr_reg``                  1      the three write-stage compares and        4
+                                       ``wr_addr``
+``r_addr_reg``                  1      the cycle-1 compare and ``s1_addr_reg``   2
+bypass select                   LANES  the 32 operand multiplexers of its lane   32
+=============================== ====== ========================================= =====
+
+The registers that feed the copies are within the limit too. An address bit at
+the bank input drives 32 read copies or enable decoders, ``r_addr_reg`` and at
+most the read row register (34). An address bit of the ALU output stage drives
+32 write copies or decoders, ``w_addr_reg`` and the cycle-3 compare (34).
+
+A copy with 36 macro pins of 5 fF carries about 180 fF, more than the 92 fF
+for which the ``DFFHQx4`` that synthesis maps it to is characterized. Placement
+buffers the net inside its row, and the copy has a whole cycle to reach its
+macros. The write data registers drove 32 pins each before the copies were
+added and were never among the failing paths.
+
+Yosys's ``opt_merge``, which ``synth`` runs in its coarse and fine passes,
+merges flops that have the same inputs, and would fold the copies back into
+one register and the compare copies into them. Every copy is therefore
+written in an ``always`` block of its own that carries ``(* keep *)``. The
+attribute on the ``reg`` declaration does not help, because it marks the wire
+and not the flop, and equal bits of one kept register are still merged, so
+each lane's bypass select is a one-bit register of its own. In the netlist of
+``make synth-unit UNIT=bbk_acc_bank`` every macro address and enable net is
+driven by its own ``DFFHQx4`` with at most 36 loads (224 address and 32 enable
+nets on each side), every write data net by its own register with 32, and
+``r_addr_reg``, ``w_addr_reg`` and the 64 bypass selects are flops of their
+own. That run meets 575 MHz before placement with 631.7 ps of worst slack, from
+``e_mode_reg`` into the lane ALUs' first stage, and no failing endpoint.
+
+The enables are reset. The wrapper has no reset port, so the bank gives it
+``wr_en`` and ``rd_en`` already gated with ``rst``, and the copies load zero
+at every reset edge. The gate sits before the copies, so the macro pins are
+still driven by registers alone, and no write is performed in the cycle after
+a reset, even for an update that was in the ALU output stage when reset rose.
+The bypass selects take the bank's synchronous reset. Address and data copies
+are not reset, because the macros ignore them without an enable.
+
+Latency budget
+^^^^^^^^^^^^^^
+
+The read copies put a cycle between the bank input and the macro read. The
+accumulator pays it back in its control delay line, which hands the control to
+the bank one stage earlier (``READ_AT = SELECT_AT - 3``), so the macro read,
+the value, the re-read data and the write fall in the same cycles after the
+issue as they did without the copies. Nothing else in the accumulator moves,
+and ``FLIGHT`` stays 25 cycles.
+
+=========== ============================================================
+After issue Event
+=========== ============================================================
+0           registered issue outputs (bank control, payload read)
+2           payload pair (``PAY_RD_LATENCY``)
+5           converted lines enter the pre-add tree (``TREE_AT``)
+13          bank control at the bank input (``READ_AT``)
+14          macro read
+16          tree output and crossbar select (``SELECT_AT``)
+17          value at the bank, re-read data out of the bank
+22          ALU result
+23          macro write and ``wr_valid``
+24          ``dl_valid`` of a direct line
+25          ``m_done_valid``, when the line was the round's last
+=========== ============================================================
+
+From the ``tlast`` of a round's last contribution, a one-port round of eight
+lines takes:
+
+================================================ ======
+Step                                             Cycles
+================================================ ======
+``tlast`` to descriptor (ingress)                3
+descriptor to work item (tracker)                8
+work item to the registered issue of line 0      2
+issue to the write of line 0                     23
+the other seven lines, one a cycle               7
+last write to round done                         2
+round done to the first beat of a direct result  7
+total, against the target of 64                  52
+================================================ ======
+
+When four ports send two-beat frames to one line at one decided frame a cycle,
+a round's 16 groups add to that line one after the other. With a spacing of 5
+the last group issues 75 cycles after the first instead of 90, so the result
+leaves 15 cycles sooner than with a spacing of 6.
+
+The top-level tests measured these worst latencies with the copies and the
+spacing of 5:
+
+========================= ======= ===================================
+Test                      Cycles  With a spacing of 6, without copies
+========================= ======= ===================================
+``latency_four_ports``    52      52
+``fp32_single_port``      49      49
+``throughput_bf16``       52      52
+``frames_admission_rate`` 61      76
+========================= ======= ===================================
+
+``frames_admission_rate`` also leaves no egress cycle idle while a result waits
+64 cycles or more (48 before), and ``throughput_bf16`` keeps its payload
+buffer peak at 24 beats a port.
 
 Egress
 ~~~~~~
@@ -553,12 +808,20 @@ the egress buffer (``bbk_egress_buffer``). The result pipeline takes at most one
 frame a cycle, direct or queued, and gives it a free buffer frame. Many frames
 are built at once, each in its own buffer frame with its own checksum, and each
 is committed to the buffer as soon as it is complete, oldest first. The buffer
-sends frames in commit order. ``bbk_result_port`` holds the frame state, the
-take logic and the line merge. It instantiates ``bbk_result_params`` (entry and
-parameter stages and header sums), ``bbk_result_reread`` (re-read order, pin,
-line requests and build-start checks), ``bbk_result_lines`` (line path) and
-``bbk_result_commit`` (free frames, age order, header records and the commit
-stage, with ``bbk_result_header`` for the header bytes).
+sends frames in commit order. ``bbk_result_port`` holds the frame descriptors,
+the line parameters, the line merge and the purge tracking. It instantiates:
+
+- ``bbk_result_take`` (take stage, build contexts and late epoch reads),
+- ``bbk_result_params`` (entry and parameter stages and header sums),
+- ``bbk_result_reread`` (re-read order, pin, line requests and build-start
+  checks),
+- ``bbk_result_lines`` (line path),
+- ``bbk_result_status`` (status bits, completion and payload sums),
+- ``bbk_result_commit`` (free frames, age order, header records and the commit
+  stage, with ``bbk_result_header`` for the header bytes).
+
+``bbk_result_params`` and ``bbk_result_commit`` share the ones' complement fold
+of ``bbk_result_fold.vh``.
 
 The ports of ``bbk_egress`` are:
 
@@ -652,8 +915,9 @@ header sums ``A + 3``,         address, field and IPv4 header sums, then the hea
 copy hint   from ``A + 1``     replays and resend-ups only: a build-start check whose
                                answer gives the held copy
 re-read     from ``A + 4``     pin, build-start check and one line request a cycle
-lines       per line           conversion (2 cycles), masking, buffer write and line sum
-                               (2 cycles), then the line sum is added into the sum of ``f``
+lines       per line           input register, conversion (2 cycles), masking, buffer
+                               write and word sums, line sum, then the line sum is added
+                               into the sum of ``f``
 commit      3 cycles           pick of the oldest complete frame and header record read,
                                total sum, then fold, header and commit
 stream      from commit        the buffer sends committed frames back to back
@@ -677,6 +941,14 @@ flags               ``ERROR`` and ``SAT`` of the round, from the round done reco
 status bits         parameters ready, header ready, epoch ready, copy known, lines complete,
                     checked, failed, open (taken and not yet picked for commit)
 =================== =========================================================================
+
+The address sum adds the destination address words to a sum of the engine's
+own address words. The sums of ``IPV4`` and of the four ``IPV6`` words are
+registered from the configuration every cycle, so the address sum has nine terms
+rather than sixteen, and none of them comes from the configuration inputs. The
+header bytes take the engine's addresses at the commit stage, so an address
+written while a frame is between its header sums and its commit gives that frame
+a wrong checksum. The one-cycle delay of the source sums does not change this.
 
 Only the take stage and the commit stage are shared by all kinds, and each
 handles one frame a cycle. Direct frames do no check. NACKs read no lines and
@@ -734,16 +1006,26 @@ eight line requests outstanding or queued, so the queue never overflows. The
 re-read latency of the accumulator is five cycles, so eight credits keep one
 line a cycle flowing.
 
-Each line carries its frame, line index and source through the converter and
-the masking stage. The last line of a frame is masked to the frame's payload,
-and lines past it are masked to zero. The masked line is written to buffer frame
-``f`` and summed over two cycles, and the line sum is added to the payload sum
-of ``f``. Lines of a re-read frame come back in request order, so its last line
-marks it complete. Direct lines arrive in any order, so the round done record
-of a context puts a marker into a shift register one stage shorter than the
-line path. The marker leaves after every line of the round has been summed,
-because the record follows the round's last ``dl_valid`` by at least one cycle,
-and marks the frame complete.
+The selected line, its frame's line parameters and its side fields are
+registered before the converter, because the direct line select and the lookup
+of the frame's parameters leave too little of the cycle for the converter's
+first stage. Each line carries its frame, line index and source through the
+converter and the masking stage. The last line of a frame is masked to the
+frame's payload, and lines past it are masked to zero. The masked line is
+written to buffer frame ``f``, its eight-word group sums are registered beside
+the write (the word sum stage), the line sum is registered in the next cycle and
+is then added to the payload sum of ``f``.
+
+A frame's lines are complete once its last line is in the word sum stage. Lines
+of a re-read frame come back in request order, so its last line marks it
+complete. Direct lines arrive in any order, so the round done record of a
+context puts a marker into a shift register one stage shorter than the line
+path to the word sum stage. The marker leaves once every line of the round has
+reached that stage, because the record follows the round's last ``dl_valid`` by
+at least one cycle, and marks the frame complete. The last line's sum is then
+one cycle short of the payload sum, and the commit stage adds it from the line
+sum register (see Commit and buffer). The input register therefore adds no
+cycle to a frame's latency.
 
 Re-reads, pins and checks
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -804,17 +1086,19 @@ Commit and buffer
 ^^^^^^^^^^^^^^^^^
 
 A frame is complete when its header record is written, its epoch is known, its
-lines are complete, and it is checked or its direct round is done. In each
-cycle the commit stage picks the oldest open frame that is complete and reads
-its header record from the frame record RAM. A frame counts as complete in the
-cycle in which its record is written, its last line sum is added or its round
-done marker leaves, because every value the next stage reads is final one
-cycle later. The record written in the pick cycle is taken from the write port,
-because the RAM returns the old word for a read in the cycle of the write. In
-the next cycle the stage adds the payload sum, the header sum and the flags,
-and in the cycle after that it folds the sum, composes the header
-(``bbk_result_header``) and commits the frame. A failed frame is freed there
-without a commit. One frame a cycle can commit.
+lines are complete, and it is checked or its direct round is done. In each cycle
+the commit stage picks the oldest open frame that is complete and reads its
+header record from the frame record RAM. A frame counts as complete in the cycle
+in which its record is written, its last line enters the word sum stage or its
+round done marker leaves. The record written in the pick cycle is taken from the
+write port, because the RAM returns the old word for a read in the cycle of the
+write. In the next cycle (c1) the stage adds the payload sum, the header sum and
+the flags. The frame's last line sum is in the line sum register in that cycle
+and reaches the payload sum only at its end, so c1 also adds the line sum
+register whenever it holds a line of the frame. Every other value c1 reads is
+final by then. In the cycle after that the stage folds the sum, composes the
+header (``bbk_result_header``) and commits the frame. A failed frame is freed
+there without a commit. One frame a cycle can commit.
 
 The buffer holds ``FRAMES`` frames of eight two-beat words and a header RAM of
 ``FRAMES`` words, which is a RAM of its own and not the port's frame record RAM.
@@ -899,13 +1183,19 @@ Purge, reset and backpressure
 - A purge walks the job's list in the scheduler and discards every descriptor
   but NACKs. A frame already taken is built to the end. Its check is decided
   before the job's slots are cleared and passes or fails on what the tracker
-  holds then. Its ``RESULTS`` or ``DISCARDS`` count is made at its commit
-  stage, and ``purge_done`` waits until every taken frame
-  of the job other than a NACK has passed that stage and its count has left the
-  port. The count therefore reaches the counters before ``TEARDOWN_DONE``, and
-  a later CREATE of the job clears it. The wait is bounded by the build of at
-  most 16 frames and does not depend on backpressure. A committed frame held
-  by backpressure is still sent whole, possibly after ``TEARDOWN_DONE``.
+  holds then. Its ``RESULTS`` or ``DISCARDS`` count is made at its commit stage,
+  and ``purge_done`` waits until every taken frame of the job other than a NACK
+  has passed that stage and its count has left the port. The count therefore
+  reaches the counters before ``TEARDOWN_DONE``, and a later CREATE of the job
+  clears it. The wait is bounded by the build of at most 16 frames and does not
+  depend on backpressure. A port keeps a bit for each frame other than a NACK
+  from its take to its commit stage, and registers each frame's job compare with
+  ``purge_job``, so ``purge_open`` is a few gates after flops. The compares are
+  then a cycle old, so ``purge_open`` is also raised in every cycle in which
+  ``purge_job`` differs from the cycle before. That is the first cycle of a
+  purge, in which the scheduler is still busy with it, so no cycle is lost. A
+  committed frame held by backpressure is still sent whole, possibly after
+  ``TEARDOWN_DONE``.
 - Reset clears every valid and status bit, the free and open bits, the age
   matrix, the pin, the check queues, the line queue and the buffer queue.
   Frames in flight are lost. RAM contents are never cleared, and no frame is
@@ -929,6 +1219,11 @@ re-read frame of ``L`` lines                 16 + ``L`` (24 for a 512-element re
 replay or resend-up                          the above plus the copy hint, 8
 direct result                                7 after its round done record
 ============================================ ==========================================
+
+A frame is picked for commit in the cycle in which its last line is in the word
+sum stage, four cycles after that line's select (input register, two cycles of
+conversion, then masking into the word sum stage), and c1 adds that line's sum
+from the line sum register. The figures above include the input register.
 
 A round done record that finds the scheduler empty and the pipeline able to
 take it is offered in the same cycle and never linked. Otherwise it is linked
@@ -1082,3 +1377,68 @@ job templates     1      64 x 416                                 job table
 counters          14     one 64 x 160, nine 64 x 32, four 16 x 32 csr
 descriptor links  1      result and reply descriptors             egress
 ================= ====== ======================================== ==========
+
+Proofs
+------
+
+The proofs cover at small sizes what simulation misses most easily. Each one is
+a SymbiYosys task under ``dv/formal/<unit>/``, and ``make formal`` runs every
+task as a run of its own, three at a time. A task passes only when SymbiYosys
+reports PASS, so a counterexample, an unreached cover, an undecided proof or a
+time-out fails it. A bounded task checks every trace from reset up to its depth
+and says nothing about longer ones, so its depth is chosen to reach the window
+that the property is about.
+
+Every property is also a concurrent assertion in the unit's bound checker, so
+the unit and top-level tests check it at full size in Verilator.
+
+=================== ============================= ======================== ============================================
+Task                Size                          Engine, depth            Properties and bound checker assertions
+=================== ============================= ======================== ============================================
+tracker ``bmc``     one port, two jobs, two       smtbmc yices, 14 steps   An add joins the open round of the same job,
+                    slots, four members                                    epoch and sequence, with a rank not yet seen,
+                                                                           and never a completed round. A round
+                                                                           completes once, with exactly the job's member
+                                                                           count. A slot turns valid only for a live job
+                                                                           whose range holds it. No slot of a cleared
+                                                                           range is valid when ``clr_done`` is seen. A
+                                                                           parent result overwrites only a partial-sent
+                                                                           round. ``bbk_tracker_sva``: ``a_add_*``,
+                                                                           ``a_complete_members``, ``a_valid_owner``,
+                                                                           ``a_clear_*``, ``a_overwrite_partial``
+tracker ``cover``   as above                      smtbmc yices, 14 steps   Completion by an add, a three-member round,
+                                                                           a clear that leaves both slots invalid, an
+                                                                           overwrite
+job table           two jobs, one egress port     abc pdr, unbounded       Every read returns the entry and template of
+                                                                           one commit, apart from the state and parent
+                                                                           epoch, which have writers of their own.
+                                                                           ``bbk_job_table_sva``: ``a_trk_snapshot``,
+                                                                           ``a_cfg_snapshot``
+bank ``forward``    one lane, four lines,         abc bmc3, 30 steps       Every write equals sequential
+                    integer add, same-line                                 read-modify-write in issue order, a re-read
+                    issues five cycles apart                               returns the newest value, and written words
+                                                                           are never reported as errors.
+                                                                           ``bbk_acc_bank_sva``
+bank ``cover``      as above                      smtbmc bitwuzla,         A checked add at every distance from 5 to
+                                                  24 steps                 10 cycles, and a re-read through the bypass
+bank ``drain``      as above                      abc pdr, unbounded       Nothing leaves the bank 10 cycles after its
+                                                                           last issue (read issue to write stage, plus
+                                                                           one). ``bbk_acc_bank_sva``: ``p_drain``
+=================== ============================= ======================== ============================================
+
+The tracker harness can offer a descriptor in every cycle, and each is decided
+seven or eight cycles after it is accepted. Fourteen steps therefore hold at
+least five decisions after reset: a whole four-member round and a duplicate of
+one of its ranks, with a clear anywhere among them. The compare stage forwards
+the states of the three decisions ahead of it, so a decision with every
+forwarding path in use falls inside the window. The covers are reached within
+11 steps.
+
+The job table proof writes one free bit into every field of each commit, so an
+entry that mixes two commits shows two values. Its checker asserts the same for
+the tracker and configuration read ports. The egress read ports have no bound
+assertion in this release, because the one written for them fired at every
+egress read while the control testbench's own check of those reads passes, and
+the cause was not found. The bank proof keeps same-line issues five cycles
+apart, as the issue scheduler does, and compares each write with a reference
+that applies the updates one at a time (see Accumulator bank for its depth).
