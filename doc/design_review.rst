@@ -183,3 +183,57 @@ B2   A one-cycle reset while an update is in the ALU output   low      The bank 
      write after reset, and the copies are unknown after               at every reset edge. The bypass selects take top-level reset_mid_traffic
      reset in a run from X.                                            the bank's reset.
 ==== ======================================================== ======== ============================================ ========================================
+
+
+Same-line grouping and pace
+---------------------------
+
+The grouping of same-line contributions (one frame a port in a five-cycle
+window, a group closed by a newer group of its copy, the pre-add tree, and one
+add of a line every five cycles through the ALU bypass) was reviewed the same
+way, from the requirements, the specification and the accumulator's design
+text.
+
+==== ======================================================== ======== ============================================ ========================================
+ID   Failing case                                             Severity Fix                                          Covered by
+==== ======================================================== ======== ============================================ ========================================
+G1   Four one-beat FP32 frames (2^24, 1, 1, 0) on four ports  high     The specification now says a frame belongs   the top-level tests with same-window
+     with ``tlast`` in one cycle. The specification did not            to the window of the cycle in which its      groups (``bf16_four_ports``,
+     say which cycle puts a frame in a window: by ``tlast``            ``tlast`` was accepted. The design and the   ``arith_types``,
+     they form one group (0x4B800000), by admission cycle              reference model already did so.              ``frames_admission_rate``), compared
+     two groups (0x4B800001).                                                                                       bit-exact with a model that windows by
+                                                                                                                    the ``tlast`` cycle
+G2   Ports 0 to 3 send 16 two-beat frames each to one line    medium   None in this release. Window edges split     ``unit-acc_pace`` (19 port mixes),
+     with port 0 one cycle off the others. Window edges split          one-frame groups off, and each group is one  listed as failing in
+     off one-frame groups, 20 groups add five cycles apart,            add five cycles after the last. One group a  ``dv/known_failing.txt``
+     and the result leaves 80 cycles after the last                    line a window in admission order, or two
+     contribution (target 64).                                         partial sums a line, is not built.
+G3   One port sends most of a round's two-beat frames to one  medium   None in this release, as G2. A line takes    ``unit-acc_pace`` (single-port mixes),
+     line. Same-port frames never share a group, so the line           0.2 of one port's frames a cycle against     listed as failing
+     takes 0.2 frames a cycle against 0.5 offered: 16 frames           the 0.5 that a port offers.
+     give 92 cycles, and 64 frames fill the group table so
+     other jobs' frames wait.
+G4   One port sends one-beat frames, each completing a        medium   A one-line group frees its port from the     accumulator unit test (one-line groups
+     one-line round. A group's port stays held until the plan          cycle it starts, so the next group of that   from one port, one start a cycle)
+     sees its start, so groups start every other cycle and             port can start in the following cycle.
+     the 20th result is 65 cycles late.
+G5   Replays built while four ports keep decisions at one a   medium   A check is answered from a separate read of  tracker unit test (descriptors taken
+     cycle. The cycle after a build-start check took no                the slot and result-ready state, so it never every cycle while checks are answered)
+     descriptor, so four checks move a 64-member round from            takes a descriptor cycle.
+     61 to 65 cycles.
+G6   ``FIX32`` inputs 0x7FFFFF00, 0x200 and -0x200 on ports   low      The specification now says that saturating   lane unit test (saturating add); top-level
+     0, 1 and 2. The specification said an exact sum does not          adds follow the group shape and order, with  ``arith_exact_tree``, bit-exact against
+     depend on order, but a saturating add does.                       this case as its example.                    the model's group shape
+G7   Group {1,2,3} of 2^24, 1 and 1. The design text let      low      The text now says adder A takes ports 0 and  top-level ``arith_types`` and
+     either first-level adder take any two ports, where the            1 and adder B ports 2 and 3 for three or     ``bf16_four_ports``, bit-exact
+     specification's shape gives ``p1 + (p2 + p3)``.                   four members, as the RTL does.
+G8   A duplicate on port 1 between two accumulating frames    low      The text now says that only an item that     no change in RTL (the group table closes
+     of one window. The text said a work item closes the               accumulates, starts or overwrites joins or   on a new group only when the item is not
+     open group that it does not join, which would split the           closes a group, as the RTL does.             ``WORK_FREE``); top-level
+     group if it applied to a dropped frame.                                                                        ``lossy_replay`` and ``soak_1`` send
+                                                                                                                    duplicates among contributions
+G9   The design text kept a fourth history entry that no test low      The text's close-marker case and the         not a design fault; the fourth entry is
+     reads, counted a cycle for a close marker in the cycle            admission example are corrected. The         listed in Known issues
+     of a join (never together), and gave the 61-cycle figure          fourth history entry is still kept in the
+     without its aligned port phase.                                   RTL.
+==== ======================================================== ======== ============================================ ========================================

@@ -470,13 +470,17 @@ Groups
 
 Cycles are counted from cycle 0 (the first cycle after reset) and cut into
 windows of five cycles, so window ``w`` holds cycles ``5w`` to ``5w + 4``. A
-group is a set of contributions to one slot round, taken in admission order:
+frame belongs to the window that holds the cycle in which its ``tlast`` was
+accepted, not the later cycle in which it is decided. A group is a set of
+contributions to one slot round, taken in admission order:
 
 - A frame that starts a round (row 12) or overwrites a copy (row 2) opens a new
   group.
 - A frame that accumulates (row 10) joins the round's newest group if that group
   was opened in the same window and holds no frame from the same port.
   Otherwise it opens a new group.
+- A frame that contributes nothing (a duplicate, a late or stale frame, a drop)
+  neither joins nor closes a group.
 
 A group's value is the sum of its members in a fixed shape,
 ``((port 0 + port 1) + (port 2 + port 3))``, where an absent member passes its
@@ -520,7 +524,11 @@ converts to zero. A saturation, an infinity and a NaN each set the round's
 Sixty-four terms in this range fit 32 bits, so the sum is an integer add and
 does not depend on order or grouping. An add whose signed result overflows 32
 bits, which can only happen when partials of a tree hold more than 64 leaf terms,
-saturates to the end of the range and sets ``SAT``. ``SAT`` is sticky for the
+saturates to the end of the range and sets ``SAT``. Saturating adds follow the
+group shape and order of the Groups section, so a round in which an add
+saturates can depend on them (``FIX32`` inputs 0x7FFFFF00, 0x200 and -0x200
+from ports 0, 1 and 2 give 0x7FFFFDFF with ``SAT``, and 0x7FFFFF00 without it if
+the last two swap ports). ``SAT`` is sticky for the
 round and every frame that carries the round carries it.
 
 A ``FIX32`` element is already fixed point and is not converted. Partials sent

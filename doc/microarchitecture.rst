@@ -414,7 +414,10 @@ group that the work item forms or completes is judged on its own.
   closed. The window test of cycle ``t`` (a work item of a later window or a
   close marker) selects the second, unless the work item joins a group.
   Otherwise the work item closes at most one open group, the open group of
-  its slot and copy that it does not join. That group is added to the first
+  its slot and copy that it does not join. Only an item that accumulates,
+  starts a round or overwrites a copy joins or closes a group this way. A
+  ``WORK_FREE`` item (a duplicate, a late or stale frame) closes open groups
+  only through the window test, when it belongs to a later window. That group is added to the first
   choice at its place in age, because each group has registered whether no
   ready row or exactly one ready row is older than it.
 - The formed group is the group that cycle ``t``'s work item opens, or the
@@ -515,7 +518,9 @@ Rules
   two-member group is one add on adder A when it has port 0 and on adder B
   otherwise, and its value bypasses the root adder with the tree's one latency,
   as the specification's "two members are one add, whichever ports they use"
-  requires. A group of three or four members uses A, B and the root. Groups
+  requires. A group of three or four members uses A for ports 0 and 1, B for
+  ports 2 and 3, and the root, so {1,2,3} is ``p1 + (p2 + p3)`` with port 1
+  passed through A. Groups
   that issue together have disjoint ports, so a group of three or four members
   issues only beside single members, and two two-member groups (for example
   {0,2} and {1,3}) use A and B. So at most one issuing group spans both halves
@@ -566,8 +571,8 @@ previous cycle's issue: a port held by a one-line group, a first write behind
 an older group of its copy, a record freed in that cycle, a group whose only
 free bank is the one it has just issued on, or a first candidate whose bank a
 builder re-read takes. A cycle is also added when a row candidate loses its
-start to the older-group port test, when two rows are startable ahead of the
-formed group, and when a close marker closes groups in the cycle of a join.
+start to the older-group port test, and when two rows are startable ahead of
+the formed group.
 
 Accumulator bank
 ^^^^^^^^^^^^^^^^
@@ -779,7 +784,8 @@ total, against the target of 64                  52
 ================================================ ======
 
 When four ports send two-beat frames to one line at one decided frame a cycle,
-a round's 16 groups add to that line one after the other. With a spacing of 5
+with the ports' frames aligned to the windows, a 64-member round forms 16
+groups, which add to that line one after the other. With a spacing of 5
 the last group issues 75 cycles after the first instead of 90, so the result
 leaves 15 cycles sooner than with a spacing of 6.
 
