@@ -599,10 +599,9 @@ NACKs use DSCP 0 and a TTL or hop limit of 64. Every IPv6 frame has flow label
 The group and parent templates give the destination MAC, IP address and UDP
 port, the IP version, the optional 802.1Q TCI, the DSCP and the TTL or hop
 limit. A reply goes back to the requester's source MAC, IP address and UDP port,
-in the requester's encapsulation (IP version and 802.1Q TCI), out of the egress
-port with the index of the ingress port on which the request arrived, with
-``tuser`` [7:0] set to the request's ingress ``tuser`` [7:0]. Results and
-partials leave on the job's ``OUT_PORT``.
+in the requester's encapsulation (IP version and 802.1Q TCI), with ``tuser``
+[7:0] set to the request's ingress ``tuser`` [7:0]. A resend-up is addressed like
+a partial.
 
 A slot has at most one result or partial waiting to be sent. A replay, resend-up
 or NACK waits in a pool of 32 reply descriptors. A reply that finds the pool
@@ -616,8 +615,15 @@ partial-sent for a partial or resend-up and done for a result or replay. A
 descriptor that fails the check is discarded and counted in the job's
 ``DISCARDS``.
 
-The order of frames on one egress port is free. Jobs share each port by deficit
-round robin with the job's ``QUANTUM`` in bytes.
+Results, partials and resend-ups leave on the job's ``OUT_PORT``, and replays
+and NACKs on the egress port of the request's ingress port.
+
+The order of frames on one egress port is free, also between two results or
+partials of one job. A result built from its lines as they are written may leave
+ahead of one that completed earlier and is built from a read. Jobs share each
+port by deficit round robin with the job's ``QUANTUM`` in bytes. How long a frame
+may wait is bounded by the latency and back-to-back rules of Performance, which
+hold whatever the order.
 
 Reconfiguration
 ---------------
@@ -820,23 +826,27 @@ These are the block's targets at 575 MHz.
   buffer peak under 4 KB.
 - Latency: at most 64 cycles from the admission cycle of the last contribution
   (for an inner node's result sent down, of the parent's result frame) to the
-  first beat of its result or partial on ``m_axis``, for every round, without
-  egress backpressure. Cycles in which the result's port transfers a beat of
-  another frame are not counted, so a result that waits behind other frames on
-  its port is held to the same figure. A result alone on its port gets no
-  allowance.
+  first beat of its result or partial on ``m_axis``, for every round whose frame
+  is sent. Cycles in which the port transfers a beat of another frame are not
+  counted, so a result that waits behind other frames gets the time they take
+  and no more. A result alone on its port gets no allowance.
+- Back-to-back frames: frames that wait for one port leave it back to back,
+  whatever their kinds (results, partials, replays, resend-ups and NACKs in any
+  mix). The first beat of each follows the last beat of the frame before it with
+  no idle cycle, so the port never leaves a cycle idle while a frame waits. A
+  frame waits from 64 cycles after the admission cycle of its trigger until its
+  first beat. Its trigger is the last contribution of a result or partial, the
+  parent's result frame of a result sent down, and the request of a replay,
+  resend-up or NACK.
 - The admission cycle of a frame is the later of the cycle in which its
   ``tlast`` was accepted and one cycle after the admission cycle of the frame
   ahead of it in admission order (see Admission order), counting every frame of
   every port. It is the frame's ``tlast`` cycle unless the frames ahead of it
   arrived faster than one a cycle, for example two ``tlast`` beats in one cycle
   or four ports that offer short frames back to back.
-- Back-to-back frames: without egress backpressure, a port never leaves a cycle
-  idle while a frame for it (of any kind) whose trigger was admitted 64 or more
-  cycles earlier has not started. The trigger is the frame that caused it (the
-  last contribution of a result or partial, the parent's result frame of a
-  result sent down, and the request of a replay, resend-up or NACK), and it
-  counts from its admission cycle.
+- The latency and back-to-back rules hold on a port whose ``m_axis_tready`` has
+  been high in every cycle since reset. A frame that is discarded (see Egress
+  frames) never waits, and a reset ends every wait.
 - Admission: one frame a cycle over all ports, whatever the slots and lines that
   the frames address. Frames beyond that rate wait in their ports' buffers, and
   ``s_axis_tready`` holds them off once a buffer or descriptor queue is full.
