@@ -720,6 +720,8 @@ class Model:
                     self.slot[slot] = None
             if self.egress_held:
                 self._discard_held(job)
+            else:
+                self._discard_waiting(job, cycle)
             row["state"] = JOB_DOWN
             row["down_since"] = cycle
             self.teardowns.append({"job": job, "command": cycle, "done": None, "seen": False})
@@ -1180,6 +1182,31 @@ class Model:
         self.count(job, "DISCARDS", max(0, len(mine) - STARTED_PER_PORT * len(ports)), len(mine))
         self.replies = [item for item in self.replies if item not in mine]
 
+    def _discard_waiting(self, job, cycle):
+        """A teardown discards the job's results and partials that have not started, so one whose
+        round completed recently becomes optional, and RESULTS and DISCARDS become ranges."""
+        for item in self.egress:
+            if item.get("job") != job or item["kind"] not in ("result", "partial") or item.get("discardable"):
+                continue
+            if cycle - item["trigger"] > REPLY_RACE:
+                continue
+            item["optional"] = True
+            item["discardable"] = True
+            self.count(job, "DISCARDS", 0, 1)
+            self._uncount(job, "RESULTS")
+            self.notes.append(f"cycle {cycle}: teardown {cycle - item['trigger']} cycles after a {item['kind']} "
+                              "was due, the frame is optional")
+
+    def _uncount(self, job, kind):
+        """Lowers the certain count of an event that may not happen after all."""
+        index = rm.COUNTER_KINDS.index(kind)
+        for position, (due, other, counted, low) in enumerate(self.deferred):
+            if other == job and counted == index and low > 0:
+                self.deferred[position] = (due, other, counted, low - 1)
+                return
+        cell = self.counters[job][index]
+        cell[0] = max(0, cell[0] - 1)
+
     def _send_result(self, state, entry, cycle):
         held = state["held"]
         header = fr.agg_header(fr.FLAG_RESULT | self._flags(held), state["job"], held["epoch"], 0,
@@ -1187,6 +1214,7 @@ class Model:
         frame = self._template_frame(entry, entry["grp_mac"], entry["grp_ip"], entry["grp_udp"],
                                      header + self._payload(entry, held, entry["out_type"]))
         self._emit("result", entry["out_port"], 1 << 24 | entry["group"] << 8, frame, trigger=cycle)
+        self.egress[-1]["job"] = state["job"]
 
     def _send_partial(self, state, entry, cycle, kind, read_error=0):
         held = state["held"]
@@ -1198,6 +1226,7 @@ class Model:
                                      header + self._payload(entry, held, out_type))
         self._emit(kind, entry["out_port"], entry["parent_port"], frame, trigger=cycle)
         self.egress[-1]["slot"] = state["slot"]
+        self.egress[-1]["job"] = state["job"]
 
     def _replay(self, state, entry, fields, optional):
         held = state["held"]
@@ -1237,6 +1266,7 @@ class Model:
         for item in held_partials(self.egress, state, cycle):
             if cycle - item["trigger"] <= REPLY_RACE and not item["optional"]:
                 self._allow_discard(state, item)
+                self._uncount(state["job"], "RESULTS")
                 self.notes.append(f"cycle {cycle}: parent result {cycle - item['trigger']} cycles after the "
                                   "partial was due, the partial is optional")
 
