@@ -177,10 +177,10 @@ def burst_checks(stim, label, backpressure):
         inner = sum(1 for spec in BURST_JOBS.values() if spec[4])
         expected = {"result": BURSTS * len(BURST_JOBS), "partial": BURSTS * inner,
                     "resend-up": BURSTS * inner, "replay": 4 * (BURSTS - 1), "nack": 5 * BURSTS}
-        # A parent answer makes every earlier resend-up of its round optional in the model, but
-        # the parents here answer only once the resend-up has reached them.
+        # A parent answer makes the partial and resend-ups of its round optional in the model, but
+        # the parents here answer only once both have reached them.
         for kind, count in expected.items():
-            total = predicted[kind] + (optional[kind] if kind == "resend-up" else 0)
+            total = predicted[kind] + (optional[kind] if kind in ("partial", "resend-up") else 0)
             checks.check(total == count, f"{label}: {total} {kind} frames predicted, {count} intended")
 
         # every burst completes at least twelve rounds of several types within a few cycles
@@ -207,7 +207,7 @@ def burst_checks(stim, label, backpressure):
                 flags = (fr.parse_agg(frame["bytes"]) or {}).get("flags", 0)
                 seen["nack" if flags & fr.FLAG_NACK else "replay" if flags & fr.FLAG_REPLAY else
                      "partial" if flags & fr.FLAG_PARTIAL else "result"] += 1
-        ups = predicted["partial"] + predicted["resend-up"] + optional["resend-up"]
+        ups = sum(predicted[kind] + optional[kind] for kind in ("partial", "resend-up"))
         print(f"{label}: seen on port {BURST_PORT}: {dict(seen)}")
         checks.check(seen["partial"] == ups, f"{label}: {seen['partial']} partials and resend-ups seen, {ups} "
                      "predicted")

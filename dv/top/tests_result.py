@@ -36,13 +36,14 @@ def last_read(result, addr):
 
 
 def test_result_purge(stim):
-    """Job 30 is torn down while its 17-beat results queue on port 3 behind those of job 31.
-    Results already started finish whole and the rest are discarded. Late frames of job 30
-    get NO_JOB, and a new job takes the freed range at once."""
+    """Job 30 is torn down while its results queue on port 3 beside those of job 31. Results
+    already started finish whole and the rest are discarded. Late frames of job 30 get NO_JOB,
+    and a new job takes the freed range at once."""
     stim.configure_engine()
-    purged = fp32_job(None, 30, members=2, count=512, out_port=3, rng_range=16, base=480)
-    neighbour = fp32_job(None, 31, members=2, count=512, out_port=3, rng_range=16, base=496,
-                         in_type=fr.TYPE_BF16, out_type=fr.TYPE_FP32)
+    rounds = 32
+    purged = fp32_job(None, 30, members=2, count=512, out_port=3, rng_range=rounds, base=448,
+                      in_type=fr.TYPE_BF16, out_type=fr.TYPE_FP32)
+    neighbour = dict(purged, base=480, group=0x11F, grp_ip=0xEF00001F, grp_udp=7031, quantum=1024)
     stim.create(30, purged)
     stim.create(31, neighbour)
     stim.start()
@@ -51,12 +52,13 @@ def test_result_purge(stim):
                31: [stim.worker(0, port=2, ipv6=1), stim.worker(1, port=3, vlan=0x0031)]}
     for tag, job in ((30, purged), (31, neighbour)):
         stim.groups += [(job["group"], worker["id"]) for worker in members[tag]]
-        for seq in range(16):
+        for seq in range(rounds):
             for worker in members[tag]:
                 send(stim, worker, tag, job, seq, not_before=20)
 
-    # The last contribution of job 30 ends near cycle 300 and port 3 needs about 550 cycles
-    # for all 32 results, so the command lands with several of them waiting.
+    # Nine-beat contributions make 17-beat results, so port 3 needs about 1,100 cycles for the
+    # 64 results. The command comes some 90 cycles after the last contribution of job 30, with
+    # more frames waiting than a port may have started.
     stim.delay(400)
     stim.command(rm.CMD_TEARDOWN, 30)
     stim.ops.append(("P", rm.GLOBAL_REGS["JOB_DOWN_LO"], 1 << 30, 0))
@@ -64,7 +66,7 @@ def test_result_purge(stim):
     stim.drain()
 
     stim.start()
-    for seq in (16, 17):
+    for seq in (rounds, rounds + 1):
         for worker in members[30]:
             send(stim, worker, 30, purged, seq, not_before=10, wait=False)
     stim.drain()
@@ -88,21 +90,28 @@ def test_result_purge(stim):
         mine = [item for item in model.egress if item.get("job") == 30 and item["kind"] == "result"]
         seen = [frame for frame in segment["egress"] if (fr.parse_agg(frame["bytes"]) or {}).get("job") == 30
                 and kind_of(frame) == "result"]
-        started = sum(1 for frame in seen if frame["first"] <= command)
         completed = sum(1 for item in mine if item["trigger"] < command)
-        print(f"purge: teardown decided at cycle {command}, job 30 had {completed} rounds complete and "
-              f"{started} results started, {len(seen)} results sent in all")
-        checks.check(completed == 16, f"purge: {completed} of 16 rounds of job 30 complete at the command")
-        checks.check(completed > started, "purge: no result of job 30 waited at the command")
+        done = sum(1 for frame in segment["egress"] if frame["port"] == 3 and frame["last"] < command)
+        waiting = sum(1 for item in model.egress if item["port"] == 3 and item["trigger"] < command) - done
+        unsent = completed - sum(1 for frame in seen if frame["last"] < command)
+        # a port has at most 16 frames started and not wholly sent, so the rest of job 30's must go
+        least = max(0, unsent - 16)
+        print(f"purge: teardown decided at cycle {command}, {waiting} frames waited on port 3, {unsent} of "
+              f"job 30, of which at least {least} not started; {len(seen)} results of job 30 sent in all")
+        checks.check(completed == rounds, f"purge: {completed} of {rounds} rounds of job 30 complete at the "
+                     "command")
+        checks.check(least > 0, "purge: too few results of job 30 waited at the command")
         sent = last_read(result, rm.job_counter(30, "RESULTS"))
         dropped = last_read(result, rm.job_counter(30, "DISCARDS"))
         print(f"purge: job 30 RESULTS {sent}, DISCARDS {dropped}")
         checks.check(sent == len(seen), f"purge: RESULTS of job 30 reads {sent}, {len(seen)} results seen")
-        checks.check(sent is not None and dropped is not None and sent + dropped == 16,
-                     f"purge: RESULTS {sent} and DISCARDS {dropped} of job 30 do not add up to 16 rounds")
+        checks.check(sent is not None and dropped is not None and sent + dropped == rounds,
+                     f"purge: RESULTS {sent} and DISCARDS {dropped} of job 30 do not add up to {rounds} rounds")
+        checks.check(dropped is not None and dropped >= least,
+                     f"purge: DISCARDS of job 30 reads {dropped}, at least {least} frames had not started")
         others = sum(1 for segment in result["segments"] for frame in segment["egress"]
                      if (fr.parse_agg(frame["bytes"]) or {}).get("job") == 31)
-        checks.check(others == 16, f"purge: {others} of 16 results of job 31 seen")
+        checks.check(others == rounds, f"purge: {others} of {rounds} results of job 31 seen")
         nacks = Counter(fr.parse_agg(item["bytes"])["reason"] for model in result["models"] for item in model.egress
                         if item["kind"] == "nack")
         checks.check(nacks[fr.NACK_NO_JOB] == 4, f"purge: {nacks[fr.NACK_NO_JOB]} NO_JOB NACKs predicted, 4 sent")
@@ -133,11 +142,13 @@ def test_result_reset(stim):
     stim.delay(170)
     stim.reset(6)
 
-    # first cycle after reset
+    # First cycle after reset. The probes are workers of their own, because a worker keeps its
+    # pacing across a reset and the workers above may not be ready again for hundreds of cycles.
     stim.ops.append(("M", rm.GLOBAL_REGS["MAC_LO"], ENGINE["mac"] & 0xFFFFFFFF, 0xF))
-    for port, worker in enumerate(workers):
-        data = fr.worker_frame(worker, ENGINE, 0, 40 + port, 1, 0, fr.TYPE_BF16, fr.OP_SUM, [port] * 8)
-        stim.frame(worker, data, not_before=0, job=40 + port, seq=0)
+    for port in range(4):
+        probe = stim.worker(0, port=port)
+        data = fr.worker_frame(probe, ENGINE, 0, 40 + port, 1, 0, fr.TYPE_BF16, fr.OP_SUM, [port] * 8)
+        stim.frame(probe, data, not_before=0, job=40 + port, seq=0)
     stim.read("MAC_LO")
 
     stim.configure_engine()
