@@ -254,7 +254,7 @@ def test_result_backpressure(stim):
 # REPLAY AGAINST THE NEXT ROUND
 
 
-RACE_OFFSETS = [-12, -6, -3, -2, -1, 0, 0, 1, 2, 3, 6, 12, -1, 0, 1, -4]
+RACE_OFFSETS = [-64, -48, -40, -36, -32, -28, -24, -20, -16, -12, -8, -4, -2, -1, 0, 0, 1, 2, 4, 8]
 
 
 def test_result_replay_race(stim):
@@ -282,9 +282,10 @@ def test_result_replay_race(stim):
         echo_rank = (closer + 1 + index // 4) % 4
         if echo_rank == closer:
             echo_rank = (echo_rank + 1) % 4
-        for worker in members:
-            if worker["rank"] != closer:
-                sent[(worker["rank"], seq)] = send(stim, worker, tag, job, seq, not_before=at - 100)
+        # the other members arrive 20 cycles apart, so the copy of round N + 4 is written in four groups
+        others = [worker for worker in members if worker["rank"] != closer]
+        for step, worker in enumerate(others):
+            sent[(worker["rank"], seq)] = send(stim, worker, tag, job, seq, not_before=at - 77 + 20 * step)
         data = send(stim, members[closer], tag, job, seq, not_before=at - 17)
         sent[(closer, seq)] = data
         echo = echoes[echo_rank]
@@ -301,6 +302,7 @@ def test_result_replay_race(stim):
         completions = {fr.parse_agg(item["bytes"])["seq"]: item["trigger"] for item in model.egress
                        if item["kind"] == "result"}
         before = after = 0
+        offsets = {}
         for seq, closer, echo_rank, offset, frame in races:
             if frame not in tlast or seq not in completions:
                 checks.check(False, f"race: round {seq} or its echo never arrived")
@@ -310,12 +312,19 @@ def test_result_replay_race(stim):
             first = cycle < done or (cycle == done and port < closer)
             before += first
             after += not first
+            offsets[seq - 4] = cycle - done
         replays = [frame for frame in segment["egress"] if kind_of(frame) == "replay"]
+        replayed = sorted(offsets.get(fr.parse_agg(frame["bytes"])["seq"]) for frame in replays)
         decided = last_read(result, rm.job_counter(tag, "REPLAYS"))
         discarded = last_read(result, rm.job_counter(tag, "DISCARDS"))
         print(f"race: {before} echoes decided before the round they race completed, {after} after; "
               f"{len(replays)} replays sent, REPLAYS {decided}, DISCARDS {discarded}")
+        print(f"race: echo tlast minus completion {sorted(offsets.values())}, of those replayed {replayed}")
         checks.check(before >= 4 and after >= 4, "race: echoes did not fall on both sides of the completion")
+        # The replays are free to be discarded, but a run without a sent one shows nothing about the
+        # held copy read beside the next round's writes, so the offsets must then move.
+        checks.check(any(offset is not None and -64 <= offset < 0 for offset in replayed),
+                     "race: no replay sent from an echo decided within 64 cycles before the completion")
         checks.check(decided == before, f"race: REPLAYS reads {decided}, {before} echoes decided first")
         checks.check(decided is not None and discarded is not None and len(replays) + discarded == decided,
                      f"race: {len(replays)} replays sent and {discarded} discarded, {decided} decided")
