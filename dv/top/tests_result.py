@@ -6,9 +6,8 @@ from run import ENGINE, fp32_job, reads_of
 from tests_burst import values
 
 
-def send(stim, worker, tag, job, seq, not_before, epoch=1, wait=True, data=None):
-    data = data or fr.worker_frame(worker, ENGINE, 0, tag, epoch, seq, job["in_type"], job["op"],
-                                   values(stim.random, job))
+def send(stim, worker, tag, job, seq, not_before, epoch=1, wait=True):
+    data = fr.worker_frame(worker, ENGINE, 0, tag, epoch, seq, job["in_type"], job["op"], values(stim.random, job))
     wait_seq = seq - job["range"] if wait and seq >= job["range"] else -1
     stim.frame(worker, data, not_before=not_before, job=tag, seq=seq, wait_seq=wait_seq)
     return data
