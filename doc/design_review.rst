@@ -183,3 +183,43 @@ B2   A one-cycle reset while an update is in the ALU output   low      The bank 
      write after reset, and the copies are unknown after               at every reset edge. The bypass selects take top-level reset_mid_traffic
      reset in a run from X.                                            the bank's reset.
 ==== ======================================================== ======== ============================================ ========================================
+
+
+Result path with several pins a port
+------------------------------------
+
+The result path with four pins a port, owned bank slots and commit of the
+oldest complete frame was reviewed in the same way, from the requirements, the
+specification and its design text, and added the cases marked F. Of that
+design, the accumulator's side (pins, owned slots and the re-read path) is
+built, and the result port still re-reads one frame at a time.
+
+==== ======================================================== ======== ============================================ ========================================
+ID   Failing case                                             Severity Fix                                          Covered by
+==== ======================================================== ======== ============================================ ========================================
+F1   A queued BF16 round of eight lines completes on a port   medium   None in this change. A context for every     not written yet
+     whose two contexts hold one-line rounds that completed            buffer frame would make the round direct,
+     one and two cycles earlier. It is re-read after its               but it needs a wider R_CTX and a busy bit
+     round done record and its first beat leaves 67 cycles             for each frame in the accumulator. Listed
+     after its admission, not counting the two one-beat                under Known limits with its figure (55 + 2L
+     results ahead of it.                                              cycles).
+F2   One-beat replays are requested one a cycle on one port.  medium   None in this change. Carrying the held copy  not written yet
+     Each sends a copy hint and a build-start check on the             in the reply descriptor and giving the check
+     port's one check channel and costs the tracker two                its own read of the slot state are tracker
+     decisions, so the port builds at most one replay in two           changes. The buffer frame count and Known
+     cycles and idles while the pool fills. The text had               limits now name the check channel as the
+     named the frame count as the limit.                               limit.
+F3   The pin argument had a re-read share the issue delay     low      Re-reads bypass the delay line and enter the accumulator unit test (re-reads checked
+     line with the group it holds back, while the budget took          bank two cycles after the grant, in a slot   against the model, with owned and
+     five cycles for a re-read, and the delay line alone has           that issue leaves free, and come back seven  refused requests); issue checker
+     13 stages. In the RTL a re-read line came back about 20           cycles after it. An owned request refused    p_reread_first and p_one_reread; top-
+     cycles after its request, so queued results in                    for want of a slot keeps its bank from       level exact_saturation and sequence_wrap
+     exact_saturation and sequence_wrap left late.                     issue, which frees the slot that the port is
+                                                                       granted 12 cycles later. The argument now
+                                                                       rests on the group's 14-cycle lead.
+F4   A port whose request loses a bank asks for another line  low      rr_* is specified as a request of one cycle  egress checker a_owned_bank and
+     in the next cycle with rr_valid still high, so rr_*               that rr_ready grants and that the port may   a_distinct_owned_banks; egress unit test
+     broke the valid and ready rule that the Interfaces                change or withdraw after a refusal. The      (random refusals of every request)
+     section gives every channel not marked as a pulse. The            table lists rr_owned and PORTS * PINS pins.
+     accumulator table still showed one pin a port.
+==== ======================================================== ======== ============================================ ========================================

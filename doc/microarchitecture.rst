@@ -293,14 +293,20 @@ Signal                       Dir   Width                        Meaning
 ``dl_ctx``                   out   ``PORTS``                    the reserved context that takes the line
 ``dl_line``                  out   ``PORTS*LINE_IDX_W``
 ``dl_data``                  out   ``PORTS*LINE_W``
-``rr_valid/ready``           in    ``PORTS``                    builder re-read of one line; bank reads win over issue
+``rr_valid/ready``           in    ``PORTS``                    builder re-read of one line, a request of this cycle
+                                                                only: ``rr_ready`` grants it, and after a refusal the
+                                                                port may ask for another line or none (see Bank read
+                                                                slots)
 ``rr_slot``, ``rr_copy``     in    ``PORTS*SLOT_W``, ``PORTS``
 ``rr_line``                  in    ``PORTS*LINE_IDX_W``
-``rr_data_valid``            out   ``PORTS``                    the line, corrected, in request order
+``rr_owned``                 in    ``PORTS``                    the request is on the bank that its port owns this cycle
+``rr_data_valid``            out   ``PORTS``                    the line, corrected, in request order, seven cycles
+                                                                after the grant
 ``rr_data``                  out   ``PORTS*LINE_W``
 ``rr_err``                   out   ``PORTS``                    uncorrectable error in this line
-``pin_valid``                in    ``PORTS``                    builder ``p`` is reading this copy; a first write or
-``pin_slot``, ``pin_copy``   in    ``PORTS*SLOT_W``, ``PORTS``  overwrite into it waits
+``pin_valid``                in    ``PORTS*PINS``               pin ``i`` of builder ``p`` (bit ``PINS*p + i``) names a
+``pin_slot``, ``pin_copy``   in    ``PORTS*PINS*SLOT_W``,       copy being read; a first write or overwrite into it
+                                   ``PORTS*PINS``               waits
 ``ecc_corrected``            out   3                            lines read with a corrected word this cycle
 ``ecc_uncorrectable``        out   3                            lines read with an uncorrectable word this cycle
 ``job_busy``                 out   ``JOBS``                     the job has groups waiting or in flight
@@ -446,8 +452,8 @@ Issue stage
   issuing and its payload is freed.
 - The active groups are the valid started groups and the start candidate.
 - An active group uses its first bank unless it issued on that bank in cycle
-  ``t`` or a builder re-read takes the bank, and then its second bank under the
-  same two tests.
+  ``t`` or an owned re-read was refused on the bank, and then its second bank
+  under the same two tests.
 - A complete group uses the direct channel of its result port when it started
   with a reserved context, or, for the candidate, when a context of that port
   is free and ready now.
@@ -500,8 +506,10 @@ saw none of this, and the plan of ``t + 1`` sees all of it.
 Rules
 """""
 
-- Bank rule. Each bank takes at most one line a cycle: re-reads first, then the
-  oldest group that wants the bank.
+- Bank rule. Each bank takes at most one line a cycle, from the oldest group
+  that wants the bank, and none in a cycle in which an owned re-read was
+  refused on it. Re-reads enter the bank in the cycles that issue leaves free
+  (see Bank read slots).
 - Same-line rule. Exact, as shown above: every older update to a line issues
   first, and two issues of one line are at least five cycles apart.
 - Ports. Each member port reads one line a cycle, so at most one started group
@@ -565,7 +573,7 @@ Otherwise a cycle is added only when a group waits on a change made by the
 previous cycle's issue: a port held by a one-line group, a first write behind
 an older group of its copy, a record freed in that cycle, a group whose only
 free bank is the one it has just issued on, or a first candidate whose bank a
-builder re-read takes. A cycle is also added when a row candidate loses its
+refused owned re-read keeps. A cycle is also added when a row candidate loses its
 start to the older-group port test, when two rows are startable ahead of the
 formed group, and when a close marker closes groups in the cycle of a join.
 
@@ -742,9 +750,9 @@ Latency budget
 The read copies put a cycle between the bank input and the macro read. The
 accumulator pays it back in its control delay line, which hands the control to
 the bank one stage earlier (``READ_AT = SELECT_AT - 3``), so the macro read,
-the value, the re-read data and the write fall in the same cycles after the
-issue as they did without the copies. Nothing else in the accumulator moves,
-and ``FLIGHT`` stays 25 cycles.
+the value and the write fall in the same cycles after the issue as they did
+without the copies. Nothing else in the accumulator moves, and ``FLIGHT``
+stays 25 cycles. Re-reads do not use the delay line (see Bank read slots).
 
 =========== ============================================================
 After issue Event
@@ -755,7 +763,7 @@ After issue Event
 13          bank control at the bank input (``READ_AT``)
 14          macro read
 16          tree output and crossbar select (``SELECT_AT``)
-17          value at the bank, re-read data out of the bank
+17          value at the bank
 22          ALU result
 23          macro write and ``wr_valid``
 24          ``dl_valid`` of a direct line
@@ -809,16 +817,31 @@ frame a cycle, direct or queued, and gives it a free buffer frame. Many frames
 are built at once, each in its own buffer frame with its own checksum, and each
 is committed to the buffer as soon as it is complete, oldest first. The buffer
 sends frames in commit order. ``bbk_result_port`` holds the frame descriptors,
-the line parameters, the line merge and the purge tracking. It instantiates:
+the line parameters, the line merge and the purge tracking, and instantiates the
+units below. Each handles a new frame every cycle, so a frame taken while
+earlier frames fetch lines, convert or wait for commit starts at once.
 
-- ``bbk_result_take`` (take stage, build contexts and late epoch reads),
-- ``bbk_result_params`` (entry and parameter stages and header sums),
-- ``bbk_result_reread`` (re-read order, pin, line requests and build-start
-  checks),
-- ``bbk_result_lines`` (line path),
-- ``bbk_result_status`` (status bits, completion and payload sums),
-- ``bbk_result_commit`` (free frames, age order, header records and the commit
-  stage, with ``bbk_result_header`` for the header bytes).
+===================== ====================================== ==================================================
+Unit                  Takes                                  Gives
+===================== ====================================== ==================================================
+``bbk_result_take``   reservations (``rsv_*``), scheduler    frame ``f`` and its descriptor fields, the job
+                      offers, round done records             entry read, the context of each direct frame, late
+                                                             parent epoch reads
+``bbk_result_params`` the taken frame, job entry and         line parameters of ``f`` at ``A + 2``, the frame
+                      template                               length to the scheduler, the header record of
+                                                             ``f`` at ``A + 4``
+``bbk_result_reread`` re-read frames in take order, their    the pin, line requests (``rr_*``,
+                      line parameters and copies, check      ``rr_owned``), build-start checks, a tag (frame,
+                      answers                                line, last) for every returned line
+``bbk_result_lines``  one direct or re-read line a cycle     buffer writes of ``f``, the line sum of ``f`` four
+                      with its frame and line index          cycles after the line
+``bbk_result_status`` takes, parameters, check answers,      status bits, flags and payload sum of every frame,
+                      round done records, line sums          the complete vector
+``bbk_result_commit`` the complete vector and header records the commit of the oldest complete frame, free
+                                                             frames, the age order
+``bbk_egress_buffer`` line writes and commits                ``m_axis``, and the release of a frame once its
+                                                             last beat was read
+===================== ====================================== ==================================================
 
 ``bbk_result_params`` and ``bbk_result_commit`` share the ones' complement fold
 of ``bbk_result_fold.vh``.
@@ -1003,7 +1026,7 @@ Direct lines (``dl_*``) and re-read data (``rr_*``) share one converter and one
 buffer write port a port. A direct line always goes first, because it cannot be
 held. Re-read data goes through an eight-line queue, and the port has at most
 eight line requests outstanding or queued, so the queue never overflows. The
-re-read latency of the accumulator is five cycles, so eight credits keep one
+re-read latency of the accumulator is seven cycles, so eight credits keep one
 line a cycle flowing.
 
 The selected line, its frame's line parameters and its side fields are
@@ -1032,10 +1055,11 @@ Re-reads, pins and checks
 
 Queued results, partials, replays and resend-ups re-read their copy. They do so
 in take order, one frame at a time on the port's re-read channel and one line
-request a cycle. The accumulator holds one pin a port, and a copy must stay
-pinned until its last line request is accepted, so a second frame cannot start
-its requests while the first still has lines to read. Overlapping re-reads
-would need a pin for each frame that reads. They would not raise the rate of
+request a cycle. A copy must stay pinned until its last line request is
+accepted, so a second frame cannot start its requests while the first still
+has lines to read. The accumulator takes ``PINS`` (4) pins a port, of which the
+port uses the first. Overlapping re-reads would need a pin for each frame that
+reads. They would not raise the rate of
 one-line frames either, because line 0 of every copy is in bank 0, which a port
 may request in one cycle of four. The frame at the head of this order starts
 when its line parameters are ready and its copy is known:
@@ -1067,8 +1091,9 @@ lines are being read. This order is safe for these reasons:
   decided before the check, the check sees the state change. If it is decided
   after, the pin holds it back as above.
 - A group that the pin held back issues after the last re-read request of the
-  frame was accepted, and it reaches the bank more than ten cycles later
-  (payload read, conversion and tree), behind the re-read in the bank pipeline.
+  frame was accepted. The re-read reaches the bank two cycles after its grant
+  and the group's operation 14 cycles after its issue, so the bank reads the
+  line before the group writes it.
 
 A check passes when ``chk_ok`` is set, ``chk_copy`` equals the pinned copy, and
 ``chk_partial`` is set exactly for partials and resend-ups. A frame that fails
@@ -1114,8 +1139,8 @@ beat stage. The frame is free again once its last beat has been read.
 Buffer frame count
 ^^^^^^^^^^^^^^^^^^
 
-A re-read frame of ``L`` lines needs 16 + ``L`` cycles from take to its first
-beat: four to the first request, ``L - 1`` more requests, five of re-read
+A re-read frame of ``L`` lines needs 18 + ``L`` cycles from take to its first
+beat: four to the first request, ``L - 1`` more requests, seven of re-read
 latency, five on the line path, and three through commit and the buffer. A
 replay or resend-up adds its copy hint, 8 cycles. A 512-element round has eight
 lines whatever its type, and its frame has nine beats in BF16 and 17 in FP32.
@@ -1126,21 +1151,26 @@ from take to its last beat, and the shortest frame has one beat, so up to one
 frame a cycle is taken. From the latency table below:
 
 - A run of NACKs holds each frame for 8 + 1 cycles, so nine frames.
-- A one-line re-read result holds its frame for 17 + 1 cycles plus up to three
-  cycles to its bank slot, about 21. Line 0 is in bank 0, so a port re-reads at
+- A one-line re-read result holds its frame for 19 + 1 cycles plus up to three
+  cycles to its bank slot, about 23. Line 0 is in bank 0, so a port re-reads at
   most one such frame in four cycles. The other three cycles of four can be
-  NACKs, which gives 21 / 4 + 3 * 9 / 4, about 12 frames.
-- A run of BF16 replays of 512 elements holds each frame for 16 + 8 + 8 + 9 =
-  41 cycles, one taken every nine cycles, so five frames.
+  NACKs, which gives 23 / 4 + 3 * 9 / 4, about 13 frames.
+- A run of BF16 replays of 512 elements holds each frame for 18 + 8 + 8 + 9 =
+  43 cycles, one taken every nine cycles, so five frames.
 - Two frames are kept free for the direct reservations.
 
-The largest case needs 14 frames. We use 16, a power of two. The buffer RAM per
+The largest case needs 15 frames. We use 16, a power of two. The buffer RAM per
 port is 16 x 8 words of 2,048 bits.
 
 This count holds only because frames commit out of order. If they committed in
 take order, a NACK taken behind a one-line result would wait for it, and every
-frame of the mixed case would hold its buffer frame for about 21 cycles, which
-needs 21 frames and more with longer results.
+frame of the mixed case would hold its buffer frame for about 23 cycles, which
+needs 23 frames and more with longer results.
+
+Replays and resend-ups are limited before the frame count is. Each sends a copy
+hint and a build-start check on the port's check channel, which moves one
+request a cycle, so a port builds at most one in two cycles, and each costs the
+tracker two decisions besides its request.
 
 In the egress testbench, sixteen one-beat FP32 results held on a port and then
 released together with 24 NACKs arriving one a cycle leave no idle cycle
@@ -1161,21 +1191,53 @@ in any order, because each frame keeps its own sum and its own buffer frame. A
 direct result may be taken ahead of a queued result that is still in the
 scheduler.
 
-Re-read bound
-^^^^^^^^^^^^^
+Bank read slots
+^^^^^^^^^^^^^^^
 
 Line ``l`` of a copy is in bank ``l mod BANKS``. A free-running phase counter,
 shared by the ports and cleared by reset, advances one step a cycle, and in a
-given cycle port ``p`` may request only a line of bank ``(phase + p) mod BANKS``.
-It requests the lowest line of that bank that its frame still needs, or nothing.
-Two ports therefore never ask for one bank in the same cycle, and because the
-accumulator gives re-reads the bank read port ahead of issue, every request is
-accepted in the cycle it is made. A frame of ``L`` lines has made all its
-requests within ``4 * ceil(L / 4)`` cycles of its start, eight for a 512-element
-round. This needs ``PORTS`` no larger than ``BANKS``, which holds at full size
-and in the layout build. At the throughput target results are one sixteenth of
-the contributions, and most of them are direct, so re-reads take few bank
-cycles from issue.
+given cycle port ``p`` owns bank ``(phase + p) mod BANKS``. The port requests
+only the lowest line of that bank that its frame still needs, or nothing, and
+marks the request as owned (``rr_owned``). Two ports therefore never ask for
+one bank in the same cycle.
+
+A re-read does not pass through the issue delay line. A request granted in
+cycle ``t`` is registered twice and enters its bank in ``t + 2``, in a cycle in
+which the delay line brings the bank nothing, and its line comes back on
+``rr_data`` in ``t + 7``. The accumulator grants bank ``b`` in cycle ``t`` as
+follows:
+
+- The slot is free when the delay line stage that reaches the bank input in
+  ``t + 2`` is empty, that is when no group issued on ``b`` in ``t - 12``.
+- An owned request on ``b`` gets a free slot.
+- Otherwise the lowest port whose request is not owned gets a free slot. The
+  result ports make no such requests, and the accumulator testbench does.
+- An owned request that finds the slot taken keeps ``b`` from issue in cycle
+  ``t``. The slot that this frees is the one granted in ``t + 12``, and the
+  port owns ``b`` again in that cycle, because 12 is a multiple of ``BANKS``.
+
+A request that is refused is made again when the port next owns the bank. A
+frame of ``L`` lines has therefore made all its requests within
+``BANKS * ceil(L / BANKS) + 12`` cycles of its start, 20 for a 512-element
+round, and within ``BANKS * ceil(L / BANKS)`` when the banks have free slots.
+This needs ``PORTS`` no larger than ``BANKS``, which holds at full size and in
+the layout build.
+
+Re-reads cost issue a bank cycle only when an owned request is refused, at most
+one a port a cycle and one for every line that waits. At the throughput target
+a round issues about 16 lines for each line of its result, most results are
+direct, and the banks have free slots in most cycles, so contributions lose
+few bank cycles to re-reads.
+
+Round flags
+^^^^^^^^^^^
+
+A frame's ``ERROR`` and ``SAT`` come from the round done record of a direct
+frame and from the check answer of a re-read frame, and an uncorrectable
+re-read line sets ``ERROR``. An inner node's overwrite starts the copy's round
+flags from the ``W_ERROR`` and ``W_SAT`` of the parent's result frame (see
+Accumulator), so the result sent down carries the parent's flags whether it is
+built direct or re-read.
 
 Purge, reset and backpressure
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1212,7 +1274,7 @@ Latency
 Frame                                        Cycles from take to the first beat
 ============================================ ==========================================
 NACK                                         8
-re-read frame of ``L`` lines                 16 + ``L`` (24 for a 512-element result),
+re-read frame of ``L`` lines                 18 + ``L`` (26 for a 512-element result),
                                              when the check answer is back by the last
                                              line, plus up to three cycles to the
                                              port's first bank slot
@@ -1233,8 +1295,8 @@ cycle in which the builder can take it.
 
 The latency target leaves little room for a queued result. Its round done record
 leaves the accumulator with the round's last line, so a one-line result that
-takes the scheduler bypass sends its first beat 17 cycles later, and one of
-eight lines 24 cycles later. A direct result needs 7 cycles after its round
+takes the scheduler bypass sends its first beat 19 cycles later, and one of
+eight lines 26 cycles later. A direct result needs 7 cycles after its round
 done record.
 
 Known limits
@@ -1243,28 +1305,42 @@ Known limits
 A port re-reads one frame at a time, and line 0 of every copy is in bank 0,
 which the port may request in one cycle of four. A port therefore builds at most
 one one-line queued result, partial, replay or resend-up in four cycles, and
-when only such frames wait, it cannot send them back to back. Lifting this
-needs a pin for each frame that reads and a bank for line 0 that depends on the
-copy, both in the accumulator.
+when only such frames wait, it cannot send them back to back. The accumulator
+already takes ``PINS`` pins a port and grants requests on banks that a port
+does not own, so overlapping re-reads need only the result port's side.
 
-Four top-level tests still leave a port idle while a frame triggered 64 or more
-cycles earlier waits:
+A run of one- or two-beat replays is held to one in two cycles by the check
+channel (see Buffer frame count). Carrying the held copy in the reply
+descriptor and giving the check its own read of the slot state would lift
+this limit, in the tracker.
 
-================== ====================== ============================
-Test               Worst result latency   Idle cycles while a frame
-                                          waited 64 cycles or more
-================== ====================== ============================
-egress_burst       74                     110
-exact_saturation   53                     8
-sequence_wrap      69                     68
-reset_mid_traffic  52                     10
-================== ====================== ============================
+A port has two build contexts. A round that completes while both hold rounds
+of its port is queued and re-read after its round done record. A queued round
+of ``L`` lines then needs ``55 + 2 * L`` cycles from the admission of its last
+contribution to its first beat, 71 for eight lines, against the target of 64,
+unless its port sends other frames meanwhile. A context for every buffer frame
+would make such a round direct, which needs a wider ``R_CTX`` and a busy bit
+for each frame in the accumulator.
 
-With eight frames a port and commit in take order, egress_burst gave 108 and
-176. The other three give the same figures as then, so neither the frame count
-nor the commit order sets the rate there, and where it is set has not been
-found. The time the rounds take to complete in the accumulator is one
-candidate, because the trigger-based rule counts it.
+Three top-level tests still leave a port idle while a frame triggered 64 or
+more cycles earlier waits:
+
+========================== ====================== ============================
+Test                       Worst result latency   Idle cycles while a frame
+                                                  waited 64 cycles or more
+========================== ====================== ============================
+egress_burst               55                     30
+reset_mid_traffic          52                     10
+reconfig_commit_in_flight  52                     9
+========================== ====================== ============================
+
+In egress_burst the waiting frames are queued re-reads held in the re-read
+order behind the one frame that has the pin. In reset_mid_traffic a queued
+eight-line result waits on the line path behind the direct lines of the next
+round. Before re-reads left the issue delay line, a re-read line came back
+about 20 cycles after its request, and egress_burst gave 74 and 110,
+exact_saturation, inner_parent_lost and sequence_wrap also failed, and
+reconfig_commit_in_flight gave 24 idle cycles.
 
 Reconfiguration and CSR
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -289,3 +289,4 @@ localparam REPLY_W = Q_ADDR + ADDR_W;
 localparam JT_RD_LATENCY = 2;
 localparam PAY_RD_LATENCY = 2;
 localparam RAM_RD_LATENCY = 1;
+localparam PINS = 4;  // re-read copies a result port holds pinned at once

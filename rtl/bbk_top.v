@@ -172,9 +172,10 @@ module bbk_top #(
   wire [PORTS-1:0] rr_data_valid;
   wire [PORTS*LINE_W-1:0] rr_data;
   wire [PORTS-1:0] rr_err;
-  wire [PORTS-1:0] pin_valid;
-  wire [PORTS*SLOT_W-1:0] pin_slot;
-  wire [PORTS-1:0] pin_copy;
+  wire [PORTS-1:0] rr_owned;
+  wire [PORTS*PINS-1:0] pin_valid;
+  wire [PORTS*PINS*SLOT_W-1:0] pin_slot;
+  wire [PORTS*PINS-1:0] pin_copy;
 
   // BUILD-START CHECKS
   wire [PORTS-1:0] chk_valid;
@@ -399,6 +400,7 @@ module bbk_top #(
       .rr_slot          (rr_slot),
       .rr_copy          (rr_copy),
       .rr_line          (rr_line),
+      .rr_owned         (rr_owned),
       .rr_data_valid    (rr_data_valid),
       .rr_data          (rr_data),
       .rr_err           (rr_err),
@@ -445,6 +447,7 @@ module bbk_top #(
       .rr_slot       (rr_slot),
       .rr_copy       (rr_copy),
       .rr_line       (rr_line),
+      .rr_owned      (rr_owned),
       .rr_data_valid (rr_data_valid),
       .rr_data       (rr_data),
       .rr_err        (rr_err),

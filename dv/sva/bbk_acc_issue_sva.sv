@@ -18,6 +18,7 @@ module bbk_acc_issue_sva #(
     input logic [BANKS*BANK_ADDR_W-1:0]        bank_addr,
     input logic [PORTS-1:0]                    rr_ready,
     input logic [PORTS*LINE_IDX_W-1:0]         rr_line,
+    input logic [BANKS-1:0]                    rr_take,
     input logic [GROUPS-1:0]                   win,
     input logic [GROUPS*BANKS-1:0]             win_bank,
     input logic [GROUPS-1:0]                   valid_reg,
@@ -159,19 +160,22 @@ module bbk_acc_issue_sva #(
   generate
     for (bank = 0; bank < BANKS; bank++) begin : g_bank
       // ONE LINE A BANK A CYCLE
+      // A granted re-read does not take the bank from issue. An owned request
+      // refused for want of a slot does, so that a slot is freed for it.
       logic [GROUPS-1:0] on_bank;
-      logic reread;
       logic [GROUPS-1:0] line_pending;
+      int reread_grants;
       always_comb begin
-        reread = 1'b0;
+        reread_grants = 0;
         for (int p = 0; p < PORTS; p++) begin
-          if (rr_ready[p] && rr_line[LINE_IDX_W*p+:BANK_W] == bank) reread = 1'b1;
+          if (rr_ready[p] && rr_line[LINE_IDX_W*p+:BANK_W] == bank) reread_grants++;
         end
         for (int g = 0; g < GROUPS; g++) on_bank[g] = win_bank[BANKS*g+bank];
       end
 
       p_one_line : assert property (@(posedge clk) disable iff (rst) $countones(on_bank) <= 1);
-      p_reread_first : assert property (@(posedge clk) disable iff (rst) reread |-> on_bank == '0);
+      p_reread_first : assert property (@(posedge clk) disable iff (rst) rr_take[bank] |-> on_bank == '0);
+      p_one_reread : assert property (@(posedge clk) disable iff (rst) reread_grants <= 1);
       p_winner_bank : assert property (@(posedge clk) disable iff (rst) (on_bank & ~win) == '0);
 
       // SAME-LINE ORDER
@@ -238,6 +242,7 @@ bind bbk_acc_sched bbk_acc_issue_sva #(
     .bank_addr  (bank_addr),
     .rr_ready   (rr_ready),
     .rr_line    (rr_line),
+    .rr_take    (u_issue.rr_take),
     .win        (win),
     .win_bank   (win_bank),
     .valid_reg  (valid_reg),

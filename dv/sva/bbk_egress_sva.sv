@@ -3,6 +3,7 @@ module bbk_egress_sva #(
     parameter PORTS = 4,
     parameter LINE_IDX_W = 3,
     parameter BANK_W = 2,
+    parameter PINS = 4,
     parameter BEAT_BITS = 1024,
     parameter KEEP_W = 128,
     parameter TUSER_W = 32
@@ -20,7 +21,9 @@ module bbk_egress_sva #(
     input logic [5:0] pool_occupancy,
     input logic [PORTS-1:0] rr_valid,
     input logic [PORTS*LINE_IDX_W-1:0] rr_line,
-    input logic [PORTS-1:0] pin_valid
+    input logic [PORTS-1:0] rr_owned,
+    input logic [BANK_W-1:0] read_phase,
+    input logic [PORTS*PINS-1:0] pin_valid
 );
 
   // RESET
@@ -36,8 +39,9 @@ module bbk_egress_sva #(
   assert property (@(posedge clk) disable iff (rst) reply_drop |-> $past(s_reply_valid));
 
   // RE-READ BANKS
-  // Two ports never ask for one bank in a cycle, so no re-read waits for another.
-  // Only the bank bits of each line index matter here.
+  // A port owns bank read_phase + port, an owned request is on that bank, and
+  // two owned requests never meet on one bank, so the accumulator can accept
+  // every owned request at once. Only the bank bits of each line index matter.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [PORTS*LINE_IDX_W-1:0] line_seen;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -48,9 +52,9 @@ module bbk_egress_sva #(
   generate
     for (p = 0; p < PORTS; p = p + 1) begin : g_bank_p
       for (q = p + 1; q < PORTS; q = q + 1) begin : g_bank_q
-        a_distinct_banks :
+        a_distinct_owned_banks :
         assert property (@(posedge clk) disable iff (rst)
-            !(rr_valid[p] && rr_valid[q] &&
+            !(rr_valid[p] && rr_owned[p] && rr_valid[q] && rr_owned[q] &&
               line_seen[LINE_IDX_W*p+:BANK_W] == line_seen[LINE_IDX_W*q+:BANK_W]));
       end
     end
@@ -82,10 +86,15 @@ module bbk_egress_sva #(
       a_keep_nonempty :
       assert property (@(posedge clk) disable iff (rst) m_axis_tvalid[p] |-> tkeep[0]);
 
+      a_owned_bank :
+      assert property (@(posedge clk) disable iff (rst)
+          rr_valid[p] && rr_owned[p] |-> line_seen[LINE_IDX_W*p+:BANK_W] == read_phase + BANK_W'(p));
+
       // PINS
-      // Every line request is made under the pin of the copy it reads.
+      // Every line request is made under a pin of its port. The port checker
+      // matches the pin to the copy.
       a_reread_pinned :
-      assert property (@(posedge clk) disable iff (rst) rr_valid[p] |-> pin_valid[p]);
+      assert property (@(posedge clk) disable iff (rst) rr_valid[p] |-> |pin_valid[PINS*p+:PINS]);
     end
   endgenerate
 
@@ -94,7 +103,8 @@ endmodule
 bind bbk_egress bbk_egress_sva #(
     .PORTS     (PORTS),
     .LINE_IDX_W(LINE_IDX_W),
-    .BANK_W    (BANK_W)
+    .BANK_W    (BANK_W),
+    .PINS      (PINS)
 ) u_egress_sva (
     .clk            (clk),
     .rst            (rst),
@@ -109,5 +119,7 @@ bind bbk_egress bbk_egress_sva #(
     .pool_occupancy (occupancy_unused),
     .rr_valid       (rr_valid),
     .rr_line        (rr_line),
+    .rr_owned       (rr_owned),
+    .read_phase     (read_phase_reg),
     .pin_valid      (pin_valid)
 );

@@ -29,6 +29,8 @@ module bbk_acc_issue #(
     rr_valid,
     rr_ready,
     rr_line,
+    rr_owned,
+    rr_slot_free,
     rec_free,
     rsv_ready,
     direct_release,
@@ -87,6 +89,8 @@ module bbk_acc_issue #(
   input wire [PORTS-1:0] rr_valid;
   output wire [PORTS-1:0] rr_ready;
   input wire [PORTS*LINE_IDX_W-1:0] rr_line;
+  input wire [PORTS-1:0] rr_owned;  // on the bank the port owns this cycle
+  input wire [BANKS-1:0] rr_slot_free;  // no issued operation reaches the bank input two cycles on
   input wire [RECORDS-1:0] rec_free;
   input wire [2*PORTS-1:0] rsv_ready;  // per build context
   input wire [2*PORTS-1:0] direct_release;
@@ -112,8 +116,12 @@ module bbk_acc_issue #(
   reg [2*PORTS-1:0] direct_busy_reg;
 
   // RE-READS
-  // A lower builder port wins a bank over a higher one. A bank is taken when
-  // any port asks for it, so the priority stays off the bank choice path.
+  // A re-read enters its bank two cycles after it is granted, in a slot that no
+  // issued operation takes, because it skips the issue delay line. An owned
+  // request wins its bank, and at most one port owns a bank. Other requests go
+  // to the lowest port left. An owned request that finds the slot taken keeps
+  // its bank from issue in this cycle, which frees the slot that the port can
+  // take twelve cycles later, when it owns the bank again.
   reg [BANKS-1:0] rr_take;
   reg [PORTS-1:0] rr_accept;
   reg [BANKS-1:0] rr_asked;
@@ -122,15 +130,19 @@ module bbk_acc_issue #(
     integer b;
     rr_take   = {BANKS{1'b0}};
     rr_accept = {PORTS{1'b0}};
-    rr_asked  = {BANKS{1'b0}};
+    rr_asked  = ~rr_slot_free;
     for (p = 0; p < PORTS; p = p + 1) begin
       for (b = 0; b < BANKS; b = b + 1) begin
-        rr_take[b] = rr_take[b] | (rr_valid[p] & (rr_line[LINE_IDX_W*p+:BANK_W] == b[BANK_W-1:0]));
+        if (rr_valid[p] && rr_owned[p] && (rr_line[LINE_IDX_W*p+:BANK_W] == b[BANK_W-1:0])) begin
+          rr_take[b]   = ~rr_slot_free[b];
+          rr_accept[p] = rr_slot_free[b];
+          rr_asked[b]  = 1'b1;
+        end
       end
     end
     for (p = 0; p < PORTS; p = p + 1) begin
       for (b = 0; b < BANKS; b = b + 1) begin
-        if (rr_valid[p] && (rr_line[LINE_IDX_W*p+:BANK_W] == b[BANK_W-1:0])) begin
+        if (rr_valid[p] && !rr_owned[p] && (rr_line[LINE_IDX_W*p+:BANK_W] == b[BANK_W-1:0])) begin
           rr_accept[p] = ~rr_asked[b];
           rr_asked[b]  = 1'b1;
         end

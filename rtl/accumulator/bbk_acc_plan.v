@@ -119,9 +119,9 @@ module bbk_acc_plan #(
   input wire [BANKS*HISTORY-1:0] hist_valid;
   input wire [BANKS*HISTORY*BANK_ADDR_W-1:0] hist_addr;
   input wire [JOBS-1:0] job_down;
-  input wire [PORTS-1:0] pin_valid;
-  input wire [PORTS*SLOT_W-1:0] pin_slot;
-  input wire [PORTS-1:0] pin_copy;
+  input wire [PORTS*PINS-1:0] pin_valid;
+  input wire [PORTS*PINS*SLOT_W-1:0] pin_slot;
+  input wire [PORTS*PINS-1:0] pin_copy;
   input wire [RECORDS-1:0] rec_free;
   input wire [RECORDS*SC_W-1:0] rec_sc;
   input wire alloc_valid;
@@ -282,9 +282,9 @@ module bbk_acc_plan #(
     input [SC_W-1:0] copy_sc;
     input [RECORDS-1:0] free;
     input [RECORDS*SC_W-1:0] record_sc;
-    input [PORTS-1:0] pinned;
-    input [PORTS*SLOT_W-1:0] pinned_slot;
-    input [PORTS-1:0] pinned_copy;
+    input [PORTS*PINS-1:0] pinned;
+    input [PORTS*PINS*SLOT_W-1:0] pinned_slot;
+    input [PORTS*PINS-1:0] pinned_copy;
     integer k;
     integer p;
     begin
@@ -292,7 +292,7 @@ module bbk_acc_plan #(
       for (k = 0; k < RECORDS; k = k + 1) begin
         copy_busy = copy_busy | (~free[k] & (record_sc[SC_W*k+:SC_W] == copy_sc));
       end
-      for (p = 0; p < PORTS; p = p + 1) begin
+      for (p = 0; p < PORTS * PINS; p = p + 1) begin
         copy_busy = copy_busy | (pinned[p] & (pinned_slot[SLOT_W*p+:SLOT_IDX_W] == copy_sc[SC_W-1:1]) &
             (pinned_copy[p] == copy_sc[0]));
       end

@@ -77,6 +77,8 @@ module bbk_acc_route #(
     bank_rec,
     bank_rr,
     bank_rr_port,
+    bank_rr_addr,
+    bank_rr_line,
     port_done,
     port_done_index,
     job_waiting,
@@ -185,6 +187,8 @@ module bbk_acc_route #(
   output reg [BANKS*REC_W-1:0] bank_rec;
   output reg [BANKS-1:0] bank_rr;
   output reg [BANKS*PORT_W-1:0] bank_rr_port;
+  output reg [BANKS*BANK_ADDR_W-1:0] bank_rr_addr;
+  output reg [BANKS*LINE_IDX_W-1:0] bank_rr_line;
 
   output reg [PORTS-1:0] port_done;
   output reg [PORTS*TOKEN_W-1:0] port_done_index;
@@ -318,6 +322,8 @@ module bbk_acc_route #(
   reg [BANKS*REC_W-1:0] bank_rec_next;
   reg [BANKS-1:0] bank_rr_next;
   reg [BANKS*PORT_W-1:0] bank_rr_port_next;
+  reg [BANKS*BANK_ADDR_W-1:0] bank_rr_addr_next;
+  reg [BANKS*LINE_IDX_W-1:0] bank_rr_line_next;
   reg [PORTS-1:0] port_done_next;
   reg [PORTS*TOKEN_W-1:0] port_done_index_next;
   reg [JOBS-1:0] job_issued_next;
@@ -362,23 +368,23 @@ module bbk_acc_route #(
     bank_rec_next = {BANKS * REC_W{1'b0}};
     bank_rr_next = {BANKS{1'b0}};
     bank_rr_port_next = {BANKS * PORT_W{1'b0}};
+    bank_rr_addr_next = {BANKS * BANK_ADDR_W{1'b0}};
+    bank_rr_line_next = {BANKS * LINE_IDX_W{1'b0}};
     port_done_next = {PORTS{1'b0}};
     port_done_index_next = {PORTS * TOKEN_W{1'b0}};
     job_issued_next = {JOBS{1'b0}};
     job_waiting_next = {JOBS{1'b0}};
 
-    // Builder re-reads take their banks first.
+    // Builder re-reads bypass the issue delay line, on fields of their own.
     for (b = 0; b < BANKS; b = b + 1) begin
       for (p = 0; p < PORTS; p = p + 1) begin
         if (rr_ready[p] && (rr_line[LINE_IDX_W*p+:BANK_W] == b[BANK_W-1:0])) begin
-          bank_valid_next[b] = 1'b1;
-          bank_read_next[b] = 1'b1;
           bank_rr_next[b] = 1'b1;
           bank_rr_port_next[PORT_W*b+:PORT_W] = p[PORT_W-1:0];
-          bank_addr_next[BANK_ADDR_W*b+:BANK_ADDR_W] = {
+          bank_rr_addr_next[BANK_ADDR_W*b+:BANK_ADDR_W] = {
             rr_slot[SLOT_W*p+:SLOT_IDX_W], rr_copy[p], rr_line[LINE_IDX_W*p+BANK_W+:CNT_W]
           };
-          bank_line_next[LINE_IDX_W*b+:LINE_IDX_W] = rr_line[LINE_IDX_W*p+:LINE_IDX_W];
+          bank_rr_line_next[LINE_IDX_W*b+:LINE_IDX_W] = rr_line[LINE_IDX_W*p+:LINE_IDX_W];
         end
       end
     end
@@ -507,6 +513,7 @@ module bbk_acc_route #(
       tree_b_valid <= 1'b0;
       tree_c_valid <= 1'b0;
       bank_valid <= {BANKS{1'b0}};
+      bank_rr <= {BANKS{1'b0}};
       port_done <= {PORTS{1'b0}};
       rsv_valid <= {PORTS{1'b0}};
       alloc_valid <= 1'b0;
@@ -518,6 +525,7 @@ module bbk_acc_route #(
       tree_b_valid <= tree_b_valid_next;
       tree_c_valid <= tree_c_valid_next;
       bank_valid <= bank_valid_next;
+      bank_rr <= bank_rr_next;
       port_done <= port_done_next;
       rsv_valid <= {{(PORTS - 1) {1'b0}}, start_direct} << start_out;
       alloc_valid <= start_completes;
@@ -550,8 +558,9 @@ module bbk_acc_route #(
     bank_start <= bank_start_next;
     bank_rec_valid <= bank_rec_valid_next;
     bank_rec <= bank_rec_next;
-    bank_rr <= bank_rr_next;
     bank_rr_port <= bank_rr_port_next;
+    bank_rr_addr <= bank_rr_addr_next;
+    bank_rr_line <= bank_rr_line_next;
     alloc_index <= start_rec;
     port_done_index <= port_done_index_next;
     alloc_data <= alloc_record;

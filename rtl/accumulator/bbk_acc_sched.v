@@ -25,6 +25,8 @@ module bbk_acc_sched #(
     rr_slot,
     rr_copy,
     rr_line,
+    rr_owned,
+    rr_slot_free,
     rec_free,
     rec_sc,
     rsv_ready,
@@ -64,6 +66,8 @@ module bbk_acc_sched #(
     bank_rec,
     bank_rr,
     bank_rr_port,
+    bank_rr_addr,
+    bank_rr_line,
     port_done,
     port_done_index,
     job_waiting,
@@ -106,9 +110,9 @@ module bbk_acc_sched #(
   input wire free_ready;
   input wire [PORTS*TOKEN_W-1:0] token_tail;
 
-  input wire [PORTS-1:0] pin_valid;
-  input wire [PORTS*SLOT_W-1:0] pin_slot;
-  input wire [PORTS-1:0] pin_copy;
+  input wire [PORTS*PINS-1:0] pin_valid;
+  input wire [PORTS*PINS*SLOT_W-1:0] pin_slot;
+  input wire [PORTS*PINS-1:0] pin_copy;
   input wire [JOBS-1:0] job_down;
 
   input wire [PORTS-1:0] rr_valid;
@@ -116,6 +120,8 @@ module bbk_acc_sched #(
   input wire [PORTS*SLOT_W-1:0] rr_slot;
   input wire [PORTS-1:0] rr_copy;
   input wire [PORTS*LINE_IDX_W-1:0] rr_line;
+  input wire [PORTS-1:0] rr_owned;
+  input wire [BANKS-1:0] rr_slot_free;  // no issued operation reaches the bank input two cycles on
 
   input wire [RECORDS-1:0] rec_free;
   input wire [RECORDS*SC_W-1:0] rec_sc;
@@ -159,6 +165,8 @@ module bbk_acc_sched #(
   output wire [BANKS*REC_W-1:0] bank_rec;
   output wire [BANKS-1:0] bank_rr;
   output wire [BANKS*PORT_W-1:0] bank_rr_port;
+  output wire [BANKS*BANK_ADDR_W-1:0] bank_rr_addr;
+  output wire [BANKS*LINE_IDX_W-1:0] bank_rr_line;
 
   output wire [PORTS-1:0] port_done;
   output wire [PORTS*TOKEN_W-1:0] port_done_index;
@@ -396,6 +404,8 @@ module bbk_acc_sched #(
       .rr_valid            (rr_valid),
       .rr_ready            (rr_ready),
       .rr_line             (rr_line),
+      .rr_owned            (rr_owned),
+      .rr_slot_free        (rr_slot_free),
       .rec_free            (rec_free),
       .rsv_ready           (rsv_ready),
       .direct_release      (direct_release),
@@ -494,6 +504,8 @@ module bbk_acc_sched #(
       .bank_rec       (bank_rec),
       .bank_rr        (bank_rr),
       .bank_rr_port   (bank_rr_port),
+      .bank_rr_addr   (bank_rr_addr),
+      .bank_rr_line   (bank_rr_line),
       .port_done      (port_done),
       .port_done_index(port_done_index),
       .job_waiting    (job_waiting),

@@ -36,6 +36,7 @@ module bbk_accumulator #(
     rr_slot,
     rr_copy,
     rr_line,
+    rr_owned,
     rr_data_valid,
     rr_data,
     rr_err,
@@ -122,13 +123,14 @@ module bbk_accumulator #(
   input wire [PORTS*SLOT_W-1:0] rr_slot;
   input wire [PORTS-1:0] rr_copy;
   input wire [PORTS*LINE_IDX_W-1:0] rr_line;
+  input wire [PORTS-1:0] rr_owned;
   output reg [PORTS-1:0] rr_data_valid;
   output reg [PORTS*LINE_W-1:0] rr_data;
   output reg [PORTS-1:0] rr_err;
 
-  input wire [PORTS-1:0] pin_valid;
-  input wire [PORTS*SLOT_W-1:0] pin_slot;
-  input wire [PORTS-1:0] pin_copy;
+  input wire [PORTS*PINS-1:0] pin_valid;
+  input wire [PORTS*PINS*SLOT_W-1:0] pin_slot;
+  input wire [PORTS*PINS-1:0] pin_copy;
   output reg [2:0] ecc_corrected;
   output reg [2:0] ecc_uncorrectable;
   output wire [JOBS-1:0] job_busy;
@@ -176,6 +178,9 @@ module bbk_accumulator #(
   wire [BANKS*REC_W-1:0] bank_rec;
   wire [BANKS-1:0] bank_rr;
   wire [BANKS*PORT_W-1:0] bank_rr_port;
+  wire [BANKS*BANK_ADDR_W-1:0] bank_rr_addr;
+  wire [BANKS*LINE_IDX_W-1:0] bank_rr_line;
+  wire [BANKS-1:0] rr_slot_free;
   wire [PORTS-1:0] port_done;
   wire [PORTS*TOKEN_W-1:0] port_done_index;
   wire [PORTS*TOKEN_W-1:0] token_tail;
@@ -209,6 +214,8 @@ module bbk_accumulator #(
       .rr_slot        (rr_slot),
       .rr_copy        (rr_copy),
       .rr_line        (rr_line),
+      .rr_owned       (rr_owned),
+      .rr_slot_free   (rr_slot_free),
       .rec_free       (rec_free),
       .rec_sc         (rec_sc),
       .rsv_ready      (rsv_ready),
@@ -248,6 +255,8 @@ module bbk_accumulator #(
       .bank_rec       (bank_rec),
       .bank_rr        (bank_rr),
       .bank_rr_port   (bank_rr_port),
+      .bank_rr_addr   (bank_rr_addr),
+      .bank_rr_line   (bank_rr_line),
       .port_done      (port_done),
       .port_done_index(port_done_index),
       .job_waiting    (job_waiting),
@@ -377,8 +386,8 @@ module bbk_accumulator #(
       assign side_issue[S_START] = bank_start[bank];
       assign side_issue[S_REC_VALID] = bank_rec_valid[bank];
       assign side_issue[S_REC+:REC_W] = bank_rec[REC_W*bank+:REC_W];
-      assign side_issue[S_RR] = bank_rr[bank];
-      assign side_issue[S_RR_PORT+:PORT_W] = bank_rr_port[PORT_W*bank+:PORT_W];
+      assign side_issue[S_RR] = 1'b0;
+      assign side_issue[S_RR_PORT+:PORT_W] = {PORT_W{1'b0}};
 
       // Control waits for the read slot, and the source select for the tree output.
       reg [READ_AT-1:0] ctl_valid_reg;
@@ -415,6 +424,40 @@ module bbk_accumulator #(
       wire [ CTL_W-1:0] ctl = ctl_reg[READ_AT-1];
       wire [ SRC_W-1:0] src = src_reg[SELECT_AT-1];
 
+      // RE-READ SLOT
+      // A re-read granted in cycle t is registered twice and enters the bank in
+      // t + 2, in a cycle in which the delay line brings nothing. The grant
+      // therefore looks at the delay line stage two ahead of the bank input.
+      reg rr_in_valid_reg;
+      reg [BANK_ADDR_W-1:0] rr_in_addr_reg;
+      reg [PORT_W-1:0] rr_in_port_reg;
+      reg [LINE_IDX_W-1:0] rr_in_line_reg;
+      wire [SIDE_W-1:0] side_reread;
+
+      assign rr_slot_free[bank] = ~ctl_valid_reg[READ_AT-3];
+
+      always @(posedge clk) begin
+        if (rst) begin
+          rr_in_valid_reg <= 1'b0;
+        end else begin
+          rr_in_valid_reg <= bank_rr[bank];
+        end
+      end
+
+      always @(posedge clk) begin
+        rr_in_addr_reg <= bank_rr_addr[BANK_ADDR_W*bank+:BANK_ADDR_W];
+        rr_in_port_reg <= bank_rr_port[PORT_W*bank+:PORT_W];
+        rr_in_line_reg <= bank_rr_line[LINE_IDX_W*bank+:LINE_IDX_W];
+      end
+
+      assign side_reread[S_LINE+:LINE_IDX_W] = rr_in_line_reg;
+      assign side_reread[S_SC+:SC_W] = rr_in_addr_reg[CNT_W+:SC_W];
+      assign side_reread[S_START] = 1'b0;
+      assign side_reread[S_REC_VALID] = 1'b0;
+      assign side_reread[S_REC+:REC_W] = {REC_W{1'b0}};
+      assign side_reread[S_RR] = 1'b1;
+      assign side_reread[S_RR_PORT+:PORT_W] = rr_in_port_reg;
+
       // CROSSBAR
       // An AND-OR select over constant slices, because a multiplied index gives
       // synthesis a shifter as wide as every tree output.
@@ -444,12 +487,12 @@ module bbk_accumulator #(
       ) u_bank (
           .clk             (clk),
           .rst             (rst),
-          .in_valid        (ctl_valid_reg[READ_AT-1]),
-          .in_read         (ctl[CTL_W-1]),
-          .in_write        (ctl[CTL_W-2]),
-          .in_addr         (ctl[SIDE_W+ALU_MODE_W+:BANK_ADDR_W]),
-          .in_mode         (ctl[SIDE_W+:ALU_MODE_W]),
-          .in_side         (ctl[SIDE_W-1:0]),
+          .in_valid        (ctl_valid_reg[READ_AT-1] | rr_in_valid_reg),
+          .in_read         (rr_in_valid_reg | ctl[CTL_W-1]),
+          .in_write        (~rr_in_valid_reg & ctl[CTL_W-2]),
+          .in_addr         (rr_in_valid_reg ? rr_in_addr_reg : ctl[SIDE_W+ALU_MODE_W+:BANK_ADDR_W]),
+          .in_mode         (rr_in_valid_reg ? BBK_ALU_PASS : ctl[SIDE_W+:ALU_MODE_W]),
+          .in_side         (rr_in_valid_reg ? side_reread : ctl[SIDE_W-1:0]),
           .in_value        (value_reg),
           .in_value_sat    (value_sat_reg),
           .rd_valid        (rd_valid[bank]),

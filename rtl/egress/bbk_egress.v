@@ -34,6 +34,7 @@ module bbk_egress #(
     rr_slot,
     rr_copy,
     rr_line,
+    rr_owned,
     rr_data_valid,
     rr_data,
     rr_err,
@@ -118,12 +119,13 @@ module bbk_egress #(
   output wire [PORTS*SLOT_W-1:0] rr_slot;
   output wire [PORTS-1:0] rr_copy;
   output wire [PORTS*LINE_IDX_W-1:0] rr_line;
+  output wire [PORTS-1:0] rr_owned;
   input wire [PORTS-1:0] rr_data_valid;
   input wire [PORTS*LINE_W-1:0] rr_data;
   input wire [PORTS-1:0] rr_err;
-  output wire [PORTS-1:0] pin_valid;
-  output wire [PORTS*SLOT_W-1:0] pin_slot;
-  output wire [PORTS-1:0] pin_copy;
+  output wire [PORTS*PINS-1:0] pin_valid;
+  output wire [PORTS*PINS*SLOT_W-1:0] pin_slot;
+  output wire [PORTS*PINS-1:0] pin_copy;
 
   // BUILD-START CHECKS
   output wire [PORTS-1:0] chk_valid;
@@ -321,12 +323,13 @@ module bbk_egress #(
           .rr_slot       (rr_slot[SLOT_W*p+:SLOT_W]),
           .rr_copy       (rr_copy[p]),
           .rr_line       (rr_line[LINE_IDX_W*p+:LINE_IDX_W]),
+          .rr_owned      (rr_owned[p]),
           .rr_data_valid (rr_data_valid[p]),
           .rr_data       (rr_data[LINE_W*p+:LINE_W]),
           .rr_err        (rr_err[p]),
-          .pin_valid     (pin_valid[p]),
-          .pin_slot      (pin_slot[SLOT_W*p+:SLOT_W]),
-          .pin_copy      (pin_copy[p]),
+          .pin_valid     (pin_valid[PINS*p+:PINS]),
+          .pin_slot      (pin_slot[PINS*SLOT_W*p+:PINS*SLOT_W]),
+          .pin_copy      (pin_copy[PINS*p+:PINS]),
           .chk_valid     (chk_valid[p]),
           .chk_ready     (chk_ready[p]),
           .chk_slot      (chk_slot[SLOT_W*p+:SLOT_W]),

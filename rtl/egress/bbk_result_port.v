@@ -27,6 +27,7 @@ module bbk_result_port #(
     rr_slot,
     rr_copy,
     rr_line,
+    rr_owned,
     rr_data_valid,
     rr_data,
     rr_err,
@@ -128,12 +129,13 @@ module bbk_result_port #(
   output wire [SLOT_W-1:0] rr_slot;
   output wire rr_copy;
   output wire [LINE_IDX_W-1:0] rr_line;
+  output wire rr_owned;
   input wire rr_data_valid;
   input wire [LINE_W-1:0] rr_data;
   input wire rr_err;
-  output wire pin_valid;
-  output wire [SLOT_W-1:0] pin_slot;
-  output wire pin_copy;
+  output wire [PINS-1:0] pin_valid;
+  output wire [PINS*SLOT_W-1:0] pin_slot;
+  output wire [PINS-1:0] pin_copy;
   output wire chk_valid;
   input wire chk_ready;
   output wire [SLOT_W-1:0] chk_slot;
@@ -427,6 +429,7 @@ module bbk_result_port #(
       .rr_slot(rr_slot),
       .rr_copy(rr_copy),
       .rr_line(rr_line),
+      .rr_owned(rr_owned),
       .rr_data_valid(rr_data_valid),
       .rr_data(rr_data),
       .rr_err(rr_err),

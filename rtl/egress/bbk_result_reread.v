@@ -27,6 +27,7 @@ module bbk_result_reread #(
     rr_slot,
     rr_copy,
     rr_line,
+    rr_owned,
     rr_data_valid,
     rr_data,
     rr_err,
@@ -92,13 +93,14 @@ module bbk_result_reread #(
   output reg [SLOT_W-1:0] rr_slot;
   output reg rr_copy;
   output wire [LINE_IDX_W-1:0] rr_line;
+  output wire rr_owned;  // the request is on the bank this port owns this cycle
   input wire rr_data_valid;
   input wire [LINE_W-1:0] rr_data;
   input wire rr_err;
   output wire rr_last_accept;
-  output wire pin_valid;
-  output wire [SLOT_W-1:0] pin_slot;
-  output wire pin_copy;
+  output wire [PINS-1:0] pin_valid;
+  output wire [PINS*SLOT_W-1:0] pin_slot;
+  output wire [PINS-1:0] pin_copy;
   output wire chk_valid;
   input wire chk_ready;
   output wire [FRAME_W-1:0] chk_frame;
@@ -208,10 +210,12 @@ module bbk_result_reread #(
     end
   end
 
-  assign pin_valid = pin_reg;
-  assign pin_slot  = rr_slot;
-  assign pin_copy  = rr_copy;
+  // Only the first pin is used, and every request is on the owned bank.
+  assign pin_valid = {{(PINS - 1) {1'b0}}, pin_reg};
+  assign pin_slot  = {{((PINS - 1) * SLOT_W) {1'b0}}, rr_slot};
+  assign pin_copy  = {{(PINS - 1) {1'b0}}, rr_copy};
   assign rr_valid  = pin_reg & (|bank_lines) & (tag_count < RR_DEPTH[RR_COUNT_W-1:0]);
+  assign rr_owned  = 1'b1;
   assign rr_line   = rr_pick;
 
   // BUILD-START CHECKS

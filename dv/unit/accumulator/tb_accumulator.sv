@@ -70,9 +70,10 @@ module tb_accumulator #(
   logic [PORTS-1:0] rr_data_valid;
   logic [PORTS*LINE_W-1:0] rr_data;
   logic [PORTS-1:0] rr_err;
-  logic [PORTS-1:0] pin_valid;
-  logic [PORTS*SLOT_W-1:0] pin_slot;
-  logic [PORTS-1:0] pin_copy;
+  logic [PORTS-1:0] rr_owned;
+  logic [PORTS*PINS-1:0] pin_valid;
+  logic [PORTS*PINS*SLOT_W-1:0] pin_slot;
+  logic [PORTS*PINS-1:0] pin_copy;
   logic [2:0] ecc_corrected;
   logic [2:0] ecc_uncorrectable;
   logic [JOBS-1:0] job_busy;
@@ -114,6 +115,7 @@ module tb_accumulator #(
       .rr_slot          (rr_slot),
       .rr_copy          (rr_copy),
       .rr_line          (rr_line),
+      .rr_owned         (rr_owned),
       .rr_data_valid    (rr_data_valid),
       .rr_data          (rr_data),
       .rr_err           (rr_err),
@@ -130,6 +132,14 @@ module tb_accumulator #(
   int passed = 0;
   int failed = 0;
   int cyc = 0;
+
+  // Port p owns bank (cyc + p) mod BANKS, as the result ports do, so owned
+  // requests meet requests of other ports on the same bank.
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      rr_owned[p] = int'(rr_line[LINE_IDX_W*p+:LINE_IDX_W]) % BANKS == (cyc + p) % BANKS;
+    end
+  end
   int last_progress = 0;
 
   task automatic check(input bit ok, input string what);
@@ -777,6 +787,8 @@ module tb_accumulator #(
       s_close_valid <= 0;
       rr_valid <= 0;
       pin_valid <= 0;
+      pin_slot <= 0;
+      pin_copy <= 0;
       rsv_ready <= 0;
     end else begin
       cyc <= cyc + 1;
@@ -1020,9 +1032,9 @@ module tb_accumulator #(
         rr_copy[p] <= builder_job[p].copy;
         rr_line[LINE_IDX_W*p+:LINE_IDX_W] <= (rr_valid[p] && !rr_ready[p]) ? rr_line[LINE_IDX_W*p+:LINE_IDX_W] :
             builder_next[p];
-        pin_valid[p] <= builder_busy[p];
-        pin_slot[SLOT_W*p+:SLOT_W] <= builder_job[p].slot;
-        pin_copy[p] <= builder_job[p].copy;
+        pin_valid[PINS*p] <= builder_busy[p];
+        pin_slot[SLOT_W*PINS*p+:SLOT_W] <= builder_job[p].slot;
+        pin_copy[PINS*p] <= builder_job[p].copy;
         // One free context at a time, drawn at random, so both tags are exercised.
         // The direct channel case offers every free context.
         if (builder_busy[p] || direct_busy[p][0] || direct_busy[p][1]) ready_ctx[p] = 1'($urandom_range(0, 1));

@@ -75,12 +75,13 @@ module tb_egress #(
   wire [PORTS*SLOT_W-1:0] rr_slot;
   wire [PORTS-1:0] rr_copy;
   wire [PORTS*LINE_IDX_W-1:0] rr_line;
+  wire [PORTS-1:0] rr_owned;
   reg [PORTS-1:0] rr_data_valid = '0;
   reg [PORTS*LINE_W-1:0] rr_data = '0;
   reg [PORTS-1:0] rr_err = '0;
-  wire [PORTS-1:0] pin_valid;
-  wire [PORTS*SLOT_W-1:0] pin_slot;
-  wire [PORTS-1:0] pin_copy;
+  wire [PORTS*PINS-1:0] pin_valid;
+  wire [PORTS*PINS*SLOT_W-1:0] pin_slot;
+  wire [PORTS*PINS-1:0] pin_copy;
   wire [PORTS-1:0] chk_valid;
   reg [PORTS-1:0] chk_ready = '0;
   wire [PORTS*SLOT_W-1:0] chk_slot;
@@ -141,6 +142,7 @@ module tb_egress #(
       .rr_slot       (rr_slot),
       .rr_copy       (rr_copy),
       .rr_line       (rr_line),
+      .rr_owned      (rr_owned),
       .rr_data_valid (rr_data_valid),
       .rr_data       (rr_data),
       .rr_err        (rr_err),
@@ -369,15 +371,24 @@ module tb_egress #(
   end
 
   // ACCUMULATOR RE-READS
-  // Among re-reads of one bank the lower port wins, as in the accumulator, and a
-  // port's request is also refused on random cycles.
+  // A request on the bank its port owns wins that bank, and among the others
+  // the lower port wins, as in the accumulator. Any request is also refused on
+  // random cycles, as the accumulator refuses one whose bank slot is taken.
   logic [PORTS-1:0] rr_bank_free;
+  logic [PORTS-1:0] rr_pinned;
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
       rr_bank_free[p] = 1'b1;
-      for (int q = 0; q < p; q++)
-        if (rr_valid[q] && rr_line[LINE_IDX_W*q+:2] == rr_line[LINE_IDX_W*p+:2]) rr_bank_free[p] = 1'b0;
+      for (int q = 0; q < PORTS; q++)
+        if (q != p && rr_valid[q] && rr_line[LINE_IDX_W*q+:2] == rr_line[LINE_IDX_W*p+:2] &&
+            (rr_owned[q] || (!rr_owned[p] && q < p)))
+          rr_bank_free[p] = 1'b0;
+      rr_pinned[p] = 1'b0;
+      for (int pin = 0; pin < PINS; pin++)
+        if (pin_valid[PINS*p+pin] && pin_slot[SLOT_W*(PINS*p+pin)+:SLOT_W] == rr_slot[SLOT_W*p+:SLOT_W] &&
+            pin_copy[PINS*p+pin] == rr_copy[p])
+          rr_pinned[p] = 1'b1;
     end
   end
 
@@ -396,8 +407,7 @@ module tb_egress #(
       if (rr_valid[p] && rr_ready[p]) begin
         int i;
         i = table_mode ? cur_build[p] : find_by_copy(p, int'(rr_slot[SLOT_W*p+:SLOT_W]), int'(rr_copy[p]));
-        if (!pin_valid[p] || pin_slot[SLOT_W*p+:SLOT_W] != rr_slot[SLOT_W*p+:SLOT_W] ||
-            pin_copy[p] != rr_copy[p] || i < 0)
+        if (!rr_pinned[p] || i < 0)
           check(0, $sformatf("port %0d re-read of slot %0d copy %0d without its pin or build", p,
                              rr_slot[SLOT_W*p+:SLOT_W], rr_copy[p]));
         rr_queue_build[p].push_back(i < 0 ? 0 : i);

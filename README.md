@@ -211,13 +211,13 @@ Each figure names the make target that measured it. Figures were taken on an
 
 | Figure | Result | Target |
 |---|---|---|
-| Unit tests | lanes 807,000 checks, ingress 8,555, tracker 568,127, accumulator 93,113, control 428,110, egress 1,420, egress burst 4, none failed; the deficit round robin test and the same-line pace test fail and are listed in `dv/known_failing.txt` | `make test` |
-| Top-level tests, every unit checker bound | 34 of 41 pass; the other 7 are listed in `dv/known_failing.txt` with their reasons (see Known issues) | `make test` |
+| Unit tests | lanes 807,000 checks, ingress 8,555, tracker 568,127, accumulator 94,892, control 428,110, egress 1,420, egress burst 4, none failed; the deficit round robin test and the same-line pace test fail and are listed in `dv/known_failing.txt` | `make test` |
+| Top-level tests, every unit checker bound | 37 of 41 pass; the other 4 are listed in `dv/known_failing.txt` with their reasons (see Known issues) | `make test` |
 | Ingress verdict and tracker | verdict 3 cycles after `tlast`, tracker 8 cycles from descriptor to work item | `make unit-ingress`, `make unit-tracker` |
 | Throughput, four ports of 512-element BF16 to 16-member groups | no drops, ingress buffer peak 24 beats (3,072 bytes, target under 4 KB) on every port, worst latency 52 cycles | `make top-throughput_bf16` |
 | Latency, four rounds completing together on four ports | 52 cycles worst (target 64) | `make top-latency_four_ports` |
 | Latency, one FP32 job on one port | 49 cycles worst (target 64) | `make top-fp32_single_port` |
-| Egress burst, 14 rounds with replays and NACKs on one port | 74 cycles worst, not counting other frames' beats (target 64), 110 idle cycles while a frame waited | `make top-egress_burst` |
+| Egress burst, 14 rounds with replays and NACKs on one port | 55 cycles worst, not counting other frames' beats (target 64), 30 idle cycles while a frame waited | `make top-egress_burst` |
 | Egress unit burst, 24 one-beat results held on one port, then 24 NACKs one a cycle | 0 idle cycles between beats, 16 frames in flight at the peak, no cycle without an offer | `make unit-egress_burst` |
 | Admission, two-beat frames from four ports to one line | 1.00 frame a cycle decided (target 1); result latency 61 cycles worst from the admission cycle of the last contribution (target 64), 0 idle egress cycles | `make top-frames_admission_rate` |
 | Same-line pace, 64 two-beat FP32 contributions to one line in 19 port mixes | every round bit-exact; from the last work item to round done 61 cycles with all four ports at 16 each and 145 cycles with one port alone, against 46 | `make unit-acc_pace` |
@@ -240,16 +240,14 @@ known only from its units (see Synthesis). `make pnr` has not been run.
 - The egress scheduler misses 575 MHz by -381.2 ps in `make synth-unit`. The
   best restructured scheduler reached -131.2 ps and failed a deficit round
   robin check, so it is not in this release (see Synthesis).
-- The egress port still idles while old frames wait in six top-level tests
-  (`top-egress_burst`, `top-sequence_wrap`, `top-inner_parent_lost`,
-  `top-exact_saturation`, `top-reset_mid_traffic`,
+- The egress port still idles while old frames wait in three top-level tests
+  (`top-egress_burst`, `top-reset_mid_traffic`,
   `top-reconfig_commit_in_flight`), with the figures in `dv/known_failing.txt`.
-  A port holds 16 frames and commits the oldest complete one first, but it
-  re-reads one frame at a time, every frame's line 0 is in bank 0, and the
-  accumulator pins one held copy a port, so overlapping re-reads are not
-  built. In `top-exact_saturation` the queued result of one round waits about
-  eight cycles behind a direct result that reserved its frame earlier, and
-  which stage holds it has not been found.
+  Re-reads now enter the accumulator's banks outside the issue delay line and
+  come back 7 cycles after the grant instead of about 20, but a port still
+  re-reads one frame at a time, every frame's line 0 is in bank 0, and a
+  round that finds both build contexts of its port busy is re-read after its
+  round done record, which takes 71 cycles for eight lines against 64.
 - One accumulator line takes one add every five cycles (the ALU's latency,
   with its output fed straight back), and a group takes at most one frame a
   port. Four ports at 16 contributions each now meet the latency target
