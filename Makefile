@@ -323,5 +323,77 @@ pnr:
 	@[ -f rtl/bbk_syn.f ] || { echo "pnr: FAILED, rtl/bbk_syn.f does not exist"; exit 1; }
 	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(CURDIR)/build/pnr
 
+# GATE LEVEL
+# The netlist of the layout build: the routed one once make pnr has finished,
+# otherwise the synthesized one of the same config. Its sizes come from that config.
+PNR_RESULTS = build/pnr/results/asap7/bbk_top_pnr/base
+GATE_NETLIST ?= $(firstword $(wildcard $(PNR_RESULTS)/6_final.v $(PNR_RESULTS)/1_2_yosys.v $(PNR_RESULTS)/1_synth.v))
+GATE_SIZES := $(shell sed -n 's/^export VERILOG_TOP_PARAMS *= *//p' syn/pnr/config.mk | awk '{ for (i = 1; i < NF; i += 2) printf "%s=%s ", $$i, $$(i + 1) }')
+GATE_PORTS = $(patsubst PORTS=%,%,$(filter PORTS=%,$(GATE_SIZES)))
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v) $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_MACROS = $(abspath $(wildcard rtl/ram/models/*.v))
+GATE_TEST ?= fp32_single_port
+IVERILOG ?= iverilog
+VVP ?= vvp
+
+.PHONY: gate gate-netlist gate-reset gate-top
+
+gate:
+	@failed=; \
+	for target in gate-reset gate-top; do \
+	  $(MAKE) --no-print-directory $$target || failed="$$failed $$target"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "gate: FAILED:$$failed"; exit 1; fi; \
+	echo "gate: reset from X and top-level $(GATE_TEST) passed on $(GATE_NETLIST)"
+
+gate-netlist:
+	@[ -n "$(GATE_NETLIST)" ] || { echo "gate: FAILED, no netlist in $(PNR_RESULTS) (run make pnr, or the flow's synth step on syn/pnr/config.mk)"; exit 1; }
+	@[ -n "$(GATE_PORTS)" ] || { echo "gate: FAILED, no PORTS in VERILOG_TOP_PARAMS of syn/pnr/config.mk"; exit 1; }
+	@case "$(GATE_NETLIST)" in *6_final.v) kind=routed;; *) kind=synthesized;; esac; \
+	echo "gate: $$kind netlist $(GATE_NETLIST) at $(GATE_SIZES)"
+	@mkdir -p build/gate
+	@printf '%s\n' $(GATE_CELLS) $(GATE_MACROS) $(abspath $(GATE_NETLIST)) > build/gate/netlist.new
+	@cmp -s build/gate/netlist.new build/gate/netlist.f || mv build/gate/netlist.new build/gate/netlist.f
+
+# Icarus starts every flop, latch and macro word at X. The testbench holds reset
+# with the inputs idle and checks every control output once a cycle.
+gate-reset: gate-netlist
+	@rm -f build/gate/reset.result; \
+	if ! $(IVERILOG) -g2012 -o build/gate/reset.vvp -s tb_gate_reset -P tb_gate_reset.PORTS=$(GATE_PORTS) \
+	    dv/gate/tb_gate_reset.v -f build/gate/netlist.f > build/gate/reset.build.log 2>&1; then \
+	  result="FAIL build (see build/gate/reset.build.log)"; \
+	else \
+	  timeout $(TIMEOUT) $(VVP) -n build/gate/reset.vvp > build/gate/reset.log 2>&1 < /dev/null; status=$$?; \
+	  counts=$$(grep -oE '^[0-9]+ passed, [0-9]+ failed' build/gate/reset.log | tail -n1); \
+	  if [ $$status -eq 124 ]; then result="FAIL timeout ($(TIMEOUT) s, see build/gate/reset.log)"; \
+	  elif [ -z "$$counts" ]; then result="FAIL check (no summary line, exit $$status, see build/gate/reset.log)"; \
+	  elif [ $$status -ne 0 ] || [[ "$$counts" =~ ^0\ passed || ! "$$counts" =~ \ 0\ failed$$ ]]; then \
+	    result="FAIL check ($$counts, exit $$status, see build/gate/reset.log)"; \
+	  else result="PASS ($$counts)"; fi; \
+	fi; \
+	echo "$$result" > build/gate/reset.result; echo "gate-reset: $$result"; [[ "$$result" == PASS* ]]
+
+# The top-level testbench and model at the netlist's sizes, built without the
+# bound checkers, which name RTL signals.
+GATE_ENV = BBK_GATE=1 BBK_TOP_SIZES="$(GATE_SIZES)" BBK_DUT_F=build/gate/netlist.f BBK_TOP_BUILD=$(CURDIR)/build/gate/top_build
+
+gate-top: gate-netlist
+	@out=build/gate/$(GATE_TEST); rm -f $$out.result; mkdir -p $$out; \
+	line=$$(awk '$$1 == "$(GATE_TEST)"' dv/top/tests.list 2>/dev/null | head -n1); \
+	if [ -z "$$line" ]; then result="FAIL build (no test $(GATE_TEST) in dv/top/tests.list)"; \
+	elif ! $(GATE_ENV) timeout $(BUILD_TIMEOUT) $(PYTHON) dv/top/run.py build > build/gate/top_build.out 2>&1 < /dev/null; then \
+	  result="FAIL build (see build/gate/top_build.out)"; \
+	else \
+	  set -- $$line; seed=$$2; shift 2; \
+	  $(GATE_ENV) timeout $(TIMEOUT) $(PYTHON) dv/top/run.py $(GATE_TEST) $$seed $$out "$$@" > $$out.log 2>&1 < /dev/null; \
+	  status=$$?; counts=$$(grep -oE '^[0-9]+ passed, [0-9]+ failed' $$out.log | tail -n1); \
+	  if [ $$status -eq 124 ]; then result="FAIL timeout ($(TIMEOUT) s, see $$out.log)"; \
+	  elif [ -z "$$counts" ]; then result="FAIL check (no summary line, exit $$status, see $$out.log)"; \
+	  elif [ $$status -ne 0 ] || [[ "$$counts" =~ ^0\ passed || ! "$$counts" =~ \ 0\ failed$$ ]]; then \
+	    result="FAIL check ($$counts, exit $$status, see $$out.log)"; \
+	  else result="PASS ($$counts)"; fi; \
+	fi; \
+	echo "$$result" > $$out.result; echo "gate-top: $$result"; [[ "$$result" == PASS* ]]
+
 clean:
 	rm -rf build

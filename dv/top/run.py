@@ -26,6 +26,14 @@ BUILD_JOBS = os.environ.get("BBK_BUILD_JOBS", str(min(os.cpu_count() or 1, 8)))
 # points, so make coverage needs no build or run of its own.
 COVERAGE = os.environ.get("BBK_COVERAGE", "0") != "0"
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"] if COVERAGE else []
+# A reduced-size build names its sizes in BBK_TOP_SIZES ("PORTS=2 SLOTS=64 LANES=8").
+# The model is told them, and workers and created jobs are folded into them. With
+# BBK_GATE=1 the build is of a netlist, so the bound checkers are left out.
+SIZES = {name: int(value) for name, value in (item.split("=") for item in os.environ.get("BBK_TOP_SIZES", "").split())}
+SIZE_FLAGS = [f"-G{name}={value}" for name, value in SIZES.items()]
+GATE = os.environ.get("BBK_GATE", "0") != "0"
+GATE_FLAGS = ["+define+BBK_GATE"] if GATE else []
+PORTS = SIZES.get("PORTS", 4)
 LATENCY_TARGET = 64
 
 ENGINE = {"mac": 0x02BB00000001, "ipv4": 0x0A000001, "ipv6": 0xFD0000000000000000000000000000E1,
@@ -39,9 +47,11 @@ def build():
     """Build the simulation once; concurrent runs wait on the lock."""
     os.makedirs(BUILD_DIR, exist_ok=True)
     # every bound checker of the units runs at the top as well
-    sources = [os.path.join(ROOT, "dv", "top", "tb_top.sv")] + sorted(glob.glob(os.path.join(ROOT, "dv", "sva", "*.sv")))
+    sources = [os.path.join(ROOT, "dv", "top", "tb_top.sv")]
+    if not GATE:
+        sources += sorted(glob.glob(os.path.join(ROOT, "dv", "sva", "*.sv")))
     dut_list = os.path.join(ROOT, DUT_LIST)
-    digest = hashlib.sha256(" ".join(COVERAGE_FLAGS).encode())
+    digest = hashlib.sha256(" ".join(COVERAGE_FLAGS + SIZE_FLAGS + GATE_FLAGS).encode())
     try:
         for path in sources + listed_files(dut_list):
             with open(path, "rb") as source:
@@ -57,7 +67,7 @@ def build():
         command = [VERILATOR, "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-WIDTH",
                    "--timescale", "1ns/1ps", "--x-assign", "unique", "--x-initial", "unique",
                    "+incdir+" + os.path.join(ROOT, "rtl"), "-f", dut_list] + sources + [
-                   "--top-module", "tb_top", "-Mdir", BUILD_DIR, "-j", BUILD_JOBS] + COVERAGE_FLAGS
+                   "--top-module", "tb_top", "-Mdir", BUILD_DIR, "-j", BUILD_JOBS] + COVERAGE_FLAGS + SIZE_FLAGS + GATE_FLAGS
         lint_waivers = os.path.join(ROOT, "rtl", "lint.vlt")
         if os.path.exists(lint_waivers) and DUT_LIST == "rtl/bbk_sim.f":
             command.insert(1, lint_waivers)
@@ -106,7 +116,7 @@ class Stimulus:
     def worker(self, rank, port, ipv6=0, vlan=None):
         index = len(self.workers)
         tuser = 0x10 + index
-        record = {"id": index, "rank": rank, "port": port, "tuser": tuser, "mac": 0x020000AA0000 + index,
+        record = {"id": index, "rank": rank, "port": port % PORTS, "tuser": tuser, "mac": 0x020000AA0000 + index,
                   "ip": (0xFD00 << 112 | 0x100 + index) if ipv6 else 0x0A010000 + index, "udp": 5000 + index,
                   "ipv6": ipv6, "vlan": vlan}
         self.workers.append(record)
@@ -133,6 +143,9 @@ class Stimulus:
             self.write("CTRL", 1)
 
     def create(self, tag, job):
+        if SIZES:
+            base = job["base"] % SIZES.get("SLOTS", 1024)
+            job = dict(job, base=min(base, SIZES.get("SLOTS", 1024) - job["range"]), out_port=job["out_port"] % PORTS)
         for name, value in rm.shadow_values(job).items():
             self.write(name, value)
         self.command(rm.CMD_CREATE, tag)
@@ -152,7 +165,7 @@ class Stimulus:
     def drain(self):
         self.ops.append(("Q", 0, 0, 0))
 
-    def final_reads(self, ports=4):
+    def final_reads(self, ports=PORTS):
         # A drain can end as the last frame's tlast is taken, so the counters get time to
         # count its decision and its reply time to leave.
         self.delay(bm.DECIDE_CYCLES + 100)
@@ -1178,7 +1191,7 @@ def read_log(path):
 
 
 def run_model(stim, segment, checks, label):
-    model = bm.Model()
+    model = bm.Model(**{name.lower(): value for name, value in SIZES.items()})
     model.egress_held = getattr(stim, "egress_held", False)
     for seen in segment["egress"]:
         fields = fr.parse_agg(seen["bytes"]) or {}
@@ -1470,7 +1483,7 @@ def simulate(binary, stim, seed, outdir, name, regs, plusargs, extra_plusargs, c
     for failure in tail.get("tb_failures", []):
         print(f"{name}: testbench: {failure}")
     checks.check(len(segments) > 0, f"{name}: log holds no traffic after reset")
-    checks.check(len(tail.get("ports", {})) == 4, f"{name}: log holds no port statistics")
+    checks.check(len(tail.get("ports", {})) == PORTS, f"{name}: log holds no port statistics")
     for port, figures in sorted(tail.get("ports", {}).items()):
         print(f"{name}: port {port}: {figures['frames']} frames, {figures['beats']} beats accepted, "
               f"{figures['stall']} cycles with tvalid high and tready low, {figures['ready_low']} with tready low")
@@ -1492,7 +1505,7 @@ def simulate(binary, stim, seed, outdir, name, regs, plusargs, extra_plusargs, c
         if complete:
             level = segment["irq"][-1][1] if segment["irq"] else 0
             checks.check(level == model.irq(), f"{label}: irq ends at {level}, model {model.irq()}")
-            for port in range(4):
+            for port in range(model.ports):
                 counts = [model.drops[port][reason] for reason in range(1, 11)]
                 if any(counts):
                     print(f"{label}: port {port} drops by reason 1..10: {counts}")

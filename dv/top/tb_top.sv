@@ -47,13 +47,18 @@ module tb_top;
   logic s_axil_rready;
   logic irq;
 
-  bbk_top #(
+  // A netlist has its sizes built in, so BBK_GATE drops the overrides.
+  bbk_top
+`ifndef BBK_GATE
+  #(
       .PORTS(PORTS),
       .JOBS (JOBS),
       .SLOTS(SLOTS),
       .LANES(LANES),
       .BANKS(BANKS)
-  ) dut (
+  )
+`endif
+  dut (
       .clk(clk),
       .rst(rst),
       .s_axis_tdata(s_axis_tdata),
@@ -497,6 +502,9 @@ module tb_top;
   // Flips one bit of an accumulator bank RAM row. The flip is a blocking write from
   // the testbench, so the test keeps it clear of any access to that row.
   task automatic flip_bit(int bank, int row, int bit_index);
+`ifdef BBK_GATE
+    $fatal(1, "no backdoor into the bank RAMs of a netlist");
+`else
     case (bank)
       0: dut.u_accumulator.g_bank[0].u_bank.u_ram.mem[row][bit_index] ^= 1'b1;
       1: dut.u_accumulator.g_bank[1].u_bank.u_ram.mem[row][bit_index] ^= 1'b1;
@@ -504,6 +512,7 @@ module tb_top;
       3: dut.u_accumulator.g_bank[3].u_bank.u_ram.mem[row][bit_index] ^= 1'b1;
       default: $fatal(1, "no bank %0d to inject into", bank);
     endcase
+`endif
   endtask
 
   task automatic inject(reg_op_t op);
