@@ -89,6 +89,16 @@ the ports and the register bus:
 - single-bit and double-bit errors read from a summing line and from a held line;
 - backpressure on every egress port, and a reset with frames in flight.
 
+`make gate` runs the netlist of the layout build, the routed one once
+`make pnr` has finished and otherwise the one that the flow's `synth` step
+writes for `syn/pnr/config.mk` under `build/pnr`, and prints which one it took.
+Icarus starts the netlist with every flop and macro word at X, holds reset for
+eight cycles with the inputs idle, and fails if a ready, valid or interrupt
+output is unknown in any of the 400 cycles after reset. Verilator then runs the
+top-level test `fp32_single_port` on the same netlist, with the testbench and
+the model at the layout build's sizes and the test's ports and slot range folded
+into them.
+
 ## Synthesis
 
 `make synth` synthesizes `bbk_top` at full size for ASAP7 with the settings of
