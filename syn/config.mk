@@ -24,9 +24,12 @@ export SYNTH_ARGS = -noabc -noshare
 
 # HIERARCHY
 # Units and repeated parts (lane ALU vectors, a port's parser, a result port)
-# stay modules, so each distinct module is mapped once and not once for every
-# instance. Modules below the keep size are flattened into their parents.
+# stay modules. The front end gives every instance a module of its own, and the
+# canonicalize hook merges identical ones, so each distinct module is mapped
+# once and not once for every instance. Modules below the keep size are
+# flattened into their parents.
 export SYNTH_HIERARCHICAL = 1
+export SYNTH_CANONICALIZE_TCL = $(BBK_ROOT)/syn/merge_modules.tcl
 export SYNTH_MINIMUM_KEEP_SIZE ?= 1000
 export ADDER_MAP_FILE :=
 export TMPDIR = /tmp
