@@ -292,7 +292,8 @@ synth-timing:
 	STA_LIB_FILES="$$libs" STA_NETLIST=build/synth/results/asap7/bbk_top/base/1_2_yosys.v STA_DESIGN=bbk_top \
 	  STA_SDC=syn/constraint.sdc $(STA) -no_init -no_splash -exit syn/sta.tcl > build/synth/timing.rpt 2>&1 \
 	  || { tail -n 20 build/synth/timing.rpt; echo "timing: FAILED, OpenSTA exited with an error"; exit 1; }
-	@$(PYTHON_SYS) syn/timing_summary.py build/synth/timing.rpt
+	@$(PYTHON_SYS) syn/timing_summary.py build/synth/timing.rpt \
+	  build/synth/results/asap7/bbk_top/base/1_1_yosys_instances.txt bbk_top
 
 # One unit alone at full size, with the block's flow settings, SDC and timing step.
 UNIT_HOME = $(CURDIR)/build/synth_$(UNIT)
@@ -312,7 +313,8 @@ synth-unit:
 	  STA_SDC=$(UNIT_HOME)/constraint.sdc $(STA) -no_init -no_splash -exit syn/sta.tcl > $(UNIT_HOME)/timing.rpt 2>&1 \
 	  || { tail -n 20 $(UNIT_HOME)/timing.rpt; echo "timing: FAILED, OpenSTA exited with an error"; exit 1; }
 	@$(PYTHON_SYS) syn/unit_paths.py $(UNIT_HOME) $(UNIT) > build/paths_$(UNIT).txt
-	@$(PYTHON_SYS) syn/timing_summary.py $(UNIT_HOME)/timing.rpt
+	@$(PYTHON_SYS) syn/timing_summary.py $(UNIT_HOME)/timing.rpt \
+	  $(UNIT_HOME)/results/asap7/$(UNIT)/base/1_1_yosys_instances.txt $(UNIT)
 
 # One lane ALU alone, through clock tree synthesis, to track the arithmetic's area and timing.
 synth-lane-alu:

@@ -11,11 +11,45 @@ def unit_of(pin):
     return parts[0] if len(parts) > 1 and parts[0].startswith("u_") else "top"
 
 
-def main(path):
+def module_map(instance_file, top):
+    """Instance path under the top to the module that synthesis kept for it."""
+    modules = {"": top}
+    for line in open(instance_file):
+        path, module = line.split()
+        if path.startswith(top + "."):
+            modules[path[len(top) + 1:]] = module
+    return modules
+
+
+def module_of(name, modules):
+    """Module of the deepest instance whose path begins a pin or net name."""
+    name = name.replace("\\", "").replace("/", ".").split(" ")[0]
+    best = ""
+    for path in modules:
+        if len(path) > len(best) and name.startswith(path + "."):
+            best = path
+    return modules[best]
+
+
+def worst_paths(section):
+    """Slack, start and end point of each path in the report's paths section."""
+    found = []
+    for block in re.split(r"\n(?=Startpoint: )", section.strip()):
+        start = re.search(r"^Startpoint: (\S+)", block, re.M)
+        end = re.search(r"^Endpoint: (\S+)", block, re.M)
+        slack = re.search(r"^\s*(-?[\d.]+)\s+slack ", block, re.M)
+        if not (start and end and slack):
+            return None
+        found.append((float(slack.group(1)), start.group(1), end.group(1)))
+    return found
+
+
+def main(path, instance_file, top):
     try:
         text = open(path).read()
-    except OSError as error:
-        print(f"timing: FAILED, no report ({error})")
+        modules = module_map(instance_file, top)
+    except (OSError, ValueError) as error:
+        print(f"timing: FAILED, no report or instance map ({error})")
         return 1
     sections = {}
     for match in re.finditer(r"^== (\w+)\n(.*?)(?=^== )", text, re.S | re.M):
@@ -56,7 +90,13 @@ def main(path):
           f"{failing} failing endpoints at the slow corner")
     for unit, (slack, pin) in sorted(worst.items(), key=lambda item: item[1][0]):
         print(f"timing: {unit}: {count[unit]} failing endpoints, worst {slack:.1f} ps at {pin}")
-    print(sections["paths"].rstrip())
+    paths = worst_paths(sections["paths"])
+    if not paths:
+        print("timing: FAILED, unparsed path in the worst paths section")
+        return 1
+    for rank, (slack, start, end) in enumerate(paths, 1):
+        print(f"timing: path {rank:2d}, slack {slack:.1f} ps, from {start} ({module_of(start, modules)})")
+        print(f"timing:               to {end} ({module_of(end, modules)})")
     if failing:
         print("timing: FAILED at 575 MHz")
         return 1
@@ -65,4 +105,6 @@ def main(path):
 
 
 if __name__ == "__main__":
-    sys.exit(main(sys.argv[1]))
+    if len(sys.argv) != 4:
+        sys.exit("usage: timing_summary.py REPORT INSTANCES TOP")
+    sys.exit(main(*sys.argv[1:]))

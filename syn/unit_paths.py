@@ -3,22 +3,7 @@ import glob
 import re
 import sys
 
-
-def module_map(rtlil, unit):
-    """Instance path inside the unit to module name, from the names the front end gives."""
-    modules = {"": unit}
-    for match in re.finditer(r"^module \\(\w+)\$" + re.escape(unit) + r"\.(\S+)$", open(rtlil).read(), re.M):
-        modules[match.group(2)] = match.group(1)
-    return modules
-
-
-def module_of(name, modules):
-    name = name.lstrip("\\").split(" ")[0]
-    best = ""
-    for path in modules:
-        if len(path) > len(best) and name.startswith(path + "."):
-            best = path
-    return modules[best]
+from timing_summary import module_map, module_of
 
 
 def output_nets(netlist, pins):
@@ -70,7 +55,7 @@ def paths(report):
 
 def main(home, unit):
     base = f"{home}/results/asap7/{unit}/base"
-    modules = module_map(f"{base}/1_1_yosys_canonicalize.rtlil", unit)
+    modules = module_map(f"{base}/1_1_yosys_instances.txt", unit)
     stat = open(f"{home}/reports/asap7/{unit}/base/synth_stat.txt").read()
     report = open(f"{home}/timing.rpt").read()
     # A hierarchical run lists each module alone first, so the unit's totals are
