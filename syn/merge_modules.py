@@ -121,8 +121,9 @@ def main(source, target, instance_file):
 
     print(f"merge: {len(order)} modules from the front end, {len(order) - len(mergeable) + len(kept)} after "
           f"merging in {rounds} rounds ({len(mergeable)} instance modules into {len(kept)})")
+    print(f"merge: {'module':40s} instances")
     for name in sorted(kept, key=lambda name: (-shared[name], final[name])):
-        print(f"merge: {final[name][1:]:40s} {shared[name]:5d} instances")
+        print(f"merge: {final[name][1:]:40s} {shared[name]:9d}")
     return 0
 
 
