@@ -94,27 +94,62 @@ the ports and the register bus:
 `make synth` synthesizes `bbk_top` at full size for ASAP7 with the settings of
 `syn/config.mk` (slang front end, RAM macros, no resource sharing, hierarchy
 kept above 1,000 gate equivalents) and times the netlist at the slow corner
-with OpenSTA against `syn/constraint.sdc` at 575 MHz. It has not finished on
-this machine (8 cores, 24 GB), so the block's clock is known only from its
-units:
+with OpenSTA against `syn/constraint.sdc` at 575 MHz. It builds in
+`build/synth` and fails when a report is missing or cannot be parsed, or when a
+path misses 575 MHz.
 
-- The last run, on this release's starting design with the hierarchy kept,
-  spent 20 minutes in the slang front end and 2 hours in Yosys's coarse and
-  fine passes, at 13.8 GB peak. It entered ABC mapping after 2 hours 19
-  minutes with 1,722 modules to map, and was stopped there to free the machine
-  for the tests.
-- read_slang gives every instance a module of its own (for example
-  `bbk_lane_alu$bbk_top.u_accumulator...`), so identical instances do not
-  share a module and ABC maps each of the 448 lane ALUs, 448 adders and 512
-  converters separately. Mapping each distinct module once needs identical
-  modules merged after the front end, which the flow does not do.
-- An earlier flat run was killed for lack of memory in Yosys's coarse
-  optimization at 7.6 GB, while four top-level simulator builds held the rest
-  of the machine.
+The slang front end gives every instance a module of its own (for example
+`bbk_lane_alu$bbk_top.u_accumulator...`), so Yosys and ABC would otherwise
+work on each of the 448 lane ALUs separately. The flow's canonicalize step
+therefore runs `syn/merge_modules.tcl`. It writes the elaborated design out,
+and `syn/merge_modules.py` merges modules whose bodies are identical once
+Yosys's private `$` names are numbered in order of appearance. Every cell that
+instantiated a merged copy is pointed at the one module kept, and the grouping
+repeats until nothing changes, so a parent merges once its children have. The
+design is then read back. A kept module takes the name of its source module,
+with a number where the design holds more than one parameter set of it (the
+four egress schedulers differ in their `PORT` parameter and become
+`bbk_egress_sched_1` to `bbk_egress_sched_4`). An error in the script fails the
+synthesis.
 
-We therefore synthesize each unit, and the parts of the accumulator and the
-egress, on their own with the same flow, SDC and timing step, and the sum of
-their rows below stands for the whole block:
+At full size the 2,039 instance modules merge into 103. The largest groups are:
+
+| Module | Instances |
+|---|---|
+| `bbk_fp32_add`, `bbk_lane_alu` | 448 each |
+| `bbk_acc_secded_enc`, `bbk_cvt_in`, `bbk_cvt_out` | 256 each |
+| `bbk_acc_secded_fix` | 128 |
+| `bbk_lane_alu_vec` | 7 |
+| `bbk_acc_bank`, the ingress port and parser parts, the result port parts, `bbk_egress_buffer`, `bbk_cvt_in_line`, `bbk_cvt_out_line` | 4 each |
+
+The canonicalize log (`build/synth/logs/asap7/bbk_top/base/1_1_yosys_canonicalize.log`)
+lists every kept module with the number of instances that share it.
+`1_1_yosys_instances.txt` in the results folder maps each instance path to its
+module, and the timing summary uses it to name the module at each end of the
+ten worst paths.
+
+The full-size run has not finished on this machine (8 cores, 24 GB), so the
+block has no full-size cell, area or timing figures yet:
+
+| Step of `make synth` | Run time | Peak memory |
+|---|---|---|
+| Front end and merge (canonicalize) | 15 min 25 s | 2.0 GB |
+| Coarse and fine passes | about 23 min, so ABC starts about 38 min into the run | 4.2 GB |
+| ABC mapping of `bbk_acc_bank` | under 3 min | 4.2 GB |
+| ABC mapping of `bbk_acc_done` | not finished after 1 h 19 min, 1 h 57 min into the run | 4.2 GB |
+
+Without the merge the same run spent 2 hours 19 minutes and 13.8 GB before it
+reached ABC. ABC runs the flow's speed script on one module at a time, and
+`bbk_acc_done` alone is about 160,000 gates, 112,000 of them multiplexers. A
+run of that unit alone had also been stopped in ABC after more than half an
+hour.
+
+### Units alone
+
+`make synth-unit` synthesizes one unit, or one part of the accumulator or the
+egress, on its own with the same flow, merge, SDC and timing step. It is a
+designer's aid for working on one unit's timing. The block's figures are those
+of `make synth`, and the sum of the unit rows below is not one of them.
 
 ```
 make synth-unit UNIT=bbk_slot_tracker
@@ -122,8 +157,7 @@ make synth-unit UNIT=bbk_slot_tracker
 
 `UNIT` names the unit's top module. The run builds in `build/synth_<unit>` and
 writes the ten worst paths, with their start and end points, logic depth and the
-modules that they pass, to `build/paths_<unit>.txt`. Like `make synth`, it fails
-when a report is missing or cannot be parsed, or when a path misses 575 MHz.
+modules that they pass, to `build/paths_<unit>.txt`.
 
 - The unit gets the sizes that `bbk_top` has by default (`PORTS` 4, `JOBS` 64,
   `SLOTS` 1024, `LANES` 64, `BANKS` 4) as top-level parameters. It derives its
@@ -138,13 +172,13 @@ when a report is missing or cannot be parsed, or when a path misses 575 MHz.
 - Slack is taken before placement, with ideal clocks and no wire load. Cells
   and area include the RAM macros.
 
-The runs shared the machine with other builds and syntheses, so their run times
-are only a guide. Rows marked "earlier release" were measured before the last
-changes to `bbk_fifo`, the admission merge and the egress scheduler, and before
-ABC was given the clock period as its delay target. The tracker was run before
-its slot state store moved into a module of its own, which changes no logic.
-The bank, the accumulator scheduler and the result port were run on this
-release, with the hierarchy kept.
+The rows below were measured before identical modules were merged, with one
+module for every instance, and the runs shared the machine with other builds
+and syntheses, so their run times are only a guide. Rows marked "earlier
+release" were measured before the last changes to `bbk_fifo`, the admission
+merge and the egress scheduler, and before ABC was given the clock period as
+its delay target. The tracker was run before its slot state store moved into a
+module of its own, which changes no logic.
 
 | Unit or part | In the design | Cells | Area (um2) | Run time | Peak memory | Worst setup slack | Total negative slack |
 |---|---|---|---|---|---|---|---|
@@ -164,14 +198,12 @@ release, with the hierarchy kept.
 | `bbk_job_table` | 1 | 32,537 | 20,214 | 2.4 min | 0.36 GB | +949.6 ps | 0 |
 | `bbk_reconfig` | 1 | 41,893 | 5,551 | 4.0 min | 0.37 GB | +637.1 ps | 0 |
 | `bbk_timebase` | 1 | 270 | 41 | 0.7 min | 0.28 GB | +1,283.7 ps | 0 |
-| Sum over the design | | 3,411,084 | 1,841,095 | | | -381.2 ps | |
+| Sum over the units that finished | | 3,411,084 | 1,841,095 | | | -381.2 ps | |
 
 The sum multiplies each row by its instances. It leaves out the pre-add tree
-(`bbk_acc_tree`, three vectors of 64 lane ALUs) and the round-done unit
-(`bbk_acc_done`), whose runs were still in ABC after more than half an hour
-and were stopped without figures, and it leaves out the glue of
-`bbk_accumulator`, `bbk_egress` and `bbk_top`, which has not been run on its
-own. The whole block is therefore larger than the sum.
+(`bbk_acc_tree`), the round-done unit (`bbk_acc_done`), whose runs were still
+in ABC after more than half an hour, and the glue of `bbk_accumulator`,
+`bbk_egress` and `bbk_top`.
 
 The one failing unit is the egress scheduler: the enqueue bypass, deficit
 counters, list pointers and link RAM address, worst -381.2 ps, from
@@ -224,19 +256,23 @@ Each figure names the make target that measured it. Figures were taken on an
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, 325 rounds, no ingress stall cycle with or without the commits, teardowns finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
 | Mutants | 30 deliberate one-line bugs: 24 killed, 3 proved equivalent with eqy (M006, M025 at four jobs, M034), 2 waived with reasons (M012, M017), 1 open (M038) | `make mutants` |
 | Proofs, six tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps, 288 s), bank cover of every forwarding distance and a re-read through the bypass (24 steps, 205 s), bank drain within 10 cycles (unbounded, 10 s), job table commit atomicity (unbounded, 138 s), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps, 97 s), tracker covers (14 steps, 23 s) | `make formal` |
-| Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement | 3,411,084 cells and 1.84 mm2 summed over the units that finished; worst slack -381.2 ps in the egress scheduler, and every other unit that finished meets 575 MHz (see Synthesis) | `make synth-unit` |
+| Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | worst slack -381.2 ps in the egress scheduler, and every other unit that finished meets 575 MHz (see Synthesis) | `make synth-unit` |
 | One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis (measured on an earlier release) | the flow on `syn/lane_alu/config.mk`, which `make synth-lane-alu` runs |
 | Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error (measured on an earlier release) | `make model` |
 
-`make synth` has not finished on the full-size design, so the block's clock is
-known only from its units (see Synthesis). `make pnr` has not been run.
+`make synth` has not finished on the full-size design. With identical modules
+merged it reaches ABC mapping in about 38 minutes at 4.2 GB, and ABC had not
+finished the round-done unit after more than an hour (see Synthesis).
+`make pnr` has not been run.
 
 ## Known issues
 
 - `make synth` has not finished on the full-size design on this machine (see
-  Synthesis). The last run reached ABC mapping after 2 hours 19 minutes with
-  one module for every instance. The pre-add tree, the round-done unit and the
-  glue of the accumulator, the egress and the top have no timing figures.
+  Synthesis). With identical modules merged it reached ABC mapping after about
+  38 minutes at 4.2 GB, and ABC then ran for more than an hour on the
+  round-done unit (`bbk_acc_done`). The block has no full-size cell, area or
+  timing figures, and the pre-add tree, the round-done unit and the glue of the
+  accumulator, the egress and the top have no timing figures of their own.
 - The egress scheduler misses 575 MHz by -381.2 ps in `make synth-unit`. The
   best restructured scheduler reached -131.2 ps and failed a deficit round
   robin check, so it is not in this release (see Synthesis).
