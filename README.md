@@ -134,9 +134,8 @@ block has no full-size cell, area or timing figures yet:
 | Step of `make synth` | Run time | Peak memory |
 |---|---|---|
 | Front end and merge (canonicalize) | 15 min 25 s | 2.0 GB |
-| Coarse and fine passes | about 23 min, so ABC starts about 38 min into the run | 4.2 GB |
-| ABC mapping of `bbk_acc_bank` | under 3 min | 4.2 GB |
-| ABC mapping of `bbk_acc_done` | not finished after 1 h 19 min, 1 h 57 min into the run | 4.2 GB |
+| Coarse and fine passes, then ABC mapping of `bbk_acc_bank` | both done 39 min into the run | 4.2 GB |
+| ABC mapping of `bbk_acc_done` | not finished after 1 h 18 min, 1 h 57 min into the run | 4.2 GB |
 
 Without the merge the same run spent 2 hours 19 minutes and 13.8 GB before it
 reached ABC. ABC runs the flow's speed script on one module at a time, and
@@ -261,15 +260,15 @@ Each figure names the make target that measured it. Figures were taken on an
 | Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error (measured on an earlier release) | `make model` |
 
 `make synth` has not finished on the full-size design. With identical modules
-merged it reaches ABC mapping in about 38 minutes at 4.2 GB, and ABC had not
-finished the round-done unit after more than an hour (see Synthesis).
+merged it maps its first module with ABC within 39 minutes at 4.2 GB, and ABC
+had not finished the round-done unit after more than an hour (see Synthesis).
 `make pnr` has not been run.
 
 ## Known issues
 
 - `make synth` has not finished on the full-size design on this machine (see
-  Synthesis). With identical modules merged it reached ABC mapping after about
-  38 minutes at 4.2 GB, and ABC then ran for more than an hour on the
+  Synthesis). With identical modules merged it reached ABC mapping within 39
+  minutes at 4.2 GB, and ABC then ran for more than an hour on the
   round-done unit (`bbk_acc_done`). The block has no full-size cell, area or
   timing figures, and the pre-add tree, the round-done unit and the glue of the
   accumulator, the egress and the top have no timing figures of their own.
