@@ -50,13 +50,6 @@ module bbk_egress_sched #(
   localparam RES_W = JOB_W + KIND_W + EPOCH_W + SEQ_W + 1;
   localparam DEF_W = QUANTUM_W + 2;
   localparam COST_W = 12;
-  localparam HLEN_W = 7;
-
-  // DRR STATES
-  localparam [1:0] S_IDLE = 2'd0;
-  localparam [1:0] S_READ = 2'd1;
-  localparam [1:0] S_OFFER = 2'd2;
-  localparam [1:0] S_WAIT = 2'd3;
 
   input wire clk;
   input wire rst;
@@ -91,11 +84,6 @@ module bbk_egress_sched #(
   output wire rel_valid;
   output wire [INDEX_W-1:0] rel_index;
 
-  integer empty_job;
-  integer pick;
-  integer reset_job;
-  integer update_job;
-
   function [LINK_ADDR_W-1:0] link_addr;
     input [ID_W-1:0] id;
     begin
@@ -104,36 +92,41 @@ module bbk_egress_sched #(
     end
   endfunction
 
+  integer empty_job;
+
   // LIST STATE
   reg [ID_W-1:0] head_reg[0:JOBS-1];
   reg [ID_W-1:0] tail_reg[0:JOBS-1];
   reg [JOBS-1:0] nonempty_reg;
   reg [SLOTS-1:0] queued_reg;
-  reg [ENTRIES-1:0] nack_reg;
   reg [JOB_W-1:0] entry_job_reg[0:ENTRIES-1];
-  reg signed [DEF_W-1:0] deficit_reg[0:JOBS-1];
-
-  reg [1:0] state_reg;
-  reg [JOB_IDX_W-1:0] cur_reg;
-  reg [JOB_IDX_W-1:0] pointer_reg;
-  reg purge_pending_reg;
-  reg [JOB_IDX_W-1:0] purge_job_reg;
-  reg walking_reg;
-  reg [ID_W-1:0] walk_id_reg;
-  reg [ID_W-1:0] walk_end_reg;
   reg bypass_valid_reg;
   reg stale_reg;
   reg [ID_W-1:0] bypass_id_reg;
 
-  wire purge_hold = purge_pending_reg | walking_reg;
-  wire [JOB_W-1:0] purge_job_unused = purge_job;  // jobs above JOBS never have lists
+  // TURN AND PURGE
+  wire turn_idle;
+  wire turn_read;
+  wire turn_offer;
+  wire [JOB_IDX_W-1:0] cur_job;
+  wire [JOB_IDX_W-1:0] pick_job;
+  wire pick_is_cur;
+  wire start_read;
+  wire turn_continue;
+  wire purge_hold;
+  wire [JOB_IDX_W-1:0] purge_index;
+  wire walk_detach;
+  wire walk_requeue;
+  wire walk_advance;
+  wire [SLOT_IDX_W-1:0] walk_slot;
+  wire walk_result_gone;
+
   assign purge_busy = purge_hold;
 
   // DONE RECORDS
   wire [SLOT_IDX_W-1:0] done_slot = s_done_data[R_SLOT+:SLOT_IDX_W];
   wire [JOB_IDX_W-1:0] done_job = s_done_data[R_JOB+:JOB_IDX_W];
-  wire done_hit = s_done_valid & ~s_done_data[R_DIRECT] &
-      (s_done_data[R_OUT_PORT+:PORT_W] == PORT[PORT_W-1:0]);
+  wire done_hit = s_done_valid & ~s_done_data[R_DIRECT] & (s_done_data[R_OUT_PORT+:PORT_W] == PORT[PORT_W-1:0]);
   wire done_drop = done_hit & job_down[done_job];
   wire done_replace = done_hit & ~done_drop & queued_reg[done_slot];
   wire done_bypass_taken;
@@ -154,10 +147,8 @@ module bbk_egress_sched #(
   wire rq_valid;
   wire rq_ready_unused;  // the queue holds every pool entry at most once
   wire [6:0] rq_count_unused;
-  reg walk_requeue;
-  wire walk_detach;
   wire rq_pop = rq_valid & ~done_link & ~walk_detach;
-  wire [INDEX_W-1:0] rq_push_index = enq_valid ? enq_index : walk_id_reg[INDEX_W-1:0];
+  wire [INDEX_W-1:0] rq_push_index = enq_valid ? enq_index : walk_slot[INDEX_W-1:0];
 
   bbk_fifo #(
       .WIDTH  (INDEX_W),
@@ -178,14 +169,6 @@ module bbk_egress_sched #(
   always @(posedge clk) begin
     if (enq_valid) begin
       entry_job_reg[enq_index] <= enq_data[Q_JOB+:JOB_W];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      nack_reg <= {ENTRIES{1'b0}};
-    end else if (enq_valid) begin
-      nack_reg[enq_index] <= (enq_data[Q_KIND+:KIND_W] == KIND_NACK);
     end
   end
 
@@ -231,13 +214,12 @@ module bbk_egress_sched #(
   );
 
   // LINK RAM
-  wire [ID_W-1:0] cur_head = head_reg[cur_reg];
+  wire [ID_W-1:0] cur_head = head_reg[cur_job];
   wire [ID_W-1:0] enq_tail = tail_reg[enq_job];
   reg link_wr_en;
   wire [ID_W-1:0] link_rd_data;
   reg link_rd_en;
   reg [LINK_ADDR_W-1:0] link_rd_addr;
-  reg walk_advance;
 
   bbk_ram_1r1w #(
       .WIDTH (ID_W),
@@ -259,8 +241,8 @@ module bbk_egress_sched #(
     if (read_go) begin
       link_rd_en = 1'b1;
     end else if (walk_detach) begin
-      link_rd_en   = nonempty_reg[purge_job_reg];
-      link_rd_addr = link_addr(head_reg[purge_job_reg]);
+      link_rd_en   = nonempty_reg[purge_index];
+      link_rd_addr = link_addr(head_reg[purge_index]);
     end else if (walk_advance) begin
       link_rd_en   = 1'b1;
       link_rd_addr = link_addr(link_rd_data);
@@ -271,9 +253,9 @@ module bbk_egress_sched #(
   // A round done record that finds every list empty goes straight to the
   // builder, and is linked only if the builder does not take it at once.
   wire offer_stale = stale_reg | (done_replace & ~cur_head[SLOT_IDX_W] & (cur_head[SLOT_IDX_W-1:0] == done_slot));
-  wire list_offer = (state_reg == S_OFFER) & ~purge_hold & ~offer_stale;
+  wire list_offer = turn_offer & ~purge_hold & ~offer_stale;
   wire done_bypass = done_hit & ~done_drop & ~queued_reg[done_slot] & ~(|nonempty_reg) & ~rq_valid &
-      (state_reg == S_IDLE) & ~purge_hold;
+      turn_idle & ~purge_hold;
   wire list_reply = cur_head[SLOT_IDX_W];
   wire [KIND_W-1:0] list_kind = list_reply ? reply_rd_data[Q_KIND+:KIND_W] : res_rd_data[JOB_W+:KIND_W];
   assign done_bypass_taken = done_bypass & offer_take;
@@ -297,8 +279,8 @@ module bbk_egress_sched #(
   wire [ID_W-1:0] pop_next = bypass_valid_reg ? bypass_id_reg : link_rd_data;
 
   // LIST UPDATE
-  wire pop_single = (cur_head == tail_reg[cur_reg]);
-  wire pop_enq_same = enq_go & (enq_job == cur_reg);
+  wire pop_single = (cur_head == tail_reg[cur_job]);
+  wire pop_enq_same = enq_go & (enq_job == cur_job);
   wire enq_empty = ~nonempty_reg[enq_job] | (pop_go & pop_single & pop_enq_same);
 
   always @(*) begin
@@ -307,7 +289,7 @@ module bbk_egress_sched #(
 
   always @(posedge clk) begin
     if (pop_go) begin
-      head_reg[cur_reg] <= pop_single ? enq_id : pop_next;
+      head_reg[cur_job] <= pop_single ? enq_id : pop_next;
     end
     if (enq_go) begin
       tail_reg[enq_job] <= enq_id;
@@ -317,8 +299,6 @@ module bbk_egress_sched #(
     end
   end
 
-  wire [JOB_IDX_W-1:0] pjob = purge_job_reg;
-
   always @(posedge clk) begin
     if (rst) begin
       nonempty_reg <= {JOBS{1'b0}};
@@ -326,9 +306,9 @@ module bbk_egress_sched #(
       for (empty_job = 0; empty_job < JOBS; empty_job = empty_job + 1) begin
         if (enq_go && (enq_job == empty_job[JOB_IDX_W-1:0])) begin
           nonempty_reg[empty_job] <= 1'b1;
-        end else if (pop_go && pop_single && (cur_reg == empty_job[JOB_IDX_W-1:0])) begin
+        end else if (pop_go && pop_single && (cur_job == empty_job[JOB_IDX_W-1:0])) begin
           nonempty_reg[empty_job] <= 1'b0;
-        end else if (walk_detach && (pjob == empty_job[JOB_IDX_W-1:0])) begin
+        end else if (walk_detach && (purge_index == empty_job[JOB_IDX_W-1:0])) begin
           nonempty_reg[empty_job] <= 1'b0;
         end
       end
@@ -342,12 +322,12 @@ module bbk_egress_sched #(
       bypass_valid_reg <= 1'b0;
     end else if (read_go) begin
       bypass_valid_reg <= link_wr_en & (enq_tail == read_id);
-    end else if (link_wr_en && (enq_tail == cur_head) && (state_reg == S_OFFER)) begin
+    end else if (link_wr_en && (enq_tail == cur_head) && turn_offer) begin
       bypass_valid_reg <= 1'b1;
     end
     if (read_go) begin
       bypass_id_reg <= enq_id;
-    end else if (link_wr_en && (enq_tail == cur_head) && (state_reg == S_OFFER)) begin
+    end else if (link_wr_en && (enq_tail == cur_head) && turn_offer) begin
       bypass_id_reg <= enq_id;
     end
   end
@@ -362,8 +342,6 @@ module bbk_egress_sched #(
   end
 
   // SLOT OCCUPANCY
-  wire walk_result_gone;
-
   always @(posedge clk) begin
     if (rst) begin
       queued_reg <= {SLOTS{1'b0}};
@@ -375,196 +353,19 @@ module bbk_egress_sched #(
         queued_reg[cur_head[SLOT_IDX_W-1:0]] <= 1'b0;
       end
       if (walk_result_gone) begin
-        queued_reg[walk_id_reg[SLOT_IDX_W-1:0]] <= 1'b0;
+        queued_reg[walk_slot] <= 1'b0;
       end
     end
   end
 
-  // FRAME LENGTHS
-  // A NACK's length follows from its descriptor. Other frames take the length
-  // that the builder last returned for the job and kind, and the charge is
-  // corrected when the builder returns the frame's own length. A frame whose
-  // length is not known yet holds the turn until it returns.
-  localparam CLASS_RESULT = 2'd0;
-  localparam CLASS_PARTIAL = 2'd1;
-  localparam CLASS_REPLAY = 2'd2;
-  localparam PEND_W = JOB_IDX_W + 2 + COST_W + HLEN_W;
-
-  reg [COST_W-1:0] result_cost_reg[0:JOBS-1];
-  reg [COST_W-1:0] partial_cost_reg[0:JOBS-1];
-  reg [COST_W-1:0] payload_cost_reg[0:JOBS-1];
-  reg [JOBS-1:0] result_known_reg;
-  reg [JOBS-1:0] partial_known_reg;
-  reg [JOBS-1:0] payload_known_reg;
-
-  wire reply_ipv6 = reply_rd_data[Q_ADDR];
-  wire reply_vlan = reply_rd_data[Q_ADDR+D_VLAN-D_IPV6];
-  wire [HLEN_W-1:0] reply_hlen = 7'd66 + (reply_vlan ? 7'd4 : 7'd0) + (reply_ipv6 ? 7'd20 : 7'd0);
-  wire offer_nack = list_reply & (list_kind == KIND_NACK);
-  wire [1:0] offer_class = (list_kind == KIND_REPLAY) ? CLASS_REPLAY :
-      (((list_kind == KIND_PARTIAL) | (list_kind == KIND_RESEND)) ? CLASS_PARTIAL : CLASS_RESULT);
-
-  reg est_known;
-  reg [COST_W-1:0] est_bytes;
-
-  always @(*) begin
-    case (offer_class)
-      CLASS_PARTIAL: begin
-        est_known = partial_known_reg[cur_reg];
-        est_bytes = partial_cost_reg[cur_reg];
-      end
-      CLASS_REPLAY: begin
-        est_known = payload_known_reg[cur_reg];
-        est_bytes = payload_cost_reg[cur_reg] + {{(COST_W - HLEN_W) {1'b0}}, reply_hlen};
-      end
-      default: begin
-        est_known = result_known_reg[cur_reg];
-        est_bytes = result_cost_reg[cur_reg];
-      end
-    endcase
-    if (offer_nack) begin
-      est_known = 1'b1;
-      est_bytes = {{(COST_W - HLEN_W) {1'b0}}, reply_hlen};
-    end else if (!est_known) begin
-      est_bytes = {COST_W{1'b0}};
-    end
-  end
-
-  // Lengths still to come back, in take order
-  wire pend_push = pop_go & ~offer_nack;
-  wire pend_valid_unused;  // the builder returns a length only for a pending frame
-  wire [PEND_W-1:0] pend_head;
-  wire [3:0] pend_count;
-  wire pend_ready_unused;  // at most four frames are between take and length
-  wire [JOB_IDX_W-1:0] pend_job = pend_head[0+:JOB_IDX_W];
-  wire [1:0] pend_class = pend_head[JOB_IDX_W+:2];
-  wire [COST_W-1:0] pend_est = pend_head[JOB_IDX_W+2+:COST_W];
-  wire [HLEN_W-1:0] pend_hlen = pend_head[JOB_IDX_W+2+COST_W+:HLEN_W];
-
-  bbk_fifo #(
-      .WIDTH  (PEND_W),
-      .DEPTH  (8),
-      .COUNT_W(4)
-  ) u_pending (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(pend_push),
-      .s_ready(pend_ready_unused),
-      .s_data ({reply_hlen, est_bytes, offer_class, cur_reg}),
-      .m_valid(pend_valid_unused),
-      .m_ready(cost_valid),
-      .m_data (pend_head),
-      .count  (pend_count)
-  );
-
-  always @(posedge clk) begin
-    if (rst) begin
-      result_known_reg  <= {JOBS{1'b0}};
-      partial_known_reg <= {JOBS{1'b0}};
-      payload_known_reg <= {JOBS{1'b0}};
-    end else if (cost_valid) begin
-      case (pend_class)
-        CLASS_PARTIAL: partial_known_reg[pend_job] <= 1'b1;
-        CLASS_REPLAY: payload_known_reg[pend_job] <= 1'b1;
-        default: result_known_reg[pend_job] <= 1'b1;
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cost_valid) begin
-      case (pend_class)
-        CLASS_PARTIAL: partial_cost_reg[pend_job] <= cost_bytes;
-        CLASS_REPLAY:
-        payload_cost_reg[pend_job] <= cost_bytes - {{(COST_W - HLEN_W) {1'b0}}, pend_hlen};
-        default: result_cost_reg[pend_job] <= cost_bytes;
-      endcase
-    end
-  end
-
-  // Charge correction of the returned frame
-  wire pend_quantum_zero = (job_quantum[QUANTUM_W*pend_job+:QUANTUM_W] == {QUANTUM_W{1'b0}});
-  wire correct_go = cost_valid & ~pend_quantum_zero;
-  wire signed [DEF_W-1:0] correct_delta = $signed(
-      {{(DEF_W - COST_W) {1'b0}}, pend_est}
-  ) - $signed(
-      {{(DEF_W - COST_W) {1'b0}}, cost_bytes}
-  );
-
-  // DEFICIT ROUND ROBIN
-  // The next turn is picked in the cycle that ends the current one, starting
-  // after the current job, so the port is offered a descriptor every cycle.
-  reg pick_found;
-  reg pick_upper;
-  reg [JOB_IDX_W-1:0] pick_job;
-  reg [JOB_IDX_W-1:0] pick_upper_job;
-  reg [JOBS-1:0] pick_mask;
-  reg [JOB_IDX_W-1:0] pick_from;
-  wire turn_end;
-  wire cur_emptied = pop_go & pop_single & ~pop_enq_same;
-
-  always @(*) begin
-    pick_mask = nonempty_reg;
-    pick_from = pointer_reg;
-    if (state_reg == S_OFFER) begin
-      pick_from = cur_reg + 1'b1;
-      if (cur_emptied) begin
-        pick_mask[cur_reg] = 1'b0;
-      end
-    end
-    pick_found = 1'b0;
-    pick_upper = 1'b0;
-    pick_job = {JOB_IDX_W{1'b0}};
-    pick_upper_job = {JOB_IDX_W{1'b0}};
-    for (pick = JOBS - 1; pick >= 0; pick = pick - 1) begin
-      if (pick_mask[pick]) begin
-        pick_found = 1'b1;
-        pick_job   = pick[JOB_IDX_W-1:0];
-        if (pick[JOB_IDX_W-1:0] >= pick_from) begin
-          pick_upper = 1'b1;
-          pick_upper_job = pick[JOB_IDX_W-1:0];
-        end
-      end
-    end
-    if (pick_upper) begin
-      pick_job = pick_upper_job;
-    end
-  end
-
-  // Charge of the taken descriptor
-  wire cur_left = ~pop_single | pop_enq_same;
-  wire [QUANTUM_W-1:0] cur_quantum = job_quantum[QUANTUM_W*cur_reg+:QUANTUM_W];
-  wire cur_quantum_zero = (cur_quantum == {QUANTUM_W{1'b0}});
-  wire cur_correct = correct_go & (pend_job == cur_reg);
-  wire signed [DEF_W-1:0] cost_deficit = cur_quantum_zero ? {DEF_W{1'b0}} :
-      deficit_reg[cur_reg] - $signed(
-      {{(DEF_W - COST_W) {1'b0}}, est_bytes}
-  ) + (cur_correct ? correct_delta : {DEF_W{1'b0}});
-  wire cost_wait = pop_go & cur_left & ~cur_quantum_zero & ~est_known;
-  wire turn_continue = pop_go & cur_left & ~cur_quantum_zero & est_known & (cost_deficit > 0);
-  assign turn_end = pop_go & ~cost_wait & ~turn_continue;
-
-  // New turn, from idle or at the end of a turn
-  wire [QUANTUM_W-1:0] pick_quantum = job_quantum[QUANTUM_W*pick_job+:QUANTUM_W];
-  wire pick_quantum_zero = (pick_quantum == {QUANTUM_W{1'b0}});
-  wire pick_is_cur = turn_end & (pick_job == cur_reg);
-  wire pick_correct = correct_go & (pend_job == pick_job) & ~pick_is_cur;
-  wire signed [DEF_W-1:0] pick_base = pick_is_cur ? cost_deficit : deficit_reg[pick_job];
-  wire signed [DEF_W-1:0] pick_deficit = pick_base + $signed(
-      {2'b00, pick_quantum}
-  ) + (pick_correct ? correct_delta : {DEF_W{1'b0}});
-  wire pick_serve = (pick_deficit > 0) | pick_quantum_zero;
-  wire turn_start = pick_found & ~purge_hold & ((state_reg == S_IDLE) | turn_end);
-
-  // A head whose successor is linked in this same cycle is read again.
+  // NEXT READ
   wire pop_relink = pop_single & pop_enq_same;
-  wire start_read = turn_start & pick_serve & ~(pick_is_cur & pop_relink);
 
   always @(*) begin
     read_go = 1'b0;
     read_id = cur_head;
     if (!purge_hold) begin
-      if (state_reg == S_READ) begin
+      if (turn_read) begin
         read_go = 1'b1;
       end else if (turn_continue && !pop_relink) begin
         read_go = 1'b1;
@@ -576,164 +377,99 @@ module bbk_egress_sched #(
     end
   end
 
-  always @(posedge clk) begin
-    if (rst) begin
-      for (reset_job = 0; reset_job < JOBS; reset_job = reset_job + 1) begin
-        deficit_reg[reset_job] <= {DEF_W{1'b0}};
-      end
-    end else begin
-      for (update_job = 0; update_job < JOBS; update_job = update_job + 1) begin
-        if (walk_detach && (pjob == update_job[JOB_IDX_W-1:0])) begin
-          deficit_reg[update_job] <= {DEF_W{1'b0}};
-        end else if (turn_start && (pick_job == update_job[JOB_IDX_W-1:0])) begin
-          deficit_reg[update_job] <= pick_quantum_zero ? {DEF_W{1'b0}} : pick_deficit;
-        end else if (pop_go && (cur_reg == update_job[JOB_IDX_W-1:0])) begin
-          deficit_reg[update_job] <= cur_left ? cost_deficit : {DEF_W{1'b0}};
-        end else if (correct_go && (pend_job == update_job[JOB_IDX_W-1:0]) && nonempty_reg[update_job]) begin
-          deficit_reg[update_job] <= deficit_reg[update_job] + correct_delta;
-        end
-      end
-    end
-  end
+  // FRAME LENGTHS
+  wire est_known;
+  wire [COST_W-1:0] est_bytes;
+  wire [JOB_IDX_W-1:0] pend_job;
+  wire [3:0] pend_count;
+  wire correct_go;
+  wire [DEF_W-1:0] correct_delta;
 
-  // Turn state
-  wire wait_done = (state_reg == S_WAIT) & (pend_count == 4'd0);
-  wire wait_continue = nonempty_reg[cur_reg] & (deficit_reg[cur_reg] > 0);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      state_reg <= S_IDLE;
-      cur_reg <= {JOB_IDX_W{1'b0}};
-      pointer_reg <= {JOB_IDX_W{1'b0}};
-    end else if (purge_hold) begin
-      state_reg <= S_IDLE;
-    end else begin
-      case (state_reg)
-        S_IDLE: begin
-          if (turn_start) begin
-            cur_reg <= pick_job;
-            if (pick_serve) begin
-              state_reg <= S_OFFER;
-            end else begin
-              pointer_reg <= pick_job + 1'b1;
-            end
-          end
-        end
-        S_READ: begin
-          state_reg <= S_OFFER;
-        end
-        S_OFFER: begin
-          if (offer_stale) begin
-            state_reg <= S_READ;
-          end else if (cost_wait) begin
-            state_reg <= S_WAIT;
-          end else if (turn_continue) begin
-            state_reg <= pop_relink ? S_READ : S_OFFER;
-          end else if (turn_end) begin
-            pointer_reg <= cur_reg + 1'b1;
-            if (turn_start) begin
-              cur_reg <= pick_job;
-              if (pick_serve) begin
-                state_reg <= start_read ? S_OFFER : S_READ;
-              end else begin
-                state_reg   <= S_IDLE;
-                pointer_reg <= pick_job + 1'b1;
-              end
-            end else begin
-              state_reg <= S_IDLE;
-            end
-          end
-        end
-        default: begin
-          if (wait_done) begin
-            if (wait_continue) begin
-              state_reg <= S_READ;
-            end else begin
-              state_reg   <= S_IDLE;
-              pointer_reg <= cur_reg + 1'b1;
-            end
-          end
-        end
-      endcase
-    end
-  end
-
-  // PURGE WALK
-  // The job's list is detached whole and walked one descriptor a cycle. NACKs go
-  // back through the reply queue and everything else is discarded.
-  wire [JOB_W-1:0] discard_fifo_job;
-  wire discard_fifo_valid;
-  wire [2:0] discard_fifo_count;
-  wire discard_ready_unused;  // the walk stalls before the queue fills
-  wire walk_is_reply = walk_id_reg[SLOT_IDX_W];
-  wire walk_is_nack = walk_is_reply & nack_reg[walk_id_reg[INDEX_W-1:0]];
-  wire walk_stall = walking_reg & (walk_is_nack ? enq_valid :
-      ((discard_fifo_count >= 3'd2) | (done_drop | done_replace)));
-  wire walk_step = walking_reg & ~walk_stall;
-  wire walk_last = (walk_id_reg == walk_end_reg);
-  assign walk_detach = purge_pending_reg & ~walking_reg;
-  assign walk_result_gone = walk_step & ~walk_is_reply;
-
-  always @(*) begin
-    walk_requeue = walk_step & walk_is_nack;
-    walk_advance = walk_step & ~walk_last;
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      purge_pending_reg <= 1'b0;
-      walking_reg <= 1'b0;
-    end else begin
-      if (purge_valid) begin
-        purge_pending_reg <= 1'b1;
-      end else if (walk_detach) begin
-        purge_pending_reg <= 1'b0;
-      end
-      if (walk_detach) begin
-        walking_reg <= nonempty_reg[purge_job_reg];
-      end else if (walk_step && walk_last) begin
-        walking_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (purge_valid) begin
-      purge_job_reg <= purge_job[JOB_IDX_W-1:0];
-    end
-    if (walk_detach) begin
-      walk_id_reg  <= head_reg[purge_job_reg];
-      walk_end_reg <= tail_reg[purge_job_reg];
-    end else if (walk_advance) begin
-      walk_id_reg <= link_rd_data;
-    end
-  end
-
-  assign rel_valid = walk_step & walk_is_reply & ~walk_is_nack;
-  assign rel_index = walk_id_reg[INDEX_W-1:0];
-
-  // DISCARD EVENTS
-  wire discard_push = done_drop | done_replace | (walk_step & ~walk_is_nack);
-  wire [JOB_W-1:0] discard_push_job = (done_drop | done_replace) ? s_done_data[R_JOB+:JOB_W] :
-      {{(JOB_W - JOB_IDX_W) {1'b0}}, purge_job_reg};
-
-  bbk_fifo #(
-      .WIDTH  (JOB_W),
-      .DEPTH  (4),
-      .COUNT_W(3)
-  ) u_discard_queue (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(discard_push),
-      .s_ready(discard_ready_unused),
-      .s_data (discard_push_job),
-      .m_valid(discard_fifo_valid),
-      .m_ready(~bld_discard_valid),
-      .m_data (discard_fifo_job),
-      .count  (discard_fifo_count)
+  bbk_egress_charge #(
+      .JOBS(JOBS)
+  ) u_charge (
+      .clk          (clk),
+      .rst          (rst),
+      .cur_job      (cur_job),
+      .list_reply   (list_reply),
+      .list_kind    (list_kind),
+      .reply_ipv6   (reply_rd_data[Q_ADDR]),
+      .reply_vlan   (reply_rd_data[Q_ADDR+D_VLAN-D_IPV6]),
+      .take         (pop_go),
+      .job_quantum  (job_quantum),
+      .cost_valid   (cost_valid),
+      .cost_bytes   (cost_bytes),
+      .est_known    (est_known),
+      .est_bytes    (est_bytes),
+      .pend_job     (pend_job),
+      .pend_count   (pend_count),
+      .correct_go   (correct_go),
+      .correct_delta(correct_delta)
   );
 
-  assign discard_valid = bld_discard_valid | discard_fifo_valid;
-  assign discard_job   = bld_discard_valid ? bld_discard_job : discard_fifo_job;
+  // DEFICIT ROUND ROBIN
+  bbk_egress_turn #(
+      .JOBS(JOBS)
+  ) u_turn (
+      .clk          (clk),
+      .rst          (rst),
+      .nonempty     (nonempty_reg),
+      .job_quantum  (job_quantum),
+      .purge_hold   (purge_hold),
+      .walk_detach  (walk_detach),
+      .purge_job    (purge_index),
+      .take         (pop_go),
+      .pop_single   (pop_single),
+      .pop_enq_same (pop_enq_same),
+      .offer_stale  (offer_stale),
+      .est_known    (est_known),
+      .est_bytes    (est_bytes),
+      .pend_job     (pend_job),
+      .pend_count   (pend_count),
+      .correct_go   (correct_go),
+      .correct_delta(correct_delta),
+      .turn_idle    (turn_idle),
+      .turn_read    (turn_read),
+      .turn_offer   (turn_offer),
+      .cur_job      (cur_job),
+      .pick_job     (pick_job),
+      .pick_is_cur  (pick_is_cur),
+      .start_read   (start_read),
+      .turn_continue(turn_continue)
+  );
+
+  // PURGE
+  bbk_egress_purge #(
+      .JOBS (JOBS),
+      .SLOTS(SLOTS)
+  ) u_purge (
+      .clk              (clk),
+      .rst              (rst),
+      .purge_valid      (purge_valid),
+      .purge_job        (purge_job),
+      .enq_valid        (enq_valid),
+      .enq_index        (enq_index),
+      .enq_nack         (enq_data[Q_KIND+:KIND_W] == KIND_NACK),
+      .purge_nonempty   (nonempty_reg[purge_index]),
+      .purge_head       (head_reg[purge_index]),
+      .purge_tail       (tail_reg[purge_index]),
+      .link_rd_data     (link_rd_data),
+      .done_drop        (done_drop),
+      .done_replace     (done_replace),
+      .done_job         (s_done_data[R_JOB+:JOB_W]),
+      .bld_discard_valid(bld_discard_valid),
+      .bld_discard_job  (bld_discard_job),
+      .purge_hold       (purge_hold),
+      .purge_index      (purge_index),
+      .walk_detach      (walk_detach),
+      .walk_requeue     (walk_requeue),
+      .walk_advance     (walk_advance),
+      .walk_slot        (walk_slot),
+      .walk_result_gone (walk_result_gone),
+      .rel_valid        (rel_valid),
+      .rel_index        (rel_index),
+      .discard_valid    (discard_valid),
+      .discard_job      (discard_job)
+  );
 
 endmodule

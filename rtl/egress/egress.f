@@ -1,5 +1,8 @@
 +incdir+rtl/egress
 rtl/egress/bbk_reply_pool.v
+rtl/egress/bbk_egress_charge.v
+rtl/egress/bbk_egress_turn.v
+rtl/egress/bbk_egress_purge.v
 rtl/egress/bbk_egress_sched.v
 rtl/egress/bbk_result_header.v
 rtl/egress/bbk_result_params.v

@@ -1169,7 +1169,7 @@ module tb_egress #(
       if (burst_can_take && burst_waiting && !u_dut.g_port[BURST_PORT].offer_valid) begin
         burst_missed <= burst_missed + 1;
         $display("back to back: no offer at cycle %0d, scheduler state %0d, lists %b, frames free %0d", cycle,
-                 u_dut.g_port[BURST_PORT].u_sched.state_reg, u_dut.g_port[BURST_PORT].u_sched.nonempty_reg,
+                 u_dut.g_port[BURST_PORT].u_sched.u_turn.state_reg, u_dut.g_port[BURST_PORT].u_sched.nonempty_reg,
                  u_dut.g_port[BURST_PORT].u_builder.free_count);
       end
       if (m_axis_tvalid[BURST_PORT]) burst_beats <= burst_beats + 1;
