@@ -616,8 +616,27 @@ partial-sent for a partial or resend-up and done for a result or replay. A
 descriptor that fails the check is discarded and counted in the job's
 ``DISCARDS``.
 
-The order of frames on one egress port is free. Jobs share each port by deficit
-round robin with the job's ``QUANTUM`` in bytes.
+The order of frames on one egress port is free, except that jobs share each
+port by deficit round robin with the job's ``QUANTUM`` in bytes. A frame waits on
+a port from its round done record or reply until it starts to be built, and a
+job is backlogged on a port while one of its frames waits there. The rules are:
+
+- A frame's length is its byte count on the egress bus.
+- Each turn adds the job's quantum to its deficit. The job starts frames while
+  its deficit is positive, and each frame's length is subtracted as it starts.
+- A job that is no longer backlogged loses its deficit, so a frame that starts
+  without waiting is not charged.
+- A job whose quantum is zero starts one frame a turn.
+
+Let jobs A and B, with non-zero quanta ``QA`` and ``QB``, both be backlogged on a
+port throughout an interval, and let ``M`` be the longest frame of either job.
+The bytes of the frames of each job that start in the interval, divided by its
+quantum, must differ by at most ``3 + M / QA + M / QB``. Because a port holds at
+most 16 started frames, a job with more than 16 frames on the port whose round
+done record or reply has arrived and which are not yet wholly sent is backlogged
+there. The same bound holds for the bytes that each job sends, counted from the
+time both jobs are backlogged and the port has since sent 16 frames, for as long
+as both stay backlogged.
 
 Reconfiguration
 ---------------

@@ -855,9 +855,16 @@ Scheduler
 
 Each port keeps one linked list of waiting descriptors per job. A result or
 partial is named by its slot and a reply by its pool index, so the link RAM has
-``SLOTS + 32`` words and needs no free list. Round done records and reply
-entries are linked at most one a cycle, round done records first, and a record
-for a slot that already has a queued result rewrites that result in place.
+``SLOTS + 32`` words and needs no free list. ``bbk_egress_sched`` holds the
+lists, the descriptor and link RAMs and the offer, and instantiates:
+
+- ``bbk_egress_turn`` (next job, deficits and turn state),
+- ``bbk_egress_charge`` (frame length table and the queue of charged frames),
+- ``bbk_egress_purge`` (purge walk and discard events).
+
+Round done records and reply entries are linked at most one a cycle, round done
+records first, and a record for a slot that already has a queued result
+rewrites that result in place.
 
 Jobs share the port by deficit round robin with ``QUANTUM`` in bytes. A turn
 adds the quantum to the job's deficit and serves the job while the deficit
@@ -892,7 +899,16 @@ until its length returns, which happens once per job and kind.
 
 A round done record that finds every list empty and the builder able to take
 it is offered in the same cycle and never linked. It is not charged, because no
-other job was waiting.
+job is backlogged then. Records that arrive one a cycle at an empty scheduler
+can all take this path while the builder has free frames, so up to 16 frames of
+a port may start in arrival order before any list fills. Deficit round robin
+orders only frames that wait, and the share bound of the specification counts
+only frames that start while both jobs are backlogged.
+
+A reply waits in the reply queue until a cycle without a round done record to
+link. If its job's list empties in that time, the job loses its deficit while
+it is still backlogged in the sense of the specification. Each time, the job
+loses at most one quantum of credit or is excused at most one frame of debt.
 
 Result pipeline
 ^^^^^^^^^^^^^^^

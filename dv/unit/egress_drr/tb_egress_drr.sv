@@ -19,6 +19,8 @@ module tb_egress_drr;
   localparam HEADER_BYTES = 66;  // Ethernet, IPv4, UDP and aggregation header
   localparam RING = 21;  // slots a backlogged job cycles through
   localparam BACKLOG = 20;  // rounds a job keeps waiting or in flight
+  localparam SMALL_BACKLOG = 12;  // results, and NACKs, of the NACK test's small-frame job
+  localparam PORT_FRAMES = 16;  // started frames a port can hold
 
   // DUT SIGNALS
   reg clk = 1'b0;
@@ -245,16 +247,24 @@ module tb_egress_drr;
   logic [DONE_W-1:0] done_queue[$];
   logic [REPLY_W-1:0] reply_queue[$];
 
+  integer delivered[JOBS];  // round done records and replies given to the port
+
   always @(posedge clk) begin
     s_done_valid  <= 1'b0;
     s_reply_valid <= 1'b0;
     if (done_queue.size() > 0) begin
+      logic [DONE_W-1:0] r;
+      r = done_queue.pop_front();
       s_done_valid <= 1'b1;
-      s_done_data  <= done_queue.pop_front();
+      s_done_data  <= r;
+      delivered[r[R_JOB+:JOB_W]]++;
     end
     if (reply_queue.size() > 0) begin
+      logic [REPLY_W-1:0] q;
+      q = reply_queue.pop_front();
       s_reply_valid <= 1'b1;
-      s_reply_data  <= reply_queue.pop_front();
+      s_reply_data  <= q;
+      delivered[q[Q_JOB+:JOB_W]]++;
     end
   end
 
@@ -290,6 +300,8 @@ module tb_egress_drr;
   integer sent_bytes[JOBS];
   integer sent_results[JOBS];
   integer sent_nacks[JOBS];
+  integer base_bytes[JOBS];  // bytes sent before the window opened
+  integer port_frames = 0;
   integer other_frames[PORTS];
   integer drops = 0;
 
@@ -327,6 +339,7 @@ module tb_egress_drr;
     check(len == expect_len, $sformatf("job %0d %s of %0d bytes, expected %0d", tag, nack ? "NACK" : "result", len,
                                        expect_len));
     sent_bytes[tag] += len;
+    port_frames++;
     if (nack) sent_nacks[tag]++;
     else sent_results[tag]++;
   endtask
@@ -336,6 +349,8 @@ module tb_egress_drr;
       sent_bytes[j] = 0;
       sent_results[j] = 0;
       sent_nacks[j] = 0;
+      base_bytes[j] = 0;
+      delivered[j] = 0;
     end
   endtask
 
@@ -345,16 +360,62 @@ module tb_egress_drr;
     job_quantum[QUANTUM_W*job+:QUANTUM_W] = QUANTUM_W'(quantum);
   endtask
 
+  // MEASUREMENT WINDOW
+  // A job is backlogged on the port while it has more frames there than the
+  // port can hold started, so one of them waits in the scheduler. The window
+  // opens once both jobs are backlogged and the frames that may have started
+  // before then have been sent, and every cycle in it must find both jobs
+  // still backlogged.
+  typedef enum {
+    WINDOW_WAIT,
+    WINDOW_DRAIN,
+    WINDOW_OPEN
+  } window_e;
+  window_e window_state;
+  integer window_mark;
+  integer window_lapses;
+
+  function automatic bit backlogged(input int job);
+    return delivered[job] - sent_results[job] - sent_nacks[job] > PORT_FRAMES;
+  endfunction
+
+  task automatic window_reset();
+    window_state  = WINDOW_WAIT;
+    window_mark   = 0;
+    window_lapses = 0;
+  endtask
+
+  task automatic window_step(input int a, input int b);
+    case (window_state)
+      WINDOW_WAIT:
+      if (backlogged(a) && backlogged(b)) begin
+        window_state = WINDOW_DRAIN;
+        window_mark  = port_frames;
+      end
+      WINDOW_DRAIN:
+      if (port_frames >= window_mark + PORT_FRAMES) begin
+        window_state = WINDOW_OPEN;
+        window_mark  = port_frames;
+        for (int j = 0; j < JOBS; j++) base_bytes[j] = sent_bytes[j];
+      end
+      default: if (!backlogged(a) || !backlogged(b)) window_lapses++;
+    endcase
+  endtask
+
   // Bytes per quantum of two backlogged jobs must agree within the deficit round
   // robin bound of three rounds plus one largest frame per quantum of each job.
   task automatic check_shares(input string name, input int a, input int b, input int max_frame);
     real norm_a, norm_b, limit;
-    norm_a = real'(sent_bytes[a]) / real'(job_quantum[QUANTUM_W*a+:QUANTUM_W]);
-    norm_b = real'(sent_bytes[b]) / real'(job_quantum[QUANTUM_W*b+:QUANTUM_W]);
+    check(window_state == WINDOW_OPEN && port_frames - window_mark >= 300,
+          $sformatf("%s: window of %0d frames, expected 300", name, port_frames - window_mark));
+    check(window_lapses == 0, $sformatf("%s: a job was not backlogged in %0d cycles of the window", name,
+                                        window_lapses));
+    norm_a = real'(sent_bytes[a] - base_bytes[a]) / real'(job_quantum[QUANTUM_W*a+:QUANTUM_W]);
+    norm_b = real'(sent_bytes[b] - base_bytes[b]) / real'(job_quantum[QUANTUM_W*b+:QUANTUM_W]);
     limit = 3.0 + real'(max_frame) / real'(job_quantum[QUANTUM_W*a+:QUANTUM_W])
         + real'(max_frame) / real'(job_quantum[QUANTUM_W*b+:QUANTUM_W]);
     $display("%s: job %0d sent %0d bytes (%.1f quanta), job %0d sent %0d bytes (%.1f quanta), bound %.2f", name, a,
-             sent_bytes[a], norm_a, b, sent_bytes[b], norm_b, limit);
+             sent_bytes[a] - base_bytes[a], norm_a, b, sent_bytes[b] - base_bytes[b], norm_b, limit);
     check(norm_a - norm_b <= limit && norm_b - norm_a <= limit,
           $sformatf("%s: jobs %0d and %0d are %.2f rounds apart, bound %.2f", name, a, b, norm_a - norm_b, limit));
   endtask
@@ -381,12 +442,13 @@ module tb_egress_drr;
 
   // BYPASS AHEAD OF A MIXED BACKLOG
   // With every list empty, one round of job 0 completes on its own, so it is
-  // sent without a charge. Rounds of a large-frame job and a small_job-frame job
-  // follow in the next cycles and stay backlogged. The two share the port by
-  // their quanta from then on.
+  // sent without a charge. Rounds of a large-frame job and a small-frame job
+  // follow one a cycle, and the first of them take the same bypass until the
+  // port's frames are all started. Both jobs then stay backlogged and share the
+  // port by their quanta.
   task automatic test_bypass_backlog(input string name, input int first_count, input int large_count,
                                      input int small_count, input int quantum);
-    int large_job, small_job, issued[JOBS], expect_results[JOBS], no_nacks[JOBS], frames;
+    int large_job, small_job, issued[JOBS], expect_results[JOBS], no_nacks[JOBS];
     large_job = 1;
     small_job = 2;
     setup_job(0, first_count, quantum);
@@ -410,9 +472,9 @@ module tb_egress_drr;
     issued[large_job] = BACKLOG;
     issued[small_job] = BACKLOG;
 
-    // each frame that leaves is replaced, so both lists stay non-empty
-    frames = 0;
-    while (frames < 300 && cycle < WATCHDOG - 30000) begin
+    // each frame that leaves is replaced, so both jobs stay backlogged
+    window_reset();
+    while ((window_state != WINDOW_OPEN || port_frames - window_mark < 300) && cycle < WATCHDOG - 30000) begin
       @(posedge clk);
       while (issued[large_job] - sent_results[large_job] < BACKLOG) begin
         done_queue.push_back(result_record(large_job, issued[large_job] % RING));
@@ -422,7 +484,7 @@ module tb_egress_drr;
         done_queue.push_back(result_record(small_job, RING + issued[small_job] % RING));
         issued[small_job]++;
       end
-      frames = sent_results[large_job] + sent_results[small_job];
+      window_step(large_job, small_job);
     end
     check_shares(name, large_job, small_job, HEADER_BYTES + 4 * large_count);
     expect_results[large_job] = issued[large_job];
@@ -431,11 +493,11 @@ module tb_egress_drr;
   endtask
 
   // NACKS INSIDE A MIXED BACKLOG
-  // The small_job-frame job's list interleaves NACKs, which carry no payload and
+  // The small-frame job's list interleaves NACKs, which carry no payload and
   // need no length return, with its results.
   task automatic test_nack_backlog(input string name, input int large_count, input int small_count,
                                    input int quantum);
-    int large_job, small_job, issued[JOBS], nacks[JOBS], expect_results[JOBS], frames;
+    int large_job, small_job, issued[JOBS], nacks[JOBS], expect_results[JOBS];
     large_job = 4;
     small_job = 5;
     setup_job(large_job, large_count, quantum);
@@ -449,20 +511,22 @@ module tb_egress_drr;
     ready_percent = 100;
     repeat (50) @(posedge clk);
 
-    frames = 0;
-    while (frames < 300 && cycle < WATCHDOG - 30000) begin
+    window_reset();
+    while ((window_state != WINDOW_OPEN || port_frames - window_mark < 300) && cycle < WATCHDOG - 30000) begin
       while (issued[large_job] - sent_results[large_job] < BACKLOG) begin
         done_queue.push_back(result_record(large_job, issued[large_job] % RING));
         issued[large_job]++;
       end
-      if (issued[small_job] - sent_results[small_job] < BACKLOG / 2) begin
+      if (nacks[small_job] - sent_nacks[small_job] < SMALL_BACKLOG) begin
         reply_queue.push_back(nack_record(small_job));
         nacks[small_job]++;
+      end
+      if (issued[small_job] - sent_results[small_job] < SMALL_BACKLOG) begin
         done_queue.push_back(result_record(small_job, RING + issued[small_job] % RING));
         issued[small_job]++;
       end
       @(posedge clk);
-      frames = sent_results[large_job] + sent_results[small_job] + sent_nacks[small_job];
+      window_step(large_job, small_job);
     end
     check_shares(name, large_job, small_job, HEADER_BYTES + 4 * large_count);
     expect_results[large_job] = issued[large_job];
