@@ -47,7 +47,7 @@ module bbk_egress_purge #(
   input wire enq_valid;
   input wire [INDEX_W-1:0] enq_index;
   input wire enq_nack;
-  input wire purge_nonempty;  // list of purge_job_reg
+  input wire purge_nonempty;  // list of the purged job
   input wire [ID_W-1:0] purge_head;
   input wire [ID_W-1:0] purge_tail;
   input wire [ID_W-1:0] link_rd_data;
