@@ -24,6 +24,11 @@ module tb_accumulator #(
   localparam ADMIT_DELAY = 8;
   localparam BUFFER_BEATS = 64;
   localparam WATCHDOG = 4000;
+  // A work item reaches the accumulator 11 cycles after admission and a direct
+  // result leaves 7 cycles after its round done, so of the 64-cycle latency
+  // target the accumulator has 46 cycles from its work item to round done.
+  localparam ROUND_BOUND = 64 - 11 - 7;
+  localparam STREAM_FRAMES = 48;
 
   import "DPI-C" function int unsigned tb_fadd(
     input int unsigned a,
@@ -767,6 +772,37 @@ module tb_accumulator #(
     end
   end
 
+  // One-line stream case: start and round done cycles of each frame
+  bit stream_on = 0;
+  bit hold_builders = 0;
+  int stream_t0 = 0;
+  int stream_seq0[SLOTS];
+  int stream_first_read = -1;
+  int stream_last_read = -1;
+  int stream_reads = 0;
+  int stream_dones = 0;
+  int stream_worst = -1;
+  int stream_worst_frame = -1;
+  always @(posedge clk) begin
+    if (stream_on) begin
+      if (pay_rd_en[0]) begin
+        if (stream_first_read < 0) stream_first_read = cyc;
+        stream_last_read = cyc;
+        stream_reads++;
+      end
+      if (m_done_valid) begin
+        automatic int slot = m_done_data[R_SLOT+:SLOT_W];
+        automatic int frame = (m_done_data[R_SEQ+:SEQ_W] - stream_seq0[slot] - 1) * SLOTS + slot;
+        automatic int delay = cyc - (stream_t0 + frame + ADMIT_DELAY);
+        stream_dones++;
+        if (delay > stream_worst) begin
+          stream_worst = delay;
+          stream_worst_frame = frame;
+        end
+      end
+    end
+  end
+
   // MAIN LOOP
   int close_sent = -1;
   int last_item_window = -1;
@@ -982,7 +1018,7 @@ module tb_accumulator #(
       for (int p = 0; p < PORTS; p++) begin
         if (!builder_busy[p] && builder_gap[p] > 0) builder_gap[p]--;
         else if (!builder_busy[p] && !direct_busy[p][0] && !direct_busy[p][1] && rsv_ready[2*p+:2] == 2'b00 &&
-                 build_q[p].size()) begin
+                 build_q[p].size() && !hold_builders) begin
           automatic build_t b = build_q[p].pop_front();
           if (copy_gen[b.slot][b.copy] == b.gen) begin
             builder_busy[p] = 1;
@@ -1011,7 +1047,7 @@ module tb_accumulator #(
 
       // Drive re-read requests and pins
       for (int p = 0; p < PORTS; p++) begin
-        automatic bit idle = !builder_busy[p] && builder_gap[p] == 0 && build_q[p].size() == 0;
+        automatic bit idle = !builder_busy[p] && builder_gap[p] == 0 && build_q[p].size() == 0 && !hold_builders;
         automatic bit req = builder_busy[p] && builder_next[p] < builder_job[p].lines &&
             ($urandom_range(0, 3) != 0);
         if (rr_valid[p] && !rr_ready[p]) req = 1;
@@ -1475,6 +1511,8 @@ module tb_accumulator #(
     job_type[10] = BBK_TYPE_FP16;  job_op[10] = BBK_OP_EXACT; job_count[10] = 13; job_scale[10] = 2;
     job_type[11] = BBK_TYPE_FIX32; job_op[11] = BBK_OP_EXACT; job_count[11] = 29; job_scale[11] = 0;
     for (int j = 8; j < 12; j++) job_in_range[j] = 1;
+    // One-line rounds of a single member
+    job_type[12] = BBK_TYPE_BF16;  job_op[12] = BBK_OP_SUM;   job_count[12] = LANES;
     for (int s = 0; s < SLOTS; s++) begin
       slot_job[s] = s % 7;
       round_open[s] = 0;
@@ -1716,6 +1754,32 @@ module tb_accumulator #(
       check(in_range_rounds == 8 && in_range_clear == 8, "every in-range exact round done with SAT clear");
       check(direct_lines + rereads_checked - lines_before >= lines_expected, "every line of the exact rounds checked");
     end
+
+    // One-line stream: port 0 sends single-member rounds with a tlast every
+    // cycle, each to the next slot. A one-line group frees its port in the
+    // cycle it starts, so the groups must start one a cycle. Builders wait
+    // until the stream is over, because a re-read of line 0 would take bank 0
+    // from the stream.
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_job[s] = 12;
+      stream_seq0[s] = round_seq[s];
+    end
+    hold_builders = 1;
+    wait_cycles(8);
+    t0 = next_window_start(cyc + 2);
+    stream_t0 = t0;
+    stream_on = 1;
+    for (int k = 0; k < STREAM_FRAMES; k++) plan(t0 + k, 0, k % SLOTS, 1);
+    wait_cycles(STREAM_FRAMES + 200);
+    stream_on = 0;
+    hold_builders = 0;
+    drain("one-line stream");
+    $display("one-line stream: %0d frames, %0d port reads over %0d cycles, %0d round done, worst %0d cycles from work item to round done (frame %0d, bound %0d)",
+             STREAM_FRAMES, stream_reads, stream_last_read - stream_first_read + 1, stream_dones, stream_worst,
+             stream_worst_frame, ROUND_BOUND);
+    check(stream_reads == STREAM_FRAMES && stream_dones == STREAM_FRAMES, "every frame of the stream read and done");
+    check(stream_last_read - stream_first_read == STREAM_FRAMES - 1, "one-line groups of one port start one a cycle");
+    check(stream_worst <= ROUND_BOUND, "every round of the stream done within its bound");
 
     check(seen_corrected == expect_corrected,
           $sformatf("corrected lines %0d, expected %0d", seen_corrected, expect_corrected));
