@@ -1203,6 +1203,46 @@ module tb_tracker;
     drain();
   endtask
 
+  // Descriptors back to back while every builder checks as often as it can.
+  // A check must not take an admission cycle, so every descriptor offered is
+  // taken in the cycle it is offered.
+  bit backlog_on = 0;
+  int backlog_offers = 0;
+  int backlog_stalls = 0;
+  int backlog_checks = 0;
+
+  always @(posedge clk) begin
+    if (backlog_on && !rst) begin
+      if (s_desc_valid) backlog_offers++;
+      if (s_desc_valid && !s_desc_ready) backlog_stalls++;
+      if (chk_valid & chk_ready) backlog_checks++;
+    end
+  end
+
+  task automatic scenario_check_backlog();
+    set_job(12, 40, 16, 8);
+    @(posedge clk);
+    for (int round = 0; round < 16; round++) full_round(12, 32'(round));
+    drain();
+    work_ready_percent = 100;
+    check_percent = 100;
+    backlog_on = 1;
+    for (int round = 16; round < 40; round++) full_round(12, 32'(round));
+    while (stim_q.size() > 0 || stim_active) @(posedge clk);
+    backlog_on = 0;
+    check_percent = 0;
+    drain();
+    $display("check backlog: %0d descriptors offered back to back, %0d not taken when offered, %0d checks taken",
+             backlog_offers, backlog_stalls, backlog_checks);
+    if (backlog_stalls != 0)
+      fail($sformatf("%0d descriptor cycles lost to checks", backlog_stalls));
+    if (backlog_checks < backlog_offers / 4)
+      fail($sformatf("only %0d checks beside %0d descriptors", backlog_checks, backlog_offers));
+    free_job(12);
+    clear_range(40, 16);
+    drain();
+  endtask
+
   task automatic scenario_quota_change();
     // design review R7: range 8 to 16 must not strand a held result
     set_job(3, 16, 8, 3);
@@ -1547,6 +1587,7 @@ module tb_tracker;
     scenario_done_race();
     scenario_stale_done();
     scenario_slot_reuse();
+    scenario_check_backlog();
     work_ready_percent = 60;
     check_percent = 5;
     scenario_clear_mid_traffic();
