@@ -389,7 +389,8 @@ The plan of cycle ``t`` reads the table as registered at ``t``. It reads the
 fields that the issue stage writes (started, next lines, lines left, preferred
 bank, and the valid bit that a retiring group clears) without cycle ``t``'s
 issue, and it takes cycle ``t``'s work item and close marker into account only
-where the list below says so. The slot compare of the work item is too slow to
+where the list below says so. The one exception is the start of a one-line
+candidate, which the ready test below already counts. The slot compare of the work item is too slow to
 feed every group's start test, so the table rows are judged without it and the
 group that the work item forms or completes is judged on its own.
 
@@ -399,7 +400,7 @@ group that the work item forms or completes is judged on its own.
   below ``g``'s).
 - The first and second banks are the first two such banks in rotation from
   the preferred bank.
-- A row is ready when it is valid and not started, no older unstarted group
+- A row is ready when it is valid and not started, no older waiting group
   shares a port with it, no started group with more than one line left shares
   a port with it, and either its job is tearing down, or all of the following
   hold: it is not held by its copy, it is not complete or a record is free, it
@@ -408,7 +409,13 @@ group that the work item forms or completes is judged on its own.
   copy while an older group of the copy is valid, a record of the copy waits
   for its round done, or a builder pins the copy. A complete group would take
   the direct channel of its result port when a context of that port is free
-  and ready. Ports, completion and result port are the registered ones.
+  and ready. Ports, completion and result port are the registered ones. A
+  waiting group is a valid unstarted group other than a one-line group that is
+  the first or second candidate registered for cycle ``t``. Such a candidate
+  issues its only line in the cycle it starts and retires, so it frees its
+  ports for the next cycle. Both candidates count as started here, because the issue stage picks between them too late
+  for the plan. A younger group planned behind a candidate that then does not
+  start is held back by the issue stage's own port test.
 - A row is startable when it is ready and closed. Two start choices are made
   in full, one with the open groups left open and one with every open group
   closed. The window test of cycle ``t`` (a work item of a later window or a
@@ -419,8 +426,8 @@ group that the work item forms or completes is judged on its own.
   ready row or exactly one ready row is older than it.
 - The formed group is the group that cycle ``t``'s work item opens, or the
   group that its completing contribution joins. It is startable when the
-  contribution completes the round, no unstarted group that the new group
-  would follow (for a joined group, no older unstarted group) has one of its
+  contribution completes the round, no waiting group that the new group
+  would follow (for a joined group, no older waiting group) has one of its
   ports, and the tests of a row hold with the work item's port, result port
   and completion. A new group's banks come from the work item. It has issued
   nothing, so its line on bank ``b`` is line ``b``, whose address is compared
@@ -526,11 +533,10 @@ Rules
   started, and the formed group only when fewer rows are startable. A group
   that waits for a bank or for a busy direct channel is not startable, so it
   holds back no younger group of other ports. A group that becomes startable
-  only through cycle ``t``'s issue (an older group of its copy retires, or a
-  one-line group frees its port) is first seen by the plan of ``t + 1``, so a
-  younger candidate already planned can start ahead of it once. Whatever the
-  plan chose, no group starts while an older unstarted group shares one of its
-  ports.
+  only through cycle ``t``'s issue (an older group of its copy retires) is
+  first seen by the plan of ``t + 1``, so a younger candidate already planned
+  can start ahead of it once. Whatever the plan chose, no group starts while
+  an older unstarted group shares one of its ports.
 - Teardown. The plan samples ``job_down``, so the candidate is discarded one
   cycle after teardown reached the scheduler. A group that starts in that cycle
   issues normally, and teardown waits for it through ``job_busy`` as for any
@@ -553,7 +559,9 @@ of ``a`` takes it as the formed group, closed, so the group starts in cycle
 closed in cycle ``a`` by the window or by a younger group of its copy is also
 a candidate for ``a + 1``. Four groups that complete in consecutive cycles on
 four result ports start in consecutive cycles through the second candidate,
-as long as no older row is startable at the same time.
+as long as no older row is startable at the same time. One-line groups that
+share a port also start in consecutive cycles, because each is released as a
+waiting group while it is a candidate.
 
 Two completing groups that take the direct channel of one result port issue
 one after the other, because the channel carries one line a cycle. The older
@@ -562,7 +570,7 @@ cycle. Meanwhile the younger is not startable, so completions on other ports
 start past it.
 
 Otherwise a cycle is added only when a group waits on a change made by the
-previous cycle's issue: a port held by a one-line group, a first write behind
+previous cycle's issue: a first write behind
 an older group of its copy, a record freed in that cycle, a group whose only
 free bank is the one it has just issued on, or a first candidate whose bank a
 builder re-read takes. A cycle is also added when a row candidate loses its

@@ -11,6 +11,7 @@ module bbk_tracker_sva #(
     s_close_ready,
     chk_valid,
     chk_ready,
+    chk_resp_valid,
     trk_rd_en,
     m_work_valid,
     m_work_ready,
@@ -51,6 +52,7 @@ module bbk_tracker_sva #(
   input logic s_close_ready;
   input logic [PORTS-1:0] chk_valid;
   input logic [PORTS-1:0] chk_ready;
+  input logic [PORTS-1:0] chk_resp_valid;
   input logic trk_rd_en;
   input logic m_work_valid;
   input logic m_work_ready;
@@ -141,12 +143,11 @@ module bbk_tracker_sva #(
   a_queue_room :
   assert property (@(posedge clk) disable iff (rst) push_valid |-> push_ready);
   a_one_accept :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(
-      {s_desc_valid && s_desc_ready, s_close_valid && s_close_ready, |(chk_valid & chk_ready)}
+  assert property (@(posedge clk) disable iff (rst) !(s_desc_valid && s_desc_ready && s_close_valid && s_close_ready));
+  a_check_answer :
+  assert property (@(posedge clk) disable iff (rst) |(chk_valid & chk_ready) |-> ##3 chk_resp_valid == $past(
+      chk_ready, 3
   ));
-  a_gap_after_check :
-  assert property (@(posedge clk) disable iff (rst)
-      |(chk_valid & chk_ready) |=> !(s_desc_valid && s_desc_ready) && !(s_close_valid && s_close_ready));
   a_one_check :
   assert property (@(posedge clk) disable iff (rst) $onehot0(chk_ready));
   a_check_grant :
@@ -233,6 +234,7 @@ bind bbk_slot_tracker bbk_tracker_sva #(
     .s_close_ready (s_close_ready),
     .chk_valid     (chk_valid),
     .chk_ready     (chk_ready),
+    .chk_resp_valid(chk_resp_valid),
     .trk_rd_en     (trk_rd_en),
     .m_work_valid  (m_work_valid),
     .m_work_ready  (m_work_ready),

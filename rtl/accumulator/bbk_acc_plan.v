@@ -319,6 +319,7 @@ module bbk_acc_plan #(
   // Rows are judged from the registered table alone. A joined group is left to
   // the formed-group path below, and the issue stage rechecks the port order,
   // so the work item's slot compare stays off the row pick.
+  localparam [NLINE_W-1:0] ONE_LINE = 1;
   reg [PORTS-1:0] port_unstarted;
   reg [PORTS-1:0] port_busy;  // held by a started group beyond its last line
   reg [PORTS-1:0] channel_busy;  // direct channel, likewise
@@ -326,7 +327,15 @@ module bbk_acc_plan #(
   reg [PORT_W-1:0] out_port[0:GROUPS-1];
   reg [GROUPS-1:0] down;
   reg [GROUPS-1:0] unstarted;
+  reg [GROUPS-1:0] waiting;  // unstarted and still holding its ports
   reg [GROUPS-1:0] port_column[0:PORTS-1];  // [p][h]: group h has port p
+
+  // A one-line candidate issues its only line in the cycle it starts, so from
+  // this plan on it no longer keeps a younger group of its ports waiting. Both
+  // candidates are released because the issue stage's choice between them is
+  // too late here. A younger group planned behind a candidate that then fails
+  // to start is held by the issue stage's own port order test.
+  wire [GROUPS-1:0] candidate = cand_first | cand_second;
 
   always @(*) begin : port_owners
     integer g;
@@ -341,10 +350,11 @@ module bbk_acc_plan #(
       out_port[g] = record[DONE_W*g+R_OUT_PORT+:PORT_W];
       down[g] = job_down[job[JOB_W*g+:JOB_W]];
       unstarted[g] = valid[g] & ~started[g];
+      waiting[g] = unstarted[g] & ~(candidate[g] & (left[NLINE_W*g+:NLINE_W] == ONE_LINE));
       for (p = 0; p < PORTS; p = p + 1) begin
         port_column[p][g] = ports[PORTS*g+p];
       end
-      if (valid[g] && !started[g]) begin
+      if (waiting[g]) begin
         port_unstarted = port_unstarted | ports[PORTS*g+:PORTS];
       end
       if (valid[g] && started[g] && (left[NLINE_W*g+:NLINE_W] != {{(NLINE_W - 1) {1'b0}}, 1'b1})) begin
@@ -375,11 +385,11 @@ module bbk_acc_plan #(
     integer p;
     for (g = 0; g < GROUPS; g = g + 1) begin
       for (h = 0; h < GROUPS; h = h + 1) begin
-        sharing[h] = older[GROUPS*g+h] & unstarted[h] & (|(ports[PORTS*g+:PORTS] & ports[PORTS*h+:PORTS]));
+        sharing[h] = older[GROUPS*g+h] & waiting[h] & (|(ports[PORTS*g+:PORTS] & ports[PORTS*h+:PORTS]));
       end
       shares_older[g] = |sharing;
       for (p = 0; p < PORTS; p = p + 1) begin
-        older_on_port[p][g] = |(older[GROUPS*g+:GROUPS] & unstarted & port_column[p]);
+        older_on_port[p][g] = |(older[GROUPS*g+:GROUPS] & waiting & port_column[p]);
       end
       busy_hit[g] = |(ports[PORTS*g+:PORTS] & port_busy);
       channel_wait[g] = 1'b0;

@@ -1,4 +1,4 @@
-// Tracker admission: check arbitration and the stage 0 record.
+// Tracker admission: the stage 0 record and the check arbitration.
 module bbk_slot_admit #(
     parameter PORTS = 4
 ) (
@@ -23,7 +23,12 @@ module bbk_slot_admit #(
     in_kind,
     in_port,
     in_desc,
-    in_check_slot
+    check_take,
+    check_port,
+    check_slot,
+    check_job,
+    check_epoch,
+    check_seq
 );
 
   `include "bbk_defs.vh"
@@ -52,7 +57,12 @@ module bbk_slot_admit #(
   output reg [OPK_W-1:0] in_kind;
   output reg [PORT_W-1:0] in_port;
   output reg [DESC_W-1:0] in_desc;
-  output wire [SLOT_W-1:0] in_check_slot;
+  output wire check_take;
+  output wire [PORT_W-1:0] check_port;
+  output wire [SLOT_W-1:0] check_slot;
+  output wire [JOB_W-1:0] check_job;
+  output wire [EPOCH_W-1:0] check_epoch;
+  output wire [SEQ_W-1:0] check_seq;
 
   integer request;
 
@@ -90,12 +100,9 @@ module bbk_slot_admit #(
     end
   end
 
-  // Checks go ahead of descriptors, because a build waits on its answer. The
-  // cycle after a check takes no descriptor, so a work item decided after a
-  // check leaves at least two cycles after its answer, when the pin is up.
-  reg  check_last_reg;
+  // Checks have a read path of their own, so they take no admission cycle.
   wire accept_check = ~rst & chk_found;
-  wire admit_open = ~rst & ~chk_found & ~check_last_reg & credit_ok;
+  wire admit_open = ~rst & credit_ok;
   assign chk_ready = rst ? {PORTS{1'b0}} : chk_grant;
   assign s_desc_ready = admit_open;
   assign s_close_ready = admit_open;
@@ -105,9 +112,7 @@ module bbk_slot_admit #(
   always @(posedge clk) begin
     if (rst) begin
       chk_pointer_reg <= {PORT_W{1'b0}};
-      check_last_reg  <= 1'b0;
     end else begin
-      check_last_reg <= accept_check;
       if (accept_check) begin
         chk_pointer_reg <= (chk_grant_port == LAST_PORT) ? {PORT_W{1'b0}} : chk_grant_port + 1'b1;
       end
@@ -119,14 +124,7 @@ module bbk_slot_admit #(
     in_kind = OPK_NONE;
     in_port = s_desc_port;
     in_desc = s_desc_data;
-    if (accept_check) begin
-      in_kind = OPK_CHECK;
-      in_port = chk_grant_port;
-      in_desc = {DESC_W{1'b0}};
-      in_desc[D_TAG+:TAG_W] = {{(TAG_W - JOB_W) {1'b0}}, chk_job[chk_grant_port*JOB_W+:JOB_W]};
-      in_desc[D_EPOCH+:EPOCH_W] = chk_epoch[chk_grant_port*EPOCH_W+:EPOCH_W];
-      in_desc[D_SEQ+:SEQ_W] = chk_seq[chk_grant_port*SEQ_W+:SEQ_W];
-    end else if (accept_desc) begin
+    if (accept_desc) begin
       in_kind = OPK_DESC;
     end else if (accept_close) begin
       in_kind = OPK_CLOSE;
@@ -135,6 +133,12 @@ module bbk_slot_admit #(
     end
   end
 
-  assign in_check_slot = chk_slot[chk_grant_port*SLOT_W+:SLOT_W];
+  // CHECK REQUEST
+  assign check_take = accept_check;
+  assign check_port = chk_grant_port;
+  assign check_slot = chk_slot[chk_grant_port*SLOT_W+:SLOT_W];
+  assign check_job = chk_job[chk_grant_port*JOB_W+:JOB_W];
+  assign check_epoch = chk_epoch[chk_grant_port*EPOCH_W+:EPOCH_W];
+  assign check_seq = chk_seq[chk_grant_port*SEQ_W+:SEQ_W];
 
 endmodule

@@ -7,8 +7,11 @@ module bbk_slot_flags #(
     slot,
     slot_valid,
     slot_ready,
-    slot_error,
-    slot_sat,
+    check_slot,
+    check_valid,
+    check_ready,
+    check_error,
+    check_sat,
     decide_write,
     set_valid,
     clear_ready,
@@ -28,8 +31,11 @@ module bbk_slot_flags #(
   input wire [SLOT_IDX_W-1:0] slot;  // slot of the decision stage
   output wire slot_valid;
   output wire slot_ready;
-  output wire slot_error;
-  output wire slot_sat;
+  input wire [SLOT_IDX_W-1:0] check_slot;  // slot of the check match stage
+  output wire check_valid;
+  output wire check_ready;
+  output wire check_error;
+  output wire check_sat;
   input wire decide_write;  // the decision writes the slot state
   input wire set_valid;
   input wire clear_ready;
@@ -50,9 +56,12 @@ module bbk_slot_flags #(
   wire [SLOT_IDX_W-1:0] index = slot;
   assign slot_valid = valid_reg[index];
   assign slot_ready = ready_reg[index];
-  assign slot_error = error_reg[index];
-  assign slot_sat = sat_reg[index];
   assign valid = valid_reg;
+
+  assign check_valid = valid_reg[check_slot];
+  assign check_ready = ready_reg[check_slot];
+  assign check_error = error_reg[check_slot];
+  assign check_sat = sat_reg[check_slot];
 
   // UPDATES
   // A round done sets result-ready only for the copy that is held, so a late

@@ -1,7 +1,6 @@
 // Tracker issue stage: work items, reply requests and the registered pulses of each decision.
 module bbk_slot_issue #(
-    parameter PORTS = 4,
-    parameter JOBS  = 64
+    parameter JOBS = 64
 ) (
     clk,
     rst,
@@ -11,7 +10,6 @@ module bbk_slot_issue #(
     credit_ok,
     is_desc,
     is_close,
-    is_check,
     port,
     slot,
     desc,
@@ -34,11 +32,6 @@ module bbk_slot_issue #(
     pe_request,
     timeout_hit,
     timeout_job,
-    check_ok,
-    held_copy,
-    held_partial,
-    slot_error,
-    slot_sat,
     m_work_valid,
     m_work_ready,
     m_work_data,
@@ -56,12 +49,7 @@ module bbk_slot_issue #(
     m_timeout_slot,
     pe_valid,
     pe_job,
-    pe_epoch,
-    chk_resp_valid,
-    chk_ok,
-    chk_copy,
-    chk_flags,
-    chk_partial
+    pe_epoch
 );
 
   `include "bbk_defs.vh"
@@ -80,7 +68,6 @@ module bbk_slot_issue #(
   // DECISION STAGE
   input wire is_desc;
   input wire is_close;
-  input wire is_check;
   input wire [PORT_W-1:0] port;
   input wire [SLOT_W-1:0] slot;
   input wire [DESC_W-1:0] desc;
@@ -103,11 +90,6 @@ module bbk_slot_issue #(
   input wire pe_request;
   input wire timeout_hit;
   input wire [JOB_W-1:0] timeout_job;
-  input wire check_ok;
-  input wire held_copy;
-  input wire held_partial;
-  input wire slot_error;
-  input wire slot_sat;
 
   // WORK ITEMS
   output wire m_work_valid;
@@ -130,11 +112,6 @@ module bbk_slot_issue #(
   output wire pe_valid;
   output wire [JOB_W-1:0] pe_job;
   output wire [EPOCH_W-1:0] pe_epoch;
-  output wire [PORTS-1:0] chk_resp_valid;
-  output wire [PORTS-1:0] chk_ok;
-  output wire [PORTS-1:0] chk_copy;
-  output wire [PORTS*2-1:0] chk_flags;
-  output wire [PORTS-1:0] chk_partial;
 
   wire [TAG_W-1:0] tag = desc[D_TAG+:TAG_W];
   wire [JOB_W-1:0] job = tag[JOB_W-1:0];
@@ -203,11 +180,6 @@ module bbk_slot_issue #(
   reg pe_valid_reg;
   reg [JOB_W-1:0] pe_job_reg;
   reg [EPOCH_W-1:0] pe_epoch_reg;
-  reg [PORTS-1:0] chk_resp_reg;
-  reg [PORTS-1:0] chk_ok_reg;
-  reg [PORTS-1:0] chk_copy_reg;
-  reg [PORTS*2-1:0] chk_flags_reg;
-  reg [PORTS-1:0] chk_partial_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -215,13 +187,11 @@ module bbk_slot_issue #(
       stat_valid_reg <= 1'b0;
       timeout_valid_reg <= 1'b0;
       pe_valid_reg <= 1'b0;
-      chk_resp_reg <= {PORTS{1'b0}};
     end else begin
       reply_valid_reg <= is_desc & reply_valid;
       stat_valid_reg <= is_desc & stat_valid;
       timeout_valid_reg <= timeout_hit;
       pe_valid_reg <= is_desc & pe_request;
-      chk_resp_reg <= is_check ? ({{(PORTS - 1) {1'b0}}, 1'b1} << port) : {PORTS{1'b0}};
     end
     reply_data_reg <= reply;
     stat_job_reg <= job;
@@ -230,10 +200,6 @@ module bbk_slot_issue #(
     timeout_slot_reg <= slot;
     pe_job_reg <= job;
     pe_epoch_reg <= desc[D_EPOCH+:EPOCH_W];
-    chk_ok_reg <= {PORTS{check_ok}};
-    chk_copy_reg <= {PORTS{held_copy}};
-    chk_flags_reg <= {PORTS{slot_sat, slot_error}};
-    chk_partial_reg <= {PORTS{held_partial}};
   end
 
   assign m_reply_valid = reply_valid_reg;
@@ -247,11 +213,6 @@ module bbk_slot_issue #(
   assign pe_valid = pe_valid_reg;
   assign pe_job = pe_job_reg;
   assign pe_epoch = pe_epoch_reg;
-  assign chk_resp_valid = chk_resp_reg;
-  assign chk_ok = chk_ok_reg;
-  assign chk_copy = chk_copy_reg;
-  assign chk_flags = chk_flags_reg;
-  assign chk_partial = chk_partial_reg;
 
   // OUTPUT QUEUE
   bbk_slot_out #(

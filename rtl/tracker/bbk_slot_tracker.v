@@ -64,7 +64,7 @@ module bbk_slot_tracker #(
   localparam ROW_W = 4;
   localparam [TAG_W:0] JOB_LIMIT = JOBS[TAG_W:0];
 
-  // Pipeline stages: descriptors, close markers and checks enter at stage 0,
+  // Pipeline stages: descriptors and close markers enter at stage 0,
   // the job entry arrives at stage 2, the slot is known and read at stage 5,
   // compared with the frame at stage 6 and decided at stage 7. The decision is
   // written into the output queue, so a work item leaves eight cycles after its
@@ -163,7 +163,12 @@ module bbk_slot_tracker #(
   wire [OPK_W-1:0] in_kind;
   wire [PORT_W-1:0] in_port;
   wire [DESC_W-1:0] in_desc;
-  wire [SLOT_W-1:0] in_check_slot;
+  wire check_take;
+  wire [PORT_W-1:0] check_port;
+  wire [SLOT_W-1:0] check_slot;
+  wire [JOB_W-1:0] check_job;
+  wire [EPOCH_W-1:0] check_epoch;
+  wire [SEQ_W-1:0] check_seq;
 
   bbk_slot_admit #(
       .PORTS(PORTS)
@@ -189,7 +194,12 @@ module bbk_slot_tracker #(
       .in_kind       (in_kind),
       .in_port       (in_port),
       .in_desc       (in_desc),
-      .in_check_slot (in_check_slot)
+      .check_take    (check_take),
+      .check_port    (check_port),
+      .check_slot    (check_slot),
+      .check_job     (check_job),
+      .check_epoch   (check_epoch),
+      .check_seq     (check_seq)
   );
 
   // JOB TABLE READ
@@ -200,7 +210,6 @@ module bbk_slot_tracker #(
   // STAGES 1 TO 7
   reg [OPK_W-1:0] kind_reg[1:DECIDE_STAGE];
   reg [PORT_W-1:0] port_reg[1:DECIDE_STAGE];
-  reg [SLOT_W-1:0] check_slot_reg[1:READ_STAGE];
   reg [DESC_W-1:0] desc_reg[1:DECIDE_STAGE];
   reg [INFO_W-1:0] info_reg[ENTRY_STAGE+1:DECIDE_STAGE];
 
@@ -220,13 +229,9 @@ module bbk_slot_tracker #(
   always @(posedge clk) begin
     port_reg[1] <= in_port;
     desc_reg[1] <= in_desc;
-    check_slot_reg[1] <= in_check_slot;
     for (pipe_stage = 2; pipe_stage <= DECIDE_STAGE; pipe_stage = pipe_stage + 1) begin
       port_reg[pipe_stage] <= port_reg[pipe_stage-1];
       desc_reg[pipe_stage] <= desc_reg[pipe_stage-1];
-    end
-    for (pipe_stage = 2; pipe_stage <= READ_STAGE; pipe_stage = pipe_stage + 1) begin
-      check_slot_reg[pipe_stage] <= check_slot_reg[pipe_stage-1];
     end
     for (
         pipe_stage = ENTRY_STAGE + 2; pipe_stage <= DECIDE_STAGE; pipe_stage = pipe_stage + 1
@@ -285,8 +290,7 @@ module bbk_slot_tracker #(
   wire [OPK_W-1:0] read_kind = kind_reg[READ_STAGE];
   wire read_scan = (read_kind == OPK_NONE) | (read_kind == OPK_CLOSE);
   wire [SLOT_W-1:0] scan_slot;
-  wire [SLOT_W-1:0] read_slot = (read_kind == OPK_CHECK) ? check_slot_reg[READ_STAGE] :
-                                (read_kind == OPK_DESC) ? map_slot : scan_slot;
+  wire [SLOT_W-1:0] read_slot = (read_kind == OPK_DESC) ? map_slot : scan_slot;
 
   reg [SLOT_W-1:0] compare_slot_reg;
   reg [SLOT_W-1:0] slot_reg;  // slot of the decision stage
@@ -362,12 +366,9 @@ module bbk_slot_tracker #(
   wire [PORT_W-1:0] port = port_reg[DECIDE_STAGE];
   wire is_desc = (kind == OPK_DESC);
   wire is_close = (kind == OPK_CLOSE);
-  wire is_check = (kind == OPK_CHECK);
   wire [TAG_W-1:0] tag = desc[D_TAG+:TAG_W];
   wire slot_valid;
   wire slot_ready;
-  wire slot_error;
-  wire slot_sat;
 
   // DECISION TABLE
   wire [ROW_W-1:0] row_unused;  // observed by the bound checker
@@ -442,10 +443,6 @@ module bbk_slot_tracker #(
   wire aged = prev_hit ? (prev_aged & ~prev_started) : base_aged;
   wire timeout_hit = scan_reg & slot_valid & slot_state[S_A_OPEN] & ~slot_state[S_A_REPORTED] & aged;
 
-  // BUILD-START CHECK
-  wire check_ok = slot_valid & slot_ready & slot_match[M_OWN] & (slot_state[S_H_STATE+:2] != HELD_NONE) &
-                  slot_match[M_HELD_EPOCH] & slot_match[M_HELD_SEQ];
-
   // STATE WRITE-BACK
   wire desc_write = is_desc & decide_write;
   wire state_write = desc_write | timeout_hit;
@@ -482,6 +479,11 @@ module bbk_slot_tracker #(
   // SLOT FLAGS
   wire [SLOTS-1:0] clr_mask;
   wire [SLOTS-1:0] valid_unused;  // observed by the bound checker and the proof
+  wire [SLOT_IDX_W-1:0] check_flag_slot;
+  wire check_valid;
+  wire check_ready;
+  wire check_error;
+  wire check_sat;
 
   bbk_slot_clear #(
       .SLOTS(SLOTS)
@@ -503,8 +505,11 @@ module bbk_slot_tracker #(
       .slot        (slot_reg[SLOT_IDX_W-1:0]),
       .slot_valid  (slot_valid),
       .slot_ready  (slot_ready),
-      .slot_error  (slot_error),
-      .slot_sat    (slot_sat),
+      .check_slot  (check_flag_slot),
+      .check_valid (check_valid),
+      .check_ready (check_ready),
+      .check_error (check_error),
+      .check_sat   (check_sat),
       .decide_write(desc_write),
       .set_valid   (decide_set_valid),
       .clear_ready (decide_clear_ready),
@@ -517,8 +522,7 @@ module bbk_slot_tracker #(
 
   // ISSUE
   bbk_slot_issue #(
-      .PORTS(PORTS),
-      .JOBS (JOBS)
+      .JOBS(JOBS)
   ) u_issue (
       .clk            (clk),
       .rst            (rst),
@@ -528,7 +532,6 @@ module bbk_slot_tracker #(
       .credit_ok      (credit_ok),
       .is_desc        (is_desc),
       .is_close       (is_close),
-      .is_check       (is_check),
       .port           (port),
       .slot           (slot_reg),
       .desc           (desc),
@@ -551,11 +554,6 @@ module bbk_slot_tracker #(
       .pe_request     (decide_pe),
       .timeout_hit    (timeout_hit),
       .timeout_job    (slot_state[S_JOB+:JOB_W]),
-      .check_ok       (check_ok),
-      .held_copy      (slot_state[S_H_COPY]),
-      .held_partial   (slot_state[S_H_STATE+:2] == HELD_PARTIAL),
-      .slot_error     (slot_error),
-      .slot_sat       (slot_sat),
       .m_work_valid   (m_work_valid),
       .m_work_ready   (m_work_ready),
       .m_work_data    (m_work_data),
@@ -573,12 +571,36 @@ module bbk_slot_tracker #(
       .m_timeout_slot (m_timeout_slot),
       .pe_valid       (pe_valid),
       .pe_job         (pe_job),
-      .pe_epoch       (pe_epoch),
-      .chk_resp_valid (chk_resp_valid),
-      .chk_ok         (chk_ok),
-      .chk_copy       (chk_copy),
-      .chk_flags      (chk_flags),
-      .chk_partial    (chk_partial)
+      .pe_epoch       (pe_epoch)
+  );
+
+  // BUILD-START CHECKS
+  bbk_slot_check #(
+      .PORTS(PORTS),
+      .SLOTS(SLOTS)
+  ) u_check (
+      .clk           (clk),
+      .rst           (rst),
+      .take          (check_take),
+      .take_port     (check_port),
+      .take_slot     (check_slot),
+      .take_job      (check_job),
+      .take_epoch    (check_epoch),
+      .take_seq      (check_seq),
+      .state_write   (state_write),
+      .write_slot    (slot_reg),
+      .write_job     (next_state[S_JOB+:JOB_W]),
+      .write_held    (next_state[SLOT_STATE_W-1:S_H_EPOCH]),
+      .flag_slot     (check_flag_slot),
+      .flag_valid    (check_valid),
+      .flag_ready    (check_ready),
+      .flag_error    (check_error),
+      .flag_sat      (check_sat),
+      .chk_resp_valid(chk_resp_valid),
+      .chk_ok        (chk_ok),
+      .chk_copy      (chk_copy),
+      .chk_flags     (chk_flags),
+      .chk_partial   (chk_partial)
   );
 
 endmodule

@@ -9,4 +9,5 @@ rtl/tracker/bbk_slot_flags.v
 rtl/tracker/bbk_slot_out.v
 rtl/tracker/bbk_slot_issue.v
 rtl/tracker/bbk_slot_store.v
+rtl/tracker/bbk_slot_check.v
 rtl/tracker/bbk_slot_tracker.v

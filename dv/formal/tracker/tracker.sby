@@ -15,7 +15,7 @@ cover: depth 14
 smtbmc yices
 
 [script]
-read -formal bbk_ram_1r1w.v bbk_fifo.v bbk_slot_admit.v bbk_slot_map.v bbk_slot_compare.v bbk_slot_decide.v bbk_slot_age.v bbk_slot_clear.v bbk_slot_flags.v bbk_slot_out.v bbk_slot_issue.v bbk_slot_store.v bbk_slot_tracker.v
+read -formal bbk_ram_1r1w.v bbk_fifo.v bbk_slot_admit.v bbk_slot_map.v bbk_slot_compare.v bbk_slot_decide.v bbk_slot_age.v bbk_slot_clear.v bbk_slot_flags.v bbk_slot_out.v bbk_slot_issue.v bbk_slot_store.v bbk_slot_check.v bbk_slot_tracker.v
 chparam -set PORTS 1 -set JOBS 2 -set SLOTS 2 bbk_slot_tracker
 hierarchy -top bbk_slot_tracker
 proc
@@ -41,5 +41,6 @@ prep -top bbk_tracker_formal
 ../../../rtl/tracker/bbk_slot_out.v
 ../../../rtl/tracker/bbk_slot_issue.v
 ../../../rtl/tracker/bbk_slot_store.v
+../../../rtl/tracker/bbk_slot_check.v
 ../../../rtl/tracker/bbk_slot_tracker.v
 bbk_tracker_formal.sv

@@ -10,8 +10,10 @@ module tb_tracker;
   localparam SLOT_IDX_W = 6;
 
   // Decisions are taken DECIDE_DELAY cycles after acceptance and their pulses
-  // are seen one cycle later. Check answers confirm the figure.
+  // are seen one cycle later. A check is answered CHECK_CYCLES cycles after
+  // acceptance, after the decisions up to the cycle after its acceptance.
   localparam DECIDE_DELAY = 7;
+  localparam CHECK_CYCLES = 3;
   localparam TRACKER_CYCLES = 8;  // acceptance to the earliest work item
   localparam UNIT_CYCLES = 32;  // time unit of this testbench
   localparam WATCHDOG_CYCLES = 1000000;
@@ -508,6 +510,7 @@ module tb_tracker;
   } op_t;
 
   op_t op_q[$];
+  op_t check_q[$];
   logic [JOB_ENTRY_W-1:0] snapshot_q[$];
 
   typedef struct {
@@ -610,6 +613,10 @@ module tb_tracker;
   int nacks_seen;
   int completions_seen;
   int checks_ok_seen;
+  bit backlog_on;  // count descriptor offers and checks
+  int backlog_offers;
+  int backlog_stalls;
+  int backlog_checks;
 
   initial begin
     passed = 0;
@@ -638,6 +645,7 @@ module tb_tracker;
     nacks_seen = 0;
     completions_seen = 0;
     checks_ok_seen = 0;
+    backlog_on = 0;
     for (int j = 0; j < JOBS; j++) begin
       jobs[j] = '{default: 0};
       jobs[j].range = 1;
@@ -713,6 +721,7 @@ module tb_tracker;
 
   task automatic in_reset();
     op_q.delete();
+    check_q.delete();
     snapshot_q.delete();
     work_q.delete();
     done_q.delete();
@@ -736,6 +745,12 @@ module tb_tracker;
     done_t dn;
 
     reset_seen = 0;
+
+    if (backlog_on) begin
+      if (s_desc_valid) backlog_offers++;
+      if (s_desc_valid && !s_desc_ready) backlog_stalls++;
+      if (|(chk_valid & chk_ready)) backlog_checks++;
+    end
 
     // aging scans that find an open round of job 25, seen inside the tracker for coverage only
     if (dut.scan_reg && dut.slot_valid && dut.slot_state[dut.S_A_OPEN] &&
@@ -765,10 +780,9 @@ module tb_tracker;
     end
     jt_read2 <= jt_read1;
 
-    if ($countones(
-            {s_desc_valid && s_desc_ready, s_close_valid && s_close_ready, chk_valid & chk_ready}
-        ) > 1)
-      fail("more than one operation accepted");
+    if (s_desc_valid && s_desc_ready && s_close_valid && s_close_ready)
+      fail("descriptor and close marker accepted together");
+    if ($countones(chk_valid & chk_ready) > 1) fail("more than one check accepted");
     if (s_desc_valid && s_desc_ready) begin
       if (!trk_rd_en || trk_rd_job != s_desc_data[D_TAG+:JOB_W])
         fail("no job table read with the descriptor");
@@ -802,21 +816,25 @@ module tb_tracker;
         op.data[D_TAG+:JOB_W] = chk_job[p*JOB_W+:JOB_W];
         op.data[D_EPOCH+:EPOCH_W] = chk_epoch[p*EPOCH_W+:EPOCH_W];
         op.data[D_SEQ+:SEQ_W] = chk_seq[p*SEQ_W+:SEQ_W];
-        op_q.push_back(op);
+        check_q.push_back(op);
         check_waiting[p] = 1;
-        check_due[p] = cycle + DECIDE_DELAY + 1;
+        check_due[p] = cycle + CHECK_CYCLES;
       end
     end
 
-    // decision of the previous cycle
+    // check answers, before the decision that follows them
     answered = '0;
+    while (check_q.size() > 0 && check_q[0].accepted + CHECK_CYCLES == cycle) begin
+      op = check_q.pop_front();
+      decide_check(op);
+    end
+
+    // decision of the previous cycle
     if (op_q.size() > 0 && op_q[0].accepted + DECIDE_DELAY + 1 == cycle) begin
       op = op_q.pop_front();
       if (m_timeout_valid && !op.close)
-        fail("timeout report beside a descriptor or check decision");
-      if (op.check) begin
-        decide_check(op);
-      end else if (op.close) begin
+        fail("timeout report beside a descriptor decision");
+      if (op.close) begin
         w.close = 1;
         w.busy_job = -1;
         w.item = '0;
@@ -900,8 +918,8 @@ module tb_tracker;
       end else begin
         w = work_q.pop_front();
         if (w.busy_job >= 0) busy_count[w.busy_job]--;
-        if (cycle < w.after_check + 2)
-          fail("work item within two cycles of an earlier check answer");
+        if (cycle < w.after_check)
+          fail("work item ahead of an earlier check answer");
         if (cycle - w.accepted < TRACKER_CYCLES)
           fail($sformatf("work item %0d cycles after its acceptance", cycle - w.accepted));
         if (cycle - w.accepted < tracker_least) tracker_least = cycle - w.accepted;
@@ -957,7 +975,6 @@ module tb_tracker;
       `EXPECT("check copy and flags", {chk_copy[p], chk_flags[2*p+:2], chk_partial[p]}, {
               model[s].h_copy, model[s].sat, model[s].error, model[s].h_state == HELD_PARTIAL})
     end
-    `EXPECT("idle pulses beside a check", {m_reply_valid, m_stat_valid, pe_valid}, 3'b000)
     check_waiting[p] = 0;
     answered[p] = 1;
     last_check_answer = cycle;
@@ -1090,7 +1107,7 @@ module tb_tracker;
   // Waits until every frame was decided and every round done was delivered.
   task automatic drain();
     wait_cycles(2);
-    while (stim_q.size() > 0 || stim_active || op_q.size() > 0 || work_q.size() > 0 ||
+    while (stim_q.size() > 0 || stim_active || op_q.size() > 0 || check_q.size() > 0 || work_q.size() > 0 ||
            (done_budget != 0 && done_q.size() > 0) || done_apply_pending)
       @(posedge clk);
     wait_cycles(4);
@@ -1206,19 +1223,6 @@ module tb_tracker;
   // Descriptors back to back while every builder checks as often as it can.
   // A check must not take an admission cycle, so every descriptor offered is
   // taken in the cycle it is offered.
-  bit backlog_on = 0;
-  int backlog_offers = 0;
-  int backlog_stalls = 0;
-  int backlog_checks = 0;
-
-  always @(posedge clk) begin
-    if (backlog_on && !rst) begin
-      if (s_desc_valid) backlog_offers++;
-      if (s_desc_valid && !s_desc_ready) backlog_stalls++;
-      if (chk_valid & chk_ready) backlog_checks++;
-    end
-  end
-
   task automatic scenario_check_backlog();
     set_job(12, 40, 16, 8);
     @(posedge clk);
@@ -1226,6 +1230,9 @@ module tb_tracker;
     drain();
     work_ready_percent = 100;
     check_percent = 100;
+    backlog_offers = 0;
+    backlog_stalls = 0;
+    backlog_checks = 0;
     backlog_on = 1;
     for (int round = 16; round < 40; round++) full_round(12, 32'(round));
     while (stim_q.size() > 0 || stim_active) @(posedge clk);
