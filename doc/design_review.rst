@@ -183,3 +183,29 @@ B2   A one-cycle reset while an update is in the ALU output   low      The bank 
      write after reset, and the copies are unknown after               at every reset edge. The bypass selects take top-level reset_mid_traffic
      reset in a run from X.                                            the bank's reset.
 ==== ======================================================== ======== ============================================ ========================================
+
+
+Accumulator grouping and build-start checks
+-------------------------------------------
+
+The accumulator's grouping and the tracker's admission were reviewed in the
+same way, from the specification and the microarchitecture text, for lost
+decision and issue cycles.
+
+==== ======================================================== ======== ============================================ ========================================
+ID   Failing case                                             Severity Fix                                          Covered by
+==== ======================================================== ======== ============================================ ========================================
+G1   A one-member job of range 64 whose port 0 sends one-beat medium   A one-line candidate no longer keeps a       accumulator unit test (one-line stream
+     BF16 frames back to back, each to a new slot. The plan            younger group of its ports waiting in the    of 48 single-member rounds on one port)
+     counted the group starting in its cycle as unstarted, so          plan, because it issues its only line and
+     the next group of the port started only every other               retires in the cycle it starts. The issue
+     cycle, results fell behind by a cycle a frame and the             stage's port order test still holds any
+     24-entry table filled after about 48 cycles.                      group planned behind a candidate that does
+                                                                       not start.
+G2   Four ports offer two-beat frames back to back so         medium   Checks have their own read path: a copy of   tracker unit test (descriptors back to
+     decisions run one a cycle with a lasting backlog, while           the held-round fields beside the slot state  back beside checks from every port)
+     replays are built, each after a check. Every check took           RAM and a second read of the flag flops. The
+     an admission cycle and blocked the next one, so each              answer comes three cycles after acceptance
+     check cost every later frame a cycle while the backlog            and takes no admission cycle.
+     lasted.
+==== ======================================================== ======== ============================================ ========================================

@@ -206,13 +206,32 @@ Aging is tested the same way. ``bbk_slot_store`` holds the slot state RAM with
 the write and forward registers and the compare stage's pick of the newest
 state.
 
-The cycle after a check takes no descriptor or close marker, which keeps the
-two-cycle spacing below now that the output queue adds no cycle.
-
 ``bbk_slot_issue`` takes the decision stage's result: it builds the work item
-and the reply request, registers the counter event, timeout report, parent
-epoch write and check answer, and holds the output queue with its credits and
-busy counts.
+and the reply request, registers the counter event, timeout report and parent
+epoch write, and holds the output queue with its credits and busy counts.
+
+Build-start checks do not enter the pipeline, so a check never takes an
+admission cycle and descriptors keep their one-a-cycle pace while builders
+check. One check a cycle is accepted, by round robin over the ports, beside a
+descriptor or close marker. ``bbk_slot_check`` answers it from its own read
+path:
+
+======= ===================================================================
+Cycle   Work
+======= ===================================================================
+0       check accepted, request registered
+1       read of the held-round copy
+2       forward and compare, flag read, answer registered
+3       ``chk_resp_valid`` and the answer fields
+======= ===================================================================
+
+The held-round copy is a 1R1W RAM of ``SLOTS`` words that holds the job and
+the held-round fields of each slot state word (57 bits). It is written with
+the same word, address and cycle as the slot state RAM. As in the slot store,
+the check forwards the write register (the decision of the cycle before) and
+the forward register (the decision two cycles before, whose RAM write meets
+the read). The valid, result-ready, error and saturation bits come from a
+second read port of the flag flops in cycle 2.
 
 ============================ ===== ============================ ==========================================================
 Signal                       Dir   Width                        Meaning
@@ -252,14 +271,14 @@ Signal                       Dir   Width                        Meaning
 
 Result-ready bits are kept in flops beside the valid bits, never in the slot
 state RAM. Round done, completion and row 2 write them, and the decide stage
-reads them, so a decision that read the slot word before a round done can never
+and the check read them, so a decision that read the slot word before a round done can never
 write back a stale bit (the protocol model's counterexample CE-2).
 
-The check is decided in the tracker's decision order. A work item decided after
-a successful check leaves ``m_work`` at least two cycles after ``chk_resp_valid``.
-The result pipeline raises the pin of a re-read no later than its check request,
-so a first write or overwrite into the checked copy that is decided after the
-check always sees the pin (see Egress).
+A check accepted in cycle ``c`` sees every decision made up to cycle ``c + 1``
+and no later one, so it has a fixed place in the decision order. The result
+pipeline raises the pin of a re-read no later than its check request, so a
+first write or overwrite into the checked copy that is decided after the check
+always sees the pin (see Egress).
 
 Work items carry the frame's ``ERROR`` and ``SAT`` flags (``W_ERROR``,
 ``W_SAT``), which only an overwrite uses.
@@ -1059,9 +1078,9 @@ which the scheduler keeps with the descriptor. A replay or resend-up does
 not know its copy, so it sends a first check (the copy hint) when it is taken.
 A hint that fails discards the frame before any line is read.
 
-The check does not come before the pin. It is raised with the pin and is
-decided at least eight cycles later in the tracker's decision order, while the
-lines are being read. This order is safe for these reasons:
+The check does not come before the pin. It is raised with the pin and takes its
+place in the tracker's decision order at least one cycle later, while the lines
+are being read. This order is safe for these reasons:
 
 - A descriptor exists only once its round is result-ready. A queued result is
   made by the round done record, which sets result-ready, and a replay or
@@ -1125,7 +1144,7 @@ Buffer frame count
 A re-read frame of ``L`` lines needs 16 + ``L`` cycles from take to its first
 beat: four to the first request, ``L - 1`` more requests, five of re-read
 latency, five on the line path, and three through commit and the buffer. A
-replay or resend-up adds its copy hint, 8 cycles. A 512-element round has eight
+replay or resend-up adds its copy hint, 3 cycles. A 512-element round has eight
 lines whatever its type, and its frame has nine beats in BF16 and 17 in FP32.
 
 A frame holds its buffer frame from take to its last beat. To send frames back
@@ -1138,8 +1157,8 @@ frame a cycle is taken. From the latency table below:
   cycles to its bank slot, about 21. Line 0 is in bank 0, so a port re-reads at
   most one such frame in four cycles. The other three cycles of four can be
   NACKs, which gives 21 / 4 + 3 * 9 / 4, about 12 frames.
-- A run of BF16 replays of 512 elements holds each frame for 16 + 8 + 8 + 9 =
-  41 cycles, one taken every nine cycles, so five frames.
+- A run of BF16 replays of 512 elements holds each frame for 16 + 8 + 3 + 9 =
+  36 cycles, one taken every nine cycles, so four frames.
 - Two frames are kept free for the direct reservations.
 
 The largest case needs 14 frames. We use 16, a power of two. The buffer RAM per
@@ -1224,7 +1243,7 @@ re-read frame of ``L`` lines                 16 + ``L`` (24 for a 512-element re
                                              when the check answer is back by the last
                                              line, plus up to three cycles to the
                                              port's first bank slot
-replay or resend-up                          the above plus the copy hint, 8
+replay or resend-up                          the above plus the copy hint, 3
 direct result                                7 after its round done record
 ============================================ ==========================================
 
