@@ -582,6 +582,11 @@ as long as no older row is startable at the same time. One-line groups that
 share a port also start in consecutive cycles, because each is released as a
 waiting group while it is a candidate.
 
+A completing group holds a completion record in ``bbk_acc_done`` from its start
+to its round done. For a one-line group that is 27 cycles in the accumulator
+testbench (payload read, conversion, tree, bank and the record's emit), so we
+keep 32 records, enough for a completing group to start in every cycle.
+
 Two completing groups that take the direct channel of one result port issue
 one after the other, because the channel carries one line a cycle. The older
 keeps the channel until its last line, and the younger starts in the next

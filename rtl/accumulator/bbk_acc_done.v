@@ -47,8 +47,8 @@ module bbk_acc_done #(
   localparam SLOT_IDX_W = $clog2(SLOTS);
   localparam SC_W = SLOT_IDX_W + 1;
   localparam COPIES = 2 * SLOTS;
-  localparam RECORDS = 8;
-  localparam REC_W = 3;
+  localparam RECORDS = 32;
+  localparam REC_W = 5;
 
   input wire clk;
   input wire rst;

@@ -72,7 +72,7 @@ module bbk_acc_groups #(
   // cycles), and a full table of open groups would never close.
   localparam GROUPS = 24;
   localparam ENTRY_W = 5;
-  localparam REC_W = 3;
+  localparam REC_W = 5;
   localparam TOKEN_W = 5;
   localparam PORT_SLOTS = 1 << PORT_W;
   localparam CNT_FULL_W = CNT_W + 1;

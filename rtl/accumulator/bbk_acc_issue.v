@@ -56,8 +56,8 @@ module bbk_acc_issue #(
   localparam NLINE_W = LINE_IDX_W + 1;
   localparam BANK_W = $clog2(BANKS);
   localparam GROUPS = 24;
-  localparam RECORDS = 8;
-  localparam REC_W = 3;
+  localparam RECORDS = 32;
+  localparam REC_W = 5;
 
   input wire clk;
   input wire rst;

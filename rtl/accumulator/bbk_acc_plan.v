@@ -74,8 +74,8 @@ module bbk_acc_plan #(
   localparam BANK_ADDR_W = SC_W + CNT_W;
   localparam NLINE_W = LINE_IDX_W + 1;
   localparam GROUPS = 24;
-  localparam RECORDS = 8;
-  localparam REC_W = 3;
+  localparam RECORDS = 32;
+  localparam REC_W = 5;
   localparam SPACING = LINE_SPACING;
   localparam HISTORY = SPACING - 1;
   // The issue of the cycle being planned is not in the history yet, and the

@@ -98,7 +98,7 @@ module bbk_acc_route #(
   localparam SOURCES = PORTS + 3;
   localparam SRC_W = $clog2(SOURCES);
   localparam GROUPS = 24;
-  localparam REC_W = 3;
+  localparam REC_W = 5;
   localparam TOKEN_W = 5;
   localparam PORT_SLOTS = 1 << PORT_W;
   localparam SPACING = LINE_SPACING;

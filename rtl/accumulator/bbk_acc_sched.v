@@ -85,8 +85,8 @@ module bbk_acc_sched #(
   localparam SOURCES = PORTS + 3;
   localparam SRC_W = $clog2(SOURCES);
   localparam GROUPS = 24;
-  localparam RECORDS = 8;
-  localparam REC_W = 3;
+  localparam RECORDS = 32;
+  localparam REC_W = 5;
   localparam TOKEN_W = 5;
   localparam PORT_SLOTS = 1 << PORT_W;
   localparam SPACING = LINE_SPACING;

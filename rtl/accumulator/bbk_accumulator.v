@@ -63,8 +63,8 @@ module bbk_accumulator #(
   localparam SLICE_W = (LOG_LANES < 6) ? 6 - LOG_LANES : 1;
   localparam SOURCES = PORTS + 3;
   localparam SRC_W = $clog2(SOURCES);
-  localparam REC_W = 3;
-  localparam RECORDS = 8;
+  localparam REC_W = 5;
+  localparam RECORDS = 32;
   localparam PAIR_W = 2 * BEAT_BITS;
   localparam TOKEN_W = 5;
   localparam LANE_COUNT_W = $clog2(LANES + 1);
