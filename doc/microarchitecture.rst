@@ -271,8 +271,9 @@ Signal                       Dir   Width                        Meaning
 
 Result-ready bits are kept in flops beside the valid bits, never in the slot
 state RAM. Round done, completion and row 2 write them, and the decide stage
-and the check read them, so a decision that read the slot word before a round done can never
-write back a stale bit (the protocol model's counterexample CE-2).
+and the check read them, so a decision that read the slot word before a round
+done can never write back a stale bit (the protocol model's counterexample
+CE-2).
 
 A check accepted in cycle ``c`` sees every decision made up to cycle ``c + 1``
 and no later one, so it has a fixed place in the decision order. The result
