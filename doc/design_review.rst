@@ -213,14 +213,22 @@ G3   One port sends most of a round's two-beat frames to one  medium   None in t
      takes 0.2 frames a cycle against 0.5 offered: 16 frames           the 0.5 that a port offers.
      give 92 cycles, and 64 frames fill the group table so
      other jobs' frames wait.
-G4   One port sends one-beat frames, each completing a        medium   A one-line group frees its port from the     accumulator unit test (one-line groups
-     one-line round. A group's port stays held until the plan          cycle it starts, so the next group of that   from one port, one start a cycle)
-     sees its start, so groups start every other cycle and             port can start in the following cycle.
-     the 20th result is 65 cycles late.
-G5   Replays built while four ports keep decisions at one a   medium   A check is answered from a separate read of  tracker unit test (descriptors taken
-     cycle. The cycle after a build-start check took no                the slot and result-ready state, so it never every cycle while checks are answered)
-     descriptor, so four checks move a 64-member round from            takes a descriptor cycle.
-     61 to 65 cycles.
+G4   A one-member job of range 64 whose port 0 sends one-beat medium   A one-line candidate no longer keeps a       accumulator unit test (one-line stream
+     BF16 frames back to back, each to a new slot. The plan            younger group of its ports waiting in the    of 48 single-member rounds on one port,
+     counted the group starting in its cycle as unstarted, so          plan, because it issues its only line and    one start a cycle)
+     the next group of the port started only every other               retires in the cycle it starts. The issue
+     cycle, results fell behind by a cycle a frame and the             stage's port order test still holds any
+     24-entry table filled after about 48 cycles.                      group planned behind a candidate that does
+                                                                       not start. Completion records went from 8
+                                                                       to 32, because each is held about 27 cycles
+                                                                       and eight limited such a stream to eight
+                                                                       starts in 27 cycles.
+G5   Four ports offer two-beat frames back to back so         medium   Checks have their own read path: a copy of   tracker unit test (descriptors back to
+     decisions run one a cycle with a lasting backlog, while           the held-round fields beside the slot state  back beside checks from every port)
+     replays are built, each after a check. Every check took           RAM and a second read of the flag flops. The
+     an admission cycle and blocked the next one, so each              answer comes three cycles after acceptance
+     check cost every later frame a cycle while the backlog            and takes no admission cycle.
+     lasted.
 G6   ``FIX32`` inputs 0x7FFFFF00, 0x200 and -0x200 on ports   low      The specification now says that saturating   lane unit test (saturating add); top-level
      0, 1 and 2. The specification said an exact sum does not          adds follow the group shape and order, with  ``arith_exact_tree``, bit-exact against
      depend on order, but a saturating add does.                       this case as its example.                    the model's group shape

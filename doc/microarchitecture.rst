@@ -206,13 +206,32 @@ Aging is tested the same way. ``bbk_slot_store`` holds the slot state RAM with
 the write and forward registers and the compare stage's pick of the newest
 state.
 
-The cycle after a check takes no descriptor or close marker, which keeps the
-two-cycle spacing below now that the output queue adds no cycle.
-
 ``bbk_slot_issue`` takes the decision stage's result: it builds the work item
-and the reply request, registers the counter event, timeout report, parent
-epoch write and check answer, and holds the output queue with its credits and
-busy counts.
+and the reply request, registers the counter event, timeout report and parent
+epoch write, and holds the output queue with its credits and busy counts.
+
+Build-start checks do not enter the pipeline, so a check never takes an
+admission cycle and descriptors keep their one-a-cycle pace while builders
+check. One check a cycle is accepted, by round robin over the ports, beside a
+descriptor or close marker. ``bbk_slot_check`` answers it from its own read
+path:
+
+======= ===================================================================
+Cycle   Work
+======= ===================================================================
+0       check accepted, request registered
+1       read of the held-round copy
+2       forward and compare, flag read, answer registered
+3       ``chk_resp_valid`` and the answer fields
+======= ===================================================================
+
+The held-round copy is a 1R1W RAM of ``SLOTS`` words that holds the job and
+the held-round fields of each slot state word (57 bits). It is written with
+the same word, address and cycle as the slot state RAM. As in the slot store,
+the check forwards the write register (the decision of the cycle before) and
+the forward register (the decision two cycles before, whose RAM write meets
+the read). The valid, result-ready, error and saturation bits come from a
+second read port of the flag flops in cycle 2.
 
 ============================ ===== ============================ ==========================================================
 Signal                       Dir   Width                        Meaning
@@ -252,14 +271,15 @@ Signal                       Dir   Width                        Meaning
 
 Result-ready bits are kept in flops beside the valid bits, never in the slot
 state RAM. Round done, completion and row 2 write them, and the decide stage
-reads them, so a decision that read the slot word before a round done can never
-write back a stale bit (the protocol model's counterexample CE-2).
+and the check read them, so a decision that read the slot word before a round
+done can never write back a stale bit (the protocol model's counterexample
+CE-2).
 
-The check is decided in the tracker's decision order. A work item decided after
-a successful check leaves ``m_work`` at least two cycles after ``chk_resp_valid``.
-The result pipeline raises the pin of a re-read no later than its check request,
-so a first write or overwrite into the checked copy that is decided after the
-check always sees the pin (see Egress).
+A check accepted in cycle ``c`` sees every decision made up to cycle ``c + 1``
+and no later one, so it has a fixed place in the decision order. The result
+pipeline raises the pin of a re-read no later than its check request, so a
+first write or overwrite into the checked copy that is decided after the check
+always sees the pin (see Egress).
 
 Work items carry the frame's ``ERROR`` and ``SAT`` flags (``W_ERROR``,
 ``W_SAT``), which only an overwrite uses.
@@ -395,7 +415,8 @@ The plan of cycle ``t`` reads the table as registered at ``t``. It reads the
 fields that the issue stage writes (started, next lines, lines left, preferred
 bank, and the valid bit that a retiring group clears) without cycle ``t``'s
 issue, and it takes cycle ``t``'s work item and close marker into account only
-where the list below says so. The slot compare of the work item is too slow to
+where the list below says so. The one exception is the start of a one-line
+candidate, which the ready test below already counts. The slot compare of the work item is too slow to
 feed every group's start test, so the table rows are judged without it and the
 group that the work item forms or completes is judged on its own.
 
@@ -405,7 +426,7 @@ group that the work item forms or completes is judged on its own.
   below ``g``'s).
 - The first and second banks are the first two such banks in rotation from
   the preferred bank.
-- A row is ready when it is valid and not started, no older unstarted group
+- A row is ready when it is valid and not started, no older waiting group
   shares a port with it, no started group with more than one line left shares
   a port with it, and either its job is tearing down, or all of the following
   hold: it is not held by its copy, it is not complete or a record is free, it
@@ -414,7 +435,13 @@ group that the work item forms or completes is judged on its own.
   copy while an older group of the copy is valid, a record of the copy waits
   for its round done, or a builder pins the copy. A complete group would take
   the direct channel of its result port when a context of that port is free
-  and ready. Ports, completion and result port are the registered ones.
+  and ready. Ports, completion and result port are the registered ones. A
+  waiting group is a valid unstarted group other than a one-line group that is
+  the first or second candidate registered for cycle ``t``. Such a candidate
+  issues its only line in the cycle it starts and retires, so it frees its
+  ports for the next cycle. Both candidates count as started here, because the issue stage picks between them too late
+  for the plan. A younger group planned behind a candidate that then does not
+  start is held back by the issue stage's own port test.
 - A row is startable when it is ready and closed. Two start choices are made
   in full, one with the open groups left open and one with every open group
   closed. The window test of cycle ``t`` (a work item of a later window or a
@@ -428,8 +455,8 @@ group that the work item forms or completes is judged on its own.
   ready row or exactly one ready row is older than it.
 - The formed group is the group that cycle ``t``'s work item opens, or the
   group that its completing contribution joins. It is startable when the
-  contribution completes the round, no unstarted group that the new group
-  would follow (for a joined group, no older unstarted group) has one of its
+  contribution completes the round, no waiting group that the new group
+  would follow (for a joined group, no older waiting group) has one of its
   ports, and the tests of a row hold with the work item's port, result port
   and completion. A new group's banks come from the work item. It has issued
   nothing, so its line on bank ``b`` is line ``b``, whose address is compared
@@ -539,11 +566,10 @@ Rules
   started, and the formed group only when fewer rows are startable. A group
   that waits for a bank or for a busy direct channel is not startable, so it
   holds back no younger group of other ports. A group that becomes startable
-  only through cycle ``t``'s issue (an older group of its copy retires, or a
-  one-line group frees its port) is first seen by the plan of ``t + 1``, so a
-  younger candidate already planned can start ahead of it once. Whatever the
-  plan chose, no group starts while an older unstarted group shares one of its
-  ports.
+  only through cycle ``t``'s issue (an older group of its copy retires) is
+  first seen by the plan of ``t + 1``, so a younger candidate already planned
+  can start ahead of it once. Whatever the plan chose, no group starts while
+  an older unstarted group shares one of its ports.
 - Teardown. The plan samples ``job_down``, so the candidate is discarded one
   cycle after teardown reached the scheduler. A group that starts in that cycle
   issues normally, and teardown waits for it through ``job_busy`` as for any
@@ -566,7 +592,14 @@ of ``a`` takes it as the formed group, closed, so the group starts in cycle
 closed in cycle ``a`` by the window or by a younger group of its copy is also
 a candidate for ``a + 1``. Four groups that complete in consecutive cycles on
 four result ports start in consecutive cycles through the second candidate,
-as long as no older row is startable at the same time.
+as long as no older row is startable at the same time. One-line groups that
+share a port also start in consecutive cycles, because each is released as a
+waiting group while it is a candidate.
+
+A completing group holds a completion record in ``bbk_acc_done`` from its start
+to its round done. For a one-line group that is 27 cycles in the accumulator
+testbench (payload read, conversion, tree, bank and the record's emit), so we
+keep 32 records, enough for a completing group to start in every cycle.
 
 Two completing groups that take the direct channel of one result port issue
 one after the other, because the channel carries one line a cycle. The older
@@ -575,7 +608,7 @@ cycle. Meanwhile the younger is not startable, so completions on other ports
 start past it.
 
 Otherwise a cycle is added only when a group waits on a change made by the
-previous cycle's issue: a port held by a one-line group, a first write behind
+previous cycle's issue: a first write behind
 an older group of its copy, a record freed in that cycle, a group whose only
 free bank is the one it has just issued on, or a first candidate whose bank a
 refused owned re-read keeps. A cycle is also added when a row candidate loses
@@ -1097,9 +1130,9 @@ which the scheduler keeps with the descriptor. A replay or resend-up does
 not know its copy, so it sends a first check (the copy hint) when it is taken.
 A hint that fails discards the frame before any line is read.
 
-The check does not come before the pin. It is raised with the pin and is
-decided at least eight cycles later in the tracker's decision order, while the
-lines are being read. This order is safe for these reasons:
+The check does not come before the pin. It is raised with the pin and takes its
+place in the tracker's decision order at least one cycle later, while the lines
+are being read. This order is safe for these reasons:
 
 - A descriptor exists only once its round is result-ready. A queued result is
   made by the round done record, which sets result-ready, and a replay or
@@ -1164,7 +1197,7 @@ Buffer frame count
 A re-read frame of ``L`` lines needs 18 + ``L`` cycles from take to its first
 beat: four to the first request, ``L - 1`` more requests, seven of re-read
 latency, five on the line path, and three through commit and the buffer. A
-replay or resend-up adds its copy hint, 8 cycles. A 512-element round has eight
+replay or resend-up adds its copy hint, 3 cycles. A 512-element round has eight
 lines whatever its type, and its frame has nine beats in BF16 and 17 in FP32.
 
 A frame holds its buffer frame from take to its last beat. To send frames back
@@ -1177,8 +1210,8 @@ frame a cycle is taken. From the latency table below:
   cycles to its bank slot, about 23. Line 0 is in bank 0, so a port re-reads at
   most one such frame in four cycles. The other three cycles of four can be
   NACKs, which gives 23 / 4 + 3 * 9 / 4, about 13 frames.
-- A run of BF16 replays of 512 elements holds each frame for 18 + 8 + 8 + 9 =
-  43 cycles, one taken every nine cycles, so five frames.
+- A run of BF16 replays of 512 elements holds each frame for 18 + 8 + 3 + 9 =
+  38 cycles, one taken every nine cycles, so five frames.
 - Two frames are kept free for the direct reservations.
 
 The largest case needs 15 frames. We use 16, a power of two. The buffer RAM per
@@ -1300,7 +1333,7 @@ re-read frame of ``L`` lines                 18 + ``L`` (26 for a 512-element re
                                              when the check answer is back by the last
                                              line, plus up to three cycles to the
                                              port's first bank slot
-replay or resend-up                          the above plus the copy hint, 8
+replay or resend-up                          the above plus the copy hint, 3
 direct result                                7 after its round done record
 ============================================ ==========================================
 
