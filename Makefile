@@ -44,14 +44,36 @@ SLANG_LINT := $(SLANG) -q --std 1364-2005 -Wextra -Werror $(SLANG_WAIVERS) +incd
 all: ci
 
 # CI
+# The targets run side by side, each into a log of its own under build/ci, and every
+# log is printed whole once all have ended. Formal and mutants run at a lower
+# priority, because the top-level build and tests set the length of a run. Mutants
+# wait for the top-level build to end, so that its memory peak and theirs do not meet.
+CI_TARGETS := lint test elab formal mutants coverage
+
 ci:
-	@failed=; \
-	for target in lint test elab formal mutants; do \
-	  echo "=== make $$target"; \
-	  $(MAKE) --no-print-directory $$target || failed="$$failed $$target"; \
+	@rm -rf build/ci; mkdir -p build/ci; ci_start=$$(date +%s); \
+	step() { \
+	  local target=$$1 begin=$$(date +%s) status; shift; \
+	  "$$@" > build/ci/$$target.log 2>&1 < /dev/null; status=$$?; \
+	  echo "$$status $$(( $$(date +%s) - begin ))" > build/ci/$$target.status; \
+	  echo "ci: make $$target ended with exit status $$status at $$(( ($$(date +%s) - ci_start) / 60 )) min"; \
+	}; \
+	step lint $(MAKE) --no-print-directory lint & \
+	step elab $(MAKE) --no-print-directory elab & \
+	step formal nice -n 10 $(MAKE) --no-print-directory formal & \
+	{ step test $(MAKE) --no-print-directory test; step coverage $(MAKE) --no-print-directory coverage; } & \
+	{ $(PYTHON) dv/top/run.py build > /dev/null 2>&1; step mutants nice -n 10 $(MAKE) --no-print-directory mutants; } & \
+	wait; \
+	failed=; \
+	for target in $(CI_TARGETS); do \
+	  echo; echo "=== make $$target"; cat build/ci/$$target.log; \
+	  read status seconds < build/ci/$$target.status || { status=1; seconds=0; }; \
+	  if [ "$$status" -eq 0 ]; then echo "=== make $$target: passed in $$(( seconds / 60 )) min $$(( seconds % 60 )) s"; \
+	  else echo "=== make $$target: FAILED (exit status $$status)"; failed="$$failed $$target"; fi; \
 	done; \
+	echo; echo "ci: $$(( ($$(date +%s) - ci_start) / 60 )) min in all"; \
 	if [ -n "$$failed" ]; then echo "ci: FAILED:$$failed"; exit 1; fi; \
-	echo "ci: lint, test, elab, formal and mutants passed"
+	echo "ci: $(CI_TARGETS) passed"
 
 # LINT
 ifneq ($(HAVE_TOP),)
@@ -97,12 +119,16 @@ lint-unit-%:
 # Tests that fail on the design as it stands, each with its reason. They still run.
 KNOWN_FAILING := dv/known_failing.txt
 
-# BBK_COVERAGE=1 builds the unit and top-level simulators with line, branch and
-# cover point counts, which make coverage merges. It is off by default because the
-# counted top-level build takes several times as long to compile as the plain one.
-BBK_COVERAGE ?= 0
+# The unit and top-level simulators count lines and branches of the RTL and the
+# testbench's cover points, and make coverage merges what the tests leave.
+# BBK_COVERAGE=0 builds them without counts.
+BBK_COVERAGE ?= 1
 export BBK_COVERAGE
-UNIT_COVERAGE_FLAGS := $(if $(filter-out 0,$(BBK_COVERAGE)),--coverage-line)
+UNIT_COVERAGE_FLAGS := $(if $(filter-out 0,$(BBK_COVERAGE)),--coverage-line dv/coverage/coverage.vlt)
+
+# Testbenches are compiled at -O1 with long functions split, as the top-level one is
+# in dv/top/run.py, because g++ at -Os spends minutes on a few very long functions.
+UNIT_COMPILE_FLAGS := --output-split 5000 --output-split-cfuncs 1000 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 TEST_RUNS := $(addprefix unit-,$(TB_UNITS)) $(addprefix top-,$(TOP_TESTS))
 RESULT_FILES := $(patsubst unit-%,build/unit/%.result,$(patsubst top-%,build/top/%.result,$(TEST_RUNS)))
 
@@ -129,7 +155,7 @@ unit-%:
 	if [ -f dv/unit/$*/gen.py ] && ! $(PYTHON) dv/unit/$*/gen.py $$out $(SEED) > $$out.gen.log 2>&1; then \
 	  result="FAIL build (gen.py, see $$out.gen.log)"; \
 	elif ! $(VERILATOR) --binary --assert --timing -Wall +incdir+rtl rtl/lint.vlt -f dv/unit/$*/tb.f \
-	    --top-module tb_$* -Mdir $$out $(UNIT_COVERAGE_FLAGS) > $$out.build.log 2>&1; then \
+	    --top-module tb_$* -Mdir $$out $(UNIT_COMPILE_FLAGS) $(UNIT_COVERAGE_FLAGS) > $$out.build.log 2>&1; then \
 	  result="FAIL build (see $$out.build.log)"; \
 	else \
 	  rm -f $$out/coverage.dat; \
@@ -148,7 +174,7 @@ unit-%:
 # the unit tests, because its build takes longer than one test's time limit. A
 # failed build is reported here and again by every top-level test.
 top-build:
-	@mkdir -p build/top
+	@mkdir -p build/top; rm -f $${BBK_TOP_BUILD:-build/top/_build}/failed
 	@timeout $(BUILD_TIMEOUT) $(PYTHON) dv/top/run.py build > build/top/build.out 2>&1 < /dev/null \
 	  && echo "top-build: $$(tail -n 1 build/top/build.out)" \
 	  || echo "top-build: FAILED (exit $$?, see build/top/build.out)"
@@ -168,8 +194,7 @@ top-%: | top-build
 	echo "$$result" > $$out.result; echo "top-$*: $$result"; [[ "$$result" == PASS* || -n "$(SUMMARY_ONLY)" ]]
 
 # COVERAGE
-# Merges the counts that the last make test BBK_COVERAGE=1 left, and fails on a run
-# that left none.
+# Merges the counts that the last make test left, and fails on a run that left none.
 COVERAGE_TARGET := 90
 
 coverage:

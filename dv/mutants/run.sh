@@ -45,6 +45,28 @@ if [ -n "${MUTANT_IDS:-}" ]; then
   ids=("${picked[@]}")
 fi
 
+# COMPILER CACHE
+# Every mutant rebuilds its unit testbench from a copy of the sources. A one-line
+# change leaves most of the generated C++ as it was, so ccache serves those objects.
+# The cache lives in build/ so that a run needs no home directory.
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=$PWD/build/ccache CCACHE_BASEDIR=$PWD CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  ccache --zero-stats > /dev/null
+else
+  echo "mutants: ccache is not on PATH, so every mutant compiles in full"
+fi
+
+# COPY OF THE SOURCES
+copy_sources() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  cp -r rtl dv Makefile "$1"/
+  [ -d sw ] && cp -r sw "$1"/
+  return 0
+}
+export -f copy_sources
+
 # ONE MUTANT
 # The copy holds the repository's rtl/, dv/, sw/ and Makefile with the one line
 # changed. A check failure or watchdog in the row's test kills the mutant.
@@ -52,10 +74,7 @@ run_one() {
   local id=$1 unit file line old new test status dir outcome result
   IFS=$'\t' read -r _ unit file line old new test status < <(rows | awk -F'\t' -v id="$id" '$1 == id')
   dir=build/mutants/$id
-  rm -rf "$dir"
-  mkdir -p "$dir"
-  cp -r rtl dv Makefile "$dir"/
-  [ -d sw ] && cp -r sw "$dir"/
+  copy_sources "$dir"
   if ! OLD=$old NEW=$new awk -v target="$line" '
       NR == target {
         at = index($0, ENVIRON["OLD"])
@@ -77,7 +96,7 @@ run_one() {
         && grep -q 'DONE (PASS' "$dir.log"; then outcome=equivalent
     else outcome="proof failed"; fi
   else
-    make -C "$dir" --no-print-directory PYTHON="$PYTHON" TIMEOUT="$TIMEOUT" "$test" > "$dir.log" 2>&1 || true
+    make -C "$dir" --no-print-directory PYTHON="$PYTHON" TIMEOUT="$TIMEOUT" BBK_COVERAGE=0 "$test" > "$dir.log" 2>&1 || true
     result=$dir/build/${test%%-*}/${test#*-}.result
     if [ ! -f "$result" ]; then outcome="did not run"
     else
@@ -98,6 +117,27 @@ export -f rows
 export PROOF_TIMEOUT=${PROOF_TIMEOUT:-300}
 
 mkdir -p build/mutants
+
+# BASELINE
+# Every test named by a row runs first on an unchanged copy and must pass there,
+# or a mutant would count as killed by a test that fails anyway. The baseline
+# builds also fill the compiler cache before the mutants start.
+tests=$(for id in "${ids[@]}"; do rows | awk -F'\t' -v id="$id" '$1 == id && $8 !~ /^equivalent/ {print $7}'; done | sort -u)
+baseline=build/mutants/baseline
+if [ -n "$tests" ]; then
+  copy_sources "$baseline"
+  make -C "$baseline" --no-print-directory -k -j"$jobs" PYTHON="$PYTHON" TIMEOUT="$TIMEOUT" BBK_COVERAGE=0 \
+    SUMMARY_ONLY=1 $tests > "$baseline.log" 2>&1 || true
+  failed_tests=
+  for test in $tests; do
+    grep -qs '^PASS' "$baseline/build/${test%%-*}/${test#*-}.result" || failed_tests="$failed_tests $test"
+  done
+  if [ -n "$failed_tests" ]; then
+    echo "mutants: FAILED, these tests fail without a mutant (see $baseline.log):$failed_tests"
+    exit 1
+  fi
+fi
+
 printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}'
 
 # TABLE
@@ -121,5 +161,9 @@ for id in "${ids[@]}"; do
   else failed=$((failed + 1)); fi
   printf '%-5s %-10s %-14s %-12s %-28s %s -> %s\n' "$id" "$unit" "$test" "$outcome" "$file:$line" "$old" "$new"
 done
+if [ -n "${OBJCACHE:-}" ]; then
+  ccache --print-stats | awk -F'\t' '$1 == "direct_cache_hit" || $1 == "preprocessed_cache_hit" {hit += $2}
+    $1 == "cache_miss" {miss = $2} END {printf "mutants: compiler cache %d hits, %d misses\n", hit, miss}'
+fi
 echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $open open known issues, $failed not killed of ${#ids[@]} (units: $*)"
 [ "$failed" -eq 0 ]

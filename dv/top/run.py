@@ -25,7 +25,12 @@ BUILD_JOBS = os.environ.get("BBK_BUILD_JOBS", str(min(os.cpu_count() or 1, 8)))
 # With BBK_COVERAGE=1 the tests run on a build that counts lines, branches and cover
 # points, so make coverage needs no build or run of its own.
 COVERAGE = os.environ.get("BBK_COVERAGE", "0") != "0"
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"] if COVERAGE else []
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", os.path.join(ROOT, "dv", "coverage", "coverage.vlt")] \
+    if COVERAGE else []
+# The model is compiled at -O1 with its long functions split, because g++ at the
+# default -Os spent most of the build on a few functions of 20,000 lines.
+COMPILE_FLAGS = ["--output-split", "5000", "--output-split-cfuncs", "1000",
+                 "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0"]
 LATENCY_TARGET = 64
 
 ENGINE = {"mac": 0x02BB00000001, "ipv4": 0x0A000001, "ipv6": 0xFD0000000000000000000000000000E1,
@@ -41,7 +46,7 @@ def build():
     # every bound checker of the units runs at the top as well
     sources = [os.path.join(ROOT, "dv", "top", "tb_top.sv")] + sorted(glob.glob(os.path.join(ROOT, "dv", "sva", "*.sv")))
     dut_list = os.path.join(ROOT, DUT_LIST)
-    digest = hashlib.sha256(" ".join(COVERAGE_FLAGS).encode())
+    digest = hashlib.sha256(" ".join(COMPILE_FLAGS + COVERAGE_FLAGS).encode())
     try:
         for path in sources + listed_files(dut_list):
             with open(path, "rb") as source:
@@ -49,22 +54,35 @@ def build():
     except OSError as error:
         raise RuntimeError(f"design sources incomplete: {error}")
     stamp = os.path.join(BUILD_DIR, "stamp")
+    failed = os.path.join(BUILD_DIR, "failed")
     binary = os.path.join(BUILD_DIR, "Vtb_top")
+    log_path = os.path.join(BUILD_DIR, "build.log")
     with open(os.path.join(BUILD_DIR, "lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         if os.path.exists(binary) and os.path.exists(stamp) and open(stamp).read() == digest.hexdigest():
             return binary
+        # A failed build of the same sources is not repeated by every test that waits
+        # on the lock. make top-build removes the mark and tries again.
+        if os.path.exists(failed) and open(failed).read() == digest.hexdigest():
+            raise RuntimeError(f"build failed, see {log_path}")
         command = [VERILATOR, "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-WIDTH",
                    "--timescale", "1ns/1ps", "--x-assign", "unique", "--x-initial", "unique",
                    "+incdir+" + os.path.join(ROOT, "rtl"), "-f", dut_list] + sources + [
-                   "--top-module", "tb_top", "-Mdir", BUILD_DIR, "-j", BUILD_JOBS] + COVERAGE_FLAGS
+                   "--top-module", "tb_top", "-Mdir", BUILD_DIR, "-j", BUILD_JOBS] + COMPILE_FLAGS + COVERAGE_FLAGS
         lint_waivers = os.path.join(ROOT, "rtl", "lint.vlt")
         if os.path.exists(lint_waivers) and DUT_LIST == "rtl/bbk_sim.f":
             command.insert(1, lint_waivers)
-        with open(os.path.join(BUILD_DIR, "build.log"), "w") as log:
-            status = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode
-        if status != 0:
-            raise RuntimeError(f"build failed, see {os.path.join(BUILD_DIR, 'build.log')}")
+        for path in (stamp, failed, binary):
+            if os.path.exists(path):
+                os.remove(path)
+        # The flags of a calling make (a dry run, a job server) must not reach the model's make.
+        environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+        with open(log_path, "w") as log:
+            status = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, env=environment).returncode
+        if status != 0 or not os.path.exists(binary):
+            with open(failed, "w") as out:
+                out.write(digest.hexdigest())
+            raise RuntimeError(f"build failed, see {log_path}")
         with open(stamp, "w") as out:
             out.write(digest.hexdigest())
     return binary
