@@ -51,7 +51,8 @@ interfaces in `doc/microarchitecture.rst`, and the design review in
 ## Building and testing
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
-eqy, and Python 3 with softfloatpy, ml-dtypes, NumPy and Scapy, plus tshark.
+eqy, ccache, and Python 3 with softfloatpy, ml-dtypes, NumPy and Scapy, plus
+tshark.
 
 The test command is:
 
@@ -59,26 +60,33 @@ The test command is:
 make ci
 ```
 
-It runs `make lint`, `make test`, `make elab`, `make formal` and
-`make mutants`, in that order. `make test` builds the top-level simulator once
-(`make top-build`) beside the unit tests and then runs the top-level tests in
-parallel. `make formal` runs every task of every proof under `dv/formal` as a
-make rule of its own, three at a time (`FORMAL_JOBS`), and fails on any result
-but a pass, including a time-out (`FORMAL_TIMEOUT`, 3,600 s a task). `make synth`
-synthesizes the full-size design for ASAP7, `make pnr` runs the layout flow at
-two ports and 64 slots with a narrower `LANES`, and `make model` runs the
-protocol models. These three are not part of `make ci`, and neither is
-`make coverage` yet (see Known issues).
+It runs `make lint`, `make test`, `make elab`, `make formal`, `make mutants`
+and `make coverage` side by side, each into its own log under `build/ci`. When
+all have ended, every log is printed with a closing line that says whether its
+target passed, and the last line names every target that failed. `make ci`
+fails if any target fails. Formal and mutants run at a lower priority, because
+the top-level build and tests set the length of a run. Mutants start when the
+top-level build has ended, so that the memory peaks of the two builds do not
+meet, and `make coverage` starts when `make test` has ended.
 
-`make test BBK_COVERAGE=1` builds the unit and top-level simulators with
-Verilator's line, branch and user coverage counts, and every test leaves its
-counts beside its log. `make coverage`, run after it, merges them with
-`verilator_coverage` and fails when the RTL of `rtl/bbk_sim.f` has less than
-90 % of its lines or of its branches covered, when a cover point of the
+`make test` builds the top-level simulator once (`make top-build`) beside the
+unit tests and then runs the top-level tests in parallel, `JOBS` at a time.
+Every simulator counts the lines and branches of the RTL and the cover points
+of the top-level testbench, so the tests and `make coverage` share one build.
+The testbench's own lines are not counted (`dv/coverage/coverage.vlt`).
+`BBK_COVERAGE=0` builds the simulators without counts. The generated C++ is
+compiled at -O1 with long functions split (`--output-split-cfuncs`), because
+g++ at Verilator's default of -Os spent most of a top-level build on a few
+functions of about 20,000 lines.
+
+`make coverage` merges the counts with `verilator_coverage` and fails when the
+RTL of `rtl/bbk_sim.f` has less than 90 % of its lines or of its branches
+covered over the unit and top-level tests together, when a cover point of the
 top-level testbench was never hit, or when a test that ran left no counts. The
-exclusions, each with its reason, are in `dv/coverage/exclusions.txt`. The cover
-points are covergroups and a cover property in `dv/top/tb_top.sv`, sampled at
-the ports and the register bus:
+exclusions, each with its reason, are in `dv/coverage/exclusions.txt`, and the
+lines and branches that no test reaches are listed in
+`build/coverage/holes.txt`. The cover points are covergroups and a cover
+property in `dv/top/tb_top.sv`, sampled at the ports and the register bus:
 
 - every element type by every operation, on a root and on an inner node;
 - IPv4 and IPv6, each with and without 802.1Q, at ingress and at egress;
@@ -88,6 +96,21 @@ the ports and the register bus:
   committed while frames are moving;
 - single-bit and double-bit errors read from a summing line and from a held line;
 - backpressure on every egress port, and a reset with frames in flight.
+
+`make formal` runs every task of every proof under `dv/formal` as a make rule
+of its own, three at a time (`FORMAL_JOBS`), and fails on any result but a
+pass, including a time-out (`FORMAL_TIMEOUT`, 3,600 s a task).
+
+`make mutants` first runs every test named in `dv/mutants/mutants.tsv` on an
+unchanged copy of the sources, and fails if one of them fails there. It then
+applies each row to a copy of its own under `build/mutants/<id>` and runs the
+row's test, `JOBS` at a time. The builds go through ccache with its cache in
+`build/ccache`, so a mutant recompiles only the files that its one-line change
+touches.
+
+`make synth` synthesizes the full-size design for ASAP7, `make pnr` runs the
+layout flow at two ports and 64 slots with a narrower `LANES`, and `make model`
+runs the protocol models. These three are not part of `make ci`.
 
 ## Synthesis
 
