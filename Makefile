@@ -61,7 +61,7 @@ ci:
 	step lint $(MAKE) --no-print-directory lint & \
 	step elab $(MAKE) --no-print-directory elab & \
 	step formal nice -n 10 $(MAKE) --no-print-directory formal & \
-	{ step test $(MAKE) --no-print-directory test; step coverage $(MAKE) --no-print-directory coverage; } & \
+	{ step test $(MAKE) --no-print-directory test; $(if $(filter coverage,$(CI_TARGETS)),step coverage $(MAKE) --no-print-directory coverage;) } & \
 	{ $(PYTHON) dv/top/run.py build > /dev/null 2>&1; step mutants nice -n 10 $(MAKE) --no-print-directory mutants; } & \
 	wait; \
 	failed=; \
