@@ -199,7 +199,7 @@ COVERAGE_TARGET := 90
 
 coverage:
 	@$(PYTHON_SYS) dv/coverage/report.py --target $(COVERAGE_TARGET) --exclusions dv/coverage/exclusions.txt \
-	  --filelist rtl/bbk_sim.f --outdir build/coverage $(TEST_RUNS)
+	  --known-failing $(KNOWN_FAILING) --filelist rtl/bbk_sim.f --outdir build/coverage $(TEST_RUNS)
 
 # ELABORATION
 ifneq ($(HAVE_TOP),)

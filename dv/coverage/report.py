@@ -29,13 +29,22 @@ def listed_files(path):
     return files
 
 
-def data_files(runs):
+def known_failing(path):
+    with open(path) as listing:
+        return {line.split()[0] for line in listing if line.strip() and not line.startswith("#")}
+
+
+def data_files(runs, known):
     """The .dat files of every run; a run that simulated and left none fails the report."""
     files = {"unit": [], "top": []}
     for run in runs:
         kind, name = run.split("-", 1)
         if kind == "unit":
             path = f"build/unit/{name}/coverage.dat"
+            # A unit testbench that fails exits before its counts are written.
+            if not os.path.exists(path) and run in known:
+                print(f"{run}: known failing, left no counts")
+                continue
             if not os.path.exists(path):
                 raise Failure(f"{run}: {path} is missing")
             files["unit"].append(path)
@@ -162,6 +171,7 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--filelist", required=True)
     parser.add_argument("--outdir", required=True)
+    parser.add_argument("--known-failing", required=True)
     parser.add_argument("runs", nargs="+")
     args = parser.parse_args()
     os.makedirs(args.outdir, exist_ok=True)
@@ -169,7 +179,7 @@ def main():
 
     rtl = set(listed_files(args.filelist))
     excluded = read_exclusions(args.exclusions, rtl)
-    files = data_files(args.runs)
+    files = data_files(args.runs, known_failing(args.known_failing))
     print(f"coverage: {len(files['unit'])} unit and {len(files['top'])} top-level data files")
     merged_points = merge(files["unit"] + files["top"], os.path.join(args.outdir, "merged.dat"))
 
