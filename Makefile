@@ -355,7 +355,7 @@ pnr:
 # otherwise the synthesized one of the same config. Its sizes come from that config.
 PNR_RESULTS = build/pnr/results/asap7/bbk_top_pnr/base
 GATE_NETLIST ?= $(firstword $(wildcard $(PNR_RESULTS)/6_final.v $(PNR_RESULTS)/1_2_yosys.v $(PNR_RESULTS)/1_synth.v))
-GATE_SIZES := $(shell sed -n 's/^export VERILOG_TOP_PARAMS *= *//p' syn/pnr/config.mk | awk '{ for (i = 1; i < NF; i += 2) printf "%s=%s ", $$i, $$(i + 1) }')
+GATE_SIZES = $(shell sed -n 's/^export VERILOG_TOP_PARAMS *= *//p' syn/pnr/config.mk | awk '{ for (i = 1; i < NF; i += 2) printf "%s=%s ", $$i, $$(i + 1) }')
 GATE_PORTS = $(patsubst PORTS=%,%,$(filter PORTS=%,$(GATE_SIZES)))
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v) $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_MACROS = $(abspath $(wildcard rtl/ram/models/*.v))

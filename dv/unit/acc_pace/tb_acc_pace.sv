@@ -72,9 +72,10 @@ module tb_acc_pace #(
   logic [PORTS-1:0] rr_data_valid;
   logic [PORTS*LINE_W-1:0] rr_data;
   logic [PORTS-1:0] rr_err;
-  logic [PORTS-1:0] pin_valid;
-  logic [PORTS*SLOT_W-1:0] pin_slot;
-  logic [PORTS-1:0] pin_copy;
+  logic [PORTS-1:0] rr_owned;
+  logic [PORTS*PINS-1:0] pin_valid;
+  logic [PORTS*PINS*SLOT_W-1:0] pin_slot;
+  logic [PORTS*PINS-1:0] pin_copy;
   logic [2:0] ecc_corrected;
   logic [2:0] ecc_uncorrectable;
   logic [JOBS-1:0] job_busy;
@@ -119,6 +120,7 @@ module tb_acc_pace #(
       .rr_data_valid    (rr_data_valid),
       .rr_data          (rr_data),
       .rr_err           (rr_err),
+      .rr_owned         (rr_owned),
       .pin_valid        (pin_valid),
       .pin_slot         (pin_slot),
       .pin_copy         (pin_copy),
@@ -299,6 +301,13 @@ module tb_acc_pace #(
   bit reread_wait;
   bit reread_sent;
 
+  // Port p owns bank (cyc + p) mod BANKS, as the result ports do.
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      rr_owned[p] = int'(rr_line[LINE_IDX_W*p+:LINE_IDX_W]) % BANKS == (cyc + p) % BANKS;
+    end
+  end
+
   // MAIN LOOP
   always @(posedge clk) begin
     if (rst) begin
@@ -386,8 +395,8 @@ module tb_acc_pace #(
       rr_copy <= {PORTS{1'(round_copy)}};
       rr_line <= '0;
       pin_valid[0] <= reread_wait;
-      pin_slot <= {PORTS{SLOT_W'(round_slot)}};
-      pin_copy <= {PORTS{1'(round_copy)}};
+      pin_slot <= {PORTS * PINS{SLOT_W'(round_slot)}};
+      pin_copy <= {PORTS * PINS{1'(round_copy)}};
       for (int p = 0; p < PORTS; p++) rsv_ready[2*p+:2] <= {~direct_busy[p][1], ~direct_busy[p][0]};
 
       // Offered frames, in port order within the cycle

@@ -44,9 +44,10 @@ module tb_egress_drr;
   wire [PORTS*LINE_IDX_W-1:0] rr_line;
   reg [PORTS-1:0] rr_data_valid = '0;
   reg [PORTS*LINE_W-1:0] rr_data = '0;
-  wire [PORTS-1:0] pin_valid;
-  wire [PORTS*SLOT_W-1:0] pin_slot;
-  wire [PORTS-1:0] pin_copy;
+  wire [PORTS-1:0] rr_owned;
+  wire [PORTS*PINS-1:0] pin_valid;
+  wire [PORTS*PINS*SLOT_W-1:0] pin_slot;
+  wire [PORTS*PINS-1:0] pin_copy;
   wire [PORTS-1:0] chk_valid;
   reg [PORTS-1:0] chk_ready = '0;
   wire [PORTS*SLOT_W-1:0] chk_slot;
@@ -101,6 +102,7 @@ module tb_egress_drr;
       .rr_slot       (rr_slot),
       .rr_copy       (rr_copy),
       .rr_line       (rr_line),
+      .rr_owned      (rr_owned),
       .rr_data_valid (rr_data_valid),
       .rr_data       (rr_data),
       .rr_err        ('0),
@@ -216,11 +218,20 @@ module tb_egress_drr;
   logic [PORTS-1:0] rr_bank_free;
   int rr_due[PORTS][$];
 
+  logic [PORTS-1:0] rr_pinned;
+
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
       rr_bank_free[p] = 1'b1;
-      for (int q = 0; q < p; q++)
-        if (rr_valid[q] && rr_line[LINE_IDX_W*q+:2] == rr_line[LINE_IDX_W*p+:2]) rr_bank_free[p] = 1'b0;
+      for (int q = 0; q < PORTS; q++)
+        if (q != p && rr_valid[q] && rr_line[LINE_IDX_W*q+:2] == rr_line[LINE_IDX_W*p+:2] &&
+            (rr_owned[q] || (!rr_owned[p] && q < p)))
+          rr_bank_free[p] = 1'b0;
+      rr_pinned[p] = 1'b0;
+      for (int pin = 0; pin < PINS; pin++)
+        if (pin_valid[PINS*p+pin] && pin_slot[SLOT_W*(PINS*p+pin)+:SLOT_W] == rr_slot[SLOT_W*p+:SLOT_W] &&
+            pin_copy[PINS*p+pin] == rr_copy[p])
+          rr_pinned[p] = 1'b1;
     end
   end
 
@@ -232,7 +243,7 @@ module tb_egress_drr;
       rr_data_valid[p] <= 1'b0;
       rr_data[LINE_W*p+:LINE_W] <= {LINE_W / 32{$urandom}};
       if (rr_valid[p] && rr_ready[p]) begin
-        if (!pin_valid[p] || pin_slot[SLOT_W*p+:SLOT_W] != rr_slot[SLOT_W*p+:SLOT_W] || pin_copy[p] != rr_copy[p])
+        if (!rr_pinned[p])
           check(0, $sformatf("port %0d re-read of slot %0d without its pin", p, rr_slot[SLOT_W*p+:SLOT_W]));
         rr_due[p].push_back(cycle + 2 + ($urandom % 2));
       end
