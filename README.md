@@ -168,7 +168,7 @@ block has no full-size cell, area or timing figures yet:
 |---|---|---|
 | Front end and merge (canonicalize) | 15 min 25 s | 2.0 GB |
 | Coarse and fine passes, then ABC mapping of `bbk_acc_bank` | both done 39 min into the run | 4.2 GB |
-| ABC mapping of `bbk_acc_done` | not finished after 1 h 18 min, 1 h 57 min into the run | 4.2 GB |
+| ABC mapping of `bbk_acc_done` | not finished after 1 h 18 min, when the run was stopped 1 h 58 min in | 4.2 GB |
 
 Without the merge the same run spent 2 hours 19 minutes and 13.8 GB before it
 reached ABC. ABC runs the flow's speed script on one module at a time, and
@@ -272,22 +272,27 @@ The other three units that missed before now meet 575 MHz:
 
 Each figure names the make target that measured it. Figures were taken on an
 8-core machine with every unit at its full size unless the test says otherwise.
+A whole `make ci` from a fresh clone with an empty home directory, through
+`.ci/run`, took 23 minutes on that machine.
 
 | Figure | Result | Target |
 |---|---|---|
-| Unit tests | lanes 807,000 checks, ingress 8,555, tracker 568,127, accumulator 94,892, control 428,110, egress 1,420, egress burst 4, none failed; the deficit round robin test and the same-line pace test fail and are listed in `dv/known_failing.txt` | `make test` |
-| Top-level tests, every unit checker bound | 37 of 41 pass; the other 4 are listed in `dv/known_failing.txt` with their reasons (see Known issues) | `make test` |
+| Unit tests | lanes 807,000 checks, ingress 8,555, tracker 497,200, accumulator 95,431, control 428,110, egress 1,420, egress burst 4, deficit round robin 1,481, none failed; the same-line pace test fails and is listed in `dv/known_failing.txt` | `make test` |
+| Top-level tests, every unit checker bound | 41 of 46 pass; the other 5 are listed in `dv/known_failing.txt` with their reasons (see Known issues) | `make test` |
 | Ingress verdict and tracker | verdict 3 cycles after `tlast`, tracker 8 cycles from descriptor to work item | `make unit-ingress`, `make unit-tracker` |
 | Throughput, four ports of 512-element BF16 to 16-member groups | no drops, ingress buffer peak 24 beats (3,072 bytes, target under 4 KB) on every port, worst latency 52 cycles | `make top-throughput_bf16` |
 | Latency, four rounds completing together on four ports | 52 cycles worst (target 64) | `make top-latency_four_ports` |
 | Latency, one FP32 job on one port | 49 cycles worst (target 64) | `make top-fp32_single_port` |
-| Egress burst, 14 rounds with replays and NACKs on one port | 55 cycles worst, not counting other frames' beats (target 64), 30 idle cycles while a frame waited | `make top-egress_burst` |
+| Latency, four results of four element types completing in one cycle on four ports | 52 cycles worst over 8 batches (target 64) | `make top-result_four_types` |
+| Re-read paths, queued results beside direct ones | `exact_saturation` 46 cycles worst, `sequence_wrap` 56, `inner_parent_lost` 54, each with no idle egress cycle while a frame waited (target 64) | `make top-exact_saturation`, `make top-sequence_wrap`, `make top-inner_parent_lost` |
+| Line and branch coverage, unit and top-level tests merged | 2,031 of 2,044 line points (99.4 %) and 1,146 of 1,154 branch points (99.3 %) of Verilator's coverage over the RTL of `rtl/bbk_sim.f`, with the RAM simulation model excluded; all 141 cover points of the test plan hit | `make coverage` |
+| Egress burst, four bursts of 12 or more rounds with partials, replays, resend-ups and NACKs on one port | 66 cycles worst, not counting other frames' beats (target 64), 65 idle cycles while a frame waited | `make top-egress_burst` |
 | Egress unit burst, 24 one-beat results held on one port, then 24 NACKs one a cycle | 0 idle cycles between beats, 16 frames in flight at the peak, no cycle without an offer | `make unit-egress_burst` |
 | Admission, two-beat frames from four ports to one line | 1.00 frame a cycle decided (target 1); result latency 61 cycles worst from the admission cycle of the last contribution (target 64), 0 idle egress cycles | `make top-frames_admission_rate` |
 | Same-line pace, 64 two-beat FP32 contributions to one line in 19 port mixes | every round bit-exact; from the last work item to round done 61 cycles with all four ports at 16 each and 145 cycles with one port alone, against 46 | `make unit-acc_pace` |
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, 325 rounds, no ingress stall cycle with or without the commits, teardowns finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
-| Mutants | 30 deliberate one-line bugs: 24 killed, 3 proved equivalent with eqy (M006, M025 at four jobs, M034), 2 waived with reasons (M012, M017), 1 open (M038) | `make mutants` |
-| Proofs, six tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps, 288 s), bank cover of every forwarding distance and a re-read through the bypass (24 steps, 205 s), bank drain within 10 cycles (unbounded, 10 s), job table commit atomicity (unbounded, 138 s), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps, 97 s), tracker covers (14 steps, 23 s) | `make formal` |
+| Mutants | 30 deliberate one-line bugs: 24 killed, 3 proved equivalent with eqy (M006, M025, M034), 2 waived with reasons (M012, M017), 1 open (M038); every row's test passes first on an unchanged copy | `make mutants` |
+| Proofs, six tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps); 33 s to 946 s a task at low priority beside the tests | `make formal` |
 | Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | worst slack -381.2 ps in the egress scheduler, and every other unit that finished meets 575 MHz (see Synthesis) | `make synth-unit` |
 | One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis (measured on an earlier release) | the flow on `syn/lane_alu/config.mk`, which `make synth-lane-alu` runs |
 | Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error (measured on an earlier release) | `make model` |
@@ -295,63 +300,80 @@ Each figure names the make target that measured it. Figures were taken on an
 `make synth` has not finished on the full-size design. With identical modules
 merged it maps its first module with ABC within 39 minutes at 4.2 GB, and ABC
 had not finished the round-done unit after more than an hour (see Synthesis).
-`make pnr` has not been run.
+`make pnr` has not been run, and `make gate` has not passed (see Known issues).
 
 ## Known issues
 
+Release 1.0 is not declared. The block has every feature of the specification
+and no known data corruption or hang, but `make pnr` and the gate-level runs
+have not passed, and the items below remain.
+
 - `make synth` has not finished on the full-size design on this machine (see
   Synthesis). With identical modules merged it reached ABC mapping within 39
-  minutes at 4.2 GB, and ABC then ran for more than an hour on the
-  round-done unit (`bbk_acc_done`). The block has no full-size cell, area or
-  timing figures, and the pre-add tree, the round-done unit and the glue of the
-  accumulator, the egress and the top have no timing figures of their own.
-- The egress scheduler misses 575 MHz by -381.2 ps in `make synth-unit`. The
-  best restructured scheduler reached -131.2 ps and failed a deficit round
-  robin check, so it is not in this release (see Synthesis).
-- The egress port still idles while old frames wait in three top-level tests
+  minutes at 4.2 GB, and ABC then ran for more than 1 hour 18 minutes on the
+  round-done unit (`bbk_acc_done`) before the run was stopped. That unit keeps
+  its round flags for each of the 2,048 result copies in flops, written by four
+  banks a cycle, which gives ABC about 112,000 multiplexers. The block has no
+  full-size cell, area or timing figures.
+- The egress scheduler misses 575 MHz by -381.2 ps in `make synth-unit`
+  (measured before the scheduler was split into four files, which changed no
+  logic). Two restructured schedulers were tried and neither is in this
+  release (see Synthesis).
+- `make pnr` has not been run. The flow's synthesis of `syn/pnr/config.mk`
+  (two ports, 64 slots, eight lanes) gives 1,068,014 cells and 593 macros,
+  because the queues and tables that set the cell count (the egress
+  schedulers, the ingress FIFOs, the group table, the reconfiguration unit and
+  the job table) do not shrink with `LANES` or `SLOTS`. That is far beyond
+  what the layout flow routes on this machine, so the layout sizes, or a
+  layout unit by unit, must be chosen again.
+- `make gate` is written and has not passed. Icarus ran past 8 GB while
+  elaborating the 1,068,014-cell netlist and was stopped, and the Verilator
+  run of `fp32_single_port` on the netlist was not started. The specification
+  gives no reset length, and the gate testbench holds reset for eight cycles,
+  as the top-level testbench does.
+- The egress port still idles while old frames wait in four top-level tests
   (`top-egress_burst`, `top-reset_mid_traffic`,
-  `top-reconfig_commit_in_flight`), with the figures in `dv/known_failing.txt`.
+  `top-reconfig_commit_in_flight`, `top-result_reset`), and `top-egress_burst`
+  sees a result 66 cycles late, with the figures in `dv/known_failing.txt`.
   Re-reads now enter the accumulator's banks outside the issue delay line and
-  come back 7 cycles after the grant instead of about 20, but a port still
-  re-reads one frame at a time, every frame's line 0 is in bank 0, and a
-  round that finds both build contexts of its port busy is re-read after its
-  round done record, which takes 71 cycles for eight lines against 64.
+  come back 7 cycles after the grant instead of about 20, and the accumulator
+  takes four pins a port, but a port still re-reads one frame at a time and
+  every frame's line 0 is in bank 0. A round that finds both build contexts of
+  its port busy is re-read after its round done record, which takes 55 + 2L
+  cycles for L lines (design review F1), and every replay costs its port's
+  check channel two requests (F2).
 - One accumulator line takes one add every five cycles (the ALU's latency,
   with its output fed straight back), and a group takes at most one frame a
-  port. Four ports at 16 contributions each now meet the latency target
-  (`top-frames_admission_rate`, 61 cycles), but a round whose contributions
-  come mostly from one port forms one group a frame and falls behind that
-  port's rate: `make unit-acc_pace` sees up to 145 cycles from the last work
-  item to round done against the 46 that the target leaves. Groups that take
-  more than one frame a port, or two partial sums a line, are not built.
+  port. Four ports at 16 contributions each, aligned to the windows, meet the
+  latency target (`top-frames_admission_rate`, 61 cycles), but a round whose
+  contributions come mostly from one port, or whose ports are out of phase
+  with the windows, forms more groups and falls behind: `make unit-acc_pace`
+  sees up to 145 cycles from the last work item to round done against the 46
+  that the target leaves (design review G2 and G3). One group a line a window,
+  or two partial sums a line, is not built.
 - A teardown leaves `DISCARDS` at 0 where eighteen frames of the job wait
   behind a held port (`top-stats_reply_pool`). The egress buffer returns a
   frame to the builder once its last beat enters the four-beat output queue,
   so a held port starts 16 frames plus the two that fit in that queue, where
   the specification allows 16. Releasing the frame when the switch takes its
-  last beat fixes the count, but the egress unit tests' back-to-back cases
-  then see cycles in which the builder could take and nothing is offered, so
-  that change is not in this release.
-- The deficit round robin test `unit-egress_drr` fails on the design: two
-  backlogged jobs at equal quanta drift further apart than the bound after a
-  frame takes the scheduler's uncharged bypass, with the figures in
-  `dv/known_failing.txt`. Mutant M038 survives with no killing test or proof: it marks one frame
+  last beat fixes the count, but the scheduler then waits for the length of a
+  job's first charged frame after the hold, because every frame taken during
+  the hold took the uncharged bypass, and the egress unit tests' back-to-back
+  cases see cycles with no offer. Learning lengths from bypassed frames is the
+  fix, and it is not in this release.
+- Mutant M038 survives with no killing test or proof: it marks one frame
   header-ready in the first cycles after reset, which matters only for a frame
-  taken in the first cycle and complete within three cycles, and an eqy proof
-  would need the scheduler, the result port and the line path together.
-- `make coverage` is built but is not part of `make ci`, and no line, branch
-  or cover point figure has been measured. The counted top-level build compiles
-  at least 3.7 times slower than the plain one, and on a loaded machine it was
-  stopped after 67 minutes. A cheaper counted build (lower compiler
-  optimization, split functions, or counts on the RTL only) is needed first.
-- `make pnr` and the gate-level runs from unknown values have not been run.
+  taken in the first cycle and complete within three cycles. At the result
+  port's own ports a NACK taken in the first cycle after reset would be hit,
+  but no test drives the result port alone.
+- The accumulator keeps a fourth entry of its issue history that the plan
+  never reads (design review G9).
 - The job table's bound checker has no assertion on the egress read ports.
   One written for them fired at every egress read, in the control unit test
   and in every top-level test, while the control testbench's own check of the
   same reads and the job table proof (which includes an egress port) pass. The
   cause, in the checker or in the design, has not been found.
-- `bbk_egress_sched` is about 740 lines, past the 600-line guide. The counter
-  unit keeps 13 of its 14 banks in flops (about 20,000 bits), because the RAM
-  wrapper maps only arrays over 4,096 bits to macros.
+- The counter unit keeps 13 of its 14 banks in flops (about 20,000 bits),
+  because the RAM wrapper maps only arrays over 4,096 bits to macros.
 - The message model leaves out slot ranges above one, quota changes, teardown,
   sequence wrap and several jobs on one slot.
