@@ -1,0 +1,400 @@
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+// verilator lint_off UNUSEDSIGNAL
+// verilator lint_off BLKSEQ
+// verilator lint_off PROCASSINIT
+module tb_result_port;
+
+  `include "bbk_defs.vh"
+
+  localparam LANES = 16;
+  localparam LINE_W = LANES * 32;
+  localparam LINES = MAX_ELEMENTS / LANES;
+  localparam LINE_IDX_W = $clog2(LINES);
+  localparam FRAMES = 16;
+  localparam FRAME_W = 4;
+  localparam INDEX_W = 5;
+  localparam HDR_W = 90 * 8;
+  localparam HLEN_W = 7;
+  localparam BYTES_W = 12;
+  localparam MAX_NACKS = 64;
+  localparam WATCHDOG = 20000;
+
+  // DUT SIGNALS
+  reg clk = 1'b0;
+  reg rst = 1'b1;
+  reg [1:0] read_phase = 2'd0;
+  reg [MAC_W-1:0] cfg_mac = 48'h02AB_CDEF_0101;
+  reg [31:0] cfg_ipv4 = 32'h0A00_0001;
+  reg [IP_W-1:0] cfg_ipv6 = 128'hFD00_0000_0000_0000_0000_0000_0000_0001;
+  reg [UDP_W-1:0] cfg_udp_port = 16'h4A55;
+  wire [1:0] rsv_ready;
+  wire rr_valid;
+  wire [SLOT_W-1:0] rr_slot;
+  wire rr_copy;
+  wire [LINE_IDX_W-1:0] rr_line;
+  wire rr_owned;
+  wire pin_valid;
+  wire [SLOT_W-1:0] pin_slot;
+  wire pin_copy;
+  wire chk_valid;
+  wire [SLOT_W-1:0] chk_slot;
+  wire [JOB_W-1:0] chk_job;
+  wire [EPOCH_W-1:0] chk_epoch;
+  wire [SEQ_W-1:0] chk_seq;
+  wire egr_rd_en;
+  wire [JOB_W-1:0] egr_rd_job;
+  reg [JOB_ENTRY_W-1:0] egr_rd_entry = '0;
+  reg [TPL_W-1:0] egr_rd_tpl = '0;
+  reg offer_valid = 1'b0;
+  wire offer_take;
+  reg [REPLY_W-1:0] offer_data = '0;
+  reg [INDEX_W-1:0] offer_index = '0;
+  wire cost_valid;
+  wire [BYTES_W-1:0] cost_bytes;
+  wire wr_valid;
+  wire [FRAME_W-1:0] wr_frame;
+  wire [LINE_IDX_W-1:0] wr_line;
+  wire wr_half;
+  wire [LINE_W-1:0] wr_data;
+  wire commit_valid;
+  wire [FRAME_W-1:0] commit_frame;
+  wire [HDR_W-1:0] commit_header;
+  wire [HLEN_W-1:0] commit_hlen;
+  wire [BYTES_W-1:0] commit_bytes;
+  wire [TUSER_W-1:0] commit_tuser;
+  wire release_valid;
+  wire [FRAME_W-1:0] release_frame;
+  wire res_sent_valid;
+  wire [JOB_W-1:0] res_sent_job;
+  wire discard_valid;
+  wire [JOB_W-1:0] discard_job;
+  wire rel_valid;
+  wire [INDEX_W-1:0] rel_index;
+  wire purge_open;
+  wire [BEAT_BITS-1:0] m_axis_tdata;
+  wire [KEEP_W-1:0] m_axis_tkeep;
+  wire m_axis_tlast;
+  wire [TUSER_W-1:0] m_axis_tuser;
+  wire m_axis_tvalid;
+  reg m_axis_tready = 1'b0;
+
+  bbk_result_port #(
+      .PORT   (0),
+      .LANES  (LANES),
+      .FRAMES (FRAMES),
+      .FRAME_W(FRAME_W),
+      .BANKS  (4)
+  ) u_dut (
+      .clk           (clk),
+      .rst           (rst),
+      .read_phase    (read_phase),
+      .cfg_mac       (cfg_mac),
+      .cfg_ipv4      (cfg_ipv4),
+      .cfg_ipv6      (cfg_ipv6),
+      .cfg_udp_port  (cfg_udp_port),
+      .rsv_ready     (rsv_ready),
+      .rsv_valid     (1'b0),
+      .rsv_data      ({DONE_W{1'b0}}),
+      .dl_valid      (1'b0),
+      .dl_ctx        (1'b0),
+      .dl_line       ({LINE_IDX_W{1'b0}}),
+      .dl_data       ({LINE_W{1'b0}}),
+      .s_done_valid  (1'b0),
+      .s_done_data   ({DONE_W{1'b0}}),
+      .rr_valid      (rr_valid),
+      .rr_ready      (1'b1),
+      .rr_slot       (rr_slot),
+      .rr_copy       (rr_copy),
+      .rr_line       (rr_line),
+      .rr_owned      (rr_owned),
+      .rr_data_valid (1'b0),
+      .rr_data       ({LINE_W{1'b0}}),
+      .rr_err        (1'b0),
+      .pin_valid     (pin_valid),
+      .pin_slot      (pin_slot),
+      .pin_copy      (pin_copy),
+      .chk_valid     (chk_valid),
+      .chk_ready     (1'b1),
+      .chk_slot      (chk_slot),
+      .chk_job       (chk_job),
+      .chk_epoch     (chk_epoch),
+      .chk_seq       (chk_seq),
+      .chk_resp_valid(1'b0),
+      .chk_ok        (1'b0),
+      .chk_copy      (1'b0),
+      .chk_flags     (2'b00),
+      .chk_partial   (1'b0),
+      .egr_rd_en     (egr_rd_en),
+      .egr_rd_job    (egr_rd_job),
+      .egr_rd_entry  (egr_rd_entry),
+      .egr_rd_tpl    (egr_rd_tpl),
+      .offer_valid   (offer_valid),
+      .offer_take    (offer_take),
+      .offer_reply   (1'b1),
+      .offer_index   (offer_index),
+      .offer_slot    (offer_data[Q_SLOT+:SLOT_W]),
+      .offer_job     (offer_data[Q_JOB+:JOB_W]),
+      .offer_kind    (offer_data[Q_KIND+:KIND_W]),
+      .offer_epoch   (offer_data[Q_EPOCH+:EPOCH_W]),
+      .offer_seq     (offer_data[Q_SEQ+:SEQ_W]),
+      .offer_copy    (1'b0),
+      .offer_charge  (1'b1),
+      .offer_data    (offer_data),
+      .cost_valid    (cost_valid),
+      .cost_bytes    (cost_bytes),
+      .wr_valid      (wr_valid),
+      .wr_frame      (wr_frame),
+      .wr_line       (wr_line),
+      .wr_half       (wr_half),
+      .wr_data       (wr_data),
+      .commit_valid  (commit_valid),
+      .commit_frame  (commit_frame),
+      .commit_header (commit_header),
+      .commit_hlen   (commit_hlen),
+      .commit_bytes  (commit_bytes),
+      .commit_tuser  (commit_tuser),
+      .release_valid (release_valid),
+      .release_frame (release_frame),
+      .res_sent_valid(res_sent_valid),
+      .res_sent_job  (res_sent_job),
+      .discard_valid (discard_valid),
+      .discard_job   (discard_job),
+      .rel_valid     (rel_valid),
+      .rel_index     (rel_index),
+      .purge_job     ({JOB_W{1'b0}}),
+      .purge_open    (purge_open)
+  );
+
+  bbk_egress_buffer #(
+      .LANES  (LANES),
+      .FRAMES (FRAMES),
+      .FRAME_W(FRAME_W)
+  ) u_buffer (
+      .clk          (clk),
+      .rst          (rst),
+      .wr_valid     (wr_valid),
+      .wr_frame     (wr_frame),
+      .wr_line      (wr_line),
+      .wr_half      (wr_half),
+      .wr_data      (wr_data),
+      .commit_valid (commit_valid),
+      .commit_frame (commit_frame),
+      .commit_header(commit_header),
+      .commit_hlen  (commit_hlen),
+      .commit_bytes (commit_bytes),
+      .commit_tuser (commit_tuser),
+      .release_valid(release_valid),
+      .release_frame(release_frame),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tkeep (m_axis_tkeep),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tuser (m_axis_tuser),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready)
+  );
+
+  always #1 clk = ~clk;
+
+  // RESULTS
+  integer passed = 0;
+  integer failed = 0;
+  integer cycle = 0;
+  string outdir;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $display("FAIL at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    read_phase <= rst ? 2'd0 : read_phase + 1'b1;
+    if (cycle > WATCHDOG) begin
+      $display("FAIL watchdog at cycle %0d", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // VECTORS
+  integer nnacks;
+  integer n_tuser[MAX_NACKS];
+  integer n_len[MAX_NACKS];
+  logic [REPLY_W-1:0] n_reply[MAX_NACKS];
+  logic [BEAT_BITS-1:0] n_beat[MAX_NACKS];
+
+  task automatic load_nacks();
+    integer fd, n;
+    string path;
+    path = {outdir, "/nacks.txt"};
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("FAIL cannot open %s", path);
+      $display("0 passed, 1 failed");
+      $fatal(1, "no vectors");
+    end
+    n = $fscanf(fd, "%h\n", nnacks);
+    for (int i = 0; i < nnacks; i++) begin
+      n = $fscanf(fd, "%h %h\n", n_tuser[i], n_len[i]);
+      if (n != 2 || n_len[i] > 128) $fatal(1, "bad vector line");
+      n = $fscanf(fd, "%h\n", n_reply[i]);
+      n = $fscanf(fd, "%h\n", n_beat[i]);
+    end
+    $fclose(fd);
+  endtask
+
+  // JOB TABLE
+  // A NACK takes every field from its descriptor, so the entry read returns noise.
+  always @(posedge clk) begin
+    egr_rd_entry <= {JOB_ENTRY_W / 32 + 1{$urandom}};
+    egr_rd_tpl   <= {TPL_W / 32 + 1{$urandom}};
+  end
+
+  // TAKES
+  integer takes = 0;
+  integer take_cycle[$];
+
+  always @(posedge clk) begin
+    if (!rst && offer_valid && offer_take) begin
+      takes <= takes + 1;
+      take_cycle.push_back(cycle);
+    end
+  end
+
+  // SWITCH
+  // Frames arrive in take order, because NACKs complete in take order. Beats of
+  // a frame cut short by a reset are dropped.
+  integer expected[$];
+  integer frames_rx = 0;
+  integer ready_percent = 100;
+  logic [7:0] rx_bytes[$];
+  integer rx_tuser;
+
+  always @(posedge clk) begin
+    m_axis_tready <= ($urandom % 100) < ready_percent;
+    if (rst) rx_bytes.delete();
+    else if (m_axis_tvalid && m_axis_tready) begin
+      int kept;
+      kept = 0;
+      while (kept < KEEP_W && m_axis_tkeep[kept]) kept++;
+      if (rx_bytes.size() == 0) rx_tuser = m_axis_tuser;
+      for (int k = 0; k < kept; k++) rx_bytes.push_back(m_axis_tdata[8*k+:8]);
+      if (m_axis_tlast) begin
+        frame_done();
+        rx_bytes.delete();
+      end
+    end
+  end
+
+  task automatic frame_done();
+    int i, bad;
+    frames_rx++;
+    if (expected.size() == 0) begin
+      check(0, $sformatf("unexpected frame of %0d bytes", rx_bytes.size()));
+      return;
+    end
+    i = expected.pop_front();
+    if (rx_bytes.size() != n_len[i]) begin
+      check(0, $sformatf("NACK %0d: %0d bytes, expected %0d", i, rx_bytes.size(), n_len[i]));
+      return;
+    end
+    bad = 0;
+    for (int k = 0; k < n_len[i]; k++) begin
+      if (rx_bytes[k] != n_beat[i][8*k+:8]) begin
+        if (bad < 4) $display("  NACK %0d byte %0d: got %02x expected %02x", i, k, rx_bytes[k], n_beat[i][8*k+:8]);
+        bad++;
+      end
+    end
+    check(bad == 0, $sformatf("NACK %0d: %0d bytes differ", i, bad));
+    check(rx_tuser == n_tuser[i], $sformatf("NACK %0d: tuser %08x expected %08x", i, rx_tuser, n_tuser[i]));
+  endtask
+
+  // STIMULUS
+  integer next_nack = 0;
+
+  // Offers NACKs one a cycle from the current cycle on, and returns once every
+  // one has been taken.
+  task automatic offer_run(input int count);
+    for (int k = 0; k < count; k++) begin
+      offer_valid <= 1'b1;
+      offer_data  <= n_reply[next_nack];
+      offer_index <= INDEX_W'(next_nack);
+      @(posedge clk);
+      while (!offer_take) @(posedge clk);
+      next_nack++;
+    end
+    offer_valid <= 1'b0;
+  endtask
+
+  task automatic wait_drained();
+    int start;
+    start = cycle;
+    while (expected.size() != 0 && cycle - start < 2000) @(posedge clk);
+    check(expected.size() == 0, $sformatf("%0d NACKs not sent", expected.size()));
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Holds reset for the given number of cycles, then offers the next NACKs from
+  // the first cycle after it. The first must be taken in that cycle.
+  task automatic reset_then_offer(input int length, input int count);
+    int first;
+    rst <= 1'b1;
+    offer_valid <= 1'b0;
+    repeat (length) @(posedge clk);
+    expected.delete();
+    rst <= 1'b0;
+    take_cycle.delete();
+    first = cycle + 1;
+    for (int k = 0; k < count; k++) expected.push_back(next_nack + k);
+    offer_run(count);
+    @(posedge clk);
+    check(take_cycle.size() == count && take_cycle[0] == first,
+          $sformatf("reset of %0d cycles: first take in cycle %0d after reset, expected 0", length,
+                    take_cycle.size() ? take_cycle[0] - first : -1));
+  endtask
+
+  initial begin
+    if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
+    load_nacks();
+    repeat (6) @(posedge clk);
+
+    // first cycle after the power-on reset
+    reset_then_offer(1, 1);
+    wait_drained();
+
+    // reset alone, of several lengths, each followed by a run of takes
+    reset_then_offer(5, 3);
+    wait_drained();
+    reset_then_offer(1, 2);
+    wait_drained();
+    reset_then_offer(2, 1);
+    wait_drained();
+    reset_then_offer(4, 1);
+    wait_drained();
+
+    // reset in mid-traffic, with NACKs taken and not yet sent, which are lost
+    ready_percent = 60;
+    offer_run(3);
+    repeat (3) @(posedge clk);
+    reset_then_offer(1, 2);
+    wait_drained();
+    offer_run(2);
+    reset_then_offer(6, 1);
+    wait_drained();
+
+    // normal operation after all that
+    for (int k = 0; k < 4; k++) expected.push_back(next_nack + k);
+    offer_run(4);
+    wait_drained();
+    check(next_nack <= nnacks, "enough vectors");
+    $display("result port: %0d NACKs taken, %0d frames received", takes, frames_rx);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "result port test failed");
+    $finish;
+  end
+
+endmodule

@@ -277,7 +277,7 @@ A whole `make ci` from a fresh clone with an empty home directory, through
 
 | Figure | Result | Target |
 |---|---|---|
-| Unit tests | lanes 807,000 checks, ingress 8,555, tracker 497,200, accumulator 95,431, control 428,110, egress 1,420, egress burst 4, deficit round robin 1,481, none failed; the same-line pace test fails and is listed in `dv/known_failing.txt` | `make test` |
+| Unit tests | lanes 807,000 checks, ingress 8,555, tracker 497,200, accumulator 95,431, control 428,110, egress 1,420, egress burst 4, deficit round robin 1,481, result port 46, none failed; the same-line pace test fails and is listed in `dv/known_failing.txt` | `make test` |
 | Top-level tests, every unit checker bound | 41 of 46 pass; the other 5 are listed in `dv/known_failing.txt` with their reasons (see Known issues) | `make test` |
 | Ingress verdict and tracker | verdict 3 cycles after `tlast`, tracker 8 cycles from descriptor to work item | `make unit-ingress`, `make unit-tracker` |
 | Throughput, four ports of 512-element BF16 to 16-member groups | no drops, ingress buffer peak 24 beats (3,072 bytes, target under 4 KB) on every port, worst latency 52 cycles | `make top-throughput_bf16` |
@@ -291,7 +291,7 @@ A whole `make ci` from a fresh clone with an empty home directory, through
 | Admission, two-beat frames from four ports to one line | 1.00 frame a cycle decided (target 1); result latency 61 cycles worst from the admission cycle of the last contribution (target 64), 0 idle egress cycles | `make top-frames_admission_rate` |
 | Same-line pace, 64 two-beat FP32 contributions to one line in 19 port mixes | every round bit-exact; from the last work item to round done 61 cycles with all four ports at 16 each and 145 cycles with one port alone, against 46 | `make unit-acc_pace` |
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, 325 rounds, no ingress stall cycle with or without the commits, teardowns finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
-| Mutants | 30 deliberate one-line bugs: 24 killed, 3 proved equivalent with eqy (M006, M025, M034), 2 waived with reasons (M012, M017), 1 open (M038); every row's test passes first on an unchanged copy | `make mutants` |
+| Mutants | 30 deliberate one-line bugs: 25 killed, 3 proved equivalent with eqy (M006, M025, M034), 2 waived with reasons (M012, M017); every row's test passes first on an unchanged copy. M038 was killed in a run of its row alone, after the result port test was added, and the other 29 in a whole run | `make mutants` |
 | Proofs, six tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps); 33 s to 946 s a task at low priority beside the tests | `make formal` |
 | Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | worst slack -381.2 ps in the egress scheduler, and every other unit that finished meets 575 MHz (see Synthesis) | `make synth-unit` |
 | One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis (measured on an earlier release) | the flow on `syn/lane_alu/config.mk`, which `make synth-lane-alu` runs |
@@ -361,11 +361,6 @@ have not passed, and the items below remain.
   the hold took the uncharged bypass, and the egress unit tests' back-to-back
   cases see cycles with no offer. Learning lengths from bypassed frames is the
   fix, and it is not in this release.
-- Mutant M038 survives with no killing test or proof: it marks one frame
-  header-ready in the first cycles after reset, which matters only for a frame
-  taken in the first cycle and complete within three cycles. At the result
-  port's own ports a NACK taken in the first cycle after reset would be hit,
-  but no test drives the result port alone.
 - The accumulator keeps a fourth entry of its issue history that the plan
   never reads (design review G9).
 - The job table's bound checker has no assertion on the egress read ports.
