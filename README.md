@@ -205,7 +205,9 @@ modules that they pass, to `build/paths_<unit>.txt`.
   and area include the RAM macros.
 
 The rows below were measured before identical modules were merged, with one
-module for every instance, and the runs shared the machine with other builds
+module for every instance, and before the accumulator's re-read path, its 32
+completion records and the tracker's check read path were added, which have
+not been timed, and the runs shared the machine with other builds
 and syntheses, so their run times are only a guide. Rows marked "earlier
 release" were measured before the last changes to `bbk_fifo`, the admission
 merge and the egress scheduler, and before ABC was given the clock period as
@@ -319,6 +321,10 @@ have not passed, and the items below remain.
   (measured before the scheduler was split into four files, which changed no
   logic). Two restructured schedulers were tried and neither is in this
   release (see Synthesis).
+- The accumulator's re-read path, its 32 completion records and the tracker's
+  check read path have not been synthesized. The accumulator scheduler, whose
+  candidate pick reads the records, had +9.1 ps before them, so its timing is
+  open.
 - `make pnr` has not been run. The flow's synthesis of `syn/pnr/config.mk`
   (two ports, 64 slots, eight lanes) gives 1,068,014 cells and 593 macros,
   because the queues and tables that set the cell count (the egress
