@@ -275,7 +275,7 @@ The other three units that missed before now meet 575 MHz:
 Each figure names the make target that measured it. Figures were taken on an
 8-core machine with every unit at its full size unless the test says otherwise.
 A whole `make ci` from a fresh clone with an empty home directory, through
-`.ci/run`, took 23 minutes on that machine.
+`.ci/run`, took 24 minutes on that machine.
 
 | Figure | Result | Target |
 |---|---|---|
@@ -293,7 +293,7 @@ A whole `make ci` from a fresh clone with an empty home directory, through
 | Admission, two-beat frames from four ports to one line | 1.00 frame a cycle decided (target 1); result latency 61 cycles worst from the admission cycle of the last contribution (target 64), 0 idle egress cycles | `make top-frames_admission_rate` |
 | Same-line pace, 64 two-beat FP32 contributions to one line in 19 port mixes | every round bit-exact; from the last work item to round done 61 cycles with all four ports at 16 each and 145 cycles with one port alone, against 46 | `make unit-acc_pace` |
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, 325 rounds, no ingress stall cycle with or without the commits, teardowns finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
-| Mutants | 30 deliberate one-line bugs: 25 killed, 3 proved equivalent with eqy (M006, M025, M034), 2 waived with reasons (M012, M017); every row's test passes first on an unchanged copy. M038 was killed in a run of its row alone, after the result port test was added, and the other 29 in a whole run | `make mutants` |
+| Mutants | 30 deliberate one-line bugs: 25 killed, 3 proved equivalent with eqy (M006, M025, M034), 2 waived with reasons (M012, M017); every row's test passes first on an unchanged copy | `make mutants` |
 | Proofs, six tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps); 33 s to 946 s a task at low priority beside the tests | `make formal` |
 | Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | worst slack -381.2 ps in the egress scheduler, and every other unit that finished meets 575 MHz (see Synthesis) | `make synth-unit` |
 | One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis (measured on an earlier release) | the flow on `syn/lane_alu/config.mk`, which `make synth-lane-alu` runs |
