@@ -402,11 +402,11 @@ Registered state
   down.
 - Issue stage: the bank each group issued on in the previous cycle
   (``last[g]``) and the busy bit of each build context.
-- Issue history: for each bank, one entry for each of the last four cycles,
+- Issue history: for each bank, one entry for each of the last three cycles,
   holding the address written in that cycle. The history shifts every cycle,
   and an entry is empty when the bank took no update in its cycle (an idle bank
-  or a re-read), so an address leaves it four cycles after its issue whatever
-  the bank does.
+  or a re-read), so an address stays in it for the three cycles after its
+  issue whatever the bank does.
 
 Plan stage
 """"""""""

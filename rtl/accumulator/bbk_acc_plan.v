@@ -77,10 +77,9 @@ module bbk_acc_plan #(
   localparam RECORDS = 32;
   localparam REC_W = 5;
   localparam SPACING = LINE_SPACING;
-  localparam HISTORY = SPACING - 1;
   // The issue of the cycle being planned is not in the history yet, and the
-  // dependency check covers it, so the plan compares one entry fewer.
-  localparam CHECKED = HISTORY - 1;
+  // dependency check covers it, so three entries keep a line five cycles apart.
+  localparam HISTORY = SPACING - 2;
   localparam CNT_FULL_W = CNT_W + 1;
 
   input wire clk;
@@ -234,7 +233,7 @@ module bbk_acc_plan #(
     for (g = 0; g < GROUPS; g = g + 1) begin
       for (b = 0; b < BANKS; b = b + 1) begin
         hist_hit = 1'b0;
-        for (k = 0; k < CHECKED; k = k + 1) begin
+        for (k = 0; k < HISTORY; k = k + 1) begin
           hist_hit = hist_hit | (hist_valid_bank[b][k] & (hist_addr_entry[b*HISTORY+k] == cand_addr[g*BANKS+b]));
         end
         // Every older update to the line must already have issued.
@@ -254,7 +253,7 @@ module bbk_acc_plan #(
     integer k;
     for (b = 0; b < BANKS; b = b + 1) begin
       hist_hit_new = 1'b0;
-      for (k = 0; k < CHECKED; k = k + 1) begin
+      for (k = 0; k < HISTORY; k = k + 1) begin
         hist_hit_new = hist_hit_new |
             (hist_valid_bank[b][k] & (hist_addr_entry[b*HISTORY+k] == {form_sc, {CNT_W{1'b0}}}));
       end

@@ -94,7 +94,7 @@ module bbk_acc_sched #(
   localparam TOKEN_W = 5;
   localparam PORT_SLOTS = 1 << PORT_W;
   localparam SPACING = LINE_SPACING;
-  localparam HISTORY = SPACING - 1;
+  localparam HISTORY = SPACING - 2;
   localparam CNT_FULL_W = CNT_W + 1;
   localparam LANE_COUNT_W = $clog2(LANES + 1);
 

@@ -367,8 +367,6 @@ have not passed, and the items below remain.
   the hold took the uncharged bypass, and the egress unit tests' back-to-back
   cases see cycles with no offer. Learning lengths from bypassed frames is the
   fix, and it is not in this release.
-- The accumulator keeps a fourth entry of its issue history that the plan
-  never reads (design review G9).
 - The job table's bound checker has no assertion on the egress read ports.
   One written for them fired at every egress read, in the control unit test
   and in every top-level test, while the control testbench's own check of the
