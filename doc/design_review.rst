@@ -240,12 +240,57 @@ G8   A duplicate on port 1 between two accumulating frames    low      The text 
      open group that it does not join, which would split the           closes a group, as the RTL does.             ``WORK_FREE``); top-level
      group if it applied to a dropped frame.                                                                        ``lossy_replay`` and ``soak_1`` send
                                                                                                                     duplicates among contributions
-G9   The design text kept a fourth history entry that no test low      The text's close-marker case and the         not a design fault; the fourth entry is
-     reads, counted a cycle for a close marker in the cycle            admission example are corrected. The         listed in Known issues
-     of a join (never together), and gave the 61-cycle figure          fourth history entry is still kept in the
-     without its aligned port phase.                                   RTL.
+G9   The design text kept a fourth history entry that no test low      The text's close-marker case and the         not a design fault; accumulator unit
+     reads, counted a cycle for a close marker in the cycle            admission example are corrected. The RTL     test and ``unit-acc_pace`` give the same
+     of a join (never together), and gave the 61-cycle figure          history now keeps the three entries that     results with three entries as with four
+     without its aligned port phase.                                   the plan compares.
 ==== ======================================================== ======== ============================================ ========================================
 
+
+Same-line pace with admission windows
+-------------------------------------
+
+A design that keeps pace with admission was reviewed the same way, from the
+requirements, the specification and its design text. A window becomes five
+admission cycles, a group takes every contribution of its round admitted in
+one window from any ports (at most five), a five-leaf pre-add tree sums it,
+and a bank calendar replaces the issue history, because groups with several
+members on one port or five members reach the bank later. It needs changes to
+the pre-add tree and the admission merge and is not built, so G2 and G3 still
+stand.
+
+==== ======================================================== ======== ============================================ ========================================
+ID   Failing case                                             Severity Fix                                          Covered by
+==== ======================================================== ======== ============================================ ========================================
+G10  A five-member group on ports 0, 1, 2, 0 and 1 (a run of  high     The same-line test is one-sided: the bank    not written, the design is not built
+     two, so a bank offset of six) and a completing single             cycle of a line is at least five after every
+     member on port 3 close together under admission windows.          calendar entry of that line, so a younger
+     The symmetric same-line test let the younger group's              group's update always lands later.
+     bank cycle come five cycles before the older group's
+     first write, so rank 5 was lost (5.0 for 6.0), and an
+     exact-mode variant lost its SAT.
+G11  One port of one-beat frames to one line with a duplicate medium   The chain wait is taken in the bank offset,  not written, the design is not built
+     every ten frames, four ports of two-beat frames with              with a value delay line of up to 14 lines a
+     duplicates, and one port alternating between two slots.           bank, so a group issues once its ports and
+     Groups held at the issue stage for the chain idled their          tree block are free. A cycle model of the
+     port, which has no spare read cycle at one frame a                rules counts 59, 56 and 54 cycles.
+     cycle: 69, 68 and up to 77 cycles.
+G12  Five one-beat frames of one port in one window. Read     high     A run is read last member first, so a        not written, the design is not built
+     first member first, member 0 of a run sat at a history            member's history depth is its run index and
+     depth that depends on the run length, which a leaf                leaf i needs depths 0 to i (60 line inputs).
+     multiplexer with one depth a port for each run index
+     cannot reach.
+G13  Two eight-line frames of one port admitted in one window medium   None in the design. The port reads those     not written; the figures are cycle counts
+     behind a six-cycle backlog, and a third member that               lines one a cycle, as it does in the present on the design's latency budget
+     completes the round in the next window. The group issues          RTL, which was not measured in this case. It
+     its lines two cycles apart, and the last group waits for          needs a wider payload read or an allowance
+     its last line: 65 cycles, and up to 94 with five such             in the latency rule.
+     frames of one port.
+G14  An inner node's partial of 1.0 + 2.0 is overwritten by   low      The text says that an overwrite is no group  not written, the design is not built
+     the parent's result of 10.0. The draft text kept the              and replaces the held copy's value.
+     overwrite as a later group of the round, so the round
+     could be read as 13.0.
+==== ======================================================== ======== ============================================ ========================================
 
 Result path with several pins a port
 ------------------------------------
