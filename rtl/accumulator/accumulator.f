@@ -2,6 +2,7 @@
 rtl/accumulator/bbk_acc_secded_enc.v
 rtl/accumulator/bbk_acc_secded_fix.v
 rtl/accumulator/bbk_acc_bank.v
+rtl/accumulator/bbk_acc_tree_slice.v
 rtl/accumulator/bbk_acc_tree.v
 rtl/accumulator/bbk_acc_groups.v
 rtl/accumulator/bbk_acc_plan.v

@@ -26,6 +26,9 @@ module bbk_acc_tree #(
   localparam LINE_W = LANES * 32;
   localparam SOURCES = PORTS + 3;  // one pass-through a port, first-level A and B, second level
   localparam PASS_DELAY = 2 * ALU_LATENCY;
+  localparam SLICE_LANES = (LANES % 4 == 0) ? 4 : 1;  // lanes in one slice
+  localparam SLICES = LANES / SLICE_LANES;
+  localparam SLICE_W = SLICE_LANES * 32;
 
   input wire clk;
   input wire rst;
@@ -47,11 +50,7 @@ module bbk_acc_tree #(
   output wire [SOURCES*LINE_W-1:0] out_line;
   output wire [SOURCES-1:0] out_sat;
 
-  // INPUT MULTIPLEXERS
-  reg [LINE_W-1:0] a_op_a_reg;
-  reg [LINE_W-1:0] a_op_b_reg;
-  reg [LINE_W-1:0] b_op_a_reg;
-  reg [LINE_W-1:0] b_op_b_reg;
+  // INPUT CONTROL
   reg a_sat_reg;
   reg b_sat_reg;
   reg a_valid_reg;
@@ -72,23 +71,13 @@ module bbk_acc_tree #(
     end
   end
 
-  // The operands are AND-OR selects over constant slices, because a multiplied
-  // index gives synthesis a shifter as wide as all the input lines.
-  reg [LINE_W-1:0] a_op_a;
-  reg [LINE_W-1:0] a_op_b;
-  reg [LINE_W-1:0] b_op_a;
-  reg [LINE_W-1:0] b_op_b;
   reg a_sat_a;
   reg a_sat_b;
   reg b_sat_a;
   reg b_sat_b;
 
-  always @(*) begin : operand_select
+  always @(*) begin : sat_select
     integer line;
-    a_op_a = {LINE_W{1'b0}};
-    a_op_b = {LINE_W{1'b0}};
-    b_op_a = {LINE_W{1'b0}};
-    b_op_b = {LINE_W{1'b0}};
     a_sat_a = 1'b0;
     a_sat_b = 1'b0;
     b_sat_a = 1'b0;
@@ -98,30 +87,68 @@ module bbk_acc_tree #(
       a_sat_b = a_sat_b | ((a_sel_b == line[PORT_W-1:0]) & in_sat[line]);
       b_sat_a = b_sat_a | ((b_sel_a == line[PORT_W-1:0]) & in_sat[line]);
       b_sat_b = b_sat_b | ((b_sel_b == line[PORT_W-1:0]) & in_sat[line]);
-      a_op_a = a_op_a | ({LINE_W{a_sel_a == line[PORT_W-1:0]}} & in_line[LINE_W*line+:LINE_W]);
-      a_op_b = a_op_b | ({LINE_W{a_sel_b == line[PORT_W-1:0]}} & in_line[LINE_W*line+:LINE_W]);
-      b_op_a = b_op_a | ({LINE_W{b_sel_a == line[PORT_W-1:0]}} & in_line[LINE_W*line+:LINE_W]);
-      b_op_b = b_op_b | ({LINE_W{b_sel_b == line[PORT_W-1:0]}} & in_line[LINE_W*line+:LINE_W]);
     end
   end
 
   always @(posedge clk) begin
-    a_op_a_reg <= a_op_a;
-    a_op_b_reg <= a_op_b;
-    b_op_a_reg <= b_op_a;
-    b_op_b_reg <= b_op_b;
     a_sat_reg  <= a_sat_a | (~a_pass & a_sat_b);
     b_sat_reg  <= b_sat_a | (~b_pass & b_sat_b);
     a_mode_reg <= a_mode;
     b_mode_reg <= b_mode;
   end
 
+  // LANE SLICES
+  // The operand selects and delay lines are cut into identical slices of a
+  // few lanes each. Synthesis then maps one slice module, because a single
+  // module over whole lines from four ports was too large a job for ABC.
+  wire [LINE_W-1:0] a_op_a;
+  wire [LINE_W-1:0] a_op_b;
+  wire [LINE_W-1:0] b_op_a;
+  wire [LINE_W-1:0] b_op_b;
+  wire [LINE_W-1:0] a_result;
+  wire [LINE_W-1:0] b_result;
+  wire [LINE_W-1:0] a_delayed;
+  wire [LINE_W-1:0] b_delayed;
+
+  genvar slice;
+  genvar port;
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+      wire [PORTS*SLICE_W-1:0] slice_in;
+      wire [PORTS*SLICE_W-1:0] slice_pass;
+
+      for (port = 0; port < PORTS; port = port + 1) begin : g_port
+        assign slice_in[SLICE_W*port+:SLICE_W] = in_line[LINE_W*port+SLICE_W*slice+:SLICE_W];
+        assign out_line[LINE_W*port+SLICE_W*slice+:SLICE_W] = slice_pass[SLICE_W*port+:SLICE_W];
+      end
+
+      bbk_acc_tree_slice #(
+          .PORTS(PORTS),
+          .LANES(SLICE_LANES)
+      ) u_slice (
+          .clk      (clk),
+          .in_line  (slice_in),
+          .a_sel_a  (a_sel_a),
+          .a_sel_b  (a_sel_b),
+          .b_sel_a  (b_sel_a),
+          .b_sel_b  (b_sel_b),
+          .a_result (a_result[SLICE_W*slice+:SLICE_W]),
+          .b_result (b_result[SLICE_W*slice+:SLICE_W]),
+          .a_op_a   (a_op_a[SLICE_W*slice+:SLICE_W]),
+          .a_op_b   (a_op_b[SLICE_W*slice+:SLICE_W]),
+          .b_op_a   (b_op_a[SLICE_W*slice+:SLICE_W]),
+          .b_op_b   (b_op_b[SLICE_W*slice+:SLICE_W]),
+          .a_delayed(a_delayed[SLICE_W*slice+:SLICE_W]),
+          .b_delayed(b_delayed[SLICE_W*slice+:SLICE_W]),
+          .pass_line(slice_pass)
+      );
+    end
+  endgenerate
+
   // FIRST LEVEL
   wire a_out_valid;
-  wire [LINE_W-1:0] a_result;
   wire a_out_sat;
   wire b_out_valid;
-  wire [LINE_W-1:0] b_result;
   wire b_out_sat;
 
   bbk_lane_alu_vec #(
@@ -131,8 +158,8 @@ module bbk_acc_tree #(
       .rst       (rst),
       .in_valid  (a_valid_reg),
       .in_mode   (a_mode_reg),
-      .in_a      (a_op_a_reg),
-      .in_b      (a_op_b_reg),
+      .in_a      (a_op_a),
+      .in_b      (a_op_b),
       .out_valid (a_out_valid),
       .out_result(a_result),
       .out_sat   (a_out_sat)
@@ -145,8 +172,8 @@ module bbk_acc_tree #(
       .rst       (rst),
       .in_valid  (b_valid_reg),
       .in_mode   (b_mode_reg),
-      .in_a      (b_op_a_reg),
-      .in_b      (b_op_b_reg),
+      .in_a      (b_op_a),
+      .in_b      (b_op_b),
       .out_valid (b_out_valid),
       .out_result(b_result),
       .out_sat   (b_out_sat)
@@ -212,39 +239,29 @@ module bbk_acc_tree #(
     c_in_sat_reg <= {c_in_sat_reg[ALU_LATENCY-2:0], a_level_sat | b_level_sat};
   end
 
-  // FIRST-LEVEL RESULTS DELAYED PAST THE SECOND LEVEL
-  // Each delay line is one packed vector, stage 0 in the low line, so that it
-  // stays in flops rather than being inferred as a memory.
-  reg [LINE_W*ALU_LATENCY-1:0] a_delay_reg;
-  reg [LINE_W*ALU_LATENCY-1:0] b_delay_reg;
+  // FIRST-LEVEL SATURATION DELAYED PAST THE SECOND LEVEL
   reg [ALU_LATENCY-1:0] a_delay_sat_reg;
   reg [ALU_LATENCY-1:0] b_delay_sat_reg;
 
   always @(posedge clk) begin
-    a_delay_reg <= {a_delay_reg[LINE_W*(ALU_LATENCY-1)-1:0], a_result};
-    b_delay_reg <= {b_delay_reg[LINE_W*(ALU_LATENCY-1)-1:0], b_result};
     a_delay_sat_reg <= {a_delay_sat_reg[ALU_LATENCY-2:0], a_level_sat};
     b_delay_sat_reg <= {b_delay_sat_reg[ALU_LATENCY-2:0], b_level_sat};
   end
 
-  // SINGLE-MEMBER PASS-THROUGH
-  genvar port;
+  // PASS-THROUGH SATURATION
   generate
     for (port = 0; port < PORTS; port = port + 1) begin : g_pass
-      reg [LINE_W*(PASS_DELAY+1)-1:0] line_reg;
       reg [PASS_DELAY:0] sat_reg;
       always @(posedge clk) begin
-        line_reg <= {line_reg[LINE_W*PASS_DELAY-1:0], in_line[LINE_W*port+:LINE_W]};
-        sat_reg  <= {sat_reg[PASS_DELAY-1:0], in_sat[port]};
+        sat_reg <= {sat_reg[PASS_DELAY-1:0], in_sat[port]};
       end
-      assign out_line[LINE_W*port+:LINE_W] = line_reg[LINE_W*PASS_DELAY+:LINE_W];
       assign out_sat[port] = sat_reg[PASS_DELAY];
     end
   endgenerate
 
   // OUTPUTS
-  assign out_line[LINE_W*PORTS+:LINE_W] = a_delay_reg[LINE_W*(ALU_LATENCY-1)+:LINE_W];
-  assign out_line[LINE_W*(PORTS+1)+:LINE_W] = b_delay_reg[LINE_W*(ALU_LATENCY-1)+:LINE_W];
+  assign out_line[LINE_W*PORTS+:LINE_W] = a_delayed;
+  assign out_line[LINE_W*(PORTS+1)+:LINE_W] = b_delayed;
   assign out_line[LINE_W*(PORTS+2)+:LINE_W] = c_result;
   assign out_sat[PORTS] = a_delay_sat_reg[ALU_LATENCY-1];
   assign out_sat[PORTS+1] = b_delay_sat_reg[ALU_LATENCY-1];
