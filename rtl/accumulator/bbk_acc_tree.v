@@ -99,8 +99,8 @@ module bbk_acc_tree #(
 
   // LANE SLICES
   // The operand selects and delay lines are cut into identical slices of a
-  // few lanes each. Synthesis then maps one slice module, because a single
-  // module over whole lines from four ports was too large a job for ABC.
+  // few lanes each, so that synthesis maps one small slice module rather than
+  // one module over the whole lines of every port.
   wire [LINE_W-1:0] a_op_a;
   wire [LINE_W-1:0] a_op_b;
   wire [LINE_W-1:0] b_op_a;
