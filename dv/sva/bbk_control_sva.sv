@@ -145,6 +145,10 @@ module bbk_job_table_sva #(
     input logic trk_rd_en,
     input logic [5:0] trk_rd_job,
     input logic [339:0] trk_rd_entry,
+    input logic [PORTS-1:0] egr_rd_en,
+    input logic [PORTS*6-1:0] egr_rd_job,
+    input logic [PORTS*340-1:0] egr_rd_entry,
+    input logic [PORTS*416-1:0] egr_rd_tpl,
     input logic cfg_rd_en,
     input logic [5:0] cfg_rd_job,
     input logic [339:0] cfg_rd_entry,
@@ -207,6 +211,41 @@ module bbk_job_table_sva #(
   assert property (@(posedge clk) disable iff (rst) cfg_rd_en
       |-> ##JT_RD_LATENCY cfg_rd_entry == $past(cfg_expect, JT_RD_LATENCY)
       && cfg_rd_tpl == $past(cfg_expect_tpl, JT_RD_LATENCY));
+
+  // EGRESS READ PORTS
+  // The expected entries are delayed by registers rather than by $past in the
+  // loop, because Verilator 5.052 gives a $past inside a generate loop one
+  // register fed by the first iteration, which compares every port with the
+  // entry that port 0 would read.
+  logic [JOB_ENTRY_W-1:0] egr_expect[PORTS];
+  logic [TPL_W-1:0] egr_expect_tpl[PORTS];
+  logic [JOB_ENTRY_W-1:0] egr_expect_delay[JT_RD_LATENCY][PORTS];
+  logic [TPL_W-1:0] egr_expect_tpl_delay[JT_RD_LATENCY][PORTS];
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      automatic logic [JOB_W-1:0] job = egr_rd_job[p*JOB_W+:JOB_W];
+      egr_expect[p] = written[job] ? model_entry[job] : '0;
+      egr_expect_tpl[p] = written[job] ? model_tpl[job] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    egr_expect_delay[0] <= egr_expect;
+    egr_expect_tpl_delay[0] <= egr_expect_tpl;
+    for (int d = 1; d < JT_RD_LATENCY; d++) begin
+      egr_expect_delay[d] <= egr_expect_delay[d-1];
+      egr_expect_tpl_delay[d] <= egr_expect_tpl_delay[d-1];
+    end
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_egr
+    a_egr_snapshot :
+    assert property (@(posedge clk) disable iff (rst) egr_rd_en[p]
+        |-> ##JT_RD_LATENCY egr_rd_entry[p*JOB_ENTRY_W+:JOB_ENTRY_W]
+        == egr_expect_delay[JT_RD_LATENCY-1][p]
+        && egr_rd_tpl[p*TPL_W+:TPL_W] == egr_expect_tpl_delay[JT_RD_LATENCY-1][p]);
+  end
 
 endmodule
 
@@ -272,6 +311,10 @@ bind bbk_job_table bbk_job_table_sva #(
     .trk_rd_en   (trk_rd_en),
     .trk_rd_job  (trk_rd_job),
     .trk_rd_entry(trk_rd_entry),
+    .egr_rd_en   (egr_rd_en),
+    .egr_rd_job  (egr_rd_job),
+    .egr_rd_entry(egr_rd_entry),
+    .egr_rd_tpl  (egr_rd_tpl),
     .cfg_rd_en   (cfg_rd_en),
     .cfg_rd_job  (cfg_rd_job),
     .cfg_rd_entry(cfg_rd_entry),
