@@ -1544,7 +1544,7 @@ job table           two jobs, one egress port     abc pdr, unbounded       Every
                                                                            one commit, apart from the state and parent
                                                                            epoch, which have writers of their own.
                                                                            ``bbk_job_table_sva``: ``a_trk_snapshot``,
-                                                                           ``a_cfg_snapshot``
+                                                                           ``a_cfg_snapshot``, ``a_egr_snapshot``
 bank ``forward``    one lane, four lines,         abc bmc3, 30 steps       Every write equals sequential
                     integer add, same-line                                 read-modify-write in issue order, a re-read
                     issues five cycles apart                               returns the newest value, and written words
@@ -1566,10 +1566,14 @@ forwarding path in use falls inside the window. The covers are reached within
 11 steps.
 
 The job table proof writes one free bit into every field of each commit, so an
-entry that mixes two commits shows two values. Its checker asserts the same for
-the tracker and configuration read ports. The egress read ports have no bound
-assertion in this release, because the one written for them fired at every
-egress read while the control testbench's own check of those reads passes, and
-the cause was not found. The bank proof keeps same-line issues five cycles
+entry that mixes two commits shows two values. It is built with one egress port,
+so it covers egress port 0 only. The checker asserts at full size, on the
+tracker, configuration and every egress read port, that a read returns
+``JT_RD_LATENCY`` cycles later the entry (and template) of the job it named, as
+the table stood in the read cycle. The egress assertions delay their expected
+entries through registers instead of ``$past``. Verilator 5.052 gives a
+``$past`` in a generate loop one register, fed by the first iteration, when its
+expression uses a signal declared in the loop. Every port would then be compared
+with the entry named on port 0. The bank proof keeps same-line issues five cycles
 apart, as the issue scheduler does, and compares each write with a reference
 that applies the updates one at a time (see Accumulator bank for its depth).
