@@ -369,11 +369,6 @@ have not passed, and the items below remain.
   fix, and it is not in this release.
 - The accumulator keeps a fourth entry of its issue history that the plan
   never reads (design review G9).
-- The job table's bound checker has no assertion on the egress read ports.
-  One written for them fired at every egress read, in the control unit test
-  and in every top-level test, while the control testbench's own check of the
-  same reads and the job table proof (which includes an egress port) pass. The
-  cause, in the checker or in the design, has not been found.
 - The counter unit keeps 13 of its 14 banks in flops (about 20,000 bits),
   because the RAM wrapper maps only arrays over 4,096 bits to macros.
 - The message model leaves out slot ranges above one, quota changes, teardown,
