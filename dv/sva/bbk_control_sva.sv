@@ -214,9 +214,9 @@ module bbk_job_table_sva #(
 
   // EGRESS READ PORTS
   // The expected entries are delayed by registers rather than by $past in the
-  // loop, because Verilator 5.052 gives a $past inside a generate loop one
-  // register fed by the first iteration, which compares every port with the
-  // entry that port 0 would read.
+  // loop. Verilator 5.052 gives a $past in a generate loop one register, fed by
+  // the first iteration, when its expression uses a signal declared in the
+  // loop, and every port would be compared with the entry named on port 0.
   logic [JOB_ENTRY_W-1:0] egr_expect[PORTS];
   logic [TPL_W-1:0] egr_expect_tpl[PORTS];
   logic [JOB_ENTRY_W-1:0] egr_expect_delay[JT_RD_LATENCY][PORTS];
