@@ -367,11 +367,6 @@ have not passed, and the items below remain.
   the hold took the uncharged bypass, and the egress unit tests' back-to-back
   cases see cycles with no offer. Learning lengths from bypassed frames is the
   fix, and it is not in this release.
-- The job table's bound checker has no assertion on the egress read ports.
-  One written for them fired at every egress read, in the control unit test
-  and in every top-level test, while the control testbench's own check of the
-  same reads and the job table proof (which includes an egress port) pass. The
-  cause, in the checker or in the design, has not been found.
 - The counter unit keeps 13 of its 14 banks in flops (about 20,000 bits),
   because the RAM wrapper maps only arrays over 4,096 bits to macros.
 - The message model leaves out slot ranges above one, quota changes, teardown,
