@@ -1,10 +1,9 @@
-// Synchronous first-in first-out queue in flops. The storage is one packed
-// vector, entry 0 in the low word, so that synthesis keeps it in flops rather
-// than inferring a memory.
+// Synchronous first-in first-out queue, in flops or, above FLOP_LIMIT bits, in a 1R1W RAM.
 module bbk_fifo #(
-    parameter WIDTH   = 32,
-    parameter DEPTH   = 4,
-    parameter COUNT_W = 3
+    parameter WIDTH      = 32,
+    parameter DEPTH      = 4,
+    parameter COUNT_W    = 3,
+    parameter FLOP_LIMIT = 4096  // the RAM wrapper's flop limit, in bits
 ) (
     input  wire               clk,
     input  wire               rst,
@@ -20,59 +19,132 @@ module bbk_fifo #(
   localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam [PTR_W-1:0] LAST = DEPTH[PTR_W-1:0] - 1'b1;
   localparam [COUNT_W-1:0] FULL = DEPTH[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
+  localparam USE_RAM = (WIDTH * DEPTH > FLOP_LIMIT);
 
-  reg [WIDTH*DEPTH-1:0] store_reg;
-  reg [PTR_W-1:0] head_reg;
   reg [PTR_W-1:0] tail_reg;
   reg [COUNT_W-1:0] count_reg;
-  reg [WIDTH-1:0] head_data;
 
   wire push = s_valid && s_ready;
   wire pop = m_valid && m_ready;
 
   assign s_ready = (count_reg != FULL);
   assign m_valid = (count_reg != {COUNT_W{1'b0}});
-  assign m_data  = head_data;
   assign count   = count_reg;
 
-  // HEAD SELECT
-  // An AND-OR select over constant slices, because a multiplied index gives
-  // synthesis a shifter as wide as the whole store.
-  always @(*) begin : head_select
-    integer entry_index;
-    head_data = {WIDTH{1'b0}};
-    for (entry_index = 0; entry_index < DEPTH; entry_index = entry_index + 1) begin
-      head_data = head_data | ({WIDTH{head_reg == entry_index[PTR_W-1:0]}} & store_reg[WIDTH*entry_index+:WIDTH]);
-    end
-  end
-
-  // STORAGE
-  genvar entry;
-  generate
-    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
-      always @(posedge clk) begin
-        if (push && (tail_reg == entry[PTR_W-1:0])) begin
-          store_reg[WIDTH*entry+:WIDTH] <= s_data;
-        end
-      end
-    end
-  endgenerate
-
-  // POINTERS
+  // TAIL AND COUNT
   always @(posedge clk) begin
     if (rst) begin
-      head_reg  <= {PTR_W{1'b0}};
       tail_reg  <= {PTR_W{1'b0}};
       count_reg <= {COUNT_W{1'b0}};
     end else begin
       if (push) begin
         tail_reg <= (tail_reg == LAST) ? {PTR_W{1'b0}} : tail_reg + 1'b1;
       end
-      if (pop) begin
-        head_reg <= (head_reg == LAST) ? {PTR_W{1'b0}} : head_reg + 1'b1;
-      end
       count_reg <= count_reg + {{(COUNT_W - 1) {1'b0}}, push} - {{(COUNT_W - 1) {1'b0}}, pop};
     end
   end
+
+  generate
+    if (!USE_RAM) begin : g_flops
+      // The store is one packed vector, entry 0 in the low word, so that
+      // synthesis keeps it in flops rather than inferring a memory.
+      reg [WIDTH*DEPTH-1:0] store_reg;
+      reg [PTR_W-1:0] head_reg;
+      reg [WIDTH-1:0] head_data;
+
+      // HEAD SELECT
+      // An AND-OR select over constant slices, because a multiplied index gives
+      // synthesis a shifter as wide as the whole store.
+      always @(*) begin : head_select
+        integer entry_index;
+        head_data = {WIDTH{1'b0}};
+        for (entry_index = 0; entry_index < DEPTH; entry_index = entry_index + 1) begin
+          head_data = head_data | ({WIDTH{head_reg == entry_index[PTR_W-1:0]}} & store_reg[WIDTH*entry_index+:WIDTH]);
+        end
+      end
+
+      assign m_data = head_data;
+
+      // STORAGE
+      genvar entry;
+      for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
+        always @(posedge clk) begin
+          if (push && (tail_reg == entry[PTR_W-1:0])) begin
+            store_reg[WIDTH*entry+:WIDTH] <= s_data;
+          end
+        end
+      end
+
+      // HEAD POINTER
+      always @(posedge clk) begin
+        if (rst) begin
+          head_reg <= {PTR_W{1'b0}};
+        end else if (pop) begin
+          head_reg <= (head_reg == LAST) ? {PTR_W{1'b0}} : head_reg + 1'b1;
+        end
+      end
+    end else begin : g_ram
+      // Every entry is written to the RAM at the tail. The head is either the
+      // RAM's read word, which holds between reads, or the bypass register.
+      // A pop reads the entry behind the head, which was pushed at least a
+      // cycle earlier and so is already in the array. Only an entry pushed in
+      // the cycle in which it becomes the head cannot be read back in time,
+      // and that one is taken from s_data into the bypass register.
+      localparam [PTR_W-1:0] SECOND = (DEPTH > 1) ? 1 : 0;
+
+      reg [PTR_W-1:0] next_head_reg;  // entry behind the head
+      reg bypass_reg;  // the head is in bypass_data_reg
+      reg [WIDTH-1:0] bypass_data_reg;
+      wire [WIDTH-1:0] ram_rd_data;
+
+      wire take_input = (count_reg == {COUNT_W{1'b0}}) || ((count_reg == ONE) && pop);
+      wire ram_wr_en = push && !rst;
+      wire ram_rd_en = pop && (count_reg != ONE) && !rst;
+
+      bbk_ram_1r1w #(
+          .WIDTH      (WIDTH),
+          .DEPTH      (DEPTH),
+          .ADDR_W     (PTR_W),
+          .INPUT_STAGE(0)
+      ) u_ram (
+          .clk    (clk),
+          .wr_en  (ram_wr_en),
+          .wr_addr(tail_reg),
+          .wr_data(s_data),
+          .rd_en  (ram_rd_en),
+          .rd_addr(next_head_reg),
+          .rd_data(ram_rd_data)
+      );
+
+      assign m_data = bypass_reg ? bypass_data_reg : ram_rd_data;
+
+      // BYPASS
+      always @(posedge clk) begin
+        if (push && take_input) begin
+          bypass_data_reg <= s_data;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          bypass_reg <= 1'b0;
+        end else if (push && take_input) begin
+          bypass_reg <= 1'b1;
+        end else if (pop) begin
+          bypass_reg <= 1'b0;
+        end
+      end
+
+      // READ POINTER
+      always @(posedge clk) begin
+        if (rst) begin
+          next_head_reg <= SECOND;
+        end else if (pop) begin
+          next_head_reg <= (next_head_reg == LAST) ? {PTR_W{1'b0}} : next_head_reg + 1'b1;
+        end
+      end
+    end
+  endgenerate
 
 endmodule
