@@ -1495,19 +1495,71 @@ arrays with one adder a bank instead of one a counter.
 RAMs
 ----
 
-================= ====== ======================================== ==========
-RAM               count  words x bits                             owner
-================= ====== ======================================== ==========
-accumulator bank  4      4,096 x 2,304 (32 SECDED words)          accumulator
-payload buffer    a port 64 beats x 1,024                         ingress
-slot state        1      1,024 x about 200                        tracker
-egress buffer     a port 8 frames of 16 beats x 1,024             egress
-egress headers    a port 8 x 720                                  egress
-frame records     a port 8 x 434                                  egress
-job templates     1      64 x 416                                 job table
-counters          14     one 64 x 160, nine 64 x 32, four 16 x 32 csr
-descriptor links  1      result and reply descriptors             egress
-================= ====== ======================================== ==========
+==================== ====== ======================================== ==========
+RAM                  count  words x bits                             owner
+==================== ====== ======================================== ==========
+accumulator bank     4      4,096 x 2,304 (32 SECDED words)          accumulator
+payload buffer       a port 64 beats x 1,024                         ingress
+slot state           1      1,024 x about 200                        tracker
+egress buffer        a port 8 frames of 16 beats x 1,024             egress
+egress headers       a port 8 x 720                                  egress
+frame records        a port 8 x 434                                  egress
+job templates        1      64 x 416                                 job table
+counters             14     one 64 x 160, nine 64 x 32, four 16 x 32 csr
+descriptor links     1      result and reply descriptors             egress
+descriptor queue     a port 32 x 352                                 ingress
+re-read line queue   a port 8 x 2,049                                egress
+egress output queue  a port 4 x 1,185                                egress
+==================== ====== ======================================== ==========
+
+Queues in RAM
+~~~~~~~~~~~~~
+
+``bbk_fifo`` keeps a queue of more than 4,096 bits (``WIDTH * DEPTH``) in a
+``bbk_ram_1r1w`` and a smaller one in flops. The limit is the RAM wrapper's
+own, so every queue in RAM maps onto macros in the synthesis build and every
+queue in flops stays a packed flop vector. The choice follows from the
+instance's parameters, and no instance names it. The last three rows of the
+table are the queues that are in RAM at full size. Their macros are all
+``fakeregfile_32x46``, because no queue is deeper than 32:
+
+===================== ================ ====================== ==============
+Queue                 Bits             Macros a port          Words used
+===================== ================ ====================== ==============
+descriptor queue      11,264           8                      32 of 32
+re-read line queue    16,392           45                     8 of 32
+egress output queue   4,740            26                     4 of 32
+===================== ================ ====================== ==============
+
+At the layout sizes (two ports, 64 slots, eight lanes) the re-read line queue
+is 8 x 257 and stays in flops, while the other two are in RAM.
+
+Every push writes the RAM at the tail. The head is the RAM's read word, which
+holds between reads, except for an entry that became the head in the cycle in
+which it was pushed (a push into an empty queue, or a push and a pop while one
+entry is held). That entry cannot be read back in time, so it is also taken
+from ``s_data`` into a bypass register, and ``m_data`` selects between the two.
+A pop reads the entry behind the head, which was written at least one cycle
+earlier, so a read and a write never meet on one word and the write-first
+question of the macros does not arise.
+
+The RAM form is cycle-identical to the flop form at its ports. ``s_ready``,
+``m_valid`` and ``count`` are equal in every cycle, and ``m_data`` is equal in
+every cycle in which ``m_valid`` is asserted. ``m_data`` of an empty queue
+differs between the forms and must not be used. We checked the identity in
+two ways:
+
+- ``make unit-fifo`` runs both forms side by side, with random valid and ready
+  at changing rates and resets in mid-traffic, against a reference queue, at
+  nine sizes from 1 x 1 to the three queues above.
+- ``dv/formal/fifo`` proves both forms equal at every step with abc pdr,
+  without bound, at depths 1 to 5 and 8.
+
+The macro address and write data pins are driven by ``tail_reg``,
+``next_head_reg`` and ``s_data`` as the flop store was. Only the read enable
+depends on ``m_ready``, through one gate. ``m_data`` comes from the macro
+output (218 ps after the clock in the slow corner library) through a 2:1
+multiplexer, where the flop form had a select over every entry.
 
 Proofs
 ------
