@@ -85,12 +85,9 @@ module bbk_fifo #(
         end
       end
     end else begin : g_ram
-      // Every entry is written to the RAM at the tail. The head is either the
-      // RAM's read word, which holds between reads, or the bypass register.
-      // A pop reads the entry behind the head, which was pushed at least a
-      // cycle earlier and so is already in the array. Only an entry pushed in
-      // the cycle in which it becomes the head cannot be read back in time,
-      // and that one is taken from s_data into the bypass register.
+      // The head is the RAM's read word, which holds between reads, or the
+      // bypass register. An entry that becomes the head in the cycle in which
+      // it is pushed cannot be read back in time, so it is taken from s_data.
       localparam [PTR_W-1:0] SECOND = (DEPTH > 1) ? 1 : 0;
 
       reg [PTR_W-1:0] next_head_reg;  // entry behind the head
