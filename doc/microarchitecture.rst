@@ -1561,6 +1561,14 @@ depends on ``m_ready``, through one gate. ``m_data`` comes from the macro
 output (218 ps after the clock in the slow corner library) through a 2:1
 multiplexer, where the flop form had a select over every entry.
 
+``make synth-unit UNIT=bbk_ingress_port`` gives 36,767 cells and 9,440 um2
+with the descriptor queue in macros, against 82,836 cells and 16,036 um2 with
+the queue in flops (48,076 cells of them in the queue). Before placement the
+queue's worst paths have 920.3 ps of slack into the macro write data, 1,008.8
+ps into the read enable and 1,148.1 ps from the macro output to the port. The
+unit's worst path is in the parser in both runs (+231.1 ps, against +272.4 ps
+with the queue in flops).
+
 Proofs
 ------
 
