@@ -1508,31 +1508,24 @@ job templates        1      64 x 416                                 job table
 counters             14     one 64 x 160, nine 64 x 32, four 16 x 32 csr
 descriptor links     1      result and reply descriptors             egress
 descriptor queue     a port 32 x 352                                 ingress
-re-read line queue   a port 8 x 2,049                                egress
-egress output queue  a port 4 x 1,185                                egress
 ==================== ====== ======================================== ==========
 
 Queues in RAM
 ~~~~~~~~~~~~~
 
-``bbk_fifo`` keeps a queue of more than 4,096 bits (``WIDTH * DEPTH``) in a
-``bbk_ram_1r1w`` and a smaller one in flops. The limit is the RAM wrapper's
-own, so every queue in RAM maps onto macros in the synthesis build and every
-queue in flops stays a packed flop vector. The choice follows from the
-instance's parameters, and no instance names it. The last three rows of the
-table are the queues that are in RAM at full size. Their macros are all
-``fakeregfile_32x46``, because no queue is deeper than 32:
+``bbk_fifo`` keeps a queue of more than 4,096 bits (``WIDTH * DEPTH``) and
+at least 32 entries in a ``bbk_ram_1r1w``, and any other queue in flops. The
+bit limit is the RAM wrapper's own, so every queue in RAM maps onto macros in
+the synthesis build. The depth limit is the word count of the smallest macro
+(``fakeregfile_32x46``). A shallow wide queue would take a column of macros
+and use a few words of each, so it stays in flops. The choice follows from the
+instance's parameters, and no instance names it.
 
-===================== ================ ====================== ==============
-Queue                 Bits             Macros a port          Words used
-===================== ================ ====================== ==============
-descriptor queue      11,264           8                      32 of 32
-re-read line queue    16,392           45                     8 of 32
-egress output queue   4,740            26                     4 of 32
-===================== ================ ====================== ==============
-
-At the layout sizes (two ports, 64 slots, eight lanes) the re-read line queue
-is 8 x 257 and stays in flops, while the other two are in RAM.
+Only the ingress descriptor queue (32 x 352, 11,264 bits) is in RAM, in eight
+``fakeregfile_32x46`` macros a port with every word used. The re-read line
+queue (8 x 2,049) and the egress output queue (4 x 1,185) are over the bit
+limit but shallow, so they stay in flops. The layout sizes keep the same
+choice.
 
 Every push writes the RAM at the tail. The head is the RAM's read word, which
 holds between reads, except for an entry that became the head in the cycle in
@@ -1551,7 +1544,8 @@ two ways:
 
 - ``make unit-fifo`` runs both forms side by side, with random valid and ready
   at changing rates and resets in mid-traffic, against a reference queue, at
-  nine sizes from 1 x 1 to the three queues above.
+  nine sizes from 1 x 1 to the descriptor queue and the two shallow wide
+  queues, each forced into the RAM form.
 - ``dv/formal/fifo`` proves both forms equal at every step with abc pdr,
   without bound, at depths 1 to 5 and 8.
 

@@ -1,9 +1,10 @@
-// Synchronous first-in first-out queue, in flops or, above FLOP_LIMIT bits, in a 1R1W RAM.
+// Synchronous first-in first-out queue, in flops or, when large and deep, in a 1R1W RAM.
 module bbk_fifo #(
     parameter WIDTH      = 32,
     parameter DEPTH      = 4,
     parameter COUNT_W    = 3,
-    parameter FLOP_LIMIT = 4096  // the RAM wrapper's flop limit, in bits
+    parameter FLOP_LIMIT = 4096,  // the RAM wrapper's flop limit, in bits
+    parameter RAM_DEPTH  = 32     // fewest entries kept in RAM, the smallest macro's word count
 ) (
     input  wire               clk,
     input  wire               rst,
@@ -20,7 +21,9 @@ module bbk_fifo #(
   localparam [PTR_W-1:0] LAST = DEPTH[PTR_W-1:0] - 1'b1;
   localparam [COUNT_W-1:0] FULL = DEPTH[COUNT_W-1:0];
   localparam [COUNT_W-1:0] ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
-  localparam USE_RAM = (WIDTH * DEPTH > FLOP_LIMIT);
+  // A shallow wide queue stays in flops, because in macros it would take a
+  // column of register files and use a few of each one's words.
+  localparam USE_RAM = (WIDTH * DEPTH > FLOP_LIMIT) && (DEPTH >= RAM_DEPTH);
 
   reg [PTR_W-1:0] tail_reg;
   reg [COUNT_W-1:0] count_reg;

@@ -41,7 +41,8 @@ module fifo_equiv #(
       .WIDTH     (WIDTH),
       .DEPTH     (DEPTH),
       .COUNT_W   (COUNT_W),
-      .FLOP_LIMIT(0)
+      .FLOP_LIMIT(0),
+      .RAM_DEPTH (1)
   ) u_ram (
       .clk    (clk),
       .rst    (rst),
