@@ -108,6 +108,45 @@ row's test, `JOBS` at a time. The builds go through ccache with its cache in
 `build/ccache`, so a mutant recompiles only the files that its one-line change
 touches.
 
+### Mutant table
+
+`dv/mutants/draw.py` drew the first 30 rows, and later draws added M031 to
+M040. No row has been redrawn, and no row's old or new text has been
+rewritten. When the RTL moved, a row kept its fault and only its file, line,
+test and status followed.
+
+Ten rows left the table when rewrites of the RTL removed their lines. M008,
+M010, M011, M013, M018, M020, M021, M024 and M029 left together, after the
+accumulator scheduler was pipelined, the counters moved into RAM banks, the
+result path was pipelined and the ingress checksums became carry-save sums.
+M004 left after the egress scheduler was changed to offer one descriptor a
+cycle. Each was killed in the last run before it left. M021 should have
+stayed, because its line had only moved to `bbk_result_lines.v`. Where a line
+of today's RTL does the job of a dropped row with the same operator or
+constant, the row's fault is applied there again as a new row:
+
+| Row | Fault of | Line that now does the job |
+|---|---|---|
+| M041 | M004 | capture of a link written into the offered head (`bbk_egress_sched.v`) |
+| M042 | M011 | drop reasons 1 to 10 that have a counter (`bbk_csr_counters.v`) |
+| M043 | M013 | frame length from header length and payload (`bbk_result_params.v`) |
+| M044 | M018 | bank left free for a re-read (`bbk_acc_issue.v`) |
+| M045 | M021 | reset of the line write valid (`bbk_result_lines.v`) |
+
+The other five have no such line, so their faults cannot be applied without
+being changed:
+
+- M008 (`start_sel[g] = 1'b0` to `1'b1`): the oldest startable group is now
+  picked by masks in `bbk_acc_plan.v`, with no constant in the assignment.
+- M010 (`+` to `-` in the sum of four checksum words): the checksum is now a
+  carry-save compressor of XOR and majority terms, with no add.
+- M020 (start value of the re-read line counter): re-reads now keep a mask of
+  the lines still to read, loaded from the line count.
+- M024 (`tree_a_valid_next = 1'b1` for a two-member group with port 0): tree A
+  now follows `uses_a[g] = mask[0]` in `bbk_acc_fields.v`, with no constant.
+- M029 (`!pipe_busy` before the frame commit): a frame now completes when its
+  last line reaches the word sum stage, with no test of an empty pipeline.
+
 `make synth` synthesizes the full-size design for ASAP7, `make pnr` runs the
 layout flow at two ports and 64 slots with a narrower `LANES`, and `make model`
 runs the protocol models. These three are not part of `make ci`.
