@@ -14,9 +14,28 @@ prep -flatten -top bbk_acc_groups
 memory_map
 opt_clean
 
-# One partition, because the table has about 7,000 and each costs a solver start.
+# One partition for the control logic and one for each field of the table. By
+# bits the table gives about 7,000 partitions, and each costs a solver start.
 [collect *]
-group *
+group accept,any_free,bank_index.*,clk,close*,complete*,direct*,exact*,find_entry.*,form_*,free_*,issue_*,item_later,join_*,newest_reg,open*,rst,s_*,sc_match,started*,valid*,w_*,win_index,window_reg
+group addr*
+group token*
+group record*
+group cnt*
+group older*
+group dep*
+group sc,sc_reg*
+group rec,rec_reg*
+group job*
+group kind*
+group ports*
+group mode*
+group lines*
+group left*
+group tail*
+group pref*
+group scale*
+group elem_type,type_reg*
 
 [strategy sby]
 use sby

@@ -120,7 +120,7 @@ M010, M011, M013, M018, M020, M021, M024 and M029 left together, after the
 accumulator scheduler was pipelined, the counters moved into RAM banks, the
 result path was pipelined and the ingress checksums became carry-save sums.
 M004 left after the egress scheduler was changed to offer one descriptor a
-cycle. Each was killed in the last run before it left. M021 should have
+cycle. Each was listed as killed by its test when it left. M021 should have
 stayed, because its line had only moved to `bbk_result_lines.v`. Where a line
 of today's RTL does the job of a dropped row with the same operator or
 constant, the row's fault is applied there again as a new row:
@@ -332,7 +332,7 @@ A whole `make ci` from a fresh clone with an empty home directory, through
 | Admission, two-beat frames from four ports to one line | 1.00 frame a cycle decided (target 1); result latency 61 cycles worst from the admission cycle of the last contribution (target 64), 0 idle egress cycles | `make top-frames_admission_rate` |
 | Same-line pace, 64 two-beat FP32 contributions to one line in 19 port mixes | every round bit-exact; from the last work item to round done 61 cycles with all four ports at 16 each and 145 cycles with one port alone, against 46 | `make unit-acc_pace` |
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, 325 rounds, no ingress stall cycle with or without the commits, teardowns finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
-| Mutants | 30 deliberate one-line bugs: 25 killed, 3 proved equivalent with eqy (M006, M025, M034), 2 waived with reasons (M012, M017); every row's test passes first on an unchanged copy | `make mutants` |
+| Mutants | 35 deliberate one-line bugs, every row's test passing first on an unchanged copy. The whole run at `JOBS=3` took 33 minutes and printed `29 killed, 2 proved equivalent, 2 waived, 1 open known issues, 1 not killed of 35`: M006 and M034 proved with eqy, M012 and M017 waived with reasons, M045 open (see Known issues), and M025 not proved because its eqy proof was stopped at the 300 s proof limit. M025's proof passed in 256 s in a run of M017 and M025 alone | `make mutants` |
 | Proofs, six tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps); 33 s to 946 s a task at low priority beside the tests | `make formal` |
 | Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | worst slack -381.2 ps in the egress scheduler, and every other unit that finished meets 575 MHz (see Synthesis) | `make synth-unit` |
 | One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis (measured on an earlier release) | the flow on `syn/lane_alu/config.mk`, which `make synth-lane-alu` runs |
@@ -417,3 +417,13 @@ have not passed, and the items below remain.
   because the RAM wrapper maps only arrays over 4,096 bits to macros.
 - The message model leaves out slot ranges above one, quota changes, teardown,
   sequence wrap and several jobs on one slot.
+- Mutant M045, which carries the fault of the dropped row M021, survives the
+  egress unit test. It sets the result port's line write valid while `rst` is
+  high, so a line is written into the egress buffer RAM during reset. Every
+  line of a frame is written again after reset before the frame is read, so we
+  expect no port to see it, but no check of the specification fails it, no
+  eqy proof was written, and both waivers are taken (M012 and M017).
+- The eqy proof of M025 takes close to the 300 s proof limit of
+  `make mutants`. It passed in 256 s beside one other proof and was stopped
+  at the limit in the whole run, where three mutants ran at once beside other
+  builds, so `make mutants` fails on a loaded machine.
