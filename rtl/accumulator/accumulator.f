@@ -11,5 +11,6 @@ rtl/accumulator/bbk_acc_route.v
 rtl/accumulator/bbk_acc_sched.v
 rtl/accumulator/bbk_acc_free.v
 rtl/accumulator/bbk_acc_payload.v
+rtl/accumulator/bbk_acc_flags.v
 rtl/accumulator/bbk_acc_done.v
 rtl/accumulator/bbk_accumulator.v

@@ -83,50 +83,47 @@ module bbk_acc_done #(
 
 
   // ROUND FLAGS
-  reg [COPIES-1:0] error_reg;
-  reg [COPIES-1:0] sat_reg;
-
-  reg [COPIES-1:0] hit_start;
-  reg [COPIES-1:0] hit_error;
-  reg [COPIES-1:0] hit_sat;
-  always @(*) begin : round_hits
-    integer b;
-    hit_start = {COPIES{1'b0}};
-    hit_error = {COPIES{1'b0}};
-    hit_sat   = {COPIES{1'b0}};
-    for (b = 0; b < BANKS; b = b + 1) begin
-      if (wr_valid[b]) begin
-        hit_start[wr_sc[SC_W*b+:SC_W]] = hit_start[wr_sc[SC_W*b+:SC_W]] | wr_start[b];
-        hit_error[wr_sc[SC_W*b+:SC_W]] = hit_error[wr_sc[SC_W*b+:SC_W]] | wr_err[b];
-        hit_sat[wr_sc[SC_W*b+:SC_W]]   = hit_sat[wr_sc[SC_W*b+:SC_W]] | wr_sat[b];
-      end
-    end
-  end
-
-  // An overwrite starts its round with the ERROR and SAT flags of the parent's
-  // frame. They are kept by copy from the work item until the round starts,
-  // and a first group of the copy drops them, because no round can start in a
-  // copy before the older round in it is done.
-  reg [COPIES-1:0] frame_error_reg;
-  reg [COPIES-1:0] frame_sat_reg;
+  // The flags of every copy sit in slices of identical modules, which take
+  // their slice number as an input so that synthesis maps the slice once.
+  localparam FLAG_LOW_W = (SC_W > 7) ? 7 : SC_W - 1;
+  localparam FLAG_HIGH_W = SC_W - FLAG_LOW_W;
+  localparam FLAG_SLICES = (COPIES + (1 << FLAG_LOW_W) - 1) >> FLAG_LOW_W;
 
   wire work_overwrite = work_valid & (work_kind == WORK_OVERWRITE);
   wire work_first = work_valid & (work_kind == WORK_FIRST);
 
-  always @(posedge clk) begin
-    if (work_overwrite) begin
-      frame_error_reg[work_sc] <= work_error;
-      frame_sat_reg[work_sc]   <= work_sat;
-    end else if (work_first) begin
-      frame_error_reg[work_sc] <= 1'b0;
-      frame_sat_reg[work_sc]   <= 1'b0;
-    end
-  end
+  reg [SC_W-1:0] emit_sc_reg;
+  wire [FLAG_SLICES-1:0] slice_error;
+  wire [FLAG_SLICES-1:0] slice_sat;
 
-  always @(posedge clk) begin
-    error_reg <= (error_reg & ~hit_start) | (frame_error_reg & hit_start) | hit_error;
-    sat_reg   <= (sat_reg & ~hit_start) | (frame_sat_reg & hit_start) | hit_sat;
-  end
+  genvar slice;
+  generate
+    for (slice = 0; slice < FLAG_SLICES; slice = slice + 1) begin : g_flags
+      localparam [FLAG_HIGH_W-1:0] NUMBER = slice;
+
+      bbk_acc_flags #(
+          .BANKS(BANKS),
+          .SC_W (SC_W),
+          .LOW_W(FLAG_LOW_W)
+      ) u_flags (
+          .clk           (clk),
+          .slice         (NUMBER),
+          .work_overwrite(work_overwrite),
+          .work_first    (work_first),
+          .work_sc       (work_sc),
+          .work_error    (work_error),
+          .work_sat      (work_sat),
+          .wr_valid      (wr_valid),
+          .wr_sc         (wr_sc),
+          .wr_start      (wr_start),
+          .wr_err        (wr_err),
+          .wr_sat        (wr_sat),
+          .rd_sc         (emit_sc_reg),
+          .rd_error      (slice_error[slice]),
+          .rd_sat        (slice_sat[slice])
+      );
+    end
+  endgenerate
 
   // COMPLETION RECORDS
   reg [RECORDS-1:0] rec_valid_reg;
@@ -142,7 +139,15 @@ module bbk_acc_done #(
     end
   end
 
+  // The record to emit is picked a cycle ahead from the next state of every
+  // record. The flag read then starts from a register and does not follow the
+  // priority pick and the record select.
+  reg [RECORDS-1:0] emit_reg;
+  reg emit_any_reg;
+  reg [REC_W-1:0] emit_index_reg;
+
   reg [RECORDS-1:0] rec_written;
+  reg [RECORDS-1:0] rec_alloc;
   reg [RECORDS-1:0] finished;
   reg [RECORDS-1:0] emit;
   reg emit_any;
@@ -156,11 +161,18 @@ module bbk_acc_done #(
         rec_written[wr_rec[REC_W*b+:REC_W]] = 1'b1;
       end
     end
+    rec_alloc = {{(RECORDS - 1) {1'b0}}, alloc_valid} << alloc_index;
     emit = {RECORDS{1'b0}};
     emit_any = 1'b0;
     emit_index = {REC_W{1'b0}};
     for (r = 0; r < RECORDS; r = r + 1) begin
-      finished[r] = rec_valid_reg[r] & (rec_left_reg[r] == {NLINE_W{1'b0}});
+      if (rec_alloc[r]) begin
+        finished[r] = alloc_lines == {NLINE_W{1'b0}};
+      end else if (rec_written[r]) begin
+        finished[r] = rec_valid_reg[r] & ~emit_reg[r] & (rec_left_reg[r] == {{(NLINE_W - 1) {1'b0}}, 1'b1});
+      end else begin
+        finished[r] = rec_valid_reg[r] & ~emit_reg[r] & (rec_left_reg[r] == {NLINE_W{1'b0}});
+      end
       if (finished[r] && !emit_any) begin
         emit_any = 1'b1;
         emit[r] = 1'b1;
@@ -169,15 +181,23 @@ module bbk_acc_done #(
     end
   end
 
-  wire [DONE_W-1:0] emit_record = rec_data_reg[emit_index];
-  wire [  SC_W-1:0] emit_sc = {emit_record[R_SLOT+:SLOT_IDX_W], emit_record[R_COPY]};
+  wire [DONE_W-1:0] pick_record = rec_alloc[emit_index] ? alloc_data : rec_data_reg[emit_index];
 
   always @(posedge clk) begin
     if (rst) begin
       rec_valid_reg <= {RECORDS{1'b0}};
+      emit_reg      <= {RECORDS{1'b0}};
+      emit_any_reg  <= 1'b0;
     end else begin
-      rec_valid_reg <= (rec_valid_reg & ~emit) | ({{(RECORDS - 1) {1'b0}}, alloc_valid} << alloc_index);
+      rec_valid_reg <= (rec_valid_reg & ~emit_reg) | rec_alloc;
+      emit_reg      <= emit;
+      emit_any_reg  <= emit_any;
     end
+  end
+
+  always @(posedge clk) begin
+    emit_index_reg <= emit_index;
+    emit_sc_reg    <= {pick_record[R_SLOT+:SLOT_IDX_W], pick_record[R_COPY]};
   end
 
   always @(posedge clk) begin : record_left
@@ -194,21 +214,23 @@ module bbk_acc_done #(
   end
 
   // ROUND DONE
+  wire [DONE_W-1:0] emit_record = rec_data_reg[emit_index_reg];
+
   always @(posedge clk) begin
     if (rst) begin
       m_done_valid   <= 1'b0;
       direct_release <= {(2 * PORTS) {1'b0}};
     end else begin
-      m_done_valid <= emit_any;
-      direct_release <= {{(2 * PORTS - 1) {1'b0}}, emit_any & emit_record[R_DIRECT]} <<
+      m_done_valid <= emit_any_reg;
+      direct_release <= {{(2 * PORTS - 1) {1'b0}}, emit_any_reg & emit_record[R_DIRECT]} <<
           {emit_record[R_OUT_PORT+:PORT_W], emit_record[R_CTX]};
     end
   end
 
   always @(posedge clk) begin
     m_done_data <= emit_record;
-    m_done_data[R_ERROR] <= error_reg[emit_sc];
-    m_done_data[R_SAT] <= sat_reg[emit_sc];
+    m_done_data[R_ERROR] <= |slice_error;
+    m_done_data[R_SAT] <= |slice_sat;
   end
 
   // DIRECT LINES
