@@ -615,6 +615,51 @@ refused owned re-read keeps. A cycle is also added when a row candidate loses
 its start to the older-group port test, and when two rows are startable ahead
 of the formed group.
 
+Round done
+^^^^^^^^^^
+
+``bbk_acc_done`` holds the round flags of every slot copy, the 32 completion
+records and the direct line registers. It has no RAM, and every bit below is a
+flop.
+
+======================================== ===================================== =========
+Storage                                  Bits                                  Full size
+======================================== ===================================== =========
+round flags (``error_reg``, ``sat_reg``) ``4 * SLOTS``                         4,096
+frame flags (``frame_*_reg``)            ``4 * SLOTS``                         4,096
+completion records                       ``32 * (DONE_W + NLINE_W + 1)``       2,528
+emit registers                           ``38 + SC_W``                         49
+direct line registers                    ``PORTS * (LINE_W + LINE_IDX_W + 2)`` 8,212
+======================================== ===================================== =========
+
+The four flags of a copy are kept in ``bbk_acc_flags`` slices of 128 copies
+each, 16 slices at full size. With fewer than 128 slots there are two slices of
+``SLOTS`` copies. A slice takes its number as an input, not as a parameter, so
+all slices are the same module and synthesis maps it once. Each slice decodes
+the work item and the four bank write ports for its own copies, and it returns
+the flags of the copy on ``rd_sc``, or zero when that copy is in another slice.
+The slices' outputs are ORed into ``m_done_data``.
+
+The record to emit is picked one cycle ahead, from the state that every record
+will have in the next cycle: a record allocated in this cycle with no lines, or
+a held record, not emitting now, with no lines left after this cycle's write.
+The lowest such record wins. Its index and copy (``emit_index_reg``,
+``emit_sc_reg``) are registered, so the flag read in the emit cycle starts from
+a register and does not follow the priority pick and the record select.
+
+===== ==========================================================================
+Cycle Round done of a record
+===== ==========================================================================
+t     ``wr_valid`` of the round's last line. The flags take the write, and the
+      pick registers the record.
+t + 1 The record is freed, and ``m_done_data`` is registered with the record and
+      the flags read through ``emit_sc_reg``.
+t + 2 ``m_done_valid`` and ``direct_release``.
+===== ==========================================================================
+
+This is the two cycles from the last write to round done in the latency budget,
+the same as with the pick made in the emit cycle.
+
 Accumulator bank
 ^^^^^^^^^^^^^^^^
 
