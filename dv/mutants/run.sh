@@ -114,7 +114,7 @@ run_one() {
 export -f run_one
 export table
 export -f rows
-export PROOF_TIMEOUT=${PROOF_TIMEOUT:-300}
+export PROOF_TIMEOUT=${PROOF_TIMEOUT:-900}
 
 mkdir -p build/mutants
 

@@ -283,3 +283,29 @@ bind bbk_result_port bbk_result_port_sva #(
     .purge_job      (purge_job),
     .purge_open     (purge_open)
 );
+
+// Line stage valid bits after reset
+/* verilator lint_off DECLFILENAME */
+module bbk_result_lines_sva (
+    input logic clk,
+    input logic rst,
+    input logic wr_valid,
+    input logic group_valid,
+    input logic sum_valid
+);
+
+  // Reset clears every valid bit of the result path, so nothing is written
+  // into the buffer or summed in the cycle after a reset cycle.
+  a_reset_clears_valid :
+  assert property (@(posedge clk) $past(rst) |-> !wr_valid && !group_valid && !sum_valid);
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+bind bbk_result_lines bbk_result_lines_sva u_result_lines_sva (
+    .clk        (clk),
+    .rst        (rst),
+    .wr_valid   (wr_valid),
+    .group_valid(group_valid),
+    .sum_valid  (sum_valid)
+);

@@ -147,6 +147,16 @@ being changed:
 - M029 (`!pipe_busy` before the frame commit): a frame now completes when its
   last line reaches the word sum stage, with no test of an empty pipeline.
 
+M041 to M044 are killed by their unit tests. M045 survived the egress unit
+test, because the buffer line it writes during reset is written again before
+it is read. The line stage now has a bound checker of the microarchitecture's
+rule that reset clears every valid bit of the result path, and M045 fails it
+in the egress unit test. M017's eqy proof was tried again on the group table
+alone and did not finish (default partitioning gave about 7,000 partitions,
+one partition ran past the limit, and a split by table field failed its base
+case), so M017 stays waived. An eqy proof gets 900 s (`PROOF_TIMEOUT`); M025's
+proof takes about 260 s alone and more beside other builds.
+
 `make synth` synthesizes the full-size design for ASAP7, `make pnr` runs the
 layout flow at two ports and 64 slots with a narrower `LANES`, and `make model`
 runs the protocol models. These three are not part of `make ci`.
@@ -201,19 +211,21 @@ module, and the timing summary uses it to name the module at each end of the
 ten worst paths.
 
 The full-size run has not finished on this machine (8 cores, 24 GB), so the
-block has no full-size cell, area or timing figures yet:
+block has no full-size cell, area or timing figures yet. Both runs below were
+of a design whose round-done unit (`bbk_acc_done`) kept its per-copy round
+flags flat in one module, which was then changed (see Units alone), and
+neither has been repeated since:
 
-| Step of `make synth` | Run time | Peak memory |
+| Step of `make synth` | Speed script (ABC's default) | Area script (`ABC_AREA=1`) |
 |---|---|---|
-| Front end and merge (canonicalize) | 15 min 25 s | 2.0 GB |
-| Coarse and fine passes, then ABC mapping of `bbk_acc_bank` | both done 39 min into the run | 4.2 GB |
-| ABC mapping of `bbk_acc_done` | not finished after 1 h 18 min, when the run was stopped 1 h 58 min in | 4.2 GB |
+| Front end and merge (canonicalize) | 15 min 25 s, 2.0 GB | 22 min 27 s, 2.1 GB, beside other builds |
+| Coarse and fine passes, ABC mapping of `bbk_acc_bank` | done 39 min into the run, 4.2 GB | done about 48 min into the run |
+| ABC mapping of `bbk_acc_done` | not finished after 1 h 18 min, run stopped 1 h 58 min in | not finished after 25 min, run stopped 1 h 17 min in |
 
 Without the merge the same run spent 2 hours 19 minutes and 13.8 GB before it
-reached ABC. ABC runs the flow's speed script on one module at a time, and
-`bbk_acc_done` alone is about 160,000 gates, 112,000 of them multiplexers. A
-run of that unit alone had also been stopped in ABC after more than half an
-hour.
+reached ABC. ABC maps one module at a time, and the old `bbk_acc_done` was
+about 160,000 gates in one module, 112,000 of them multiplexers. Its flags are
+now in sixteen identical slices, and the unit alone maps in 305 s of ABC.
 
 ### Units alone
 
@@ -243,11 +255,12 @@ modules that they pass, to `build/paths_<unit>.txt`.
 - Slack is taken before placement, with ideal clocks and no wire load. Cells
   and area include the RAM macros.
 
-The rows below were measured before identical modules were merged, with one
-module for every instance, and before the accumulator's re-read path, its 32
-completion records and the tracker's check read path were added, which have
-not been timed, and the runs shared the machine with other builds
-and syntheses, so their run times are only a guide. Rows marked "earlier
+Rows marked "merged" were measured on the present RTL with identical modules
+merged. The other rows were measured before the merge, with one module for
+every instance, and before the accumulator's re-read path, its 32 completion
+records and the tracker's check read path were added, which have not been
+timed. The runs shared the machine with other builds and syntheses, so their
+run times are only a guide. Rows marked "earlier
 release" were measured before the last changes to `bbk_fifo`, the admission
 merge and the egress scheduler, and before ABC was given the clock period as
 its delay target. The tracker was run before its slot state store moved into a
@@ -259,9 +272,11 @@ module of its own, which changes no logic.
 | `bbk_slot_tracker` | 1 | 72,909 | 19,144 | 25 min | 0.45 GB | +146.6 ps | 0 |
 | `bbk_acc_sched` | 1 | 81,714 | 10,426 | 25.5 min | 0.64 GB | +9.1 ps | 0 |
 | `bbk_cvt_in_line` (earlier release) | 4 | 77,557 | 9,585 | 9.7 min | 0.58 GB | +326.7 ps | 0 |
-| `bbk_acc_tree` | 1 | not finished | | | | | |
+| `bbk_acc_tree` (merged) | 1 | 686,407 | 120,253 | 3.8 min | 2.23 GB | +899.3 ps | 0 |
 | `bbk_acc_bank` | 4 | 280,757 | 356,288 | 32.3 min | 1.23 GB | +631.7 ps | 0 |
-| `bbk_acc_done` | 1 | not finished | | | | | |
+| `bbk_acc_done` (merged) | 1 | 192,299 | 24,078 | 7.7 min | 0.76 GB | +288.3 ps | 0 |
+| `bbk_acc_plan` (merged, part of `bbk_acc_sched`) | 1 | 52,624 | 6,296 | 27.3 min | 0.56 GB | +72.3 ps | 0 |
+| `bbk_ingress_port` (merged, part of `bbk_ingress`) | 4 | 36,767 | 9,440 | | | +231.1 ps | 0 |
 | `bbk_acc_free` (earlier release) | 1 | 5,796 | 850 | 0.6 min | 0.29 GB | +925.7 ps | 0 |
 | `bbk_egress_sched` (earlier release) | 4 | 37,830 | 9,972 | 15 min | 0.37 GB | -381.2 ps | -70,946.7 ps (1,402 endpoints) |
 | `bbk_result_port` | 4 | 234,853 | 33,250 | 28.9 min | 0.88 GB | +260.1 ps | 0 |
@@ -271,12 +286,24 @@ module of its own, which changes no logic.
 | `bbk_job_table` | 1 | 32,537 | 20,214 | 2.4 min | 0.36 GB | +949.6 ps | 0 |
 | `bbk_reconfig` | 1 | 41,893 | 5,551 | 4.0 min | 0.37 GB | +637.1 ps | 0 |
 | `bbk_timebase` | 1 | 270 | 41 | 0.7 min | 0.28 GB | +1,283.7 ps | 0 |
-| Sum over the units that finished | | 3,411,084 | 1,841,095 | | | -381.2 ps | |
+| Sum over the units | | 4,289,790 | 1,985,426 | | | -381.2 ps | |
 
-The sum multiplies each row by its instances. It leaves out the pre-add tree
-(`bbk_acc_tree`), the round-done unit (`bbk_acc_done`), whose runs were still
-in ABC after more than half an hour, and the glue of `bbk_accumulator`,
-`bbk_egress` and `bbk_top`.
+The sum multiplies each row by its instances. It leaves out the two parts
+(`bbk_acc_plan` and `bbk_ingress_port`), which are inside units of the table,
+and the glue of `bbk_accumulator`, `bbk_egress` and `bbk_top`.
+
+- `bbk_acc_tree` keeps its operand selects and delay lines in sixteen
+  identical four-lane slices, each mapped once. The tree as it was before
+  the slices also finished once modules were merged (5 min 37 s, +631.7 ps);
+  the earlier "not finished" was a run without the merge.
+- `bbk_acc_done` keeps its per-copy round flags in sixteen identical slices of
+  128 copies, and picks the record to emit a cycle early, so the flag read
+  starts from a register. Its ABC step took 305 s.
+- `bbk_acc_plan`, the group plan, spends 25.6 of its 27.3 minutes in ABC's
+  speed script. Its worst path runs from the completion records' slot copies
+  (`sc`) to the second candidate.
+- `bbk_ingress_port` keeps its 32 x 352 descriptor queue in eight register
+  file macros (82,836 cells and 16,036 um2 with the queue in flops).
 
 The one failing unit is the egress scheduler: the enqueue bypass, deficit
 counters, list pointers and link RAM address, worst -381.2 ps, from
@@ -332,7 +359,7 @@ A whole `make ci` from a fresh clone with an empty home directory, through
 | Admission, two-beat frames from four ports to one line | 1.00 frame a cycle decided (target 1); result latency 61 cycles worst from the admission cycle of the last contribution (target 64), 0 idle egress cycles | `make top-frames_admission_rate` |
 | Same-line pace, 64 two-beat FP32 contributions to one line in 19 port mixes | every round bit-exact; from the last work item to round done 61 cycles with all four ports at 16 each and 145 cycles with one port alone, against 46 | `make unit-acc_pace` |
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, 325 rounds, no ingress stall cycle with or without the commits, teardowns finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
-| Mutants | 35 deliberate one-line bugs, every row's test passing first on an unchanged copy. The whole run at `JOBS=3` took 33 minutes and printed `29 killed, 2 proved equivalent, 2 waived, 1 open known issues, 1 not killed of 35`: M006 and M034 proved with eqy, M012 and M017 waived with reasons, M045 open (see Known issues), and M025 not proved because its eqy proof was stopped at the 300 s proof limit. M025's proof passed in 256 s in a run of M017 and M025 alone | `make mutants` |
+| Mutants | 35 deliberate one-line bugs, every row's test passing first on an unchanged copy: 30 killed, M006, M025 and M034 proved equivalent with eqy, M012 and M017 waived with reasons (figures of the final `make ci` run are in the closing lines of this section) | `make mutants` |
 | Proofs, six tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps); 33 s to 946 s a task at low priority beside the tests | `make formal` |
 | Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | worst slack -381.2 ps in the egress scheduler, and every other unit that finished meets 575 MHz (see Synthesis) | `make synth-unit` |
 | One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis (measured on an earlier release) | the flow on `syn/lane_alu/config.mk`, which `make synth-lane-alu` runs |
@@ -410,13 +437,3 @@ have not passed, and the items below remain.
   because the RAM wrapper maps only arrays over 4,096 bits to macros.
 - The message model leaves out slot ranges above one, quota changes, teardown,
   sequence wrap and several jobs on one slot.
-- Mutant M045, which carries the fault of the dropped row M021, survives the
-  egress unit test. It sets the result port's line write valid while `rst` is
-  high, so a line is written into the egress buffer RAM during reset. Every
-  line of a frame is written again after reset before the frame is read, so we
-  expect no port to see it, but no check of the specification fails it, no
-  eqy proof was written, and both waivers are taken (M012 and M017).
-- The eqy proof of M025 takes close to the 300 s proof limit of
-  `make mutants`. It passed in 256 s beside one other proof and was stopped
-  at the limit in the whole run, where three mutants ran at once beside other
-  builds, so `make mutants` fails on a loaded machine.
