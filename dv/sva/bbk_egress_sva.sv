@@ -123,3 +123,57 @@ bind bbk_egress bbk_egress_sva #(
     .read_phase     (read_phase_reg),
     .pin_valid      (pin_valid)
 );
+
+// Bound checks of an egress buffer: a frame is held from its commit until the switch takes its last beat.
+/* verilator lint_off DECLFILENAME */
+module bbk_egress_buffer_sva #(
+    parameter FRAMES  = 16,
+    parameter FRAME_W = 4
+) (
+    input logic clk,
+    input logic rst,
+    input logic commit_valid,
+    input logic [FRAME_W-1:0] commit_frame,
+    input logic release_valid,
+    input logic [FRAME_W-1:0] release_frame,
+    input logic m_axis_tvalid,
+    input logic m_axis_tready,
+    input logic m_axis_tlast
+);
+
+  // FRAMES HELD
+  logic [FRAMES-1:0] held;
+
+  always @(posedge clk) begin
+    if (rst) held <= '0;
+    else begin
+      if (release_valid) held[release_frame] <= 1'b0;
+      if (commit_valid) held[commit_frame] <= 1'b1;
+    end
+  end
+
+  a_release_at_last_beat :
+  assert property (@(posedge clk) disable iff (rst)
+      release_valid == (m_axis_tvalid && m_axis_tready && m_axis_tlast));
+  a_release_held :
+  assert property (@(posedge clk) disable iff (rst) release_valid |-> held[release_frame]);
+  a_commit_free :
+  assert property (@(posedge clk) disable iff (rst) commit_valid |-> !held[commit_frame]);
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+bind bbk_egress_buffer bbk_egress_buffer_sva #(
+    .FRAMES (FRAMES),
+    .FRAME_W(FRAME_W)
+) u_buffer_sva (
+    .clk          (clk),
+    .rst          (rst),
+    .commit_valid (commit_valid),
+    .commit_frame (commit_frame),
+    .release_valid(release_valid),
+    .release_frame(release_frame),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tlast (m_axis_tlast)
+);

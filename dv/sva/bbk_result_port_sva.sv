@@ -2,6 +2,7 @@
 module bbk_result_port_sva #(
     parameter FRAMES = 16,
     parameter FRAME_W = 4,
+    parameter PINS = 4,
     parameter SLOT_W = 10,
     parameter JOB_W = 6,
     parameter KIND_W = 3,
@@ -35,10 +36,13 @@ module bbk_result_port_sva #(
     input logic [FRAME_W-1:0] c2_frame,
     input logic rq_start,
     input logic [FRAME_W-1:0] rq_frame,
-    input logic pin_valid,
-    input logic [SLOT_W-1:0] pin_slot,
-    input logic pin_copy,
+    input logic [PINS-1:0] pin_valid,
+    input logic [PINS*SLOT_W-1:0] pin_slot,
+    input logic [PINS-1:0] pin_copy,
+    input logic [PINS-1:0] pin_pick,
     input logic rr_valid,
+    input logic [SLOT_W-1:0] rr_slot,
+    input logic rr_copy,
     input logic rr_ready,
     input logic rr_last_accept,
     input logic chk_valid,
@@ -137,7 +141,8 @@ module bbk_result_port_sva #(
 
   // PINS AND CHECKS
   // A frame's check is requested no earlier than its pin, and its line requests
-  // are made under the pin. A pin changes only when the next frame starts.
+  // are made under the pin. A pin keeps its copy while it is up and is down for
+  // a cycle before another frame takes it.
   logic [FRAMES-1:0] pinned;
 
   always @(posedge clk) begin
@@ -151,16 +156,30 @@ module bbk_result_port_sva #(
 
   a_check_after_pin :
   assert property (@(posedge clk) disable iff (rst) chk_valid && chk_pin_request |-> pinned[chk_frame]);
+  logic [PINS-1:0] pin_serves;
+
+  always_comb begin
+    for (int pin = 0; pin < PINS; pin++) begin
+      pin_serves[pin] = pin_valid[pin] && pin_slot[SLOT_W*pin+:SLOT_W] == rr_slot && pin_copy[pin] == rr_copy;
+    end
+  end
+
   a_reread_pinned :
-  assert property (@(posedge clk) disable iff (rst) rr_valid |-> pin_valid);
-  a_pin_stable :
-  assert property (@(posedge clk) disable iff (rst)
-      pin_valid && $past(pin_valid) && !$past(rq_start) |-> $stable(pin_slot) && $stable(pin_copy));
+  assert property (@(posedge clk) disable iff (rst) rr_valid |-> (pin_serves & pin_pick) != '0);
+  a_pick_one :
+  assert property (@(posedge clk) disable iff (rst) rr_valid |-> $onehot(pin_pick));
   a_pin_released :
-  assert property (@(posedge clk) disable iff (rst)
-      rr_last_accept && !rq_start |=> !pin_valid);
+  assert property (@(posedge clk) disable iff (rst) rr_last_accept |=> (pin_valid & $past(pin_pick)) == '0);
   a_pin_handover :
-  assert property (@(posedge clk) disable iff (rst) rq_start |-> !pin_valid || rr_last_accept);
+  assert property (@(posedge clk) disable iff (rst) rq_start |-> !(&pin_valid));
+
+  for (genvar pin = 0; pin < PINS; pin++) begin : g_pin_stable
+    a_pin_stable :
+    assert property (@(posedge clk) disable iff (rst)
+        pin_valid[pin] && $past(pin_valid[pin]) |->
+        $stable(pin_slot[SLOT_W*pin+:SLOT_W]) && $stable(pin_copy[pin]));
+  end
+
   a_check_held :
   assert property (@(posedge clk) disable iff (rst)
       chk_valid && !chk_ready |=> chk_valid && $stable(chk_frame) && $stable(chk_slot));
@@ -220,6 +239,7 @@ endmodule
 bind bbk_result_port bbk_result_port_sva #(
     .FRAMES   (FRAMES),
     .FRAME_W  (FRAME_W),
+    .PINS     (PINS),
     .SLOT_W   (SLOT_W),
     .JOB_W    (JOB_W),
     .KIND_W   (KIND_W),
@@ -253,10 +273,13 @@ bind bbk_result_port bbk_result_port_sva #(
     .c2_frame       (c2_frame),
     .rq_start       (rq_start_unused),
     .rq_frame       (rq_frame),
-    .pin_valid      (pin_valid[0]),
-    .pin_slot       (pin_slot[SLOT_W-1:0]),
-    .pin_copy       (pin_copy[0]),
+    .pin_valid      (pin_valid),
+    .pin_slot       (pin_slot),
+    .pin_copy       (pin_copy),
+    .pin_pick       (u_reread.req_pick_reg),
     .rr_valid       (rr_valid),
+    .rr_slot        (rr_slot),
+    .rr_copy        (rr_copy),
     .rr_ready       (rr_ready),
     .rr_last_accept (rr_last_accept_unused),
     .chk_valid      (chk_valid),

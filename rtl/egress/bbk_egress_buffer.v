@@ -44,7 +44,7 @@ module bbk_egress_buffer #(
   localparam WORD_IDX_W = 3;  // eight two-beat words hold 2,048 payload bytes
   localparam RAM_ADDR_W = FRAME_W + WORD_IDX_W;
   localparam BEAT_IDX_W = 5;
-  localparam OUT_W = BEAT_BITS + KEEP_W + 1 + TUSER_W;
+  localparam OUT_W = FRAME_W + BEAT_BITS + KEEP_W + 1 + TUSER_W;
   localparam OUT_DEPTH = 4;
   localparam QCOUNT_W = FRAME_W + 1;
   localparam ORDER_W = TUSER_W + HLEN_W + BYTES_W + FRAME_W;
@@ -62,8 +62,8 @@ module bbk_egress_buffer #(
   input wire [HLEN_W-1:0] commit_hlen;
   input wire [BYTES_W-1:0] commit_bytes;
   input wire [TUSER_W-1:0] commit_tuser;
-  output reg release_valid;
-  output reg [FRAME_W-1:0] release_frame;
+  output wire release_valid;
+  output wire [FRAME_W-1:0] release_frame;
   output wire [BEAT_BITS-1:0] m_axis_tdata;
   output wire [KEEP_W-1:0] m_axis_tkeep;
   output wire m_axis_tlast;
@@ -152,17 +152,9 @@ module bbk_egress_buffer #(
   always @(posedge clk) begin
     if (rst) begin
       beat_reg <= {BEAT_IDX_W{1'b0}};
-      release_valid <= 1'b0;
-    end else begin
-      if (read_go) begin
-        beat_reg <= read_last ? {BEAT_IDX_W{1'b0}} : beat_reg + 1'b1;
-      end
-      release_valid <= read_go & read_last;
+    end else if (read_go) begin
+      beat_reg <= read_last ? {BEAT_IDX_W{1'b0}} : beat_reg + 1'b1;
     end
-  end
-
-  always @(posedge clk) begin
-    release_frame <= read_frame;
   end
 
   // SEGMENT READS
@@ -223,6 +215,7 @@ module bbk_egress_buffer #(
   reg stage1_first_reg;
   reg stage1_odd_reg;
   reg stage1_last_reg;
+  reg [FRAME_W-1:0] stage1_frame_reg;
   reg [HLEN_W-1:0] stage1_hlen_reg;
   reg [7:0] stage1_keep_bytes_reg;
   reg [TUSER_W-1:0] stage1_tuser_reg;
@@ -233,6 +226,7 @@ module bbk_egress_buffer #(
     stage1_first_reg <= (beat_reg == {BEAT_IDX_W{1'b0}});
     stage1_odd_reg <= beat_reg[0];
     stage1_last_reg <= read_last;
+    stage1_frame_reg <= read_frame;
     stage1_hlen_reg <= queue_valid ? queue_hlen : commit_hlen;
     stage1_bypass_reg <= bypass;
     stage1_keep_bytes_reg <= read_last ? left_bytes[7:0] : 8'd128;
@@ -307,7 +301,7 @@ module bbk_egress_buffer #(
       .rst    (rst),
       .s_valid(stage1_valid_reg),
       .s_ready(out_ready_unused),
-      .s_data ({stage1_tuser_reg, stage1_last_reg, beat_keep, beat_data}),
+      .s_data ({stage1_frame_reg, stage1_tuser_reg, stage1_last_reg, beat_keep, beat_data}),
       .m_valid(out_valid),
       .m_ready(m_axis_tready & ~rst),
       .m_data (out_data),
@@ -320,5 +314,12 @@ module bbk_egress_buffer #(
   assign m_axis_tkeep  = out_data[BEAT_BITS+:KEEP_W];
   assign m_axis_tlast  = out_data[BEAT_BITS+KEEP_W];
   assign m_axis_tuser  = out_data[BEAT_BITS+KEEP_W+1+:TUSER_W];
+
+  // FRAME RELEASE
+  // A frame goes back to the builder when the switch takes its last beat, so
+  // every frame in the output queue still counts against the port's FRAMES.
+  // The release is combinational from tready, a path as short as the queue pop.
+  assign release_valid = m_axis_tvalid & m_axis_tready & m_axis_tlast;
+  assign release_frame = out_data[BEAT_BITS+KEEP_W+1+TUSER_W+:FRAME_W];
 
 endmodule

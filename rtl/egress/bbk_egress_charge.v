@@ -10,6 +10,9 @@ module bbk_egress_charge #(
     reply_ipv6,
     reply_vlan,
     take,
+    bypass_take,
+    bypass_job,
+    bypass_kind,
     job_quantum,
     cost_valid,
     cost_bytes,
@@ -31,7 +34,7 @@ module bbk_egress_charge #(
   localparam CLASS_RESULT = 2'd0;
   localparam CLASS_PARTIAL = 2'd1;
   localparam CLASS_REPLAY = 2'd2;
-  localparam PEND_W = JOB_IDX_W + 2 + COST_W + HLEN_W;
+  localparam PEND_W = JOB_IDX_W + 2 + COST_W + HLEN_W + 1;
 
   input wire clk;
   input wire rst;
@@ -41,6 +44,9 @@ module bbk_egress_charge #(
   input wire reply_ipv6;  // encapsulation of the offered pool entry
   input wire reply_vlan;
   input wire take;  // the offered head is taken
+  input wire bypass_take;  // a round done record is taken without waiting
+  input wire [JOB_IDX_W-1:0] bypass_job;
+  input wire [KIND_W-1:0] bypass_kind;
   input wire [JOBS*QUANTUM_W-1:0] job_quantum;
   input wire cost_valid;
   input wire [COST_W-1:0] cost_bytes;
@@ -65,6 +71,7 @@ module bbk_egress_charge #(
   wire offer_nack = list_reply & (list_kind == KIND_NACK);
   wire [1:0] offer_class = (list_kind == KIND_REPLAY) ? CLASS_REPLAY :
       (((list_kind == KIND_PARTIAL) | (list_kind == KIND_RESEND)) ? CLASS_PARTIAL : CLASS_RESULT);
+  wire [1:0] bypass_class = (bypass_kind == KIND_PARTIAL) ? CLASS_PARTIAL : CLASS_RESULT;
 
   always @(*) begin
     case (offer_class)
@@ -90,13 +97,19 @@ module bbk_egress_charge #(
   end
 
   // PENDING LENGTHS
-  wire pend_push = take & ~offer_nack;
+  // A bypassed take is queued too, so the job's length is learned while its
+  // port is held and every take bypasses the lists. It carries no charge, and
+  // its returned length corrects no deficit.
+  wire pend_push = (take & ~offer_nack) | bypass_take;
+  wire [PEND_W-1:0] pend_entry = bypass_take ? {1'b0, reply_hlen, {COST_W{1'b0}}, bypass_class, bypass_job} :
+      {1'b1, reply_hlen, est_bytes, offer_class, cur_job};
   wire pend_valid_unused;  // the builder returns a length only for a pending frame
   wire [PEND_W-1:0] pend_head;
   wire pend_ready_unused;  // at most four frames are between take and length
   wire [1:0] pend_class = pend_head[JOB_IDX_W+:2];
   wire [COST_W-1:0] pend_est = pend_head[JOB_IDX_W+2+:COST_W];
   wire [HLEN_W-1:0] pend_hlen = pend_head[JOB_IDX_W+2+COST_W+:HLEN_W];
+  wire pend_charged = pend_head[PEND_W-1];
 
   assign pend_job = pend_head[0+:JOB_IDX_W];
 
@@ -109,7 +122,7 @@ module bbk_egress_charge #(
       .rst    (rst),
       .s_valid(pend_push),
       .s_ready(pend_ready_unused),
-      .s_data ({reply_hlen, est_bytes, offer_class, cur_job}),
+      .s_data (pend_entry),
       .m_valid(pend_valid_unused),
       .m_ready(cost_valid),
       .m_data (pend_head),
@@ -144,7 +157,7 @@ module bbk_egress_charge #(
   // CHARGE CORRECTION
   wire pend_quantum_zero = (job_quantum[QUANTUM_W*pend_job+:QUANTUM_W] == {QUANTUM_W{1'b0}});
 
-  assign correct_go = cost_valid & ~pend_quantum_zero;
+  assign correct_go = cost_valid & pend_charged & ~pend_quantum_zero;
   assign correct_delta = $signed(
       {{(DEF_W - COST_W) {1'b0}}, pend_est}
   ) - $signed(

@@ -69,7 +69,7 @@ module bbk_result_params #(
   input wire [JOB_W-1:0] take_job;
   input wire [EPOCH_W-1:0] take_epoch;
   input wire [SEQ_W-1:0] take_seq;
-  input wire take_charge;  // the scheduler waits for this frame's length
+  input wire take_charge;  // the scheduler expects this frame's length
   input wire [REPLY_W-1:0] take_reply;
   input wire [JOB_ENTRY_W-1:0] egr_rd_entry;
   input wire [TPL_W-1:0] egr_rd_tpl;

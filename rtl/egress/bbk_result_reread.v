@@ -90,8 +90,8 @@ module bbk_result_reread #(
   input wire dl_valid;
   output wire rr_valid;
   input wire rr_ready;
-  output reg [SLOT_W-1:0] rr_slot;
-  output reg rr_copy;
+  output wire [SLOT_W-1:0] rr_slot;
+  output wire rr_copy;
   output wire [LINE_IDX_W-1:0] rr_line;
   output wire rr_owned;  // the request is on the bank this port owns this cycle
   input wire rr_data_valid;
@@ -127,16 +127,11 @@ module bbk_result_reread #(
   wire rq_valid;
   wire rq_ready_unused;  // the queue has room for every frame
   wire [COUNT_F_W-1:0] rq_count_unused;
-  reg pin_reg;
-  reg [FRAME_W-1:0] pin_frame_reg;
-  reg [LINES-1:0] rr_left_reg;
   wire rr_accept = rr_valid & rr_ready;
-  wire [LINE_IDX_W-1:0] rr_pick;
-  wire [LINES-1:0] rr_pick_bit = {{(LINES - 1) {1'b0}}, 1'b1} << rr_pick;
-  assign rr_last_accept = rr_accept & ((rr_left_reg & ~rr_pick_bit) == {LINES{1'b0}});
-  wire pin_free_next = ~pin_reg | rr_last_accept;
+  wire [PINS-1:0] pin_free;
+  wire [PINS-1:0] pin_new;
   assign rq_skip  = rq_valid & rq_failed;
-  assign rq_start = rq_valid & ~rq_failed & rq_params_ready & rq_copy_known & pin_free_next;
+  assign rq_start = rq_valid & ~rq_failed & rq_params_ready & rq_copy_known & (|pin_free);
   wire rq_pop = rq_skip | rq_start;
 
   bbk_fifo #(
@@ -155,68 +150,181 @@ module bbk_result_reread #(
       .count  (rq_count_unused)
   );
 
-  // PIN AND LINE REQUESTS
-  // The pin goes up with the frame's first request and its check, and comes down
-  // after the accumulator accepts the last request. The next frame pins in the
-  // following cycle, so one pin a port is enough.
-  //
-  // Line l sits in bank l mod BANKS. In each cycle a port may ask only for the
-  // bank read_phase + PORT, so no two ports ever ask for one bank and no port
-  // can be starved by another's re-reads.
-  wire [BANK_W-1:0] read_bank = read_phase + PORT[BANK_W-1:0];
-  reg [LINES-1:0] bank_lines;
+  // PINNED FRAMES
+  // A frame leaving the re-read order takes the lowest free pin, raises it with
+  // its build-start check and keeps it until the accumulator accepts its last
+  // line request. Up to PINS frames read at once.
+  reg [PINS-1:0] pin_reg;
+  reg [FRAME_W-1:0] pin_frame_reg[0:PINS-1];
+  reg [SLOT_W-1:0] pin_slot_reg[0:PINS-1];
+  reg [PINS-1:0] pin_copy_reg;
+  reg [LINES-1:0] left_reg[0:PINS-1];
+  reg [PINS*PINS-1:0] pin_older_reg;  // [PINS * i + j]: pin i was raised before pin j
+  wire [LINES-1:0] start_lines = ~({LINES{1'b1}} << rq_lines);
+  integer pin_index;
+  integer pin_row;
+  integer pin_column;
+
+  assign pin_free = ~pin_reg;
+  assign pin_new  = pin_free & ~(pin_free - {{(PINS - 1) {1'b0}}, 1'b1}) & {PINS{rq_start}};
+
+  // REQUEST REGISTERS
+  // The request is registered, so the accumulator's bank arbitration starts
+  // from flops. The next request is picked from the state as this cycle's
+  // acceptance and new pin leave it.
+  reg req_valid_reg;
+  reg [PINS-1:0] req_pick_reg;
+  reg [LINE_IDX_W-1:0] req_line_reg;
+  reg req_owned_reg;
+  reg req_last_reg;
+  reg [FRAME_W-1:0] req_frame_reg;
+  reg [SLOT_W-1:0] req_slot_reg;
+  reg req_copy_reg;
+
+  assign rr_valid = req_valid_reg & ~rst;
+  assign rr_owned = req_owned_reg;
+  assign rr_line  = req_line_reg;
+  assign rr_slot  = req_slot_reg;
+  assign rr_copy  = req_copy_reg;
+  assign rr_last_accept = rr_accept & req_last_reg;
+
+  wire [LINES-1:0] req_bit = {{(LINES - 1) {1'b0}}, 1'b1} << req_line_reg;
+
+  // NEXT STATE
+  reg [PINS-1:0] pin_next;
+  reg [LINES-1:0] left_next[0:PINS-1];
+  reg [PINS*PINS-1:0] older_next;
+  reg [FRAME_W-1:0] frame_next[0:PINS-1];
+  reg [SLOT_W-1:0] slot_next[0:PINS-1];
+  reg [PINS-1:0] copy_next;
+
+  always @(*) begin
+    for (pin_row = 0; pin_row < PINS; pin_row = pin_row + 1) begin
+      if (pin_new[pin_row]) begin
+        pin_next[pin_row]   = 1'b1;
+        left_next[pin_row]  = start_lines;
+        frame_next[pin_row] = rq_frame;
+        slot_next[pin_row]  = rq_slot;
+        copy_next[pin_row]  = rq_copy;
+      end else begin
+        pin_next[pin_row]   = pin_reg[pin_row] & ~(rr_last_accept & req_pick_reg[pin_row]);
+        left_next[pin_row]  = left_reg[pin_row] & ~({LINES{rr_accept & req_pick_reg[pin_row]}} & req_bit);
+        frame_next[pin_row] = pin_frame_reg[pin_row];
+        slot_next[pin_row]  = pin_slot_reg[pin_row];
+        copy_next[pin_row]  = pin_copy_reg[pin_row];
+      end
+      for (pin_column = 0; pin_column < PINS; pin_column = pin_column + 1) begin
+        if (pin_new[pin_row]) begin
+          older_next[PINS*pin_row+pin_column] = 1'b0;
+        end else if (pin_new[pin_column]) begin
+          older_next[PINS*pin_row+pin_column] = 1'b1;
+        end else begin
+          older_next[PINS*pin_row+pin_column] = pin_older_reg[PINS*pin_row+pin_column];
+        end
+      end
+    end
+  end
+
+  // LINE REQUESTS
+  // Line l sits in bank l mod BANKS. Port PORT owns bank read_phase + PORT in
+  // each cycle, and the accumulator grants an owned request ahead of any other,
+  // so the oldest pinned frame with a line there is always served. Without such
+  // a line the port asks for the oldest frame's lowest line on any bank, which
+  // the accumulator grants only when no other port wants that bank first.
+  wire [BANK_W-1:0] next_bank = read_phase + PORT[BANK_W-1:0] + {{(BANK_W - 1) {1'b0}}, 1'b1};
+  wire [RR_COUNT_W-1:0] tag_count_next = tag_count + {{(RR_COUNT_W - 1) {1'b0}}, rr_accept} -
+      {{(RR_COUNT_W - 1) {1'b0}}, reread_in};
+  reg [LINES-1:0] bank_mask;
+  reg [PINS-1:0] has_owned;
+  reg [PINS-1:0] has_any;
+  reg [PINS-1:0] pick_owned;
+  reg [PINS-1:0] pick_any;
+  reg [PINS-1:0] elder;
+  reg [PINS-1:0] pick;
+  reg [LINES-1:0] pick_left;
+  reg [LINES-1:0] pick_lines;
   reg [LINE_IDX_W-1:0] pick_line;
+  reg [FRAME_W-1:0] pick_frame;
+  reg [SLOT_W-1:0] pick_slot;
+  reg pick_copy;
   integer line_index;
 
   always @(*) begin
     for (line_index = 0; line_index < LINES; line_index = line_index + 1) begin
-      bank_lines[line_index] = rr_left_reg[line_index] & (line_index[BANK_W-1:0] == read_bank);
+      bank_mask[line_index] = (line_index[BANK_W-1:0] == next_bank);
     end
-    pick_line = {LINE_IDX_W{1'b0}};
+    for (pin_row = 0; pin_row < PINS; pin_row = pin_row + 1) begin
+      has_owned[pin_row] = pin_next[pin_row] & (|(left_next[pin_row] & bank_mask));
+      has_any[pin_row]   = pin_next[pin_row] & (|left_next[pin_row]);
+    end
+    for (pin_row = 0; pin_row < PINS; pin_row = pin_row + 1) begin
+      for (pin_column = 0; pin_column < PINS; pin_column = pin_column + 1) begin
+        elder[pin_column] = older_next[PINS*pin_column+pin_row];
+      end
+      pick_owned[pin_row] = has_owned[pin_row] & ~(|(has_owned & elder));
+      pick_any[pin_row]   = has_any[pin_row] & ~(|(has_any & elder));
+    end
+    pick = (|has_owned) ? pick_owned : pick_any;
+    pick_left = {LINES{1'b0}};
+    pick_frame = {FRAME_W{1'b0}};
+    pick_slot = {SLOT_W{1'b0}};
+    pick_copy = 1'b0;
+    for (pin_row = 0; pin_row < PINS; pin_row = pin_row + 1) begin
+      if (pick[pin_row]) begin
+        pick_left  = pick_left | left_next[pin_row];
+        pick_frame = pick_frame | frame_next[pin_row];
+        pick_slot  = pick_slot | slot_next[pin_row];
+        pick_copy  = pick_copy | copy_next[pin_row];
+      end
+    end
+    pick_lines = (|has_owned) ? (pick_left & bank_mask) : pick_left;
+    pick_line  = {LINE_IDX_W{1'b0}};
     for (line_index = LINES - 1; line_index >= 0; line_index = line_index - 1) begin
-      if (bank_lines[line_index]) begin
+      if (pick_lines[line_index]) begin
         pick_line = line_index[LINE_IDX_W-1:0];
       end
     end
   end
 
-  assign rr_pick = pick_line;
-  wire [LINES-1:0] start_lines = ~({LINES{1'b1}} << rq_lines);
+  wire [LINES-1:0] pick_bit = {{(LINES - 1) {1'b0}}, 1'b1} << pick_line;
 
   always @(posedge clk) begin
     if (rst) begin
-      pin_reg <= 1'b0;
-      rr_left_reg <= {LINES{1'b0}};
+      pin_reg <= {PINS{1'b0}};
+      pin_older_reg <= {(PINS * PINS) {1'b0}};
+      req_valid_reg <= 1'b0;
     end else begin
-      if (rq_start) begin
-        pin_reg <= 1'b1;
-        rr_left_reg <= start_lines;
-      end else begin
-        if (rr_last_accept) begin
-          pin_reg <= 1'b0;
-        end
-        if (rr_accept) begin
-          rr_left_reg <= rr_left_reg & ~rr_pick_bit;
-        end
-      end
+      pin_reg <= pin_next;
+      pin_older_reg <= older_next;
+      req_valid_reg <= (|has_any) & (tag_count_next < RR_DEPTH[RR_COUNT_W-1:0]);
     end
   end
 
   always @(posedge clk) begin
-    if (rq_start) begin
-      pin_frame_reg <= rq_frame;
-      rr_slot <= rq_slot;
-      rr_copy <= rq_copy;
+    for (pin_index = 0; pin_index < PINS; pin_index = pin_index + 1) begin
+      left_reg[pin_index] <= left_next[pin_index];
+      pin_frame_reg[pin_index] <= frame_next[pin_index];
+      pin_slot_reg[pin_index] <= slot_next[pin_index];
+      pin_copy_reg[pin_index] <= copy_next[pin_index];
     end
+    req_pick_reg <= pick;
+    req_line_reg <= pick_line;
+    req_owned_reg <= |has_owned;
+    req_last_reg <= (pick_left & ~pick_bit) == {LINES{1'b0}};
+    req_frame_reg <= pick_frame;
+    req_slot_reg <= pick_slot;
+    req_copy_reg <= pick_copy;
   end
 
-  // Only the first pin is used, and every request is on the owned bank.
-  assign pin_valid = {{(PINS - 1) {1'b0}}, pin_reg};
-  assign pin_slot  = {{((PINS - 1) * SLOT_W) {1'b0}}, rr_slot};
-  assign pin_copy  = {{(PINS - 1) {1'b0}}, rr_copy};
-  assign rr_valid  = pin_reg & (|bank_lines) & (tag_count < RR_DEPTH[RR_COUNT_W-1:0]);
-  assign rr_owned  = 1'b1;
-  assign rr_line   = rr_pick;
+  genvar pin_out;
+  generate
+    for (pin_out = 0; pin_out < PINS; pin_out = pin_out + 1) begin : g_pins
+      assign pin_slot[SLOT_W*pin_out+:SLOT_W] = pin_slot_reg[pin_out];
+    end
+  endgenerate
+
+  assign pin_valid = pin_reg;
+  assign pin_copy  = pin_copy_reg;
 
   // BUILD-START CHECKS
   // Checks of pinned frames go ahead of copy hints. The choice is held while a
@@ -326,7 +434,7 @@ module bbk_result_reread #(
       .rst    (rst),
       .s_valid(rr_accept),
       .s_ready(rr_tag_ready_unused),
-      .s_data ({pin_frame_reg, rr_pick, rr_last_accept}),
+      .s_data ({req_frame_reg, req_line_reg, req_last_reg}),
       .m_valid(rr_tag_valid_unused),
       .m_ready(reread_in),
       .m_data (rr_tag),

@@ -87,7 +87,7 @@ module bbk_result_take #(
   output wire take_hint;
   output wire take_reread;
   output wire take_partial;
-  output wire take_charge;  // the scheduler waits for this frame's length
+  output wire take_charge;  // the scheduler expects this frame's length
   output reg [CONTEXTS-1:0] ctx_busy;
   output wire done_mine;
   output wire [FRAME_W-1:0] done_frame;
@@ -118,7 +118,7 @@ module bbk_result_take #(
   assign take_hint = take_offer & ((offer_kind == KIND_REPLAY) | (offer_kind == KIND_RESEND));
   assign take_reread = take_offer & (offer_kind != KIND_NACK);
   assign take_partial = (take_kind == KIND_PARTIAL) & (take_direct | ~offer_charge);
-  assign take_charge = take_offer & offer_charge & (offer_kind != KIND_NACK);
+  assign take_charge = take_offer & (offer_kind != KIND_NACK);
   assign offer_take = take_offer;
 
   genvar c;
