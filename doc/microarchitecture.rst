@@ -869,7 +869,7 @@ Unit                  Takes                                  Gives
 ``bbk_result_params`` the taken frame, job entry and         line parameters of ``f`` at ``A + 2``, the frame
                       template                               length to the scheduler, the header record of
                                                              ``f`` at ``A + 4``
-``bbk_result_reread`` re-read frames in take order, their    the pin, line requests (``rr_*``,
+``bbk_result_reread`` re-read frames in take order, their    up to ``PINS`` pins, line requests (``rr_*``,
                       line parameters and copies, check      ``rr_owned``), build-start checks, a tag (frame,
                       answers                                line, last) for every returned line
 ``bbk_result_lines``  one direct or re-read line a cycle     buffer writes of ``f``, the line sum of ``f`` four
@@ -878,8 +878,8 @@ Unit                  Takes                                  Gives
                       round done records, line sums          the complete vector
 ``bbk_result_commit`` the complete vector and header records the commit of the oldest complete frame, free
                                                              frames, the age order
-``bbk_egress_buffer`` line writes and commits                ``m_axis``, and the release of a frame once its
-                                                             last beat was read
+``bbk_egress_buffer`` line writes and commits                ``m_axis``, and the release of a frame once the
+                                                             switch takes its last beat
 ===================== ====================================== ==================================================
 
 ``bbk_result_params`` and ``bbk_result_commit`` share the ones' complement fold
@@ -921,7 +921,7 @@ partial is named by its slot and a reply by its pool index, so the link RAM has
 lists, the descriptor and link RAMs and the offer, and instantiates:
 
 - ``bbk_egress_turn`` (next job, deficits and turn state),
-- ``bbk_egress_charge`` (frame length table and the queue of charged frames),
+- ``bbk_egress_charge`` (frame length table and the queue of taken frames),
 - ``bbk_egress_purge`` (purge walk and discard events).
 
 Round done records and reply entries are linked at most one a cycle, round done
@@ -951,21 +951,27 @@ The charge must be known in the cycle of the take, while the builder returns
 the length two cycles later. A NACK's length follows from its descriptor. For
 other frames the scheduler keeps, per job, the last length the builder returned
 for a result, for a partial or resend-up, and the payload of a replay (whose
-header follows from its descriptor). A queue of the charged frames in take
-order matches each returned length to its frame, updates the table and adds
-the difference between the charged and the true length to the job's deficit.
-The deficit is therefore exact over time, and each turn decision is the one the
-true lengths give unless the job's entry or template changed within the last
-three takes. A frame whose kind has no length yet for its job holds the turn
-until its length returns, which happens once per job and kind.
+header follows from its descriptor). A queue of the taken frames other than
+NACKs matches each returned length to its frame, in take order, and updates the
+table. For a charged frame it also adds the difference between the charged and
+the true length to the job's deficit. The deficit is therefore exact over time,
+and each turn decision is the one the true lengths give unless the job's entry
+or template changed within the last three takes. A frame whose kind has no
+length yet for its job holds the turn until its length returns, which happens
+once per job and kind.
 
-A round done record that finds every list empty and the builder able to take
-it is offered in the same cycle and never linked. It is not charged, because no
-job is backlogged then. Records that arrive one a cycle at an empty scheduler
-can all take this path while the builder has free frames, so up to 16 frames of
-a port may start in arrival order before any list fills. Deficit round robin
-orders only frames that wait, and the share bound of the specification counts
-only frames that start while both jobs are backlogged.
+A round done record that finds every list empty and the builder able to take it
+is offered in the same cycle and never linked. It is not charged, because no
+job is backlogged then, but it enters the length queue with its charge bit
+clear, so its length fills the table and corrects no deficit. A port held by
+the switch takes every result through this path until its 16 frames are
+started, and without the learned length the first frame taken from a list after
+the release would hold the turn until its length returned. Records that arrive
+one a cycle at an empty scheduler can all take this path while the builder has
+free frames, so up to 16 frames of a port may start in arrival order before any
+list fills. Deficit round robin orders only frames that wait, and the share
+bound of the specification counts only frames that start while both jobs are
+backlogged.
 
 A reply waits in the reply queue until a cycle without a round done record to
 link. If its job's list empties in that time, the job loses its deficit while
@@ -1052,11 +1058,11 @@ builder keeps every field it needs from the descriptor, so the entry can be
 reused at once. The pool therefore holds only descriptors that wait in the
 scheduler, and a port holds at most 16 started frames.
 
-A take gets the lowest free frame. A frame is free again when the buffer has
-read its last beat, or at the commit stage when it failed its check, so a frame
-is never taken while it is still streaming. An age matrix (one bit for each
-ordered pair of frames, set at take) records which of two frames in flight was
-taken first.
+A take gets the lowest free frame. A frame is free again when the switch takes
+its last beat, or at the commit stage when it failed its check, so a frame is
+never taken while it is still streaming or waiting in the output queue. An age
+matrix (one bit for each ordered pair of frames, set at take) records which of
+two frames in flight was taken first.
 
 A context maps ``dl_ctx`` to its frame until the round done record with its
 ``R_CTX`` arrives, and is free again in the next cycle. Direct results do not
@@ -1108,27 +1114,26 @@ cycle to a frame's latency.
 Re-reads, pins and checks
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Queued results, partials, replays and resend-ups re-read their copy. They do so
-in take order, one frame at a time on the port's re-read channel and one line
-request a cycle. A copy must stay pinned until its last line request is
-accepted, so a second frame cannot start its requests while the first still
-has lines to read. The accumulator takes ``PINS`` (4) pins a port, of which the
-port uses the first. Overlapping re-reads would need a pin for each frame that
-reads. They would not raise the rate of
-one-line frames either, because line 0 of every copy is in bank 0, which a port
-may request in one cycle of four. The frame at the head of this order starts
-when its line parameters are ready and its copy is known:
+Queued results, partials, replays and resend-ups re-read their copy. A port
+holds up to ``PINS`` (4) such frames pinned at once, and their line requests
+interleave on the port's re-read channel at one request a cycle. Re-read frames
+leave the re-read order queue in take order. The frame at its head takes the
+lowest free pin when its line parameters are ready and its copy is known:
 
-- In its first cycle it raises the pin (slot and copy), raises its build-start
-  check and requests line 0.
-- It keeps the pin up until the accumulator accepts its last line request.
-- The next frame raises its pin in the following cycle.
+- In that cycle it pushes its build-start check, and from the next cycle its
+  pin (slot and copy) is seen by the accumulator and its line requests may be
+  made.
+- Its pin stays up until the accumulator accepts its last line request, and is
+  down in the next cycle.
+- A pin that comes down is free for another frame one cycle later, so a pin
+  shown for two cycles in a row always names one copy.
 
-The pins of consecutive frames therefore never overlap, and one pin a port is
-enough. A result or partial takes its copy from the round done record,
-which the scheduler keeps with the descriptor. A replay or resend-up does
-not know its copy, so it sends a first check (the copy hint) when it is taken.
-A hint that fails discards the frame before any line is read.
+The accumulator holds a first write or overwrite of any copy named by one of
+the ``PORTS * PINS`` pins (see Plan stage). A result or partial takes its copy
+from the round done record, which the scheduler keeps with the descriptor. A
+replay or resend-up does not know its copy, so it sends a first check (the copy
+hint) when it is taken. A hint that fails discards the frame before any line
+is read.
 
 The check does not come before the pin. It is raised with the pin and takes its
 place in the tracker's decision order at least one cycle later, while the lines
@@ -1140,12 +1145,12 @@ are being read. This order is safe for these reasons:
   its lines are final.
 - A first write into the copy needs the round to have stopped being held. If it
   is decided before the check, the check fails. If it is decided after the
-  check, it reaches the accumulator while the pin is up or after the last read,
-  because the pin rose before the check was decided.
+  check, it reaches the accumulator while the pin is up or after the last read
+  request was accepted, because the pin rose before the check was decided.
 - An overwrite (row 2) turns a partial-sent round into a done one. If it is
   decided before the check, the check sees the state change. If it is decided
   after, the pin holds it back as above.
-- A group that the pin held back issues after the last re-read request of the
+- A group that a pin held back issues after the last re-read request of the
   frame was accepted. The re-read reaches the bank two cycles after its grant
   and the group's operation 14 cycles after its issue, so the bank reads the
   line before the group writes it.
@@ -1189,7 +1194,17 @@ frame committed while the queue is empty starts in its commit cycle and takes
 its header from the commit port. The reader selects between the queue head and
 the commit port by the queue's own valid, not by ``commit_valid``, because the
 commit arrives late in the cycle and would otherwise drive every select of the
-beat stage. The frame is free again once its last beat has been read.
+beat stage.
+
+The beat stage writes into an output queue of four beats, and a beat is read
+from the buffer only while the queue and the beats in flight to it leave room.
+Each queue entry carries its frame index, so the frame is released
+(``release_valid``) in the cycle in which the switch takes its last beat. The
+release is combinational from ``m_axis_tready``, a path as short as the queue
+pop, and the builder can take the frame again in the next cycle. A frame whose
+beats wait in the output queue therefore still counts against the port's 16
+started frames, and while the switch holds the port, the descriptors behind
+those 16 wait in the scheduler, where a teardown can still discard them.
 
 Buffer frame count
 ^^^^^^^^^^^^^^^^^^
@@ -1197,25 +1212,56 @@ Buffer frame count
 A re-read frame of ``L`` lines needs 18 + ``L`` cycles from take to its first
 beat: four to the first request, ``L - 1`` more requests, seven of re-read
 latency, five on the line path, and three through commit and the buffer. A
-replay or resend-up adds its copy hint, 3 cycles. A 512-element round has eight
-lines whatever its type, and its frame has nine beats in BF16 and 17 in FP32.
+replay or resend-up adds its copy hint, 3 cycles. A NACK needs 8. A 512-element
+round has eight lines whatever its type, and its frame has nine beats in BF16
+and 17 in FP32.
 
-A frame holds its buffer frame from take to its last beat. To send frames back
-to back, a port must hold every frame taken in the time that a frame spends
-from take to its last beat, and the shortest frame has one beat, so up to one
-frame a cycle is taken. From the latency table below:
+A frame holds its buffer frame from take until the switch takes its last beat,
+and the builder can take it again one cycle later. The first-beat figures count
+to the beat on ``m_axis``, so they include the beat stage and the output queue,
+which holds at most one beat of a frame while the switch takes a beat every
+cycle. A frame of ``B`` beats therefore holds its buffer frame for its
+first-beat time plus ``B`` cycles.
 
-- A run of NACKs holds each frame for 8 + 1 cycles, so nine frames.
-- A one-line re-read result holds its frame for 19 + 1 cycles plus up to three
-  cycles to its bank slot, about 23. Line 0 is in bank 0, so a port re-reads at
-  most one such frame in four cycles. The other three cycles of four can be
-  NACKs, which gives 23 / 4 + 3 * 9 / 4, about 13 frames.
-- A run of BF16 replays of 512 elements holds each frame for 18 + 8 + 3 + 9 =
-  38 cycles, one taken every nine cycles, so five frames.
-- Two frames are kept free for the direct reservations.
+Frames in flight on a port are limited in three places:
 
-The largest case needs 15 frames. We use 16, a power of two. The buffer RAM per
-port is 16 x 8 words of 2,048 bits.
+- at most ``FRAMES`` = 16 frames from take until the switch takes the last beat,
+  which is also the specification's limit on frames started and not yet wholly
+  sent,
+- at most ``PINS`` = 4 re-read frames pinned, from the start of their line
+  requests until the last request is accepted,
+- at most eight re-read lines requested and not yet on the line path.
+
+To send frames back to back, a port taking frames of one kind needs as many
+buffer frames as the hold time divided by ``B``, because it sends one such frame
+every ``B`` cycles:
+
+================================================ ======== ======= ================
+Frames                                           Hold     Beats   Frames needed
+================================================ ======== ======= ================
+NACKs                                            9        1       9
+one-line results of two beats                    21       2       11
+512-element BF16 results                         35       9       4
+512-element BF16 replays                         38       9       5
+one-line results of one beat                     20       1       20
+================================================ ======== ======= ================
+
+The four pins are enough for each of these. A pin is held from the cycle after
+the frame leaves the re-read order until one cycle after its last request is
+accepted, which is ``L + 1`` cycles when the banks have free slots, so a
+512-element round holds a pin for nine cycles and one-line frames need one pin
+in two cycles. A direct result holds its frame from its reservation at issue,
+about 25 cycles before its round done record, but a port has two contexts, so
+direct results add at most two frames to any of these mixes. Two frames are
+kept free for the reservations, which only matters while the port is nearly
+full.
+
+We keep ``FRAMES`` = 16. It covers every mix whose frames average two beats or
+more, and runs of NACKs. A frame has one beat only when its payload is at most
+62 bytes (15 FP32 elements behind an IPv4 header). A continuous run of one-beat
+re-read results sends 16 frames in every 20 cycles and leaves the port idle in
+the other four (see Known limits). The buffer RAM per port is 16 x 8 words of
+2,048 bits.
 
 This count holds only because frames commit out of order. If they committed in
 take order, a NACK taken behind a one-line result would wait for it, and every
@@ -1227,9 +1273,10 @@ hint and a build-start check on the port's check channel, which moves one
 request a cycle, so a port builds at most one in two cycles, and each costs the
 tracker two decisions besides its request.
 
-In the egress testbench, sixteen one-beat FP32 results held on a port and then
+In the egress testbench, 24 one-beat FP32 results held on a port and then
 released together with 24 NACKs arriving one a cycle leave no idle cycle
-between beats, with 16 frames of the port in flight at the peak.
+between beats, with 16 frames of the port in flight at the peak (make
+unit-egress_burst).
 
 Order
 ^^^^^
@@ -1240,8 +1287,9 @@ frame that is still reading lines or waiting for its check, so a NACK or a
 short result leaves as soon as it is built and the frame count above stays
 small. The specification leaves the order of frames on a port free. Among
 frames complete in the same cycle the oldest goes first, so frames of one job
-that complete together leave in take order. Re-reads run in take order among
-re-read frames. Direct lines and re-read lines may interleave on the line path
+that complete together leave in take order. Re-read frames take their pins in
+take order, and the line requests of pinned frames interleave, the oldest frame
+first on each bank. Direct lines and re-read lines may interleave on the line path
 in any order, because each frame keeps its own sum and its own buffer frame. A
 direct result may be taken ahead of a queued result that is still in the
 scheduler.
@@ -1250,11 +1298,19 @@ Bank read slots
 ^^^^^^^^^^^^^^^
 
 Line ``l`` of a copy is in bank ``l mod BANKS``. A free-running phase counter,
-shared by the ports and cleared by reset, advances one step a cycle, and in a
-given cycle port ``p`` owns bank ``(phase + p) mod BANKS``. The port requests
-only the lowest line of that bank that its frame still needs, or nothing, and
-marks the request as owned (``rr_owned``). Two ports therefore never ask for
-one bank in the same cycle.
+shared by the ports and cleared by reset, advances one step a cycle. In a given
+cycle port ``p`` owns bank ``(phase + p) mod BANKS``. Each cycle the port makes
+at most one line request, chosen as follows:
+
+- If a pinned frame has a line left on the owned bank, the oldest such frame
+  asks for its lowest line there, and ``rr_owned`` is set.
+- Otherwise the oldest pinned frame with a line left asks for its lowest line,
+  on whatever bank that line is.
+
+The request is picked one cycle ahead, from the pins and lines as the current
+cycle's acceptance and new pin leave them, and is registered, so the
+accumulator's bank arbitration starts from flops. Two ports never make owned
+requests on one bank in the same cycle.
 
 A re-read does not pass through the issue delay line. A request granted in
 cycle ``t`` is registered twice and enters its bank in ``t + 2``, in a cycle in
@@ -1265,18 +1321,23 @@ follows:
 - The slot is free when the delay line stage that reaches the bank input in
   ``t + 2`` is empty, that is when no group issued on ``b`` in ``t - 12``.
 - An owned request on ``b`` gets a free slot.
-- Otherwise the lowest port whose request is not owned gets a free slot. The
-  result ports make no such requests, and the accumulator testbench does.
+- Otherwise the lowest port whose request is not owned gets a free slot.
 - An owned request that finds the slot taken keeps ``b`` from issue in cycle
   ``t``. The slot that this frees is the one granted in ``t + 12``, and the
   port owns ``b`` again in that cycle, because 12 is a multiple of ``BANKS``.
 
-A request that is refused is made again when the port next owns the bank. A
-frame of ``L`` lines has therefore made all its requests within
-``BANKS * ceil(L / BANKS) + 12`` cycles of its start, 20 for a 512-element
-round, and within ``BANKS * ceil(L / BANKS)`` when the banks have free slots.
-This needs ``PORTS`` no larger than ``BANKS``, which holds at full size and in
-the layout build.
+A request that is refused is made again, possibly for another line, in a later
+cycle. While a frame is the oldest pinned frame of its port and the port has
+re-read credits, the port owns each bank once in every ``BANKS`` cycles and uses
+that slot for this frame whenever the frame has a line there, and a refused
+owned request is granted 12 cycles later. A frame of ``L`` lines therefore has
+made all its requests within ``BANKS * ceil(L / BANKS) + 12`` cycles of becoming
+the oldest pinned frame, 20 for a 512-element round, and within
+``BANKS * ceil(L / BANKS)`` when the banks have free slots. A younger frame
+waits at most for the lines of the frames ahead of it. When only one port
+re-reads and the banks have free slots, every request is granted at once, so
+its frames get one line a cycle. This needs ``PORTS`` no larger than ``BANKS``,
+which holds at full size and in the layout build.
 
 Re-reads cost issue a bank cycle only when an owned request is refused, at most
 one a port a cycle and one for every line that waits. At the throughput target
@@ -1314,7 +1375,7 @@ Purge, reset and backpressure
   committed frame held by backpressure is still sent whole, possibly after
   ``TEARDOWN_DONE``.
 - Reset clears every valid and status bit, the free and open bits, the age
-  matrix, the pin, the check queues, the line queue and the buffer queue.
+  matrix, the pins, the check queues, the line queue and the buffer queue.
   Frames in flight are lost. RAM contents are never cleared, and no frame is
   marked complete until it has been taken again and rebuilt.
 - Backpressure stops the buffer reader. Frames stay committed, every frame fills,
@@ -1357,12 +1418,13 @@ done record.
 Known limits
 ^^^^^^^^^^^^
 
-A port re-reads one frame at a time, and line 0 of every copy is in bank 0,
-which the port may request in one cycle of four. A port therefore builds at most
-one one-line queued result, partial, replay or resend-up in four cycles, and
-when only such frames wait, it cannot send them back to back. The accumulator
-already takes ``PINS`` pins a port and grants requests on banks that a port
-does not own, so overlapping re-reads need only the result port's side.
+A continuous run of one-beat re-read results holds each buffer frame for 20
+cycles and sends one frame a cycle, so 16 buffer frames leave the port idle in
+four cycles of 20 (see Buffer frame count). Such frames carry at most 62
+payload bytes. Covering them needs 32 frames a port, which doubles the buffer RAM
+and changes the specification's limit of 16 started frames. Line 0 of every
+copy is in bank 0, so a run of one-line frames is also held to the cycles in
+which bank 0 has a free slot.
 
 A run of one- or two-beat replays is held to one in two cycles by the check
 channel (see Buffer frame count). Carrying the held copy in the reply
@@ -1501,9 +1563,9 @@ RAM               count  words x bits                             owner
 accumulator bank  4      4,096 x 2,304 (32 SECDED words)          accumulator
 payload buffer    a port 64 beats x 1,024                         ingress
 slot state        1      1,024 x about 200                        tracker
-egress buffer     a port 8 frames of 16 beats x 1,024             egress
-egress headers    a port 8 x 720                                  egress
-frame records     a port 8 x 434                                  egress
+egress buffer     a port 16 frames of 16 beats x 1,024            egress
+egress headers    a port 16 x 720                                 egress
+frame records     a port 16 x 434                                 egress
 job templates     1      64 x 416                                 job table
 counters          14     one 64 x 160, nine 64 x 32, four 16 x 32 csr
 descriptor links  1      result and reply descriptors             egress

@@ -1,4 +1,4 @@
-// Re-read order, pin, line requests and build-start checks of one result port.
+// Re-read order, pins, line requests and build-start checks of one result port.
 module bbk_result_reread #(
     parameter PORT    = 0,
     parameter LANES   = 64,
