@@ -166,7 +166,7 @@ module bbk_result_reread #(
   integer pin_column;
 
   assign pin_free = ~pin_reg;
-  assign pin_new  = pin_free & ~(pin_free - {{(PINS - 1) {1'b0}}, 1'b1}) & {PINS{rq_start}};
+  assign pin_new  = pin_free & ~(pin_free -{{(PINS - 1) {1'b0}}, 1'b1}) & {PINS{rq_start}};
 
   // REQUEST REGISTERS
   // The request is registered, so the accumulator's bank arbitration starts
@@ -183,9 +183,9 @@ module bbk_result_reread #(
 
   assign rr_valid = req_valid_reg & ~rst;
   assign rr_owned = req_owned_reg;
-  assign rr_line  = req_line_reg;
-  assign rr_slot  = req_slot_reg;
-  assign rr_copy  = req_copy_reg;
+  assign rr_line = req_line_reg;
+  assign rr_slot = req_slot_reg;
+  assign rr_copy = req_copy_reg;
   assign rr_last_accept = rr_accept & req_last_reg;
 
   wire [LINES-1:0] req_bit = {{(LINES - 1) {1'b0}}, 1'b1} << req_line_reg;
@@ -207,11 +207,11 @@ module bbk_result_reread #(
         slot_next[pin_row]  = rq_slot;
         copy_next[pin_row]  = rq_copy;
       end else begin
-        pin_next[pin_row]   = pin_reg[pin_row] & ~(rr_last_accept & req_pick_reg[pin_row]);
+        pin_next[pin_row] = pin_reg[pin_row] & ~(rr_last_accept & req_pick_reg[pin_row]);
         left_next[pin_row]  = left_reg[pin_row] & ~({LINES{rr_accept & req_pick_reg[pin_row]}} & req_bit);
         frame_next[pin_row] = pin_frame_reg[pin_row];
-        slot_next[pin_row]  = pin_slot_reg[pin_row];
-        copy_next[pin_row]  = pin_copy_reg[pin_row];
+        slot_next[pin_row] = pin_slot_reg[pin_row];
+        copy_next[pin_row] = pin_copy_reg[pin_row];
       end
       for (pin_column = 0; pin_column < PINS; pin_column = pin_column + 1) begin
         if (pin_new[pin_row]) begin
@@ -307,13 +307,13 @@ module bbk_result_reread #(
       pin_slot_reg[pin_index] <= slot_next[pin_index];
       pin_copy_reg[pin_index] <= copy_next[pin_index];
     end
-    req_pick_reg <= pick;
-    req_line_reg <= pick_line;
+    req_pick_reg  <= pick;
+    req_line_reg  <= pick_line;
     req_owned_reg <= |has_owned;
-    req_last_reg <= (pick_left & ~pick_bit) == {LINES{1'b0}};
+    req_last_reg  <= (pick_left & ~pick_bit) == {LINES{1'b0}};
     req_frame_reg <= pick_frame;
-    req_slot_reg <= pick_slot;
-    req_copy_reg <= pick_copy;
+    req_slot_reg  <= pick_slot;
+    req_copy_reg  <= pick_copy;
   end
 
   genvar pin_out;
