@@ -253,8 +253,9 @@ Result path with several pins a port
 The result path with four pins a port, owned bank slots and commit of the
 oldest complete frame was reviewed in the same way, from the requirements, the
 specification and its design text, and added the cases marked F. Of that
-design, the accumulator's side (pins, owned slots and the re-read path) is
-built, and the result port still re-reads one frame at a time.
+design, the accumulator's side (pins, owned slots and the re-read path) was
+built first, and the result port's side (four frames of a port re-reading at
+once) followed with the release of a buffer frame at its last beat (F5, F6).
 
 ==== ======================================================== ======== ============================================ ========================================
 ID   Failing case                                             Severity Fix                                          Covered by
@@ -284,4 +285,17 @@ F4   A port whose request loses a bank asks for another line  low      rr_* is s
      broke the valid and ready rule that the Interfaces                change or withdraw after a refusal. The      (random refusals of every request)
      section gives every channel not marked as a pulse. The            table lists rr_owned and PORTS * PINS pins.
      accumulator table still showed one pin a port.
+F5   Eighteen two-beat frames of job 14 wait for port 1 while medium   A frame is released in the cycle in which    top-level stats_reply_pool (DISCARDS
+     the switch holds the port, and the job is then torn               the switch takes its last beat, from the     after the teardown); buffer checker
+     down. A buffer frame was freed once its last beat                 frame index that each output queue entry     a_release_at_last_beat
+     entered the four-beat output queue, so the held port              carries. The held port starts 16 frames and
+     started all eighteen, two more than the 16 started                the rest wait in the scheduler, where the
+     frames of the specification, and the teardown found none          teardown discards them.
+     to discard (DISCARDS 0).
+F6   With the release of F5, a port held by the switch takes  low      A bypassed take enters the length queue with egress unit tests egress and
+     every result through the scheduler bypass, uncharged,             its charge bit clear. Its length fills the   egress_burst (a cycle without an offer
+     and learns no frame length. After the release the first           table and corrects no deficit.               while a descriptor waits fails)
+     result taken from a list found no length for its job and
+     kind and held the turn until its length returned, so the
+     port was offered nothing while results waited.
 ==== ======================================================== ======== ============================================ ========================================
