@@ -1439,25 +1439,32 @@ unless its port sends other frames meanwhile. A context for every buffer frame
 would make such a round direct, which needs a wider ``R_CTX`` and a busy bit
 for each frame in the accumulator.
 
-Three top-level tests still leave a port idle while a frame triggered 64 or
+Four top-level tests still leave a port idle while a frame triggered 64 or
 more cycles earlier waits:
 
 ========================== ====================== ============================
 Test                       Worst result latency   Idle cycles while a frame
                                                   waited 64 cycles or more
 ========================== ====================== ============================
-egress_burst               55                     30
-reset_mid_traffic          52                     10
-reconfig_commit_in_flight  52                     9
+egress_burst               53                     8
+reset_mid_traffic          55                     10
+reconfig_commit_in_flight  52                     4
+result_reset               52                     19
 ========================== ====================== ============================
 
-In egress_burst the waiting frames are queued re-reads held in the re-read
-order behind the one frame that has the pin. In reset_mid_traffic a queued
-eight-line result waits on the line path behind the direct lines of the next
-round. Before re-reads left the issue delay line, a re-read line came back
-about 20 cycles after its request, and egress_burst gave 74 and 110,
-exact_saturation, inner_parent_lost and sequence_wrap also failed, and
-reconfig_commit_in_flight gave 24 idle cycles.
+In each of them the waiting frame belongs to a round that found both build
+contexts of its port busy (an eight-line result, or a four-line partial on port
+3 of reconfig_commit_in_flight), so it is queued and re-read after its round
+done record, 41 to 46 cycles after its trigger. In egress_burst its re-read
+then takes the 26 cycles of the latency table, and its first beat leaves 72
+cycles after the trigger. In reset_mid_traffic, result_reset and on port 2 of
+reconfig_commit_in_flight its returned lines also wait on the line path while
+the eight direct lines of a newer round go first, because a direct line cannot
+wait. In result_reset and on port 3 of reconfig_commit_in_flight the
+accumulator refuses some of its line requests (seven and three cycles) while
+the banks have no free slot. A context for every buffer frame (see above) would
+remove the queued round. A queue for direct lines, so that the lines of an
+older re-read frame could go first, would remove the wait on the line path.
 
 Reconfiguration and CSR
 ~~~~~~~~~~~~~~~~~~~~~~~
