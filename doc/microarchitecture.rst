@@ -1392,8 +1392,8 @@ Frame                                        Cycles from take to the first beat
 NACK                                         8
 re-read frame of ``L`` lines                 18 + ``L`` (26 for a 512-element result),
                                              when the check answer is back by the last
-                                             line, plus up to three cycles to the
-                                             port's first bank slot
+                                             line, the frame is the oldest pinned one
+                                             and every request is granted
 replay or resend-up                          the above plus the copy hint, 3
 direct result                                7 after its round done record
 ============================================ ==========================================
