@@ -1246,11 +1246,10 @@ one-line results of two beats                    21       2       11
 one-line results of one beat                     20       1       20
 ================================================ ======== ======= ================
 
-The four pins are enough for each of these. A pin is held from the cycle after
-the frame leaves the re-read order until one cycle after its last request is
-accepted, which is ``L + 1`` cycles when the banks have free slots, so a
-512-element round holds a pin for nine cycles and one-line frames need one pin
-in two cycles. A direct result holds its frame from its reservation at issue,
+The four pins are enough for each of these. When the banks have free slots, a
+pin can take the next frame ``L + 1`` cycles after its frame left the re-read
+order, so a 512-element round keeps a pin for nine cycles and a run of one-line
+frames needs two pins. A direct result holds its frame from its reservation at issue,
 about 25 cycles before its round done record, but a port has two contexts, so
 direct results add at most two frames to any of these mixes. Two frames are
 kept free for the reservations, which only matters while the port is nearly
