@@ -248,33 +248,35 @@ module bbk_result_reread #(
   reg [SLOT_W-1:0] pick_slot;
   reg pick_copy;
   integer line_index;
+  integer candidate;
+  integer rival;
 
   always @(*) begin
     for (line_index = 0; line_index < LINES; line_index = line_index + 1) begin
       bank_mask[line_index] = (line_index[BANK_W-1:0] == next_bank);
     end
-    for (pin_row = 0; pin_row < PINS; pin_row = pin_row + 1) begin
-      has_owned[pin_row] = pin_next[pin_row] & (|(left_next[pin_row] & bank_mask));
-      has_any[pin_row]   = pin_next[pin_row] & (|left_next[pin_row]);
+    for (candidate = 0; candidate < PINS; candidate = candidate + 1) begin
+      has_owned[candidate] = pin_next[candidate] & (|(left_next[candidate] & bank_mask));
+      has_any[candidate]   = pin_next[candidate] & (|left_next[candidate]);
     end
-    for (pin_row = 0; pin_row < PINS; pin_row = pin_row + 1) begin
-      for (pin_column = 0; pin_column < PINS; pin_column = pin_column + 1) begin
-        elder[pin_column] = older_next[PINS*pin_column+pin_row];
+    for (candidate = 0; candidate < PINS; candidate = candidate + 1) begin
+      for (rival = 0; rival < PINS; rival = rival + 1) begin
+        elder[rival] = older_next[PINS*rival+candidate];
       end
-      pick_owned[pin_row] = has_owned[pin_row] & ~(|(has_owned & elder));
-      pick_any[pin_row]   = has_any[pin_row] & ~(|(has_any & elder));
+      pick_owned[candidate] = has_owned[candidate] & ~(|(has_owned & elder));
+      pick_any[candidate]   = has_any[candidate] & ~(|(has_any & elder));
     end
     pick = (|has_owned) ? pick_owned : pick_any;
     pick_left = {LINES{1'b0}};
     pick_frame = {FRAME_W{1'b0}};
     pick_slot = {SLOT_W{1'b0}};
     pick_copy = 1'b0;
-    for (pin_row = 0; pin_row < PINS; pin_row = pin_row + 1) begin
-      if (pick[pin_row]) begin
-        pick_left  = pick_left | left_next[pin_row];
-        pick_frame = pick_frame | frame_next[pin_row];
-        pick_slot  = pick_slot | slot_next[pin_row];
-        pick_copy  = pick_copy | copy_next[pin_row];
+    for (candidate = 0; candidate < PINS; candidate = candidate + 1) begin
+      if (pick[candidate]) begin
+        pick_left  = pick_left | left_next[candidate];
+        pick_frame = pick_frame | frame_next[candidate];
+        pick_slot  = pick_slot | slot_next[candidate];
+        pick_copy  = pick_copy | copy_next[candidate];
       end
     end
     pick_lines = (|has_owned) ? (pick_left & bank_mask) : pick_left;
