@@ -1322,13 +1322,16 @@ module tb_egress #(
   // Job 1 keeps NACKs and results interleaved in its list and job 2 keeps
   // results only, both backlogged on port 1 with equal quanta and the switch
   // always ready. Every frame is charged its own length, so the two jobs get
-  // the same bytes per quantum within the deficit round robin bound.
+  // the same bytes per quantum within the deficit round robin bound. The bound
+  // holds from the time the port has sent 16 frames with both jobs backlogged,
+  // because frames started while the port was held took no charge.
   task automatic test_fair_mixed();
     localparam int MIXED_PORT = 1;
     localparam int MIXED_QUANTUM = 600;
     localparam int MIXED_COUNT = 64;
     localparam int MIXED_FRAMES = 480;
     int jobs[2], sent_results[2], frames_total, max_frame, result_bytes, nack_bytes;
+    int base_bytes[2];
     real norm[2], limit;
     jobs = '{1, 2};
     result_bytes = 66 + 4 * MIXED_COUNT;
@@ -1355,6 +1358,8 @@ module tb_egress #(
       begin : release_port
         repeat (150) @(posedge clk);
         ready_percent[MIXED_PORT] = 100;
+        wait (fair_frames[jobs[0]] + fair_frames[jobs[1]] >= 16);
+        for (int k = 0; k < 2; k++) base_bytes[k] = fair_bytes[jobs[k]];
       end
       begin : job1_pairs
         int pairs;
@@ -1393,7 +1398,7 @@ module tb_egress #(
           "mixed DRR: every frame has the length of its kind");
 
     // the window ends while both jobs are still backlogged
-    for (int k = 0; k < 2; k++) norm[k] = real'(fair_bytes[jobs[k]]) / real'(MIXED_QUANTUM);
+    for (int k = 0; k < 2; k++) norm[k] = real'(fair_bytes[jobs[k]] - base_bytes[k]) / real'(MIXED_QUANTUM);
     limit = 3.0 + 2.0 * real'(max_frame) / real'(MIXED_QUANTUM);
     $display("mixed DRR: job %0d sent %0d NACKs and %0d results, job %0d sent %0d results", jobs[0],
              nack_frames[jobs[0]], fair_frames[jobs[0]] - nack_frames[jobs[0]], jobs[1], fair_frames[jobs[1]]);
