@@ -1608,7 +1608,74 @@ arrays with one adder a bank instead of one a counter.
 RAMs
 ----
 
-==================== ====== ======================================== ===
+==================== ====== ======================================== ==========
+RAM                  count  words x bits                             owner
+==================== ====== ======================================== ==========
+accumulator bank     4      4,096 x 2,304 (32 SECDED words)          accumulator
+payload buffer       a port 64 beats x 1,024                         ingress
+slot state           1      1,024 x about 200                        tracker
+egress buffer        a port 16 frames of 16 beats x 1,024            egress
+egress headers       a port 16 x 720                                 egress
+frame records        a port 16 x 434                                 egress
+job templates        1      64 x 416                                 job table
+counters             14     one 64 x 160, nine 64 x 32, four 16 x 32 csr
+descriptor links     1      result and reply descriptors             egress
+descriptor queue     a port 32 x 352                                 ingress
+==================== ====== ======================================== ==========
+
+Queues in RAM
+~~~~~~~~~~~~~
+
+``bbk_fifo`` keeps a queue of more than 4,096 bits (``WIDTH * DEPTH``) and
+at least 32 entries in a ``bbk_ram_1r1w``, and any other queue in flops. The
+bit limit is the RAM wrapper's own, so every queue in RAM maps onto macros in
+the synthesis build. The depth limit is the word count of the smallest macro
+(``fakeregfile_32x46``). A shallow wide queue would take a column of macros
+and use a few words of each, so it stays in flops. The choice follows from the
+instance's parameters, and no instance names it.
+
+Only the ingress descriptor queue (32 x 352, 11,264 bits) is in RAM, in eight
+``fakeregfile_32x46`` macros a port with every word used. The re-read line
+queue (8 x 2,049) and the egress output queue (4 x 1,185) are over the bit
+limit but shallow, so they stay in flops. The layout sizes keep the same
+choice.
+
+Every push writes the RAM at the tail. The head is the RAM's read word, which
+holds between reads, except for an entry that became the head in the cycle in
+which it was pushed (a push into an empty queue, or a push and a pop while one
+entry is held). That entry cannot be read back in time, so it is also taken
+from ``s_data`` into a bypass register, and ``m_data`` selects between the two.
+A pop reads the entry behind the head, which was written at least one cycle
+earlier, so a read and a write never meet on one word and the write-first
+question of the macros does not arise.
+
+The RAM form is cycle-identical to the flop form at its ports. ``s_ready``,
+``m_valid`` and ``count`` are equal in every cycle, and ``m_data`` is equal in
+every cycle in which ``m_valid`` is asserted. ``m_data`` of an empty queue
+differs between the forms and must not be used. We checked the identity in
+two ways:
+
+- ``make unit-fifo`` runs both forms side by side, with random valid and ready
+  at changing rates and resets in mid-traffic, against a reference queue, at
+  nine sizes from 1 x 1 to the descriptor queue and the two shallow wide
+  queues, each forced into the RAM form.
+- ``dv/formal/fifo`` proves both forms equal at every step with abc pdr,
+  without bound, at depths 1 to 5 and 8.
+
+The macro address and write data pins are driven by ``tail_reg``,
+``next_head_reg`` and ``s_data`` as the flop store was. Only the read enable
+depends on ``m_ready``, through one gate. ``m_data`` comes from the macro
+output (218 ps after the clock in the slow corner library) through a 2:1
+multiplexer, where the flop form had a select over every entry.
+
+``make synth-unit UNIT=bbk_ingress_port`` gives 36,767 cells and 9,440 um2
+with the descriptor queue in macros, against 82,836 cells and 16,036 um2 with
+the queue in flops (48,076 cells of them in the queue). Before placement the
+queue's worst paths have 920.3 ps of slack into the macro write data, 1,008.8
+ps into the read enable and 1,148.1 ps from the macro output to the port. The
+unit's worst path is in the parser in both runs (+231.1 ps, against +272.4 ps
+with the queue in flops).
+
 Proofs
 ------
 
