@@ -318,9 +318,14 @@ module bbk_result_lines_sva (
 );
 
   // Reset clears every valid bit of the result path, so nothing is written
-  // into the buffer or summed in the cycle after a reset cycle.
+  // into the buffer or summed in the cycle after a reset cycle. The first
+  // edge is left out, because $past there gives the value before any edge.
+  logic clocked = 1'b0;
+
+  always_ff @(posedge clk) clocked <= 1'b1;
+
   a_reset_clears_valid :
-  assert property (@(posedge clk) $past(rst) |-> !wr_valid && !group_valid && !sum_valid);
+  assert property (@(posedge clk) clocked && $past(rst) |-> !wr_valid && !group_valid && !sum_valid);
 
 endmodule
 /* verilator lint_on DECLFILENAME */

@@ -373,47 +373,52 @@ had not finished the round-done unit after more than an hour (see Synthesis).
 ## Known issues
 
 Release 1.0 is not declared. The block has every feature of the specification
-and no known data corruption or hang, but `make pnr` and the gate-level runs
-have not passed, and the items below remain.
+and no known data corruption or hang, but it has no layout (`make pnr`) and no
+full-size synthesis figure (`make synth`), and the items below remain.
 
 - `make synth` has not finished on the full-size design on this machine (see
-  Synthesis). With identical modules merged it reached ABC mapping within 39
-  minutes at 4.2 GB, and ABC then ran for more than 1 hour 18 minutes on the
-  round-done unit (`bbk_acc_done`) before the run was stopped. That unit keeps
-  its round flags for each of the 2,048 result copies in flops, written by four
-  banks a cycle, which gives ABC about 112,000 multiplexers. The block has no
-  full-size cell, area or timing figures.
+  Synthesis). Both runs stopped in ABC on the round-done unit
+  (`bbk_acc_done`), whose per-copy round flags were then one module of about
+  112,000 multiplexers. Those flags are now in sixteen identical slices, and
+  the unit alone maps in 305 s of ABC and meets 575 MHz, but the whole run has
+  not been repeated, so the block has no full-size cell, area or timing
+  figures.
 - The egress scheduler misses 575 MHz by -381.2 ps in `make synth-unit`
   (measured before the scheduler was split into four files, which changed no
   logic). Two restructured schedulers were tried and neither is in this
   release (see Synthesis).
-- The accumulator's re-read path, its 32 completion records and the tracker's
-  check read path have not been synthesized. The accumulator scheduler, whose
-  candidate pick reads the records, had +9.1 ps before them, so its timing is
-  open.
-- `make pnr` has not been run. The flow's synthesis of `syn/pnr/config.mk`
-  (two ports, 64 slots, eight lanes) gives 1,068,014 cells and 593 macros,
-  because the queues and tables that set the cell count (the egress
-  schedulers, the ingress FIFOs, the group table, the reconfiguration unit and
-  the job table) do not shrink with `LANES` or `SLOTS`. That is far beyond
-  what the layout flow routes on this machine, so the layout sizes, or a
-  layout unit by unit, must be chosen again.
-- `make gate` is written and has not passed. Icarus ran past 8 GB while
-  elaborating the 1,068,014-cell netlist and was stopped, and the Verilator
-  run of `fp32_single_port` on the netlist was not started. The specification
-  gives no reset length, and the gate testbench holds reset for eight cycles,
-  as the top-level testbench does.
+- The accumulator scheduler as a whole, the result port with four frames
+  re-reading at once and the tracker's check read path have not been
+  synthesized since they changed. The group plan alone meets 575 MHz
+  (+72.3 ps), and the accumulator scheduler had +9.1 ps before its re-read
+  path and 32 completion records were added.
+- `make pnr` has no layout. It takes the whole block at two ports, 64 slots
+  and eight lanes, and the flow's synthesis of that config gives 1,115,113
+  cells and 287,317 um2 (measured before the ingress descriptor queues moved
+  into RAM macros, which took 46,069 of 82,836 cells out of one ingress port
+  at full size). The flow's
+  floorplan step ran for 57 minutes on it without reaching the floorplan
+  itself and was stopped. The requirement allows a block past 40,000 cells to
+  be laid out unit by unit, and about 60,000 cells already take 18 GB to route
+  here, so the layout must go unit by unit; that config is not written yet.
+- `make gate` has run on the synthesized netlist of the layout config, because
+  no routed netlist exists. Icarus from X passes: every control output is
+  known in each of the 400 cycles after reset (4,070 checks, 11 minutes,
+  10.9 GB). The Verilator run of `fp32_single_port` on that netlist did not
+  finish its build (see Measured results). The specification gives no reset
+  length, and the gate testbench holds reset for eight cycles, as the
+  top-level testbench does.
 - The egress port still idles while old frames wait in four top-level tests
-  (`top-egress_burst`, `top-reset_mid_traffic`,
-  `top-reconfig_commit_in_flight`, `top-result_reset`), and `top-egress_burst`
-  sees a result 66 cycles late, with the figures in `dv/known_failing.txt`.
-  Re-reads now enter the accumulator's banks outside the issue delay line and
-  come back 7 cycles after the grant instead of about 20, and the accumulator
-  takes four pins a port, but a port still re-reads one frame at a time and
-  every frame's line 0 is in bank 0. A round that finds both build contexts of
-  its port busy is re-read after its round done record, which takes 55 + 2L
-  cycles for L lines (design review F1), and every replay costs its port's
-  check channel two requests (F2).
+  (`top-egress_burst` 8 idle cycles, `top-reset_mid_traffic` 10,
+  `top-reconfig_commit_in_flight` 4, `top-result_reset` 19), with every result
+  within 64 cycles and the causes in `dv/known_failing.txt`. A port now
+  re-reads four frames at once, but a round that finds both build contexts of
+  its port busy is still queued until its round done record, 41 to 46 cycles
+  after its trigger (design review F1), and its re-read lines then wait on the
+  port's one line path behind the direct lines of newer rounds, which cannot
+  wait. A context for every buffer frame in the accumulator, or a queue for
+  direct lines, would remove it; neither is built. A run of one-beat re-read
+  results needs 20 buffer frames against 16, so the port idles 4 cycles in 20.
 - One accumulator line takes one add every five cycles (the ALU's latency,
   with its output fed straight back), and a group takes at most one frame a
   port. Four ports at 16 contributions each, aligned to the windows, meet the
@@ -421,18 +426,12 @@ have not passed, and the items below remain.
   contributions come mostly from one port, or whose ports are out of phase
   with the windows, forms more groups and falls behind: `make unit-acc_pace`
   sees up to 145 cycles from the last work item to round done against the 46
-  that the target leaves (design review G2 and G3). One group a line a window,
-  or two partial sums a line, is not built.
-- A teardown leaves `DISCARDS` at 0 where eighteen frames of the job wait
-  behind a held port (`top-stats_reply_pool`). The egress buffer returns a
-  frame to the builder once its last beat enters the four-beat output queue,
-  so a held port starts 16 frames plus the two that fit in that queue, where
-  the specification allows 16. Releasing the frame when the switch takes its
-  last beat fixes the count, but the scheduler then waits for the length of a
-  job's first charged frame after the hold, because every frame taken during
-  the hold took the uncharged bypass, and the egress unit tests' back-to-back
-  cases see cycles with no offer. Learning lengths from bypassed frames is the
-  fix, and it is not in this release.
+  that the target leaves (design review G2 and G3). A design with windows of
+  admission cycles, groups of up to five frames from any ports and a five-leaf
+  pre-add tree was reviewed (G10 to G14) and is not built. It adds 64 lane
+  ALUs and about 282,000 flops at full size, and even so a round whose members
+  wait on one port's payload reads misses 64 cycles (G13, 65 to 94 cycles),
+  which needs a wider payload read.
 - The counter unit keeps 13 of its 14 banks in flops (about 20,000 bits),
   because the RAM wrapper maps only arrays over 4,096 bits to macros.
 - The message model leaves out slot ranges above one, quota changes, teardown,
