@@ -320,9 +320,11 @@ module bbk_result_lines_sva (
   // Reset clears every valid bit of the result path, so nothing is written
   // into the buffer or summed in the cycle after a reset cycle. The first
   // edge is left out, because $past there gives the value before any edge.
+  /* verilator lint_off PROCASSINIT */
   logic clocked = 1'b0;
 
   always_ff @(posedge clk) clocked <= 1'b1;
+  /* verilator lint_on PROCASSINIT */
 
   a_reset_clears_valid :
   assert property (@(posedge clk) clocked && $past(rst) |-> !wr_valid && !group_valid && !sum_valid);
