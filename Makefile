@@ -40,7 +40,7 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall +incdir+rtl rtl/lint.vlt
 SLANG_WAIVERS := $(shell sed -n 's|^// slang: *||p' rtl/lint.vlt)
 SLANG_LINT := $(SLANG) -q --std 1364-2005 -Wextra -Werror $(SLANG_WAIVERS) +incdir+rtl
 
-.PHONY: all ci lint test top-build coverage elab mutants formal model synth synth-timing synth-unit synth-lane-alu pnr clean
+.PHONY: all ci lint test top-build coverage elab mutants formal model synth synth-timing synth-unit synth-lane-alu pnr pnr-unit clean
 all: ci
 
 # CI
@@ -349,6 +349,19 @@ synth-lane-alu:
 pnr:
 	@[ -f rtl/bbk_syn.f ] || { echo "pnr: FAILED, rtl/bbk_syn.f does not exist"; exit 1; }
 	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(CURDIR)/build/pnr
+
+# One unit alone through the whole layout flow at the layout sizes, with the
+# block's SDC retargeted as for synth-unit, and the sign-off figures read back.
+PNR_UNIT_HOME = $(CURDIR)/build/pnr_$(UNIT)
+
+pnr-unit:
+	@[ -n "$(UNIT)" ] && echo rtl/bbk_syn.f | $(FLIST_FILES) | xargs grep -qs "^module $(UNIT) " \
+	  || { echo "pnr-unit: FAILED, UNIT must name a module of rtl/bbk_syn.f"; exit 1; }
+	@mkdir -p $(PNR_UNIT_HOME)
+	@sed 's/^current_design .*/current_design $(UNIT)/' syn/constraint.sdc > $(PNR_UNIT_HOME)/constraint.new
+	@cmp -s $(PNR_UNIT_HOME)/constraint.new $(PNR_UNIT_HOME)/constraint.sdc || mv $(PNR_UNIT_HOME)/constraint.new $(PNR_UNIT_HOME)/constraint.sdc
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/pnr/unit.mk WORK_HOME=$(PNR_UNIT_HOME) UNIT=$(UNIT)
+	@$(PYTHON_SYS) syn/pnr_report.py $(PNR_UNIT_HOME) $(UNIT)
 
 # GATE LEVEL
 # The netlist of the layout build: the routed one once make pnr has finished,
