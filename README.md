@@ -158,8 +158,10 @@ case), so M017 stays waived. An eqy proof gets 900 s (`PROOF_TIMEOUT`); M025's
 proof takes about 260 s alone and more beside other builds.
 
 `make synth` synthesizes the full-size design for ASAP7, `make pnr` runs the
-layout flow at two ports and 64 slots with a narrower `LANES`, and `make model`
-runs the protocol models. These three are not part of `make ci`.
+layout flow on the whole block at two ports, 64 slots and eight lanes,
+`make pnr-unit UNIT=<module>` runs it on one unit at those sizes and checks its
+reports, and `make model` runs the protocol models. These are not part of
+`make ci`.
 
 `make gate` runs the netlist of the layout build, the routed one once
 `make pnr` has finished and otherwise the one that the flow's `synth` step
@@ -341,34 +343,43 @@ The other three units that missed before now meet 575 MHz:
 Each figure names the make target that measured it. Figures were taken on an
 8-core machine with every unit at its full size unless the test says otherwise.
 A whole `make ci` from a fresh clone with an empty home directory, through
-`.ci/run`, took 24 minutes on that machine.
+`.ci/run`, took 26 minutes 36 seconds on that machine.
 
 | Figure | Result | Target |
 |---|---|---|
-| Unit tests | lanes 807,000 checks, ingress 8,555, tracker 497,200, accumulator 95,431, control 428,110, egress 1,420, egress burst 4, deficit round robin 1,481, result port 46, none failed; the same-line pace test fails and is listed in `dv/known_failing.txt` | `make test` |
-| Top-level tests, every unit checker bound | 41 of 46 pass; the other 5 are listed in `dv/known_failing.txt` with their reasons (see Known issues) | `make test` |
+| Unit tests | lanes 807,000 checks, ingress 8,555, tracker 497,200, accumulator 95,431, control 428,110, egress 1,420, egress burst 4, deficit round robin 1,483, result port 46, queue 1,227,848, none failed; the same-line pace test fails and is listed in `dv/known_failing.txt` | `make test` |
+| Top-level tests, every unit checker bound | 42 of 46 pass; the other 4 are listed in `dv/known_failing.txt` with their reasons (see Known issues) | `make test` |
 | Ingress verdict and tracker | verdict 3 cycles after `tlast`, tracker 8 cycles from descriptor to work item | `make unit-ingress`, `make unit-tracker` |
 | Throughput, four ports of 512-element BF16 to 16-member groups | no drops, ingress buffer peak 24 beats (3,072 bytes, target under 4 KB) on every port, worst latency 52 cycles | `make top-throughput_bf16` |
 | Latency, four rounds completing together on four ports | 52 cycles worst (target 64) | `make top-latency_four_ports` |
 | Latency, one FP32 job on one port | 49 cycles worst (target 64) | `make top-fp32_single_port` |
 | Latency, four results of four element types completing in one cycle on four ports | 52 cycles worst over 8 batches (target 64) | `make top-result_four_types` |
 | Re-read paths, queued results beside direct ones | `exact_saturation` 46 cycles worst, `sequence_wrap` 56, `inner_parent_lost` 54, each with no idle egress cycle while a frame waited (target 64) | `make top-exact_saturation`, `make top-sequence_wrap`, `make top-inner_parent_lost` |
-| Line and branch coverage, unit and top-level tests merged | 2,031 of 2,044 line points (99.4 %) and 1,146 of 1,154 branch points (99.3 %) of Verilator's coverage over the RTL of `rtl/bbk_sim.f`, with the RAM simulation model excluded; all 141 cover points of the test plan hit | `make coverage` |
-| Egress burst, four bursts of 12 or more rounds with partials, replays, resend-ups and NACKs on one port | 66 cycles worst, not counting other frames' beats (target 64), 65 idle cycles while a frame waited | `make top-egress_burst` |
+| Line and branch coverage, unit and top-level tests merged | 2,097 of 2,110 line points (99.4 %) and 1,158 of 1,168 branch points (99.1 %) of Verilator's coverage over the RTL of `rtl/bbk_sim.f`, with the RAM simulation model excluded; all 141 cover points of the test plan hit | `make coverage` |
+| Egress burst, four bursts of 12 or more rounds with partials, replays, resend-ups and NACKs on one port | 53 cycles worst, not counting other frames' beats (target 64), 8 idle cycles while a frame waited (target 0) | `make top-egress_burst` |
 | Egress unit burst, 24 one-beat results held on one port, then 24 NACKs one a cycle | 0 idle cycles between beats, 16 frames in flight at the peak, no cycle without an offer | `make unit-egress_burst` |
 | Admission, two-beat frames from four ports to one line | 1.00 frame a cycle decided (target 1); result latency 61 cycles worst from the admission cycle of the last contribution (target 64), 0 idle egress cycles | `make top-frames_admission_rate` |
 | Same-line pace, 64 two-beat FP32 contributions to one line in 19 port mixes | every round bit-exact; from the last work item to round done 61 cycles with all four ports at 16 each and 145 cycles with one port alone, against 46 | `make unit-acc_pace` |
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, 325 rounds, no ingress stall cycle with or without the commits, teardowns finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
-| Mutants | 35 deliberate one-line bugs, every row's test passing first on an unchanged copy: 30 killed, M006, M025 and M034 proved equivalent with eqy, M012 and M017 waived with reasons (figures of the final `make ci` run are in the closing lines of this section) | `make mutants` |
-| Proofs, six tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps); 33 s to 946 s a task at low priority beside the tests | `make formal` |
+| Mutants | 35 deliberate one-line bugs, every row's test passing first on an unchanged copy: 30 killed, M006, M025 and M034 proved equivalent with eqy, M012 and M017 waived with reasons, 15 min 24 s beside the other targets of `make ci` | `make mutants` |
+| Proofs, twelve tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps), the queue's RAM form equal to its flop form at depths 1 to 5 and 8 (unbounded, six tasks); 1 s to 1,174 s a task at low priority beside the tests | `make formal` |
 | Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | worst slack -381.2 ps in the egress scheduler, and every other unit that finished meets 575 MHz (see Synthesis) | `make synth-unit` |
 | One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis (measured on an earlier release) | the flow on `syn/lane_alu/config.mk`, which `make synth-lane-alu` runs |
 | Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error (measured on an earlier release) | `make model` |
 
-`make synth` has not finished on the full-size design. With identical modules
-merged it maps its first module with ABC within 39 minutes at 4.2 GB, and ABC
-had not finished the round-done unit after more than an hour (see Synthesis).
-`make pnr` has not been run, and `make gate` has not passed (see Known issues).
+`make synth` has not finished on the full-size design, and `make pnr` has no
+layout (see Synthesis and Known issues). `make gate` on the synthesized netlist
+of the layout config (1,115,113 cells) passes its Icarus run from X: every
+control output is known in each of the 400 cycles after reset, 4,070 checks in
+11 minutes at 10.9 GB. Its Verilator run of `fp32_single_port` failed: the
+netlist model's build was still in Verilator, at 8 GB, when the one-hour build
+limit (`BUILD_TIMEOUT`) stopped it. `make pnr-unit UNIT=bbk_timebase` lays out one
+unit through route at the layout sizes with no DRC violation, no unrouted net
+and positive setup and hold slack at both corners (312 cells, +21.6 ps worst
+hold slack). `make pnr-unit UNIT=bbk_reply_pool` stops in clock tree synthesis
+with -100.2 ps of hold slack on inputs that reach flops through little logic,
+because the SDC's 40 ps minimum input delay is taken from an ideal clock while
+the unit's flops are clocked about 145 ps later.
 
 ## Known issues
 
@@ -400,12 +411,26 @@ full-size synthesis figure (`make synth`), and the items below remain.
   floorplan step ran for 57 minutes on it without reaching the floorplan
   itself and was stopped. The requirement allows a block past 40,000 cells to
   be laid out unit by unit, and about 60,000 cells already take 18 GB to route
-  here, so the layout must go unit by unit; that config is not written yet.
+  here, so the layout must go unit by unit. `make pnr-unit` does that for one
+  unit at the layout sizes from `syn/pnr/unit.mk` and the block's SDC, and
+  `syn/pnr_report.py` fails it on a missing or unparsed report, an unrouted
+  net, a router DRC violation or negative setup or hold slack at either
+  corner. Only `bbk_timebase` has passed. `bbk_reply_pool` fails hold at both
+  corners (-100.2 ps after the flow's hold repair), because the SDC's 40 ps
+  minimum input delay is taken from an ideal clock while the unit's flops are
+  clocked about 145 ps later. The constraint must model the outside clock's
+  latency before the units can pass. At the layout sizes the slot tracker
+  (59,797 cells), the ingress port (about 82,500), the pre-add tree (77,168),
+  the group plan (54,088), each egress scheduler (about 71,000), each result
+  port (about 60,600), each egress buffer (44,115) and the counter unit
+  (75,432) are still over 40,000 cells, measured before the descriptor queues
+  moved into RAM.
 - `make gate` has run on the synthesized netlist of the layout config, because
   no routed netlist exists. Icarus from X passes: every control output is
   known in each of the 400 cycles after reset (4,070 checks, 11 minutes,
-  10.9 GB). The Verilator run of `fp32_single_port` on that netlist did not
-  finish its build (see Measured results). The specification gives no reset
+  10.9 GB). The Verilator run of `fp32_single_port` on that netlist failed:
+  Verilator had not finished building the model when the one-hour build limit
+  stopped it. The specification gives no reset
   length, and the gate testbench holds reset for eight cycles, as the
   top-level testbench does.
 - The egress port still idles while old frames wait in four top-level tests
