@@ -53,8 +53,9 @@ R10  Four single-member groups on four ports one cycle apart  high     Groups fo
 R11  Scrub writes lose the slot RAM's write port to admission high     Per-slot valid bits in flops, cleared for a  tracker unit test (clears in mid-
      under 64-element frames, so teardown never ends.                  range in a few cycles. Reset and release     traffic); control unit test (teardown
                                                                        clear bits and never sweep the RAM.          bound); top-level reconfig_live
-R12  The layout build at two ports and 64 slots keeps LANES = medium   LANES is a real parameter, and the layout    not run yet: make pnr has not been run
-     64, far beyond what the flow routes here.                         build narrows it.
+R12  The layout build at two ports and 64 slots keeps LANES = medium   LANES is a real parameter, and the layout    make pnr (synthesis at LANES 8 gives
+     64, far beyond what the flow routes here.                         build narrows it.                            1,115,113 cells; the floorplan did not
+                                                                                                                    finish), make pnr-unit
 S1   After job A shrinks its range and job B takes the        high     The slot state holds the owner's job tag,    tracker unit test (late frame after a
      released slots, a late frame of A's old epoch matches             and every held-round and open-round match    quota change where another job owns the
      B's held round by epoch and sequence and is replayed B's          compares it, so the frame gets a NACK.       slot)
@@ -257,36 +258,38 @@ one window from any ports (at most five), a five-leaf pre-add tree sums it,
 and a bank calendar replaces the issue history, because groups with several
 members on one port or five members reach the bank later. It needs changes to
 the pre-add tree and the admission merge and is not built, so G2 and G3 still
-stand.
+stand. These rows are faults of that design text and its fixes are in the text
+only. No RTL has them, so no test or run covers them, and each becomes a test
+when the design is built.
 
 ==== ======================================================== ======== ============================================ ========================================
 ID   Failing case                                             Severity Fix                                          Covered by
 ==== ======================================================== ======== ============================================ ========================================
-G10  A five-member group on ports 0, 1, 2, 0 and 1 (a run of  high     The same-line test is one-sided: the bank    not written, the design is not built
+G10  A five-member group on ports 0, 1, 2, 0 and 1 (a run of  high     The same-line test is one-sided: the bank    none, the design is not built
      two, so a bank offset of six) and a completing single             cycle of a line is at least five after every
      member on port 3 close together under admission windows.          calendar entry of that line, so a younger
      The symmetric same-line test let the younger group's              group's update always lands later.
      bank cycle come five cycles before the older group's
      first write, so rank 5 was lost (5.0 for 6.0), and an
      exact-mode variant lost its SAT.
-G11  One port of one-beat frames to one line with a duplicate medium   The chain wait is taken in the bank offset,  not written, the design is not built
+G11  One port of one-beat frames to one line with a duplicate medium   The chain wait is taken in the bank offset,  none, the design is not built
      every ten frames, four ports of two-beat frames with              with a value delay line of up to 14 lines a
      duplicates, and one port alternating between two slots.           bank, so a group issues once its ports and
      Groups held at the issue stage for the chain idled their          tree block are free. A cycle model of the
      port, which has no spare read cycle at one frame a                rules counts 59, 56 and 54 cycles.
      cycle: 69, 68 and up to 77 cycles.
-G12  Five one-beat frames of one port in one window. Read     high     A run is read last member first, so a        not written, the design is not built
+G12  Five one-beat frames of one port in one window. Read     high     A run is read last member first, so a        none, the design is not built
      first member first, member 0 of a run sat at a history            member's history depth is its run index and
      depth that depends on the run length, which a leaf                leaf i needs depths 0 to i (60 line inputs).
      multiplexer with one depth a port for each run index
      cannot reach.
-G13  Two eight-line frames of one port admitted in one window medium   None in the design. The port reads those     not written; the figures are cycle counts
-     behind a six-cycle backlog, and a third member that               lines one a cycle, as it does in the present on the design's latency budget
-     completes the round in the next window. The group issues          RTL, which was not measured in this case. It
+G13  Two eight-line frames of one port admitted in one window medium   None in the design. The port reads those     none, the design is not built (the
+     behind a six-cycle backlog, and a third member that               lines one a cycle, as it does in the present figures are cycle counts on the
+     completes the round in the next window. The group issues          RTL, which was not measured in this case. It design's latency budget)
      its lines two cycles apart, and the last group waits for          needs a wider payload read or an allowance
      its last line: 65 cycles, and up to 94 with five such             in the latency rule.
      frames of one port.
-G14  An inner node's partial of 1.0 + 2.0 is overwritten by   low      The text says that an overwrite is no group  not written, the design is not built
+G14  An inner node's partial of 1.0 + 2.0 is overwritten by   low      The text says that an overwrite is no group  none, the design is not built
      the parent's result of 10.0. The draft text kept the              and replaces the held copy's value.
      overwrite as a later group of the round, so the round
      could be read as 13.0.
