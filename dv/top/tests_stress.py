@@ -1,0 +1,765 @@
+from collections import Counter
+
+import frames as fr
+import regmap as rm
+from run import ENGINE, fp32_job, random_fp32
+from tests_burst import parent_answer, typed_job, values
+from tests_soak import random_format
+from tests_stats import bad_frames
+
+ALL_PORTS = range(4)
+OP_CYCLES = 4  # register operation with no channel delays, estimated
+
+
+# HELPERS
+
+
+def random_members(rng, size):
+    """A bitmap of size ranks drawn from all 64, so the upper word is used as well."""
+    members = 0
+    for rank in rng.sample(range(64), size):
+        members |= 1 << rank
+    return members
+
+
+def ranks_of(members):
+    return [rank for rank in range(64) if members >> rank & 1]
+
+
+def random_job(stim, tag, base, parents=None, inner_share=0.0):
+    rng = stim.random
+    in_type, op, out_type = random_format(rng)
+    inner = parents is not None and rng.random() < inner_share
+    parent = None
+    if inner:
+        parent = parents[tag] = stim.worker(60, port=rng.randint(0, 3))
+    count = rng.choice([1, 7, 32, 63, 64, 65, 200, 511, 512])
+    job = typed_job(tag, in_type, op, out_type, count, rng.randint(0, 3), inner=inner, parent=parent, base=base)
+    job.update(range=rng.randint(1, 6), members=random_members(rng, rng.randint(2, 9)),
+               scale=rng.randint(-4, 10) if op == fr.OP_EXACT else 0)
+    return job
+
+
+def counter_reads(stim, tags, count):
+    """Reads of job counters, drop counters and global status spread over the traffic."""
+    rng = stim.random
+    for _ in range(count):
+        stim.delay(rng.randint(20, 400))
+        pick = rng.random()
+        if pick < 0.6:
+            stim.read(rm.job_counter(rng.choice(tags), rng.choice(rm.COUNTER_KINDS)))
+        elif pick < 0.8:
+            stim.read(rm.drop_counter(rng.randint(0, 3), rng.randint(1, 10)))
+        else:
+            stim.read(rng.choice(["INT_STATUS", "REPLY_DROPS", "JOB_LIVE_LO", "JOB_LIVE_HI", "CMD_STATUS",
+                                  "TIMEOUT_EVENT", "ECC_CORRECTED"]))
+
+
+def results_by_job(result):
+    done = Counter()
+    for model in result["models"]:
+        for item in model.egress:
+            if item["kind"] == "result":
+                done[fr.parse_agg(item["bytes"])["job"]] += 1
+    return done
+
+
+def check_rounds(checks, result, label, expected):
+    done = results_by_job(result)
+    for tag, rounds in sorted(expected.items()):
+        checks.check(done[tag] == rounds, f"{label}: job {tag} completed {done[tag]} of {rounds} rounds in the model")
+
+
+# RANDOM MIX AT FULL RATE
+
+
+def test_stress_mix(stim):
+    """Twelve jobs of random type, operation, count, members, range and role share all four
+    ports at full rate. Slot ranges are packed with no gap, every egress port sees
+    backpressure, and duplicates, losses and retransmissions land close to completions."""
+    rng = stim.random
+    stim.configure_engine()
+    jobs = {}
+    parents = {}
+    base = 0
+    tags = rng.sample(range(64), 12)
+    for tag in tags:
+        job = jobs[tag] = random_job(stim, tag, base, parents, inner_share=0.25)
+        base += job["range"]
+        stim.create(tag, job)
+    stim.start()
+
+    chunks = {}
+    for tag, job in jobs.items():
+        workers = [stim.worker(rank, port=rng.randint(0, 3), ipv6=rng.random() < 0.3,
+                               vlan=0x0600 + tag if rng.random() < 0.2 else None) for rank in ranks_of(job["members"])]
+        for worker in workers:
+            stim.groups.append((job["group"], worker["id"]))
+        chunks[tag] = rng.randint(6, 10)
+        for seq in range(chunks[tag]):
+            for worker in workers:
+                data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, job["in_type"], job["op"], values(rng, job))
+                stim.frame(worker, data, not_before=rng.randint(0, 60), gap=rng.randint(0, 6),
+                           wait_seq=seq - job["range"] if seq >= job["range"] else -1, job=tag, seq=seq,
+                           drop_mask=1 if rng.random() < 0.06 else 0,
+                           dup_delay=rng.choice([0, 1, 2, 5, 20, 60, 70, 300]) if rng.random() < 0.15 else -1,
+                           retx_timeout=2500, retx_max=6)
+            if job.get("inner"):
+                parent_answer(stim, parents[tag], tag, job, seq)
+    counter_reads(stim, tags, 40)
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(bp=30, result_drop=30, watchdog=400000)
+
+    def post(checks, result):
+        for tag, job in jobs.items():
+            print(f"stress mix: job {tag} {'inner' if job.get('inner') else 'root'} type {job['in_type']} "
+                  f"op {job['op']} out {job['out_type']} count {job['count']} "
+                  f"members {len(ranks_of(job['members']))} range {job['range']}")
+        check_rounds(checks, result, "stress mix", chunks)
+        kinds = Counter(item["kind"] for model in result["models"] for item in model.egress)
+        print(f"stress mix: model frames {dict(kinds)}")
+
+    stim.post_checks.append(post)
+
+
+# DUPLICATES AROUND COMPLETION
+
+
+def test_stress_duplicates(stim):
+    """Single-slot and two-slot jobs on all four ports where most contributions arrive twice,
+    some are lost, and members retransmit soon after lost results, so late copies of round N
+    meet round N + range as it accumulates, completes and becomes result-ready."""
+    rng = stim.random
+    stim.configure_engine()
+    jobs = {}
+    base = 500
+    for index, tag in enumerate((1, 17, 33, 63)):
+        in_type, op, out_type = random_format(rng)
+        job = typed_job(tag, in_type, op, out_type, rng.choice([16, 64, 128, 300]), index, base=base)
+        job.update(range=1 if index % 2 == 0 else 2, members=random_members(rng, rng.randint(3, 8)),
+                   scale=4 if op == fr.OP_EXACT else 0)
+        base += job["range"]
+        jobs[tag] = job
+        stim.create(tag, job)
+    stim.start()
+
+    chunks = 14
+    for tag, job in jobs.items():
+        ranks = ranks_of(job["members"])
+        workers = [stim.worker(rank, port=(position + tag) % 4) for position, rank in enumerate(ranks)]
+        for worker in workers:
+            stim.groups.append((job["group"], worker["id"]))
+        for seq in range(chunks):
+            for worker in workers:
+                data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, job["in_type"], job["op"], values(rng, job))
+                stim.frame(worker, data, not_before=rng.randint(0, 30), gap=rng.randint(0, 12),
+                           wait_seq=seq - job["range"] if seq >= job["range"] else -1, job=tag, seq=seq,
+                           drop_mask=1 if rng.random() < 0.08 else 0,
+                           dup_delay=rng.randint(0, 120) if rng.random() < 0.6 else -1,
+                           retx_timeout=rng.choice([200, 400, 900]), retx_max=8)
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(bp=20, result_drop=120, watchdog=400000)
+
+    def post(checks, result):
+        check_rounds(checks, result, "stress duplicates", {tag: chunks for tag in jobs})
+        kinds = Counter(item["kind"] for model in result["models"] for item in model.egress)
+        print(f"stress duplicates: model frames {dict(kinds)}")
+        checks.check(kinds["replay"] > 0, "stress duplicates: no replay predicted")
+
+    stim.post_checks.append(post)
+
+
+# SLOT MAPPING OF LARGE SEQUENCES
+
+
+def test_stress_sequence_map(stim):
+    """Jobs with ranges that are not powers of two, packed side by side, start at random
+    32-bit sequences (one across the wrap) and keep every slot of their range busy, so a
+    wrong slot index lands in a neighbour's range or on a busy slot of its own."""
+    rng = stim.random
+    stim.configure_engine()
+    sizes = {2: 1, 5: 3, 12: 7, 19: 13, 26: 100, 40: 251, 41: 5}
+    jobs = {}
+    starts = {}
+    base = 1024 - sum(sizes.values())
+    for tag, size in sizes.items():
+        job = fp32_job(None, tag, members=3, count=8, out_port=tag % 4, rng_range=size, base=base)
+        base += size
+        jobs[tag] = job
+        starts[tag] = rng.getrandbits(32)
+        stim.create(tag, job)
+    starts[19] = (1 << 32) - 20
+    starts[41] = (1 << 31) - 7
+    stim.start()
+
+    sequences = {}
+    for tag, job in jobs.items():
+        size = job["range"]
+        workers = [stim.worker(rank, port=(rank + tag) % 4) for rank in range(3)]
+        for worker in workers:
+            stim.groups.append((job["group"], worker["id"]))
+        rounds = 2 * size if size < 100 else size + 20
+        sequences[tag] = [(starts[tag] + k) & 0xFFFFFFFF for k in range(rounds)]
+        for index, seq in enumerate(sequences[tag]):
+            wait = sequences[tag][index - size] if index >= size else -1
+            if seq == 0 and index > 0:
+                wait = 0xFFFFFFFF
+            for worker in workers:
+                data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, 0, 0, [random_fp32(rng) for _ in range(8)])
+                stim.frame(worker, data, not_before=10, gap=rng.randint(0, 3), wait_seq=wait, job=tag, seq=seq,
+                           retx_timeout=6000, retx_max=3)
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(bp=10, watchdog=400000)
+
+    def post(checks, result):
+        for tag in jobs:
+            print(f"sequence map: job {tag} range {jobs[tag]['range']} from 0x{starts[tag]:08x}, "
+                  f"{len(sequences[tag])} rounds")
+        done = {}
+        for model in result["models"]:
+            for item in model.egress:
+                if item["kind"] == "result":
+                    fields = fr.parse_agg(item["bytes"])
+                    done.setdefault(fields["job"], set()).add(fields["seq"])
+        for tag, seqs in sequences.items():
+            missing = [seq for seq in seqs if seq not in done.get(tag, set())]
+            checks.check(not missing, f"sequence map: job {tag} has no result for {len(missing)} sequences, "
+                         f"first {[hex(seq) for seq in missing[:4]]}")
+
+    stim.post_checks.append(post)
+
+
+# RECONFIGURATION OF JOBS THAT CARRY TRAFFIC
+
+
+def command_entry(stim, entry, opcode, tag):
+    for name, value in rm.shadow_values(entry).items():
+        stim.write(name, value)
+    stim.command(opcode, tag)
+
+
+def test_stress_reconfig_running(stim):
+    """Six jobs run at full rate on all four ports while two other jobs that also carry
+    traffic change members, grow and shrink their slot share, move, and are torn down and
+    created again. Every round of the six must complete bit-exact and on time."""
+    rng = stim.random
+    stim.configure_engine()
+    steady = {}
+    for tag in range(6):
+        in_type, op, out_type = random_format(rng)
+        job = typed_job(tag, in_type, op, out_type, rng.choice([32, 128, 512]), tag % 4, base=8 * tag)
+        job.update(range=4, members=random_members(rng, 8), scale=3 if op == fr.OP_EXACT else 0)
+        steady[tag] = job
+        stim.create(tag, job)
+    churn = {}
+    for index, tag in enumerate((40, 41)):
+        job = typed_job(tag, fr.TYPE_FP32, fr.OP_SUM, fr.TYPE_FP32, 64, 3 - index, base=100 + 100 * index)
+        job.update(range=4, members=0b1111 << (30 + 2 * index), timeout=1)
+        churn[tag] = job
+        stim.create(tag, job)
+    stim.start()
+
+    # STEADY TRAFFIC
+    period = 9000
+    steps = 5
+    span = period * steps
+    steady_chunks = {}
+    for tag, job in steady.items():
+        workers = [stim.worker(rank, port=(rank + tag) % 4) for rank in ranks_of(job["members"])]
+        for worker in workers:
+            stim.groups.append((job["group"], worker["id"]))
+        chunks = steady_chunks[tag] = 80
+        for seq in range(chunks):
+            for worker in workers:
+                data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, job["in_type"], job["op"], values(rng, job))
+                stim.frame(worker, data, not_before=seq * span // chunks, gap=rng.randint(0, 4),
+                           wait_seq=seq - job["range"] if seq >= job["range"] else -1, job=tag, seq=seq,
+                           retx_timeout=5000, retx_max=3)
+
+    # CHURN SCHEDULE
+    # Each step commits one change at its start and then runs four rounds of the changed
+    # job from fresh worker records, inside the step, so old-epoch chunks are resolved
+    # before the next commit.
+    sequence = {tag: 0 for tag in churn}
+    kinds = []
+    stim.delay(200)
+    for step in range(steps):
+        step_start = len(stim.ops)
+        for tag in churn:
+            entry = dict(churn[tag])
+            kind = rng.choice(["members", "grow", "shrink", "move", "recreate"])
+            if step == 0:
+                kind = "recreate" if tag == 40 else "grow"
+            kinds.append((step, tag, kind))
+            entry["epoch"] = (entry["epoch"] + 1) & 0xFFFF
+            if kind == "members":
+                entry["members"] = random_members(rng, rng.randint(2, 6))
+            elif kind == "grow":
+                entry["range"] = min(entry["range"] + rng.randint(1, 8), 32)
+            elif kind == "shrink":
+                entry["range"] = max(entry["range"] // 2, 1)
+            elif kind == "move":
+                entry["base"] = 300 + 100 * (tag - 40) + 40 * (step % 2)
+            if kind == "recreate":
+                stim.command(rm.CMD_TEARDOWN, tag)
+                name = "JOB_DOWN_LO" if tag < 32 else "JOB_DOWN_HI"
+                stim.ops.append(("P", rm.GLOBAL_REGS[name], 1 << tag % 32, 0))
+                entry["base"] = 100 + 100 * (tag - 40) + 40 * (step % 2)
+                entry["members"] = random_members(rng, rng.randint(2, 6))
+                command_entry(stim, entry, rm.CMD_CREATE, tag)
+                sequence[tag] = rng.choice([0, 1000, 0xFFFFFFF0])
+            else:
+                command_entry(stim, entry, rm.CMD_MODIFY, tag)
+            churn[tag] = entry
+            workers = [stim.worker(rank, port=rng.randint(0, 3)) for rank in ranks_of(entry["members"])]
+            for worker in workers:
+                stim.groups.append((entry["group"], worker["id"]))
+            for round_index in range(4):
+                seq = sequence[tag]
+                sequence[tag] = (seq + 1) & 0xFFFFFFFF
+                for worker in workers:
+                    data = fr.worker_frame(worker, ENGINE, 0, tag, entry["epoch"], seq, fr.TYPE_FP32, fr.OP_SUM,
+                                           [random_fp32(rng) for _ in range(64)])
+                    stim.frame(worker, data, not_before=step * period + 2000 + 300 * round_index,
+                               gap=rng.randint(0, 10), job=tag, seq=seq, retx_timeout=1200, retx_max=2)
+        for _ in range(4):
+            stim.read(rm.job_counter(rng.choice(list(steady) + list(churn)), rng.choice(rm.COUNTER_KINDS)))
+        stim.delay(max(period - (len(stim.ops) - step_start) * OP_CYCLES, 0))
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(axil_delay=0, watchdog=400000)
+
+    def post(checks, result):
+        print("stress reconfig: changes " + ", ".join(f"{step}:{tag}:{kind}" for step, tag, kind in kinds))
+        check_rounds(checks, result, "stress reconfig", steady_chunks)
+        outcomes = Counter(code for model in result["models"] for _, opcode, job, code in model.cmd_results
+                           if job in churn)
+        print(f"stress reconfig: command results {dict(sorted(outcomes.items()))}")
+        done = results_by_job(result)
+        print(f"stress reconfig: churn results {[done[tag] for tag in churn]}")
+
+    stim.post_checks.append(post)
+
+
+# RESETS UNDER TRAFFIC
+
+
+def test_stress_resets(stim):
+    """Four resets at random points of four-port traffic with egress backpressure, one while
+    a teardown is in progress, each followed in its first cycle by a register access and a
+    frame on every port, then new jobs of other formats. The last segment runs to the end."""
+    rng = stim.random
+    segments = 5
+    expected = {}
+    for segment in range(segments):
+        last = segment == segments - 1
+        if segment:
+            for port in ALL_PORTS:
+                probe = stim.worker(0, port=port)
+                stim.frame(probe, fr.worker_frame(probe, ENGINE, 0, 0, 1, 0, 0, 0, [0] * 4), not_before=0)
+            stim.read("CMD_STATUS")
+        stim.configure_engine()
+        jobs = {}
+        tags = rng.sample(range(64), 4)
+        base = rng.randint(0, 900)
+        for tag in tags:
+            job = jobs[tag] = random_job(stim, tag, base)
+            base += job["range"]
+            stim.create(tag, job)
+        stim.start()
+        for tag, job in jobs.items():
+            workers = [stim.worker(rank, port=rng.randint(0, 3)) for rank in ranks_of(job["members"])]
+            for worker in workers:
+                stim.groups.append((job["group"], worker["id"]))
+            chunks = rng.randint(10, 16)
+            if last:
+                expected[tag] = chunks
+            for seq in range(chunks):
+                for worker in workers:
+                    data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, job["in_type"], job["op"],
+                                           values(rng, job))
+                    stim.frame(worker, data, not_before=rng.randint(0, 40), gap=rng.randint(0, 8),
+                               wait_seq=seq - job["range"] if seq >= job["range"] else -1, job=tag, seq=seq,
+                               retx_timeout=3000 if last else 0, retx_max=3)
+        if last:
+            break
+        stim.delay(rng.randint(50, 700))
+        if segment == 1:
+            stim.write("CMD", rm.CMD_TEARDOWN | tags[0] << 16)
+            stim.delay(rng.randint(0, 6))
+        stim.reset(rng.randint(1, 8))
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(bp=25, watchdog=400000)
+
+    def post(checks, result):
+        checks.check(len(result["segments"]) == segments, f"stress resets: {len(result['segments'])} segments "
+                     f"seen, {segments} intended")
+        for index, segment in enumerate(result["segments"][:-1]):
+            frames = [event[0] for event in segment["events"] if event[2] == "frame"]
+            busy = bool(frames) and segment["cut_at"] is not None and segment["cut_at"] - frames[-1] < 100
+            checks.check(busy, f"stress resets: segment {index} was not cut in the middle of traffic")
+        done = Counter()
+        for item in result["models"][-1].egress:
+            if item["kind"] == "result":
+                done[fr.parse_agg(item["bytes"])["job"]] += 1
+        for tag, rounds in expected.items():
+            checks.check(done[tag] == rounds, f"stress resets: job {tag} completed {done[tag]} of {rounds} rounds "
+                         "after the last reset")
+
+    stim.post_checks.append(post)
+
+
+# HELD COPIES REUSED UNDER BACKPRESSURE
+
+
+def test_stress_replay_reuse(stim):
+    """Single-slot jobs of 512 FP32 elements whose members send every contribution twice, the
+    copy up to 600 cycles late, under heavy egress backpressure. Late copies ask for replays
+    of a held round whose copy is freed and written by the round after next while the
+    replay waits or is being sent."""
+    rng = stim.random
+    stim.configure_engine()
+    jobs = {}
+    for index, tag in enumerate((3, 14, 29, 47)):
+        job = fp32_job(None, tag, members=3, count=512, out_port=index, rng_range=1, base=700 + index)
+        job["members"] = random_members(rng, 2 + index % 2)
+        jobs[tag] = job
+        stim.create(tag, job)
+    stim.start()
+    chunks = 10
+    for tag, job in jobs.items():
+        workers = [stim.worker(rank, port=(position + tag) % 4) for position, rank in enumerate(ranks_of(job["members"]))]
+        for worker in workers:
+            stim.groups.append((job["group"], worker["id"]))
+        for seq in range(chunks):
+            for worker in workers:
+                data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, 0, 0, [random_fp32(rng) for _ in range(512)])
+                stim.frame(worker, data, not_before=rng.randint(0, 20), gap=rng.randint(0, 5),
+                           wait_seq=seq - 1 if seq else -1, job=tag, seq=seq,
+                           dup_delay=rng.randint(30, 600), retx_timeout=20000, retx_max=2)
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(bp=80, watchdog=600000)
+
+    def post(checks, result):
+        check_rounds(checks, result, "replay reuse", {tag: chunks for tag in jobs})
+        kinds = Counter(item["kind"] for model in result["models"] for item in model.egress)
+        optional = sum(1 for model in result["models"] for item in model.egress if item["optional"])
+        replays = sum(1 for segment in result["segments"] for seen in segment["egress"]
+                      if (fr.parse_agg(seen["bytes"]) or {}).get("flags", 0) & fr.FLAG_REPLAY)
+        print(f"replay reuse: model frames {dict(kinds)}, {optional} optional, {replays} replays seen")
+        checks.check(replays > 0, "replay reuse: no replay seen")
+
+    stim.post_checks.append(post)
+
+
+def test_stress_overwrite_race(stim):
+    """Inner-node jobs whose members send late copies, so resend-ups of a partial-sent round
+    are requested and built under heavy egress backpressure while the parent's result for
+    the same round arrives and overwrites the held copy."""
+    rng = stim.random
+    stim.configure_engine()
+    jobs = {}
+    parents = {}
+    for index, tag in enumerate((5, 18, 37, 60)):
+        parent = parents[tag] = stim.worker(61, port=(index + 2) % 4)
+        in_type, op, out_type = random_format(rng)
+        job = typed_job(tag, in_type, op, out_type, rng.choice([64, 256, 512]), index, inner=1, parent=parent,
+                        base=760 + 2 * index)
+        job.update(range=rng.choice([1, 2]), members=random_members(rng, 3), scale=2 if op == fr.OP_EXACT else 0)
+        jobs[tag] = job
+        stim.create(tag, job)
+    stim.start()
+    chunks = 8
+    for tag, job in jobs.items():
+        workers = [stim.worker(rank, port=(position + tag) % 4) for position, rank in enumerate(ranks_of(job["members"]))]
+        for worker in workers:
+            stim.groups.append((job["group"], worker["id"]))
+        for seq in range(chunks):
+            for worker in workers:
+                data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, job["in_type"], job["op"], values(rng, job))
+                stim.frame(worker, data, not_before=rng.randint(0, 20), gap=rng.randint(0, 5),
+                           wait_seq=seq - job["range"] if seq >= job["range"] else -1, job=tag, seq=seq,
+                           dup_delay=rng.randint(40, 900) if rng.random() < 0.8 else -1,
+                           retx_timeout=20000, retx_max=2)
+            parent_answer(stim, parents[tag], tag, job, seq)
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(bp=70, watchdog=600000)
+
+    def post(checks, result):
+        check_rounds(checks, result, "overwrite race", {tag: chunks for tag in jobs})
+        kinds = Counter(item["kind"] for model in result["models"] for item in model.egress)
+        optional = Counter(item["kind"] for model in result["models"] for item in model.egress if item["optional"])
+        print(f"overwrite race: model frames {dict(kinds)}, optional {dict(optional)}")
+        checks.check(kinds["resend-up"] > 0, "overwrite race: no resend-up predicted")
+
+    stim.post_checks.append(post)
+
+
+def test_stress_teardown_reuse(stim):
+    """A job's results queue on a backpressured port, the job is torn down, and a new job
+    takes its slots at once and writes them while those results may still be sent. This
+    repeats four times with the same slots, beside a steady job on the same port."""
+    rng = stim.random
+    stim.configure_engine()
+    steady = fp32_job(None, 2, members=2, count=256, out_port=0, rng_range=16, base=0)
+    stim.create(2, steady)
+    steady_workers = [stim.worker(rank, port=rank + 1) for rank in range(2)]
+    for worker in steady_workers:
+        stim.groups.append((steady["group"], worker["id"]))
+    tags = (20, 21, 22, 23, 24)
+    epoch = 1
+    for index, tag in enumerate(tags):
+        job = fp32_job(None, tag, members=3, count=512, out_port=0, rng_range=4, base=400, epoch=epoch)
+        job["group"] = 0x500 + tag
+        if index == 0:
+            stim.create(tag, job)
+        else:
+            stim.command(rm.CMD_TEARDOWN, tags[index - 1])
+            name = "JOB_DOWN_LO" if tags[index - 1] < 32 else "JOB_DOWN_HI"
+            stim.ops.append(("P", rm.GLOBAL_REGS[name], 1 << tags[index - 1] % 32, 0))
+            stim.create(tag, job)
+        stim.start()
+        workers = [stim.worker(rank, port=(rank + index) % 4) for rank in range(3)]
+        for worker in workers:
+            stim.groups.append((job["group"], worker["id"]))
+        for seq in range(4):
+            for worker in workers:
+                data = fr.worker_frame(worker, ENGINE, 0, tag, epoch, seq, 0, 0,
+                                       [random_fp32(rng) for _ in range(512)])
+                stim.frame(worker, data, not_before=rng.randint(0, 10), gap=rng.randint(0, 3), job=tag, seq=seq)
+        for seq in range(3):
+            for worker in steady_workers:
+                data = fr.worker_frame(worker, ENGINE, 0, 2, 1, 3 * index + seq, 0, 0,
+                                       [random_fp32(rng) for _ in range(256)])
+                stim.frame(worker, data, not_before=rng.randint(0, 100), job=2, seq=3 * index + seq)
+        epoch += 1
+        stim.delay(rng.randint(200, 400))
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(bp=90, watchdog=600000)
+
+    def post(checks, result):
+        kinds = Counter(item["kind"] for model in result["models"] for item in model.egress)
+        optional = sum(1 for model in result["models"] for item in model.egress if item["optional"])
+        seen = Counter(fr.parse_agg(frame["bytes"])["job"] for segment in result["segments"]
+                       for frame in segment["egress"] if fr.parse_agg(frame["bytes"]))
+        print(f"teardown reuse: model frames {dict(kinds)}, {optional} optional, seen by job {dict(sorted(seen.items()))}")
+        check_rounds(checks, result, "teardown reuse", {2: 15})
+
+    stim.post_checks.append(post)
+
+
+# SAME-CYCLE ARRIVALS
+
+
+def cancelling_fp32(rng):
+    """Large terms of both signs beside small ones, so the sum depends on the order of adds."""
+    pick = rng.random()
+    sign = rng.getrandbits(1) << 31
+    if pick < 0.4:
+        return sign | rng.randint(150, 152) << 23 | rng.getrandbits(23)
+    if pick < 0.8:
+        return sign | rng.randint(120, 127) << 23 | rng.getrandbits(23)
+    return sign | rng.randint(1, 20) << 23 | rng.getrandbits(23)
+
+
+def saturating_fix32(rng):
+    pick = rng.random()
+    sign = -1 if rng.random() < 0.5 else 1
+    if pick < 0.5:
+        return (sign * rng.randint(0x30000000, 0x7FFFFFFF)) & 0xFFFFFFFF
+    return (sign * rng.randint(0, 0x10000)) & 0xFFFFFFFF
+
+
+def test_stress_same_cycle(stim):
+    """Every port starts its frames in the same cycle, so tlast beats meet in one cycle. A rank
+    sends one chunk from two ports at once with different values, so only the lower port's
+    copy may count, and the last contribution of a round often arrives beside its own
+    duplicate and beside frames of the next round of other jobs."""
+    rng = stim.random
+    stim.configure_engine()
+    jobs = {
+        9: fp32_job(None, 9, members=4, count=64, out_port=0, rng_range=2, base=40),
+        10: dict(fp32_job(None, 10, members=4, count=64, out_port=1, rng_range=2, base=42), op=fr.OP_EXACT,
+                 scale=0),
+        11: dict(fp32_job(None, 11, members=4, count=128, out_port=2, rng_range=2, base=44), in_type=fr.TYPE_BF16),
+        12: dict(fp32_job(None, 12, members=4, count=64, out_port=3, rng_range=2, base=46), in_type=fr.TYPE_INT32,
+                 op=fr.OP_MAX, out_type=fr.TYPE_INT32),
+    }
+    for tag, job in jobs.items():
+        stim.create(tag, job)
+    stim.start()
+    # one worker record per rank and port, all in the job's group
+    workers = {(tag, rank, port): stim.worker(rank, port=port) for tag in jobs for rank in range(4)
+               for port in ALL_PORTS}
+    for (tag, _, _), worker in workers.items():
+        stim.groups.append((jobs[tag]["group"], worker["id"]))
+
+    def payload(job):
+        if job["op"] == fr.OP_EXACT:
+            return fr.TYPE_FIX32, [saturating_fix32(rng) for _ in range(job["count"])]
+        if job["in_type"] == fr.TYPE_BF16:
+            return fr.TYPE_BF16, [cancelling_fp32(rng) >> 16 for _ in range(job["count"])]
+        if job["in_type"] == fr.TYPE_INT32:
+            return fr.TYPE_INT32, [rng.getrandbits(32) for _ in range(job["count"])]
+        return fr.TYPE_FP32, [cancelling_fp32(rng) for _ in range(job["count"])]
+
+    chunks = 12
+    slot_time = 0
+    for seq in range(chunks):
+        for tag, job in jobs.items():
+            # two start slots per round, two ranks each; in each slot every port carries a frame
+            ranks = list(range(4))
+            rng.shuffle(ranks)
+            for pair in (ranks[:2], ranks[2:]):
+                ports = list(ALL_PORTS)
+                rng.shuffle(ports)
+                senders = [(pair[0], ports[0]), (pair[0], ports[1]), (pair[1], ports[2]), (pair[1], ports[3])]
+                if rng.random() < 0.3:
+                    senders[1] = (pair[1], ports[1])
+                for rank, port in senders:
+                    elem_type, data = payload(job)
+                    frame = fr.worker_frame(workers[(tag, rank, port)], ENGINE, 0, tag, 1, seq, elem_type, job["op"],
+                                            data)
+                    stim.frame(workers[(tag, rank, port)], frame, not_before=slot_time, job=tag, seq=seq,
+                               wait_seq=seq - 2 if seq >= 2 else -1, retx_timeout=20000,
+                               retx_max=1)
+                slot_time += 24
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(align=24, watchdog=400000)
+
+    def post(checks, result):
+        check_rounds(checks, result, "same cycle", {tag: chunks for tag in jobs})
+        together = Counter()
+        for segment in result["segments"]:
+            cycles = Counter(event[0] for event in segment["events"] if event[2] == "frame")
+            together.update(cycles.values())
+        print(f"same cycle: tlast beats per cycle {dict(sorted(together.items()))}")
+        checks.check(together[4] > 0, "same cycle: no cycle took a tlast on all four ports")
+
+    stim.post_checks.append(post)
+
+
+# GROUP FORMATION UNDER RANDOM TIMING
+
+
+def test_stress_group_order(stim):
+    """Sixteen ranks, four on each port, send short frames at random cycles to FP32 and BF16
+    sum jobs with cancelling terms and to an exact job fed FIX32 terms that saturate, so every
+    round's result depends on how its contributions fall into windows and groups."""
+    rng = stim.random
+    stim.configure_engine()
+    jobs = {
+        50: fp32_job(None, 50, members=16, count=8, out_port=0, rng_range=3, base=900),
+        51: dict(fp32_job(None, 51, members=16, count=40, out_port=1, rng_range=3, base=903),
+                 in_type=fr.TYPE_BF16, out_type=fr.TYPE_BF16),
+        52: dict(fp32_job(None, 52, members=16, count=16, out_port=2, rng_range=3, base=906), op=fr.OP_EXACT,
+                 scale=-3, out_type=fr.TYPE_FIX32),
+        53: dict(fp32_job(None, 53, members=16, count=100, out_port=3, rng_range=3, base=909)),
+    }
+    for tag, job in jobs.items():
+        stim.create(tag, job)
+    stim.start()
+    workers = [stim.worker(rank, port=rank % 4) for rank in range(16)]
+    for tag, job in jobs.items():
+        for worker in workers:
+            stim.groups.append((job["group"], worker["id"]))
+    chunks = 10
+    for seq in range(chunks):
+        for tag, job in jobs.items():
+            for worker in workers:
+                if job["op"] == fr.OP_EXACT:
+                    elem_type, data = fr.TYPE_FIX32, [saturating_fix32(rng) for _ in range(job["count"])]
+                elif job["in_type"] == fr.TYPE_BF16:
+                    elem_type, data = fr.TYPE_BF16, [cancelling_fp32(rng) >> 16 for _ in range(job["count"])]
+                else:
+                    elem_type, data = fr.TYPE_FP32, [cancelling_fp32(rng) for _ in range(job["count"])]
+                frame = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, elem_type, job["op"], data)
+                stim.frame(worker, frame, not_before=rng.randint(0, 25), gap=rng.randint(0, 9), job=tag, seq=seq,
+                           wait_seq=seq - 3 if seq >= 3 else -1)
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(beat_gap=10, watchdog=400000)
+
+    def post(checks, result):
+        check_rounds(checks, result, "group order", {tag: chunks for tag in jobs})
+        sizes = Counter()
+        for model in result["models"]:
+            for state in model.slot:
+                if state and state.get("acc"):
+                    sizes.update(len(group["members"]) for group in state["acc"]["groups"])
+        print(f"group order: group sizes of the last rounds {dict(sorted(sizes.items()))}, "
+              f"four-port groups {sum(model.four_port_groups for model in result['models'])}")
+
+    stim.post_checks.append(post)
+
+
+# INGRESS MIX
+
+
+def test_stress_ingress_mix(stim):
+    """All four ports offer frames back to back in every encapsulation and size, with beat
+    gaps inside frames, bad frames of every drop reason between good ones and more frames
+    than admission takes, so payload buffers and descriptor queues fill and wrap."""
+    rng = stim.random
+    stim.configure_engine()
+    jobs = {}
+    base = 200
+    for tag in range(24, 32):
+        in_type, op, out_type = random_format(rng)
+        job = typed_job(tag, in_type, op, out_type, rng.choice([1, 2, 31, 32, 33, 95, 96, 97, 250, 511, 512]),
+                        tag % 4, base=base)
+        job.update(range=8, members=random_members(rng, 4), scale=5 if op == fr.OP_EXACT else 0)
+        base += 8
+        jobs[tag] = job
+        stim.create(tag, job)
+    stim.start()
+    chunks = 8
+    senders = []
+    for tag, job in jobs.items():
+        workers = [stim.worker(rank, port=rng.randint(0, 3), ipv6=rng.random() < 0.5,
+                               vlan=0x0700 + tag if rng.random() < 0.5 else None) for rank in ranks_of(job["members"])]
+        senders += workers
+        for worker in workers:
+            stim.groups.append((job["group"], worker["id"]))
+        for seq in range(chunks):
+            for worker in workers:
+                data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, job["in_type"], job["op"], values(rng, job))
+                stim.frame(worker, data, not_before=0, job=tag, seq=seq, retx_timeout=30000, retx_max=1)
+    for worker in rng.sample(senders, 8):
+        for data, beats in bad_frames(stim, worker, 24):
+            stim.frame(worker, data if data is not None else b"", not_before=rng.randint(0, 300), beats=beats)
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(beat_gap=8, bp=15, watchdog=400000)
+
+    def post(checks, result):
+        check_rounds(checks, result, "ingress mix", {tag: chunks for tag in jobs})
+        stalls = {port: figures["stall"] for port, figures in result["tail"].get("ports", {}).items()}
+        drops = [sum(model.drops[port][1:]) for model in result["models"] for port in ALL_PORTS]
+        print(f"ingress mix: ingress stall cycles by port {stalls}, drops by port {drops}")
+
+    stim.post_checks.append(post)
+
+
+TESTS = {
+    "stress_mix_1": test_stress_mix,
+    "stress_mix_2": test_stress_mix,
+    "stress_duplicates": test_stress_duplicates,
+    "stress_sequence_map": test_stress_sequence_map,
+    "stress_reconfig_running": test_stress_reconfig_running,
+    "stress_resets": test_stress_resets,
+    "stress_replay_reuse": test_stress_replay_reuse,
+    "stress_overwrite_race": test_stress_overwrite_race,
+    "stress_teardown_reuse": test_stress_teardown_reuse,
+    "stress_same_cycle": test_stress_same_cycle,
+    "stress_group_order": test_stress_group_order,
+    "stress_ingress_mix": test_stress_ingress_mix,
+}
