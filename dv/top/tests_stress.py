@@ -2,7 +2,7 @@ from collections import Counter
 
 import frames as fr
 import regmap as rm
-from run import ENGINE, fp32_job, random_fp32
+from run import ENGINE, answers_of, fp32_job, random_fp32
 from tests_burst import parent_answer, typed_job, values
 from tests_soak import random_format
 from tests_stats import bad_frames
@@ -749,6 +749,280 @@ def test_stress_ingress_mix(stim):
     stim.post_checks.append(post)
 
 
+# ONE LINE AT ADMISSION RATE
+
+
+def test_stress_line_pace(stim):
+    """Sixteen ranks, four on each port, send one-beat frames back to back to one job whose
+    range lets 48 rounds be in flight, so every port offers a frame each cycle and admission
+    alone sets the pace. The ports' tlast beats must keep one frame a cycle."""
+    rng = stim.random
+    stim.configure_engine()
+    tag = 50
+    chunks = 48
+    job = fp32_job(None, tag, members=16, count=8, out_port=2, rng_range=chunks, base=800)
+    stim.create(tag, job)
+    stim.start()
+    workers = [stim.worker(rank, port=rank % 4) for rank in range(16)]
+    for worker in workers:
+        stim.groups.append((job["group"], worker["id"]))
+    for seq in range(chunks):
+        for worker in workers:
+            frame = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, 0, 0, [random_fp32(rng) for _ in range(8)])
+            stim.frame(worker, frame, not_before=0, job=tag, seq=seq)
+    stim.drain()
+    stim.final_reads()
+
+    def post(checks, result):
+        check_rounds(checks, result, "line pace", {tag: chunks})
+        times = sorted(event[0] for segment in result["segments"] for event in segment["events"]
+                       if event[2] == "frame")
+        # the buffers are full after the first 200 frames, and the last 100 drain them
+        first, last = times[200], times[-100]
+        rate = (len(times) - 300) / max(last - first, 1)
+        print(f"line pace: {rate:.2f} frames a cycle from cycle {first} to {last}")
+        checks.check(rate >= 0.95, f"line pace: tlast beats taken at {rate:.2f} frames a cycle, not one")
+
+    stim.post_checks.append(post)
+
+
+# REGISTER TRAFFIC BESIDE FRAMES
+
+
+def test_stress_csr_traffic(stim):
+    """Six jobs run on all four ports while software turns the engine off and on, restarts
+    payload peaks, clears and masks interrupt causes, loads running jobs into the shadow
+    entry and reads it back, writes with partial strobes and reads every kind of counter.
+    Frames dropped while the engine is off are sent again by their workers."""
+    rng = stim.random
+    stim.configure_engine()
+    jobs = {}
+    base = 300
+    tags = rng.sample(range(64), 6)
+    for tag in tags:
+        job = jobs[tag] = random_job(stim, tag, base)
+        base += job["range"]
+        stim.create(tag, job)
+    stim.start()
+    chunks = {}
+    for tag, job in jobs.items():
+        workers = [stim.worker(rank, port=rng.randint(0, 3), ipv6=rng.random() < 0.3) for rank in ranks_of(job["members"])]
+        for worker in workers:
+            stim.groups.append((job["group"], worker["id"]))
+        chunks[tag] = rng.randint(8, 14)
+        for seq in range(chunks[tag]):
+            for worker in workers:
+                data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, job["in_type"], job["op"], values(rng, job))
+                stim.frame(worker, data, not_before=rng.randint(0, 100), gap=rng.randint(0, 30),
+                           wait_seq=seq - job["range"] if seq >= job["range"] else -1, job=tag, seq=seq,
+                           retx_timeout=1500, retx_max=12)
+
+    for _ in range(60):
+        stim.delay(rng.randint(0, 120))
+        pick = rng.random()
+        if pick < 0.15:
+            stim.write("CTRL", 0)
+            stim.delay(rng.randint(5, 200))
+            stim.write("CTRL", 1)
+        elif pick < 0.25:
+            port = rng.randint(0, 3)
+            stim.write(rm.DROP_BASE + rm.DROP_PORT_STRIDE * port + rm.PAYLOAD_PEAK, 0)
+            stim.delay(rng.randint(0, 60))
+            stim.read(rm.DROP_BASE + rm.DROP_PORT_STRIDE * port + rm.PAYLOAD_PEAK)
+        elif pick < 0.4:
+            stim.read("INT_STATUS")
+            stim.write("INT_STATUS", rng.getrandbits(6))
+            stim.read("INT_STATUS")
+        elif pick < 0.5:
+            stim.write("INT_ENABLE", rng.getrandbits(6))
+        elif pick < 0.65:
+            tag = rng.choice(tags)
+            stim.write("CMD", rm.CMD_LOAD | tag << 16)
+            stim.ops.append(("P", rm.GLOBAL_REGS["CMD_STATUS"], 0x80000000, 0))
+            stim.read("CMD_STATUS")
+            for name in rng.sample(rm.SHADOW_NAMES, 6):
+                stim.read(name)
+        elif pick < 0.75:
+            # strobes that leave ENABLE alone, then ones that set it again
+            stim.write("CTRL", 0, strb=rng.choice([0x0, 0x2, 0x4, 0x8]))
+            stim.write("CTRL", 1, strb=0x1)
+            stim.write("UDP_PORT", 0, strb=0xC)
+        else:
+            for _ in range(4):
+                stim.read(rm.job_counter(rng.choice(tags), rng.choice(rm.COUNTER_KINDS)))
+            stim.read(rm.drop_counter(rng.randint(0, 3), 1))
+    stim.write("CTRL", 1)
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(bp=10, watchdog=500000)
+
+    def post(checks, result):
+        check_rounds(checks, result, "csr traffic", chunks)
+        disabled = sum(model.drops[port][1] for model in result["models"] for port in ALL_PORTS)
+        print(f"csr traffic: {disabled} frames dropped while the engine was off")
+        checks.check(disabled > 0, "csr traffic: no frame met the engine switched off")
+
+    stim.post_checks.append(post)
+
+
+# TIMEOUT EVENTS BESIDE TRAFFIC
+
+
+def test_stress_timeouts(stim):
+    """Twenty jobs with a TIMEOUT of one unit leave two rounds each open, more than the event
+    queue holds, while four other jobs keep traffic on every port. Events are read and popped
+    and the interrupt cleared while the traffic runs, then the missing members complete the
+    rounds and a second wave of rounds ages out."""
+    rng = stim.random
+    stim.configure_engine()
+    busy = {}
+    for tag in range(4):
+        in_type, op, out_type = random_format(rng)
+        job = typed_job(tag, in_type, op, out_type, rng.choice([16, 128]), tag, base=4 * tag)
+        job.update(range=4, members=random_members(rng, 4), scale=2 if op == fr.OP_EXACT else 0)
+        busy[tag] = job
+        stim.create(tag, job)
+    aged = {}
+    for index, tag in enumerate(range(40, 60)):
+        job = fp32_job(None, tag, members=2, count=4, out_port=index % 4, rng_range=2, base=100 + 2 * index,
+                       timeout=1)
+        aged[tag] = job
+        stim.create(tag, job)
+    stim.start()
+
+    busy_chunks = 80
+    for tag, job in busy.items():
+        workers = [stim.worker(rank, port=(rank + tag) % 4) for rank in ranks_of(job["members"])]
+        for worker in workers:
+            stim.groups.append((job["group"], worker["id"]))
+        for seq in range(busy_chunks):
+            for worker in workers:
+                data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, job["in_type"], job["op"], values(rng, job))
+                stim.frame(worker, data, not_before=seq * 300, gap=rng.randint(0, 20),
+                           wait_seq=seq - job["range"] if seq >= job["range"] else -1, job=tag, seq=seq)
+    first = stim.worker(0, port=0)
+    second = stim.worker(1, port=1)
+    # A worker sends its frames in the order given, so every first contribution is queued ahead
+    # of the frames that wait. The second member completes both rounds late, and the next two
+    # rounds age out again.
+    for worker, seqs, not_before in ((first, (0, 1), 50), (second, (0, 1), 15000), (first, (2, 3), 15200)):
+        for tag, job in aged.items():
+            for seq in seqs:
+                data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, 0, 0, [random_fp32(rng) for _ in range(4)])
+                stim.frame(worker, data, not_before=not_before, job=tag, seq=seq, wait_seq=seq - 2 if seq > 1 else -1)
+    for job in aged.values():
+        stim.groups += [(job["group"], first["id"]), (job["group"], second["id"])]
+
+    # first wave: reports fall between 4,096 and about 12,300 cycles
+    stim.delay(13000)
+    for _ in range(6):
+        stim.read("TIMEOUT_EVENT")
+        stim.write("TIMEOUT_POP", 0)
+    stim.read("TIMEOUT_LOST")
+    stim.read("INT_STATUS")
+    stim.write("INT_STATUS", rm.INT_TIMEOUT)
+    for tag in rng.sample(list(aged), 4):
+        stim.read(rm.job_counter(tag, "TIMEOUTS"))
+    # second wave, after the late members, while the first wave's queue still holds ten
+    stim.delay(14000)
+    for _ in range(20):
+        stim.read("TIMEOUT_EVENT")
+        stim.write("TIMEOUT_POP", 0)
+    stim.read("TIMEOUT_LOST")
+    stim.read("INT_STATUS")
+    for tag in aged:
+        stim.read(rm.job_counter(tag, "TIMEOUTS"))
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(watchdog=500000)
+    stim.expect_unresolved = 0
+
+    def post(checks, result):
+        expected = {tag: busy_chunks for tag in busy}
+        expected.update({tag: 2 for tag in aged})
+        check_rounds(checks, result, "timeouts", expected)
+        lost = [data for _, data in answers_of(result, rm.GLOBAL_REGS["TIMEOUT_LOST"])]
+        events = [hex(data) for _, data in answers_of(result, rm.GLOBAL_REGS["TIMEOUT_EVENT"])]
+        print(f"timeouts: TIMEOUT_LOST reads {lost}, first events {events[:8]}")
+        checks.check(bool(lost) and lost[0] > 0, "timeouts: no event was lost to a full queue")
+
+    stim.post_checks.append(post)
+
+
+# ENABLE AT THE TLAST CYCLE
+
+
+def test_stress_enable_edge(stim):
+    """Four single-member jobs, one on each port, take a one-beat frame on every port in every
+    cycle the ports are ready, so some tlast is accepted in the very cycle in which each write
+    of CTRL.ENABLE takes effect. That frame must see the new value."""
+    rng = stim.random
+    stim.configure_engine()
+    jobs = {}
+    for port in ALL_PORTS:
+        tag = 4 + port
+        jobs[tag] = fp32_job(None, tag, members=1, count=1, out_port=port, rng_range=256, base=256 * port)
+        stim.create(tag, jobs[tag])
+    stim.start()
+    for port in ALL_PORTS:
+        tag = 4 + port
+        worker = stim.worker(0, port=port)
+        stim.groups.append((jobs[tag]["group"], worker["id"]))
+        for seq in range(240):
+            frame = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, 0, 0, [random_fp32(rng)])
+            stim.frame(worker, frame, not_before=0, job=tag, seq=seq)
+    stim.delay(60)
+    stim.write("CTRL", 0)
+    stim.delay(20)
+    stim.write("CTRL", 1)
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(axil_delay=0)
+
+    def post(checks, result):
+        segment = result["segments"][0]
+        tlasts = {event[0] for event in segment["events"] if event[2] == "frame"}
+        edges = [event[0] for event in segment["events"] if event[2] == "write" and event[3] == 0x8
+                 and event[0] > 100]
+        print(f"enable edge: writes take effect in cycles {edges}, tlast in those cycles "
+              f"{[cycle in tlasts for cycle in edges]}")
+        checks.check(all(cycle in tlasts for cycle in edges), "enable edge: a write met no tlast in its cycle")
+
+    stim.post_checks.append(post)
+
+
+# ROUNDS THAT COMPLETE AT ADMISSION RATE
+
+
+def test_stress_round_rate(stim):
+    """A single-member job on port 0 takes 240 one-beat frames back to back, so every admitted
+    frame completes a round and one result is due on egress port 0 in every cycle."""
+    rng = stim.random
+    stim.configure_engine()
+    tag = 4
+    job = fp32_job(None, tag, members=1, count=1, out_port=0, rng_range=256, base=0)
+    stim.create(tag, job)
+    stim.start()
+    worker = stim.worker(0, port=0)
+    stim.groups.append((job["group"], worker["id"]))
+    frames = 240
+    for seq in range(frames):
+        frame = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, 0, 0, [random_fp32(rng)])
+        stim.frame(worker, frame, not_before=0, job=tag, seq=seq)
+    stim.drain()
+    stim.final_reads()
+
+    def post(checks, result):
+        check_rounds(checks, result, "round rate", {tag: frames})
+        starts = sorted(seen["first"] for segment in result["segments"] for seen in segment["egress"]
+                        if (fr.parse_agg(seen["bytes"]) or {}).get("flags", 0) & fr.FLAG_RESULT)
+        if starts:
+            print(f"round rate: {len(starts)} results from cycle {starts[0]} to {starts[-1]}, "
+                  f"{len(starts) / max(starts[-1] - starts[0], 1):.2f} a cycle")
+
+    stim.post_checks.append(post)
+
+
 TESTS = {
     "stress_mix_1": test_stress_mix,
     "stress_mix_2": test_stress_mix,
@@ -762,4 +1036,9 @@ TESTS = {
     "stress_same_cycle": test_stress_same_cycle,
     "stress_group_order": test_stress_group_order,
     "stress_ingress_mix": test_stress_ingress_mix,
+    "stress_line_pace": test_stress_line_pace,
+    "stress_csr_traffic": test_stress_csr_traffic,
+    "stress_timeouts": test_stress_timeouts,
+    "stress_enable_edge": test_stress_enable_edge,
+    "stress_round_rate": test_stress_round_rate,
 }
