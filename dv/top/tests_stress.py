@@ -85,6 +85,8 @@ def test_stress_mix(stim):
     tags = rng.sample(range(64), 12)
     for tag in tags:
         job = jobs[tag] = random_job(stim, tag, base, parents, inner_share=0.25)
+        # a zero quantum starts one frame a turn, and a tiny one leaves the deficit negative for long
+        job["quantum"] = rng.choice([0, 1, 64, 700, 4096, 0xFFFF])
         base += job["range"]
         stim.create(tag, job)
     stim.start()
@@ -114,7 +116,7 @@ def test_stress_mix(stim):
     def post(checks, result):
         for tag, job in jobs.items():
             print(f"stress mix: job {tag} {'inner' if job.get('inner') else 'root'} type {job['in_type']} "
-                  f"op {job['op']} out {job['out_type']} count {job['count']} "
+                  f"op {job['op']} out {job['out_type']} count {job['count']} quantum {job['quantum']} "
                   f"members {len(ranks_of(job['members']))} range {job['range']}")
         check_rounds(checks, result, "stress mix", chunks)
         kinds = Counter(item["kind"] for model in result["models"] for item in model.egress)
