@@ -1025,6 +1025,83 @@ def test_stress_round_rate(stim):
     stim.post_checks.append(post)
 
 
+# LATE FRAMES OF THE PREVIOUS EPOCH
+
+
+def test_stress_epoch_late(stim):
+    """Job 12 changes epoch and slot range between two bursts of traffic while job 13 runs
+    beside it. Copies of job 12's old-epoch contributions then arrive late, from the same
+    ranks and ports, before the released slots are freed and after, so they meet held rounds
+    of the previous mapping, newer rounds of the new one and freed slots."""
+    rng = stim.random
+    stim.configure_engine()
+    changing = fp32_job(None, 12, members=4, count=64, out_port=1, rng_range=4, base=600, timeout=1)
+    steady = fp32_job(None, 13, members=4, count=128, out_port=1, rng_range=4, base=620)
+    stim.create(12, changing)
+    stim.create(13, steady)
+    stim.start()
+    workers = {tag: [stim.worker(rank, port=rank) for rank in range(4)] for tag in (12, 13)}
+    for tag, job in ((12, changing), (13, steady)):
+        for worker in workers[tag]:
+            stim.groups.append((job["group"], worker["id"]))
+    old_frames = []
+
+    def burst(tag, job, seqs, epoch):
+        for seq in seqs:
+            for worker in workers[tag]:
+                data = fr.worker_frame(worker, ENGINE, 0, tag, epoch, seq, 0, 0,
+                                       [random_fp32(rng) for _ in range(job["count"])])
+                if tag == 12 and epoch == 1:
+                    old_frames.append((worker["rank"], worker["port"], seq, data))
+                stim.frame(worker, data, not_before=rng.randint(0, 40), gap=rng.randint(0, 10), job=tag, seq=seq,
+                           wait_seq=seq - job["range"] if seq - job["range"] in seqs else -1)
+
+    burst(12, changing, range(8), 1)
+    burst(13, steady, range(8), 1)
+    stim.drain()
+
+    # the new range keeps clear of job 13, and the leaving slots stay pending for one unit
+    moved = dict(changing, epoch=2, range=rng.choice([2, 3, 6, 8]), base=rng.choice([600, 602]))
+    for name, value in rm.shadow_values(moved).items():
+        stim.write(name, value)
+    stim.command(rm.CMD_MODIFY, 12)
+    stim.start()
+    burst(12, moved, range(8, 16), 2)
+    burst(13, steady, range(8, 16), 1)
+    # Late copies stay out of the window from one to two units after the commit, in which the
+    # release of the pending slots may take effect.
+    ghosts = {}
+    for rank, port, seq, data in rng.sample(old_frames, 20):
+        ghost = ghosts.setdefault(rank, stim.worker(rank, port=port))
+        late = fr.worker_frame(ghost, ENGINE, 0, 12, 1, seq, 0, 0, fr.unpack_elements(0, data[-256:], 64))
+        not_before = rng.choice([rng.randint(100, 3500), rng.randint(8800, 11000)])
+        stim.frame(ghost, late, not_before=not_before, job=12, seq=seq)
+    for ghost in ghosts.values():
+        ghost_frames = [frame for frame in stim.frames if frame["worker"] == ghost["id"]]
+        ghost_frames.sort(key=lambda frame: frame["not_before"])
+        for frame in ghost_frames:
+            stim.frames.remove(frame)
+        stim.frames += ghost_frames
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(bp=15, watchdog=400000)
+
+    def post(checks, result):
+        check_rounds(checks, result, "epoch late", {12: 16, 13: 16})
+        replies = Counter()
+        for model in result["models"]:
+            for item in model.egress:
+                fields = fr.parse_agg(item["bytes"]) or {}
+                if item["kind"] == "nack":
+                    replies[f"nack {fields.get('reason')}"] += 1
+                elif item["kind"] == "replay":
+                    replies["replay"] += 1
+        print(f"epoch late: range {moved['range']} base {moved['base']}, replies to late copies {dict(replies)}")
+        checks.check(len(replies) >= 2, "epoch late: the late copies met only one kind of answer")
+
+    stim.post_checks.append(post)
+
+
 TESTS = {
     "stress_mix_1": test_stress_mix,
     "stress_mix_2": test_stress_mix,
@@ -1043,4 +1120,5 @@ TESTS = {
     "stress_timeouts": test_stress_timeouts,
     "stress_enable_edge": test_stress_enable_edge,
     "stress_round_rate": test_stress_round_rate,
+    "stress_epoch_late": test_stress_epoch_late,
 }
