@@ -616,7 +616,7 @@ def test_stress_same_cycle(stim):
     slot_time = 0
     for seq in range(chunks):
         for tag, job in jobs.items():
-            # two start slots per round, two ranks each; in each slot every port carries a frame
+            # two start slots per round with two ranks each, and every port carries a frame in each
             ranks = list(range(4))
             rng.shuffle(ranks)
             for pair in (ranks[:2], ranks[2:]):
@@ -915,7 +915,7 @@ def test_stress_timeouts(stim):
     for job in aged.values():
         stim.groups += [(job["group"], first["id"]), (job["group"], second["id"])]
 
-    # first wave: reports fall between 4,096 and about 12,300 cycles
+    # reports of the first wave fall between 4,096 and about 12,300 cycles
     stim.delay(13000)
     for _ in range(6):
         stim.read("TIMEOUT_EVENT")
