@@ -1102,6 +1102,85 @@ def test_stress_epoch_late(stim):
     stim.post_checks.append(post)
 
 
+# RESULT BACKLOG CUT BY A TEARDOWN OR A RESET
+
+
+def backlog_traffic(stim, tags, frames, epoch=1):
+    """Single-member jobs, one per port, each taking one-beat frames back to back, so their
+    results queue up behind the egress ports."""
+    rng = stim.random
+    jobs = {}
+    for index, tag in enumerate(tags):
+        jobs[tag] = fp32_job(None, tag, members=1, count=2, out_port=index, rng_range=256, base=256 * index,
+                             epoch=epoch, group=0x200 + tag)
+        stim.create(tag, jobs[tag])
+    stim.start()
+    for index, tag in enumerate(tags):
+        worker = stim.worker(0, port=index)
+        stim.groups.append((jobs[tag]["group"], worker["id"]))
+        for seq in range(frames):
+            frame = fr.worker_frame(worker, ENGINE, 0, tag, epoch, seq, 0, 0, [random_fp32(rng) for _ in range(2)])
+            stim.frame(worker, frame, not_before=0, job=tag, seq=seq)
+    return jobs
+
+
+def test_stress_teardown_backlog(stim):
+    """Two single-member jobs build a backlog of results on ports 0 and 1, which heavy egress
+    backpressure holds. After their last frame has been decided, and while dozens of their
+    results still wait, both are torn down and new jobs take the same slots and ports at once."""
+    stim.configure_engine()
+    backlog_traffic(stim, (20, 21), 200)
+    # Two ports at one frame a cycle in total take about 400 cycles, and the last decision may
+    # come 64 cycles after the admission of the last frame.
+    stim.delay(600)
+    for tag in (20, 21):
+        stim.command(rm.CMD_TEARDOWN, tag)
+    stim.ops.append(("P", rm.GLOBAL_REGS["JOB_DOWN_LO"], 3 << 20, 0))
+    backlog_traffic(stim, (22, 23), 120, epoch=7)
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(bp=80, watchdog=300000)
+
+    def post(checks, result):
+        seen = Counter(fr.parse_agg(frame["bytes"])["job"] for segment in result["segments"]
+                       for frame in segment["egress"] if fr.parse_agg(frame["bytes"]))
+        discarded = sum(1 for model in result["models"] for item in model.egress
+                        if item["optional"] and fr.parse_agg(item["bytes"])["job"] in (20, 21))
+        print(f"teardown backlog: results seen by job {dict(sorted(seen.items()))}, {discarded} of the old jobs "
+              "optional")
+        check_rounds(checks, result, "teardown backlog", {22: 120, 23: 120})
+        checks.check(seen[20] + seen[21] < 400, "teardown backlog: the teardown met no waiting result")
+
+    stim.post_checks.append(post)
+
+
+def test_stress_reset_backlog(stim):
+    """Two single-member jobs build a backlog of results on ports 0 and 1, and a reset cuts
+    it. The same jobs are then created again on the same slots with new data."""
+    stim.configure_engine()
+    backlog_traffic(stim, (20, 21), 200)
+    stim.delay(330)
+    stim.reset(3)
+    stim.read("CMD_STATUS")
+    stim.configure_engine()
+    backlog_traffic(stim, (20, 21), 120)
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(bp=5, watchdog=300000)
+
+    def post(checks, result):
+        checks.check(len(result["segments"]) == 2, f"reset backlog: {len(result['segments'])} segments")
+        first = result["segments"][0]
+        print(f"reset backlog: {len(first['egress'])} results before the reset, "
+              f"{len(result['segments'][-1]['egress'])} after")
+        checks.check(len(first["egress"]) < 400, "reset backlog: the reset met no waiting result")
+        done = Counter(fr.parse_agg(item["bytes"])["job"] for item in result["models"][-1].egress
+                       if item["kind"] == "result")
+        checks.check(done[20] == 120 and done[21] == 120, f"reset backlog: {dict(done)} rounds after the reset")
+
+    stim.post_checks.append(post)
+
+
 TESTS = {
     "stress_mix_1": test_stress_mix,
     "stress_mix_2": test_stress_mix,
@@ -1121,4 +1200,6 @@ TESTS = {
     "stress_enable_edge": test_stress_enable_edge,
     "stress_round_rate": test_stress_round_rate,
     "stress_epoch_late": test_stress_epoch_late,
+    "stress_teardown_backlog": test_stress_teardown_backlog,
+    "stress_reset_backlog": test_stress_reset_backlog,
 }
