@@ -1181,6 +1181,73 @@ def test_stress_reset_backlog(stim):
     stim.post_checks.append(post)
 
 
+# FORMAT CHANGE UNDER HELD ROUNDS
+
+
+def test_stress_format_change(stim):
+    """Two jobs change count, output type, scale and operation with a new epoch while rounds
+    of the old epoch are held. Late copies of old-epoch contributions then ask for replays of
+    those rounds, and new-epoch rounds run in the other copies of the same slots."""
+    rng = stim.random
+    stim.configure_engine()
+    before = {
+        14: fp32_job(None, 14, members=3, count=64, out_port=2, rng_range=4, base=640, op=fr.OP_EXACT, scale=4),
+        15: fp32_job(None, 15, members=3, count=100, out_port=3, rng_range=4, base=644),
+    }
+    after = {
+        14: dict(before[14], epoch=2, count=32, out_type=fr.TYPE_BF16, scale=9),
+        15: dict(before[15], epoch=2, op=fr.OP_MAX, out_type=fr.TYPE_FP16),
+    }
+    for tag, job in before.items():
+        stim.create(tag, job)
+    stim.start()
+    workers = {tag: [stim.worker(rank, port=(rank + tag) % 4) for rank in range(3)] for tag in before}
+    ghosts = {tag: [stim.worker(rank, port=(rank + tag + 1) % 4) for rank in range(3)] for tag in before}
+    for tag, job in before.items():
+        for worker in workers[tag] + ghosts[tag]:
+            stim.groups.append((job["group"], worker["id"]))
+    sent = {}
+    for tag, job in before.items():
+        for seq in range(4):
+            for worker in workers[tag]:
+                data = [random_fp32(rng) for _ in range(job["count"])]
+                sent[(tag, seq, worker["rank"])] = data
+                stim.frame(worker, fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, 0, job["op"], data),
+                           not_before=rng.randint(0, 30), gap=rng.randint(0, 10), job=tag, seq=seq)
+    stim.drain()
+
+    for tag, job in after.items():
+        for name, value in rm.shadow_values(job).items():
+            stim.write(name, value)
+        stim.command(rm.CMD_MODIFY, tag)
+    stim.start()
+    for tag, job in after.items():
+        for seq in range(4, 8):
+            for worker in workers[tag]:
+                data = fr.worker_frame(worker, ENGINE, 0, tag, 2, seq, 0, job["op"],
+                                       [random_fp32(rng) for _ in range(job["count"])])
+                stim.frame(worker, data, not_before=rng.randint(200, 260), gap=rng.randint(0, 10), job=tag, seq=seq)
+        # late copies of old rounds, before and after the new rounds complete
+        for ghost in ghosts[tag]:
+            for seq in rng.sample(range(4), 3):
+                data = fr.worker_frame(ghost, ENGINE, 0, tag, 1, seq, 0, before[tag]["op"],
+                                       sent[(tag, seq, ghost["rank"])])
+                stim.frame(ghost, data, not_before=rng.choice([20, 60, 400, 900]), job=tag, seq=seq)
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(bp=10)
+
+    def post(checks, result):
+        check_rounds(checks, result, "format change", {14: 8, 15: 8})
+        replays = [fr.parse_agg(seen["bytes"]) for segment in result["segments"] for seen in segment["egress"]
+                   if (fr.parse_agg(seen["bytes"]) or {}).get("flags", 0) & fr.FLAG_REPLAY]
+        print(f"format change: replays seen (job, seq, type, op, count) "
+              f"{sorted((item['job'], item['seq'], item['type'], item['op'], item['count']) for item in replays)}")
+        checks.check(bool(replays), "format change: no replay seen")
+
+    stim.post_checks.append(post)
+
+
 TESTS = {
     "stress_mix_1": test_stress_mix,
     "stress_mix_2": test_stress_mix,
@@ -1202,4 +1269,5 @@ TESTS = {
     "stress_epoch_late": test_stress_epoch_late,
     "stress_teardown_backlog": test_stress_teardown_backlog,
     "stress_reset_backlog": test_stress_reset_backlog,
+    "stress_format_change": test_stress_format_change,
 }
