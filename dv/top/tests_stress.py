@@ -1248,6 +1248,47 @@ def test_stress_format_change(stim):
     stim.post_checks.append(post)
 
 
+# REPLAYS BESIDE A RESULT BACKLOG
+
+
+def test_stress_backlog_replays(stim):
+    """Single-member jobs on all four ports complete a round with every frame, so results
+    queue behind the ports, and most frames arrive twice within 80 cycles. The copies meet
+    their rounds before and after result-ready, while the result waits, and after the
+    next round of the slot has freed the copy."""
+    rng = stim.random
+    stim.configure_engine()
+    jobs = {}
+    for index, tag in enumerate((30, 31, 32, 33)):
+        in_type, op, out_type = random_format(rng)
+        jobs[tag] = typed_job(tag, in_type, op, out_type, rng.choice([1, 8, 30]), index, base=16 * index)
+        jobs[tag].update(range=16, members=1 << rng.randint(0, 63), scale=3 if op == fr.OP_EXACT else 0)
+        stim.create(tag, jobs[tag])
+    stim.start()
+    chunks = 60
+    for index, (tag, job) in enumerate(jobs.items()):
+        worker = stim.worker(ranks_of(job["members"])[0], port=index)
+        stim.groups.append((job["group"], worker["id"]))
+        for seq in range(chunks):
+            data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, job["in_type"], job["op"], values(rng, job))
+            stim.frame(worker, data, not_before=0, job=tag, seq=seq, wait_seq=seq - 16 if seq >= 16 else -1,
+                       dup_delay=rng.randint(0, 80) if rng.random() < 0.7 else -1)
+    stim.drain()
+    stim.final_reads()
+    # Light backpressure turns off the latency rules, whose failure on this kind of traffic
+    # stress_round_rate shows.
+    stim.plusargs.update(bp=5, watchdog=300000)
+
+    def post(checks, result):
+        check_rounds(checks, result, "backlog replays", {tag: chunks for tag in jobs})
+        kinds = Counter(item["kind"] for model in result["models"] for item in model.egress)
+        optional = Counter(item["kind"] for model in result["models"] for item in model.egress if item["optional"])
+        print(f"backlog replays: model frames {dict(kinds)}, optional {dict(optional)}")
+        checks.check(kinds["replay"] > 0, "backlog replays: no replay predicted")
+
+    stim.post_checks.append(post)
+
+
 TESTS = {
     "stress_mix_1": test_stress_mix,
     "stress_mix_2": test_stress_mix,
@@ -1270,4 +1311,5 @@ TESTS = {
     "stress_teardown_backlog": test_stress_teardown_backlog,
     "stress_reset_backlog": test_stress_reset_backlog,
     "stress_format_change": test_stress_format_change,
+    "stress_backlog_replays": test_stress_backlog_replays,
 }
