@@ -1289,6 +1289,59 @@ def test_stress_backlog_replays(stim):
     stim.post_checks.append(post)
 
 
+# UDP_PORT AT THE TLAST CYCLE
+
+
+def test_stress_udp_port_edge(stim):
+    """Four two-member jobs, one on each port, take the first member's one-beat frames back
+    to back while UDP_PORT is changed and changed back, so some tlast meets the effect cycle
+    of each write. The second members then complete every round whose first frame was taken,
+    after UDP_PORT is restored, so no result is built while the port differs."""
+    rng = stim.random
+    stim.configure_engine()
+    jobs = {}
+    for port in ALL_PORTS:
+        tag = 24 + port
+        jobs[tag] = fp32_job(None, tag, members=2, count=1, out_port=port, rng_range=256, base=256 * port)
+        stim.create(tag, jobs[tag])
+    stim.start()
+    frames = 160
+    second = {}
+    for port in ALL_PORTS:
+        tag = 24 + port
+        first = stim.worker(0, port=port)
+        second[tag] = stim.worker(1, port=port)
+        stim.groups += [(jobs[tag]["group"], first["id"]), (jobs[tag]["group"], second[tag]["id"])]
+        for seq in range(frames):
+            stim.frame(first, fr.worker_frame(first, ENGINE, 0, tag, 1, seq, 0, 0, [random_fp32(rng)]),
+                       not_before=0, job=tag, seq=seq)
+    stim.delay(60)
+    stim.write("UDP_PORT", ENGINE["udp_port"] + 1)
+    stim.delay(20)
+    stim.write("UDP_PORT", ENGINE["udp_port"])
+    stim.drain()
+    stim.start()
+    for tag in jobs:
+        for seq in range(frames):
+            stim.frame(second[tag], fr.worker_frame(second[tag], ENGINE, 0, tag, 1, seq, 0, 0, [random_fp32(rng)]),
+                       not_before=0, job=tag, seq=seq)
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(axil_delay=0)
+
+    def post(checks, result):
+        segment = result["segments"][0]
+        tlasts = {event[0] for event in segment["events"] if event[2] == "frame"}
+        edges = [event[0] for event in segment["events"] if event[2] == "write" and event[3] == 0xC
+                 and event[0] > 100]
+        print(f"udp port edge: writes take effect in cycles {edges}, tlast in those cycles "
+              f"{[cycle in tlasts for cycle in edges]}")
+        checks.check(len(edges) == 2 and all(cycle in tlasts for cycle in edges),
+                     "udp port edge: a write met no tlast in its cycle")
+
+    stim.post_checks.append(post)
+
+
 TESTS = {
     "stress_mix_1": test_stress_mix,
     "stress_mix_2": test_stress_mix,
@@ -1312,4 +1365,5 @@ TESTS = {
     "stress_reset_backlog": test_stress_reset_backlog,
     "stress_format_change": test_stress_format_change,
     "stress_backlog_replays": test_stress_backlog_replays,
+    "stress_udp_port_edge": test_stress_udp_port_edge,
 }
