@@ -1342,6 +1342,81 @@ def test_stress_udp_port_edge(stim):
     stim.post_checks.append(post)
 
 
+# OVERSIZE FRAMES AT FULL RATE
+
+
+def test_stress_oversize(stim):
+    """Every port carries frames far longer than 17 beats, with good or broken headers, between
+    the contributions of two jobs. An oversize frame is taken at full rate and never blocks its
+    port, so with buffers that never fill no port may hold tready low at all."""
+    rng = stim.random
+    stim.configure_engine()
+    jobs = {tag: fp32_job(None, tag, members=4, count=96, out_port=tag % 4, rng_range=4, base=8 * tag)
+            for tag in (34, 35)}
+    for tag, job in jobs.items():
+        stim.create(tag, job)
+    stim.start()
+    long_beats = 0
+    for port in ALL_PORTS:
+        workers = {tag: stim.worker(port, port=port, ipv6=port % 2) for tag in jobs}
+        spoiler = stim.worker(port, port=port, vlan=0x0800 + port)
+        for tag, job in jobs.items():
+            stim.groups.append((job["group"], workers[tag]["id"]))
+        for seq in range(6):
+            for tag in jobs:
+                data = fr.worker_frame(workers[tag], ENGINE, 0, tag, 1, seq, 0, 0,
+                                       [random_fp32(rng) for _ in range(96)])
+                stim.frame(workers[tag], data, not_before=400 * seq + rng.randint(0, 40), job=tag, seq=seq)
+            good = fr.worker_frame(spoiler, ENGINE, 0, 34, 1, 900 + seq, 0, 0, [random_fp32(rng) for _ in range(8)])
+            beats = rng.choice([18, 30, 64, 65, 200])
+            long_beats += beats
+            body = good if rng.random() < 0.6 else good[:16] + b"\x88\xb5" + good[18:]
+            stim.frame(spoiler, body + bytes(rng.getrandbits(8) for _ in range(128 * beats - len(body) - rng.randint(0, 100))),
+                       not_before=400 * seq + 100 + rng.randint(0, 100))
+    stim.drain()
+    stim.final_reads()
+
+    def post(checks, result):
+        check_rounds(checks, result, "oversize", {tag: 6 for tag in jobs})
+        stalls = {port: figures["ready_low"] for port, figures in result["tail"].get("ports", {}).items()}
+        oversize = [model.drops[port][3] for model in result["models"] for port in ALL_PORTS]
+        print(f"oversize: {long_beats} beats of long frames, OVERSIZE drops by port {oversize}, "
+              f"cycles with tready low by port {stalls}")
+        checks.check(sum(oversize) == 24, f"oversize: {sum(oversize)} of 24 long frames counted OVERSIZE")
+        checks.check(not any(stalls.values()), f"oversize: tready fell on ports {stalls}")
+
+    stim.post_checks.append(post)
+
+
+def test_stress_oversize_short(stim):
+    """A two-member job on ports 0 and 1 sends three chunks, and between the first two port 0
+    takes one 32-beat frame whose headers are good but whose count needs one beat. It is
+    dropped as OVERSIZE, and the later rounds must stay bit-exact."""
+    rng = stim.random
+    stim.configure_engine()
+    tag = 34
+    job = fp32_job(None, tag, members=2, count=96, out_port=0, rng_range=4, base=0)
+    stim.create(tag, job)
+    stim.start()
+    workers = [stim.worker(rank, port=rank) for rank in range(2)]
+    spoiler = stim.worker(0, port=0)
+    for worker in workers:
+        stim.groups.append((job["group"], worker["id"]))
+    for seq in range(3):
+        for worker in workers:
+            data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, 0, 0, [random_fp32(rng) for _ in range(96)])
+            stim.frame(worker, data, not_before=400 * seq, job=tag, seq=seq)
+    good = fr.worker_frame(spoiler, ENGINE, 0, tag, 1, 900, 0, 0, [random_fp32(rng) for _ in range(8)])
+    stim.frame(spoiler, good + bytes(rng.getrandbits(8) for _ in range(128 * 32 - len(good))), not_before=200)
+    stim.drain()
+    stim.final_reads()
+
+    def post(checks, result):
+        check_rounds(checks, result, "oversize short", {tag: 3})
+
+    stim.post_checks.append(post)
+
+
 TESTS = {
     "stress_mix_1": test_stress_mix,
     "stress_mix_2": test_stress_mix,
@@ -1366,4 +1441,6 @@ TESTS = {
     "stress_format_change": test_stress_format_change,
     "stress_backlog_replays": test_stress_backlog_replays,
     "stress_udp_port_edge": test_stress_udp_port_edge,
+    "stress_oversize": test_stress_oversize,
+    "stress_oversize_short": test_stress_oversize_short,
 }
