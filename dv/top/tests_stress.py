@@ -1417,6 +1417,57 @@ def test_stress_oversize_short(stim):
     stim.post_checks.append(post)
 
 
+def test_stress_long_drops(stim):
+    """Long frames with good headers dropped for the reasons checked ahead of OVERSIZE: a
+    40-beat frame on port 1 while the engine is off (DISABLED), then a 40-beat frame on port
+    0 with a tkeep hole in beat 3 (TKEEP). Rounds of a job on both ports follow."""
+    rng = stim.random
+    stim.configure_engine()
+    tag = 36
+    job = fp32_job(None, tag, members=2, count=96, out_port=2, rng_range=4, base=40)
+    stim.create(tag, job)
+    workers = [stim.worker(rank, port=rank) for rank in range(2)]
+    spoilers = [stim.worker(rank, port=rank) for rank in range(2)]
+    for worker in workers:
+        stim.groups.append((job["group"], worker["id"]))
+
+    def chunks(seqs):
+        for seq in seqs:
+            for worker in workers:
+                data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, 0, 0, [random_fp32(rng) for _ in range(96)])
+                stim.frame(worker, data, not_before=300 * (seq % 2), job=tag, seq=seq)
+
+    def long_frame(spoiler, hole):
+        good = fr.worker_frame(spoiler, ENGINE, 0, tag, 1, 900, 0, 0, [random_fp32(rng) for _ in range(8)])
+        beats = fr.split_beats(good + bytes(rng.getrandbits(8) for _ in range(128 * 40 - len(good))))
+        if hole:
+            beats[3] = (beats[3][0], beats[3][1] & ~0x10)
+        stim.frame(spoiler, b"", not_before=10, beats=beats)
+
+    stim.start()
+    chunks([0])
+    stim.drain()
+    stim.write("CTRL", 0)
+    stim.start()
+    long_frame(spoilers[1], hole=False)
+    stim.drain()
+    stim.write("CTRL", 1)
+    stim.start()
+    long_frame(spoilers[0], hole=True)
+    stim.drain()
+    stim.start()
+    chunks([1, 2])
+    stim.drain()
+    stim.final_reads()
+
+    def post(checks, result):
+        check_rounds(checks, result, "long drops", {tag: 3})
+        model = result["models"][-1]
+        print(f"long drops: TKEEP on port 0 {model.drops[0][2]}, DISABLED on port 1 {model.drops[1][1]}")
+
+    stim.post_checks.append(post)
+
+
 TESTS = {
     "stress_mix_1": test_stress_mix,
     "stress_mix_2": test_stress_mix,
@@ -1443,4 +1494,5 @@ TESTS = {
     "stress_udp_port_edge": test_stress_udp_port_edge,
     "stress_oversize": test_stress_oversize,
     "stress_oversize_short": test_stress_oversize_short,
+    "stress_long_drops": test_stress_long_drops,
 }
