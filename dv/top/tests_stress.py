@@ -1468,6 +1468,89 @@ def test_stress_long_drops(stim):
     stim.post_checks.append(post)
 
 
+# BAD FRAMES OF EVERY REASON BETWEEN CONTRIBUTIONS
+
+
+def bad_variant(rng, data):
+    """A broken copy of a good frame as a list of beats, no longer than 31 beats."""
+    ip, udp, agg, ipv6, _ = fr.header_offsets(data)
+    frame = bytearray(data)
+    pick = rng.randrange(10)
+    if pick == 0:
+        return fr.split_beats(bytes(frame[:rng.randint(20, len(frame) - 1)]))
+    if pick == 1:
+        return fr.split_beats(bytes(frame) + bytes(rng.getrandbits(8) for _ in range(rng.randint(1, 1500))))
+    if pick == 2:
+        beats = fr.split_beats(bytes(frame))
+        index = rng.randrange(len(beats))
+        data_beat, keep = beats[index]
+        beats[index] = (data_beat, keep & ~(1 << rng.randrange(max(keep.bit_length() - 1, 1))))
+        return beats
+    if pick == 3 and not ipv6:
+        frame[ip + 10] ^= 0x40
+    elif pick == 4:
+        frame[udp + 3] ^= 0x02
+    elif pick == 5:
+        frame[agg + rng.choice([0, 6, 7])] = rng.choice([0x02, 0x77, 0x99, 0xFF])
+    elif pick == 6:
+        frame[-1] ^= 0x10
+    elif pick == 7:
+        frame += bytes(128 * rng.randint(18, 31) - len(frame))
+    elif pick == 8:
+        beats = fr.split_beats(bytes(frame))
+        beats[-1] = (beats[-1][0], 0)
+        return beats
+    else:
+        frame[ip if ipv6 else ip + 9] ^= 0x20
+    return fr.split_beats(bytes(frame))
+
+
+def test_stress_bad_mix(stim):
+    """Three jobs with one member on each port run while every port also takes broken frames
+    of every drop reason and of 1 to 31 beats, with beat gaps inside frames, so each drop path
+    releases its buffer space between good frames."""
+    rng = stim.random
+    stim.configure_engine()
+    formats = {37: (fr.TYPE_FP32, fr.OP_SUM, fr.TYPE_FP32, rng.choice([33, 100, 512])),
+               38: (fr.TYPE_BF16, fr.OP_SUM, fr.TYPE_BF16, 512),
+               39: (fr.TYPE_INT32, fr.OP_MAX, fr.TYPE_INT32, 33)}
+    jobs = {}
+    for index, (tag, (in_type, op, out_type, count)) in enumerate(formats.items()):
+        jobs[tag] = typed_job(tag, in_type, op, out_type, count, index, base=60 + 8 * index)
+        jobs[tag].update(range=4, members=0b1111)
+        stim.create(tag, jobs[tag])
+    stim.start()
+    chunks = 10
+    for port in ALL_PORTS:
+        workers = {tag: stim.worker(port, port=port, ipv6=rng.random() < 0.4,
+                                    vlan=0x0900 + port if rng.random() < 0.4 else None) for tag in jobs}
+        breaker = stim.worker(port, port=port, ipv6=port % 2, vlan=0x0A00 if port > 1 else None)
+        for tag, job in jobs.items():
+            stim.groups.append((job["group"], workers[tag]["id"]))
+            for seq in range(chunks):
+                data = fr.worker_frame(workers[tag], ENGINE, 0, tag, 1, seq, job["in_type"], job["op"],
+                                       values(rng, job))
+                stim.frame(workers[tag], data, not_before=rng.randint(0, 100), gap=rng.randint(0, 60), job=tag,
+                           seq=seq, wait_seq=seq - 4 if seq >= 4 else -1, retx_timeout=3000, retx_max=3)
+        for _ in range(40):
+            tag = rng.choice(list(jobs))
+            good = fr.worker_frame(breaker, ENGINE, 0, tag, 1, rng.randint(0, chunks), jobs[tag]["in_type"],
+                                   jobs[tag]["op"], values(rng, jobs[tag]))
+            stim.frame(breaker, b"", not_before=rng.randint(0, 200), gap=rng.randint(0, 40),
+                       beats=bad_variant(rng, good))
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(beat_gap=5, bp=10, watchdog=400000)
+
+    def post(checks, result):
+        check_rounds(checks, result, "bad mix", {tag: chunks for tag in jobs})
+        for model in result["models"]:
+            print("bad mix: drops by port and reason " + "; ".join(
+                f"port {port} {model.drops[port][1:]}" for port in ALL_PORTS))
+
+    stim.post_checks.append(post)
+
+
 TESTS = {
     "stress_mix_1": test_stress_mix,
     "stress_mix_2": test_stress_mix,
@@ -1495,4 +1578,5 @@ TESTS = {
     "stress_oversize": test_stress_oversize,
     "stress_oversize_short": test_stress_oversize_short,
     "stress_long_drops": test_stress_long_drops,
+    "stress_bad_mix": test_stress_bad_mix,
 }
