@@ -305,16 +305,16 @@ once) followed with the release of a buffer frame at its last beat (F5, F6).
 ==== ======================================================== ======== ============================================ ========================================
 ID   Failing case                                             Severity Fix                                          Covered by
 ==== ======================================================== ======== ============================================ ========================================
-F1   A queued BF16 round of eight lines completes on a port   medium   None in this change. A context for every     not written yet
-     whose two contexts hold one-line rounds that completed            buffer frame would make the round direct,
-     one and two cycles earlier. It is re-read after its               but it needs a wider R_CTX and a busy bit
-     round done record and its first beat leaves 67 cycles             for each frame in the accumulator. Listed
+F1   A queued BF16 round of eight lines completes on a port   medium   None in this change. A context for every     top-level result_queued_round, which
+     whose two contexts hold one-line rounds that completed            buffer frame would make the round direct,    fails the latency check (69 cycles, 71
+     one and two cycles earlier. It is re-read after its               but it needs a wider R_CTX and a busy bit    counting the two one-beat results) and
+     round done record and its first beat leaves 67 cycles             for each frame in the accumulator. Listed    is listed as a known failure
      after its admission, not counting the two one-beat                under Known limits with its figure (55 + 2L
      results ahead of it.                                              cycles).
-F2   One-beat replays are requested one a cycle on one port.  medium   None in this change. Carrying the held copy  not written yet
-     Each sends a copy hint and a build-start check on the             in the reply descriptor and giving the check
-     port's one check channel and costs the tracker two                its own read of the slot state are tracker
-     decisions, so the port builds at most one replay in two           changes. The buffer frame count and Known
+F2   One-beat replays are requested one a cycle on one port.  medium   None in this change. Carrying the held copy  top-level result_replay_rate, which
+     Each sends a copy hint and a build-start check on the             in the reply descriptor and giving the check fails its rate check (24 replays start
+     port's one check channel and costs the tracker two                its own read of the slot state are tracker   over 48 cycles, four in every nine) and
+     decisions, so the port builds at most one replay in two           changes. The buffer frame count and Known    is listed as a known failure
      cycles and idles while the pool fills. The text had               limits now name the check channel as the
      named the frame count as the limit.                               limit.
 F3   The pin argument had a re-read share the issue delay     low      Re-reads bypass the delay line and enter the accumulator unit test (re-reads checked

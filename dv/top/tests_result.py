@@ -2,7 +2,7 @@ from collections import Counter
 
 import frames as fr
 import regmap as rm
-from run import ENGINE, fp32_job, reads_of
+from run import ENGINE, LATENCY_TARGET, EgressTiming, admitted, fp32_job, reads_of
 from tests_burst import values
 
 
@@ -398,10 +398,156 @@ def test_result_four_types(stim):
     stim.post_checks.append(post)
 
 
+# QUEUED ROUND BEHIND TWO ONE-LINE ROUNDS
+
+
+QUEUED_PORT = 1
+QUEUED_REPEATS = 4
+
+
+def test_result_queued_round(stim):
+    """Two one-line rounds complete two cycles and one cycle before a BF16 round of eight lines,
+    all three sending on one port. Both build contexts of the port are then held by the one-line
+    rounds, so the BF16 round is queued and re-read after its round done record."""
+    stim.configure_engine()
+    short = {tag: fp32_job(None, tag, members=2, count=8, out_port=QUEUED_PORT, rng_range=QUEUED_REPEATS,
+                           base=200 + 8 * (tag - 52)) for tag in (52, 53)}
+    long_tag = 54
+    long_job = fp32_job(None, long_tag, members=2, count=512, out_port=QUEUED_PORT, rng_range=QUEUED_REPEATS,
+                        base=216, in_type=fr.TYPE_BF16, out_type=fr.TYPE_BF16)
+    jobs = {**short, long_tag: long_job}
+    for tag, job in jobs.items():
+        stim.create(tag, job)
+    stim.start()
+
+    openers = {tag: stim.worker(0, port=QUEUED_PORT) for tag in jobs}
+    closers = {tag: [stim.worker(1, port=port) for port in range(4)] for tag in jobs}
+    for tag, job in jobs.items():
+        stim.groups += [(job["group"], worker["id"]) for worker in [openers[tag]] + closers[tag]]
+
+    # the one-line rounds' completing frames end two cycles and one cycle ahead
+    lead = {52: 2, 53: 1, long_tag: 0}
+    for seq in range(QUEUED_REPEATS):
+        at = 400 + 400 * seq
+        for tag, job in jobs.items():
+            send(stim, openers[tag], tag, job, seq, not_before=at - 250)
+        for index, tag in enumerate(jobs):
+            worker = closers[tag][(seq + index) % 4]
+            data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, jobs[tag]["in_type"], jobs[tag]["op"],
+                                   values(stim.random, jobs[tag]))
+            stim.frame(worker, data, not_before=at - beats_of(data) - lead[tag], job=tag, seq=seq)
+    stim.drain()
+    stim.final_reads()
+
+    def post(checks, result):
+        model = result["models"][0]
+        segment = result["segments"][0]
+        timing = EgressTiming(segment)
+        items = {}
+        for item in model.egress:
+            fields = fr.parse_agg(item["bytes"]) or {}
+            if item["kind"] == "result":
+                items[(fields["job"], fields["seq"])] = item
+        seen = {}
+        for frame in segment["egress"]:
+            fields = fr.parse_agg(frame["bytes"]) or {}
+            if kind_of(frame) == "result":
+                seen[(fields["job"], fields["seq"])] = frame
+        for seq in range(QUEUED_REPEATS):
+            keys = [(tag, seq) for tag in jobs]
+            if not checks.check(all(key in items and key in seen for key in keys),
+                                f"queued round: a result of round {seq} was not predicted or not seen"):
+                continue
+            trigger = items[(long_tag, seq)]["trigger"]
+            leads = [trigger - items[(tag, seq)]["trigger"] for tag in short]
+            checks.check(leads == [2, 1], f"queued round: round {seq} of the one-line jobs completed {leads} "
+                         "cycles before the BF16 round, not 2 and 1")
+            frame = seen[(long_tag, seq)]
+            start = admitted(items[(long_tag, seq)])
+            others = timing.other_beats(frame, start)
+            latency = frame["first"] - start - others
+            ahead = [seen[(tag, seq)]["first"] - start for tag in short]
+            print(f"queued round: round {seq}: BF16 result's first beat {latency} cycles after its admission "
+                  f"({others} beats of other frames left out), one-line results started {ahead} cycles after it")
+            checks.check(latency <= LATENCY_TARGET, f"queued round: round {seq} latency {latency} cycles exceeds "
+                         f"{LATENCY_TARGET}")
+
+    stim.post_checks.append(post)
+
+
+# REPLAYS ONE A CYCLE
+
+
+REPLAY_PORT = 2
+REPLAY_REQUESTS = 24
+
+
+def test_result_replay_rate(stim):
+    """A requester on one port asks for replays of eight held one-line rounds, one request a
+    cycle. Every replay and resend-up sends a copy hint and a build-start check on the port's
+    one check channel, so the port builds one replay in two cycles and no fewer."""
+    stim.configure_engine()
+    tag = 56
+    rounds = 8
+    job = fp32_job(None, tag, members=2, count=8, out_port=0, rng_range=rounds, base=300)
+    stim.create(tag, job)
+    stim.start()
+    members = [stim.worker(0, port=REPLAY_PORT), stim.worker(1, port=3, ipv6=1)]
+    stim.groups += [(job["group"], worker["id"]) for worker in members]
+    sent = {}
+    for seq in range(rounds):
+        for worker in members:
+            sent[(worker["rank"], seq)] = send(stim, worker, tag, job, seq, not_before=20 + 10 * seq)
+    stim.drain()
+
+    stim.start()
+    echo = stim.worker(0, port=REPLAY_PORT)
+    for index in range(REPLAY_REQUESTS):
+        seq = index % rounds
+        stim.frame(echo, sent[(0, seq)], not_before=50, job=tag, seq=seq)
+    stim.drain()
+    stim.final_reads()
+
+    def post(checks, result):
+        segment = result["segments"][0]
+        echo_frames = set(range(len(stim.frames) - REPLAY_REQUESTS, len(stim.frames)))
+        requests = sorted(event[0] for event in segment["events"]
+                          if event[2] == "frame" and event[4] in echo_frames)
+        if not checks.check(len(requests) == REPLAY_REQUESTS, f"replay rate: {len(requests)} of {REPLAY_REQUESTS} "
+                            "requests accepted"):
+            return
+        checks.check(requests[-1] - requests[0] == REPLAY_REQUESTS - 1, f"replay rate: requests took their tlast "
+                     f"from cycle {requests[0]} to {requests[-1]}, not one a cycle")
+        predicted = [item for model in result["models"] for item in model.egress if item["kind"] == "replay"]
+        checks.check(len(predicted) == REPLAY_REQUESTS and not any(item["optional"] for item in predicted),
+                     f"replay rate: model predicted {len(predicted)} replays, expected {REPLAY_REQUESTS} required")
+        starts = sorted(frame["first"] for frame in segment["egress"]
+                        if frame["port"] == REPLAY_PORT and kind_of(frame) == "replay")
+        if not checks.check(len(starts) == REPLAY_REQUESTS, f"replay rate: {len(starts)} replays seen on port "
+                            f"{REPLAY_PORT}, {REPLAY_REQUESTS} requested"):
+            return
+        span = starts[-1] - starts[0]
+        gaps = Counter(later - earlier for earlier, later in zip(starts, starts[1:]))
+        print(f"replay rate: {REPLAY_REQUESTS} replays started over {span} cycles, first {starts[0] - requests[0]} "
+              f"cycles after the first request, gaps between starts {dict(sorted(gaps.items()))}")
+        # one replay in two cycles, with one cycle of slack for where the run of starts begins
+        bound = 2 * (REPLAY_REQUESTS - 1) + 1
+        checks.check(span <= bound, f"replay rate: {REPLAY_REQUESTS} replays took {span} cycles from first to last "
+                     f"start, more than {bound} at one in two cycles")
+        drops = last_read(result, rm.GLOBAL_REGS["REPLY_DROPS"])
+        replays = last_read(result, rm.job_counter(tag, "REPLAYS"))
+        checks.check(drops == 0 and replays == REPLAY_REQUESTS, f"replay rate: REPLY_DROPS {drops}, REPLAYS "
+                     f"{replays}, expected 0 and {REPLAY_REQUESTS}")
+
+    stim.post_checks.append(post)
+
+
 TESTS = {
     "result_purge": test_result_purge,
     "result_reset": test_result_reset,
     "result_backpressure": test_result_backpressure,
     "result_replay_race": test_result_replay_race,
     "result_four_types": test_result_four_types,
+    "result_queued_round": test_result_queued_round,
+    "result_replay_rate": test_result_replay_rate,
 }
