@@ -311,12 +311,16 @@ F1   A queued BF16 round of eight lines completes on a port   medium   None in t
      round done record and its first beat leaves 67 cycles             for each frame in the accumulator. Listed    is listed as a known failure
      after its admission, not counting the two one-beat                under Known limits with its figure (55 + 2L
      results ahead of it.                                              cycles).
-F2   One-beat replays are requested one a cycle on one port.  medium   None in this change. Carrying the held copy  top-level result_replay_rate, which
-     Each sends a copy hint and a build-start check on the             in the reply descriptor and giving the check fails its rate check (24 replays start
-     port's one check channel and costs the tracker two                its own read of the slot state are tracker   over 48 cycles, four in every nine) and
-     decisions, so the port builds at most one replay in two           changes. The buffer frame count and Known    is listed as a known failure
-     cycles and idles while the pool fills. The text had               limits now name the check channel as the
-     named the frame count as the limit.                               limit.
+F2   One-beat replays are requested one a cycle on one port.  medium   Checks of pinned frames and copy hints take  top-level result_replay_rate (24 replays
+     Each sends a copy hint and a build-start check on the             turns while both wait. The buffer frame      start over 46 cycles, one every two
+     port's one check channel, so the port builds at most one          count and Known limits name the check        cycles after the first six)
+     replay in two cycles. Checks of pinned frames went ahead          channel as the limit. Carrying the held copy
+     of hints, and a hint's answer starts a pin whose check            in the reply descriptor would leave one
+     reaches the channel five cycles after the hint, so the            check for each replay, but it is a tracker
+     two kinds went in runs of five and the replays left in            change and is not built.
+     bursts of five every ten cycles (24 starts over 48
+     cycles). The text had named the frame count as the
+     limit.
 F3   The pin argument had a re-read share the issue delay     low      Re-reads bypass the delay line and enter the accumulator unit test (re-reads checked
      line with the group it holds back, while the budget took          bank two cycles after the grant, in a slot   against the model, with owned and
      five cycles for a re-read, and the delay line alone has           that issue leaves free, and come back seven  refused requests); issue checker

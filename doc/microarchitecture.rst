@@ -1206,11 +1206,16 @@ is retired in its turn at the commit stage without a commit, once its lines
 have come back, and it is counted in ``DISCARDS`` then. Its lines were written
 into its own buffer frame and are never sent.
 
-The check and copy hint requests of a port share ``chk_valid``. Checks of
-pinned frames go first, because they decide frames that are already reading.
-A request stays on the channel until it is accepted, answers come back in
-request order, and a queue of the outstanding requests matches each answer to
-its frame.
+The check and copy hint requests of a port share ``chk_valid``. While both
+kinds wait, they take turns, one check of a pinned frame and then one copy
+hint. Taking turns rarely delays a frame, because a pinned frame's answer is
+back three cycles after its grant while its lines take at least 12 cycles from
+its pin. We do not give pinned frames priority, because a hint's answer starts a
+pin whose check reaches the channel five cycles after the hint, so the two
+kinds would go in runs of five and a run of replays would leave in bursts of
+five every ten cycles. A request stays on the channel until it is accepted,
+answers come back in request order, and a queue of the outstanding requests
+matches each answer to its frame.
 
 Commit and buffer
 ^^^^^^^^^^^^^^^^^
@@ -1314,8 +1319,9 @@ needs 23 frames and more with longer results.
 
 Replays and resend-ups are limited before the frame count is. Each sends a copy
 hint and a build-start check on the port's check channel, which moves one
-request a cycle, so a port builds at most one in two cycles, and each costs the
-tracker two decisions besides its request.
+request a cycle, so a port builds at most one in two cycles. The tracker
+accepts one check a cycle from all ports together, beside its descriptors, so
+this is also the limit for the whole engine.
 
 In the egress testbench, 24 one-beat FP32 results held on a port and then
 released together with 24 NACKs arriving one a cycle leave no idle cycle
@@ -1471,9 +1477,14 @@ copy is in bank 0, so a run of one-line frames is also held to the cycles in
 which bank 0 has a free slot.
 
 A run of one- or two-beat replays is held to one in two cycles by the check
-channel (see Buffer frame count). Carrying the held copy in the reply
-descriptor and giving the check its own read of the slot state would lift
-this limit, in the tracker.
+channel, which carries a copy hint and a build-start check for each replay
+(see Buffer frame count). When 24 one-beat replays are requested one a cycle
+on one port, the first starts six cycles before the second, because the
+scheduler holds the job's turn until the first replay length of the job
+returns. The next five start in consecutive cycles and the rest one every two
+cycles, 46 cycles from the first start to the last (make
+top-result_replay_rate). Carrying the held copy in the reply descriptor would
+leave one check for each replay, which needs a change in the tracker.
 
 A port has two build contexts. A round that completes while both hold rounds
 of its port is queued and re-read after its round done record. A queued round

@@ -329,8 +329,11 @@ module bbk_result_reread #(
   assign pin_copy  = pin_copy_reg;
 
   // BUILD-START CHECKS
-  // Checks of pinned frames go ahead of copy hints. The choice is held while a
-  // request waits, so the request stays stable on the channel.
+  // Checks of pinned frames and copy hints take turns while both wait, and the
+  // choice is held while a request waits. A strict priority for pinned frames
+  // would send the two kinds in runs of five, because a hint's answer starts a
+  // pin whose check reaches the channel five cycles after the hint, and
+  // replays would then leave in bursts.
   wire pin_q_valid;
   wire [FRAME_W-1:0] pin_q_frame;
   wire hint_q_valid;
@@ -341,7 +344,9 @@ module bbk_result_reread #(
   wire [COUNT_F_W-1:0] hint_q_count_unused;
   reg hold_reg;
   reg hold_pin_reg;
-  assign select_pin = hold_reg ? hold_pin_reg : pin_q_valid;
+  reg last_pin_reg;  // the last accepted request was a pinned frame's check
+  wire pin_turn = pin_q_valid & (~hint_q_valid | ~last_pin_reg);
+  assign select_pin = hold_reg ? hold_pin_reg : pin_turn;
   assign chk_frame  = select_pin ? pin_q_frame : hint_q_frame;
   wire chk_accept = chk_valid & chk_ready;
 
@@ -383,9 +388,13 @@ module bbk_result_reread #(
     if (rst) begin
       hold_reg <= 1'b0;
       hold_pin_reg <= 1'b0;
+      last_pin_reg <= 1'b0;
     end else begin
       hold_reg <= chk_valid & ~chk_ready;
       hold_pin_reg <= select_pin;
+      if (chk_accept) begin
+        last_pin_reg <= select_pin;
+      end
     end
   end
 
