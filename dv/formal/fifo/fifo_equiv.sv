@@ -20,39 +20,24 @@ module fifo_equiv #(
   wire [WIDTH-1:0] ram_m_data;
   wire [COUNT_W-1:0] ram_count;
 
-  bbk_fifo #(
-      .WIDTH     (WIDTH),
-      .DEPTH     (DEPTH),
-      .COUNT_W   (COUNT_W),
-      .FLOP_LIMIT(WIDTH * DEPTH)
-  ) u_flops (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(s_valid),
-      .s_ready(flop_s_ready),
-      .s_data (s_data),
-      .m_valid(flop_m_valid),
-      .m_ready(m_ready),
-      .m_data (flop_m_data),
-      .count  (flop_count)
-  );
-
-  bbk_fifo #(
-      .WIDTH     (WIDTH),
-      .DEPTH     (DEPTH),
-      .COUNT_W   (COUNT_W),
-      .FLOP_LIMIT(0),
-      .RAM_DEPTH (1)
-  ) u_ram (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(s_valid),
-      .s_ready(ram_s_ready),
-      .s_data (s_data),
-      .m_valid(ram_m_valid),
-      .m_ready(m_ready),
-      .m_data (ram_m_data),
-      .count  (ram_count)
+  fifo_forms #(
+      .WIDTH  (WIDTH),
+      .DEPTH  (DEPTH),
+      .COUNT_W(COUNT_W)
+  ) u_forms (
+      .clk         (clk),
+      .rst         (rst),
+      .s_valid     (s_valid),
+      .s_data      (s_data),
+      .m_ready     (m_ready),
+      .flop_s_ready(flop_s_ready),
+      .flop_m_valid(flop_m_valid),
+      .flop_m_data (flop_m_data),
+      .flop_count  (flop_count),
+      .ram_s_ready (ram_s_ready),
+      .ram_m_valid (ram_m_valid),
+      .ram_m_data  (ram_m_data),
+      .ram_count   (ram_count)
   );
 
   // ENVIRONMENT
