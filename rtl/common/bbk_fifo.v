@@ -3,8 +3,8 @@ module bbk_fifo #(
     parameter WIDTH      = 32,
     parameter DEPTH      = 4,
     parameter COUNT_W    = 3,
-    parameter FLOP_LIMIT = 4096,  // the RAM wrapper's flop limit, in bits
-    parameter RAM_DEPTH  = 32     // fewest entries kept in RAM, the smallest macro's word count
+    parameter FLOP_LIMIT = -1,  // bits kept in flops, the RAM wrapper's limit when negative
+    parameter RAM_DEPTH  = 32   // fewest entries kept in RAM, the smallest macro's word count
 ) (
     input  wire               clk,
     input  wire               rst,
@@ -17,13 +17,16 @@ module bbk_fifo #(
     output wire [COUNT_W-1:0] count
 );
 
+  `include "bbk_ram_limit.vh"
+
   localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam [PTR_W-1:0] LAST = DEPTH[PTR_W-1:0] - 1'b1;
   localparam [COUNT_W-1:0] FULL = DEPTH[COUNT_W-1:0];
   localparam [COUNT_W-1:0] ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
   // A shallow wide queue stays in flops, because in macros it would take a
   // column of register files and use a few of each one's words.
-  localparam USE_RAM = (WIDTH * DEPTH > FLOP_LIMIT) && (DEPTH >= RAM_DEPTH);
+  localparam STORE_LIMIT = (FLOP_LIMIT < 0) ? RAM_FLOP_LIMIT : FLOP_LIMIT;
+  localparam USE_RAM = (WIDTH * DEPTH > STORE_LIMIT) && (DEPTH >= RAM_DEPTH);
 
   reg [PTR_W-1:0] tail_reg;
   reg [COUNT_W-1:0] count_reg;

@@ -27,6 +27,7 @@ memory_map
 opt -fast
 
 [files]
+../../../rtl/bbk_ram_limit.vh
 ../../../rtl/ram/bbk_ram_1r1w.v
 ../../../rtl/common/bbk_fifo.v
 ../../unit/fifo/fifo_forms.sv

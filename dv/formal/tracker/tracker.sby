@@ -25,6 +25,7 @@ hierarchy -top bbk_tracker_formal
 prep -top bbk_tracker_formal
 
 [files]
+../../../rtl/bbk_ram_limit.vh
 ../../../rtl/bbk_defs.vh
 ../../../rtl/tracker/bbk_slot_state.vh
 ../../../rtl/tracker/bbk_slot_match.vh

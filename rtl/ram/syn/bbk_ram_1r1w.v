@@ -14,8 +14,9 @@ module bbk_ram_1r1w #(
     output wire [ WIDTH-1:0] rd_data
 );
 
-  localparam FLOP_LIMIT = 4096;  // largest array the flow takes as flops
-  localparam USE_MACRO = (WIDTH * DEPTH > FLOP_LIMIT);
+  `include "bbk_ram_limit.vh"
+
+  localparam USE_MACRO = (WIDTH * DEPTH > RAM_FLOP_LIMIT);
 
   // MACRO CHOICE
   localparam MACRO_DEPTH = (DEPTH >= 128) ? 128 : (DEPTH >= 64) ? 64 : 32;
