@@ -120,8 +120,6 @@ module bbk_ingress_parser #(
   reg [BEAT_BITS-1:0] data1_reg;
   reg [KEEP_W-1:0] keep1_reg;
   reg [SWPORT_W-1:0] user1_reg;
-  reg en1_reg;
-  reg [UDP_W-1:0] port1_reg;
   reg [CYCLE_W-1:0] cycle1_reg;
   reg [WINDOW_W-1:0] window1_reg;
 
@@ -149,8 +147,6 @@ module bbk_ingress_parser #(
       data1_reg <= masked_data;
       keep1_reg <= s_axis_tkeep;
       user1_reg <= s_axis_tuser[TUSER_PORT_LSB+:SWPORT_W];
-      en1_reg <= cfg_enable;
-      port1_reg <= cfg_udp_port;
       cycle1_reg <= now_cycle;
       window1_reg <= now_window;
     end
@@ -377,8 +373,10 @@ module bbk_ingress_parser #(
     tail_bytes2_reg <= keep_at_payload;
     len2_reg <= {idx1_reg, 7'd0} + {{(LEN_W - 8) {1'b0}}, keep_count};
     beat_sum2_reg <= beat_sum;
-    en2_reg <= en1_reg;
-    port2_reg <= port1_reg;
+    // Settings are taken a cycle after tlast because a register write lands at
+    // the end of the cycle in which it takes effect.
+    en2_reg <= cfg_enable;
+    port2_reg <= cfg_udp_port;
     cycle2_reg <= cycle1_reg;
     window2_reg <= window1_reg;
     vlan2_reg <= cur_vlan;
