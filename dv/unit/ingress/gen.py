@@ -384,8 +384,14 @@ class Writer:
         self.udp_port = udp_port
         self.out.write("PHASE %d %d %d %d\n" % (enable, udp_port, mode, slow))
 
-    def frame(self, port, beats, expect=None, cut=0, gap=None):
+    def frame(self, port, beats, expect=None, cut=0, gap=None, switch=None):
+        # switch (delay, enable, udp_port) stands for a write that takes effect
+        # delay cycles after the tlast cycle, and the tlast cycle sees it at delay 0
+        if switch is not None and switch[0] == 0:
+            self.enable, self.udp_port = switch[1], switch[2]
         reason, nbeats, f, payload = model(beats, self.enable, self.udp_port)
+        if switch is not None:
+            self.enable, self.udp_port = switch[1], switch[2]
         if expect is not None and reason != expect:
             raise AssertionError("generator built reason %d, model says %d" % (expect, reason))
         if cut == 0:
@@ -397,6 +403,8 @@ class Writer:
             port, len(beats), cut, gap, user, reason, nbeats, user & 0xFF, f["tag"], f["epoch"],
             f["seq"], f["rank"], f["type"], f["op"], f["count"], f["flags"], f["ipv6"], f["vlan"],
             f["tci"], f["mac"], f["ip"], f["sport"]))
+        if switch is not None:
+            self.out.write("SWITCH %d %d %d\n" % switch)
         for data, keep in beats:
             keep_bits = sum(1 << i for i, k in enumerate(keep) if k)
             self.out.write("B %0256x %032x\n" % (int.from_bytes(data, "little"), keep_bits))
@@ -482,6 +490,25 @@ def main():
         w.frame(port, to_beats(build(rng, type=1, count=rng.randrange(1, 19))), expect=0, gap=0)
         for _ in range(5):
             w.frame(port, good_frame(rng))
+
+    # register writes that take effect in the tlast cycle and in the cycle after
+    w.phase(1, UDP_PORT_A, MODE_BURST, 0)
+    edge = [
+        (UDP_PORT_A, (0, 0, UDP_PORT_A), DISABLED),
+        (UDP_PORT_A, (1, 1, UDP_PORT_A), DISABLED),
+        (UDP_PORT_A, None, 0),
+        (UDP_PORT_A, (0, 1, UDP_PORT_B), UDP_PORT),
+        (UDP_PORT_A, (1, 1, UDP_PORT_A), UDP_PORT),
+        (UDP_PORT_A, None, 0),
+        (UDP_PORT_B, (0, 1, UDP_PORT_B), 0),
+        (UDP_PORT_B, (1, 1, UDP_PORT_A), 0),
+        (UDP_PORT_A, (0, 0, UDP_PORT_A), DISABLED),
+        (UDP_PORT_A, (0, 1, UDP_PORT_A), 0),
+        (UDP_PORT_A, None, 0),
+    ]
+    for dport, switch, reason in edge:
+        frame = build(rng, dport=dport, count=rng.randrange(1, 200))
+        w.frame(0, to_beats(frame), expect=reason, gap=3, switch=switch)
     w.close()
 
     missing = [r for r in REASONS if w.counts[r] == 0]

@@ -32,6 +32,9 @@ module tb_ingress;
     int first_pay;
     int tlast_cycle;
     int addr;
+    int switch_delay;  // settings change this many cycles after tlast, or -1
+    int switch_enable;
+    int switch_port;
   } frame_t;
 
   typedef struct {
@@ -155,6 +158,7 @@ module tb_ingress;
 
   // VECTORS
   phase_t phases[$];
+  int switches_planned;
 
   task automatic read_frames(string path);
     int fd;
@@ -227,7 +231,12 @@ module tb_ingress;
         frame.first_pay = pay_data.size();
         frame.tlast_cycle = -1;
         frame.addr = -1;
+        frame.switch_delay = -1;
         have_frame = 1;
+      end else if (word == "SWITCH") begin
+        code = $fscanf(fd, "%d %d %d", frame.switch_delay, frame.switch_enable, frame.switch_port);
+        if (code != 3 || !have_frame) fail("unparsed SWITCH line");
+        switches_planned++;
       end else if (word == "B") begin
         code = $fscanf(fd, "%h %h", data, keep);
         if (code != 2) fail("unparsed B line");
@@ -277,6 +286,8 @@ module tb_ingress;
   int verdict_least;  // descriptors taken at the least latency
   int rate_cycles;  // cycles with a descriptor due at the merge output
   int rate_taken;  // descriptors taken in those cycles
+  int switch_pending;  // frame whose settings change comes a cycle late
+  int switches_done;
 
   // CONSUMER STATE
   int read_queue[PORTS][$];
@@ -350,6 +361,15 @@ module tb_ingress;
     open_flag = 0;
   endfunction
 
+  // SETTINGS CHANGE
+  // A register write that takes effect in cycle C is seen on cfg_* from C + 1, so
+  // a change driven right after the edge that ends C stands for it.
+  task automatic apply_switch(int index);
+    cfg_enable <= frames[index].switch_enable[0];
+    cfg_udp_port <= frames[index].switch_port[UDP_W-1:0];
+    switches_done++;
+  endtask
+
   // CYCLE STEP
   // Runs right after each rising edge, where it sees the values that the edge
   // sampled, and drives the inputs for the next edge with nonblocking writes.
@@ -367,6 +387,7 @@ module tb_ingress;
       // the merge registers clear on the first reset edge, tready falls at once
       if (rst_seen && (m_desc_valid || m_close_valid)) fail("merge output valid during reset");
       rst_seen = 1;
+      switch_pending = -1;
       for (int p = 0; p < PORTS; p++) begin
         next_addr[p] = 0;
         outstanding[p] = 0;
@@ -374,6 +395,11 @@ module tb_ingress;
       end
     end else begin
       rst_seen = 0;
+      if (switch_pending >= 0) begin
+        apply_switch(switch_pending);
+        switch_pending = -1;
+      end
+
       // ingress handshakes in ascending port order
       for (int p = 0; p < PORTS; p++) begin
         for (int c = RECENT_CYCLES - 1; c > 0; c--) accepted_recent[p][c] = accepted_recent[p][c-1];
@@ -400,6 +426,8 @@ module tb_ingress;
             outstanding[p]++;
             expect_queue.push_back(index);
             if (frames[index].reason != 0) drop_queue[p].push_back(frames[index].reason);
+            if (frames[index].switch_delay == 0) apply_switch(index);
+            else if (frames[index].switch_delay == 1) switch_pending = index;
             drive_frame[p] = -1;
             drive_wait[p] = 0;
           end
@@ -559,6 +587,9 @@ module tb_ingress;
     implicit_closes = 0;
     rate_cycles = 0;
     rate_taken = 0;
+    switches_planned = 0;
+    switch_pending = -1;
+    switches_done = 0;
     verdict_min = 1 << 30;
     verdict_seen = 0;
     verdict_least = 0;
@@ -620,6 +651,8 @@ module tb_ingress;
       $display("phase %0d done at tick %0d", i, tick);
     end
 
+    if (switches_planned == 0) fail("no settings change at a tlast");
+    check_int("settings changes made", switches_done, switches_planned);
     if (ties_seen == 0) fail("no tlast on several ports in one cycle");
     if (closes_seen == 0) fail("no close marker");
     for (int p = 0; p < PORTS; p++) begin
