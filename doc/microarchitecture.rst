@@ -119,6 +119,11 @@ after ``tlast``. The parser gets there as follows:
   the last beat's bytes and the frame's write limit, so ``D_NBEATS`` and
   ``D_ADDR`` are known at the verdict although the tail is written a cycle
   later.
+- ``cfg_enable`` and ``cfg_udp_port`` are registered in the cycle after
+  ``tlast`` is accepted. The register file loads a write at the end of the
+  cycle in which it takes effect, so the next cycle is the first in which the
+  new value is seen, and a frame whose ``tlast`` meets the write is checked
+  against the new value.
 
 The merge keeps a queue with one entry for each cycle in which any port pushed
 a descriptor, holding the ports that pushed. Because every push follows its
