@@ -575,6 +575,14 @@ MAC and IP address (``MAC``, ``IPV4`` or ``IPV6``), ``UDP_PORT`` as UDP source
 port, an IPv4 identification of zero with Don't Fragment set, and correct IPv4
 and UDP checksums.
 
+The block reads ``MAC_LO``, ``MAC_HI``, ``IPV4``, ``IPV6_0`` to ``IPV6_3`` and
+``UDP_PORT`` at more than one stage while it builds a frame, and an IPv6
+address takes four writes, so a frame built while one of them changes can carry
+source fields that do not match its checksums. Software therefore changes them
+only while no frame is sent, with ``CTRL.ENABLE`` at 0 and every bit of
+``JOB_LIVE`` and ``JOB_DOWN`` clear. A change of ``UDP_PORT`` under traffic is
+still defined for the ingress checks, as stated under Ingress checks.
+
 ============ =========================== ================================ =================== ==================
 Kind         When                        Destination                      Header fields       Payload
 ============ =========================== ================================ =================== ==================
