@@ -422,12 +422,15 @@ module bbk_acc_route #(
       b_mode_or = b_mode_or | ({ALU_MODE_W{on_b}} & b_mode[ALU_MODE_W*g+:ALU_MODE_W]);
       c_mode_or = c_mode_or | ({ALU_MODE_W{win[g] & uses_c[g]}} & mode[ALU_MODE_W*g+:ALU_MODE_W]);
 
-      // Member frames of a leaving group are read
+      // Member frames of a leaving group are read. At most one leaving group
+      // holds each port (a discarded candidate shares no port with a started
+      // group), so the token is ORed in. A priority chain here missed timing
+      // behind the re-read bank take.
       for (p = 0; p < PORTS; p = p + 1) begin
-        if (retire[g] && ports[PORTS*g+p]) begin
-          port_done_next[p] = 1'b1;
-          port_done_index_next[TOKEN_W*p+:TOKEN_W] = token[TOKEN_W*(g*PORT_SLOTS+p)+:TOKEN_W];
-        end
+        on_port = retire[g] & ports[PORTS*g+p];
+        port_done_next[p] = port_done_next[p] | on_port;
+        port_done_index_next[TOKEN_W*p+:TOKEN_W] = port_done_index_next[TOKEN_W*p+:TOKEN_W] |
+            ({TOKEN_W{on_port}} & token[TOKEN_W*(g*PORT_SLOTS+p)+:TOKEN_W]);
       end
     end
 
