@@ -37,7 +37,11 @@ COMPILE_FLAGS = ["--output-split", "5000", "--output-split-cfuncs", "1000",
 SIZES = {name: int(value) for name, value in (item.split("=") for item in os.environ.get("BBK_TOP_SIZES", "").split())}
 SIZE_FLAGS = [f"-G{name}={value}" for name, value in SIZES.items()]
 GATE = os.environ.get("BBK_GATE", "0") != "0"
-GATE_FLAGS = ["+define+BBK_GATE"] if GATE else []
+# A flat netlist of a million cells kept verilator_bin busy past an hour and 8 GB.
+# Every netlist module is verilated on its own instead (hier_block in the gate file
+# list), so a module placed many times is compiled once and no process holds it all.
+GATE_FLAGS = ["+define+BBK_GATE", "--hierarchical", "-Wno-SPECIFYIGN"] if GATE else []
+SIM_TIMEOUT = int(os.environ.get("BBK_SIM_TIMEOUT", "600"))
 PORTS = SIZES.get("PORTS", 4)
 LATENCY_TARGET = 64
 
@@ -80,6 +84,11 @@ def build():
                    "+incdir+" + os.path.join(ROOT, "rtl"), "-f", dut_list] + sources + [
                    "--top-module", "tb_top", "-Mdir", BUILD_DIR, "-j", BUILD_JOBS] + COMPILE_FLAGS + COVERAGE_FLAGS
         command += SIZE_FLAGS + GATE_FLAGS
+        # Verilator's own copy of a whole netlist stays resident through --build, so a
+        # netlist is verilated first and its blocks are built by make once it has exited.
+        if GATE:
+            command[command.index("--binary")] = "--cc"
+            command += ["--exe", "--main"]
         lint_waivers = os.path.join(ROOT, "rtl", "lint.vlt")
         if os.path.exists(lint_waivers) and DUT_LIST == "rtl/bbk_sim.f":
             command.insert(1, lint_waivers)
@@ -90,6 +99,10 @@ def build():
         environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
         with open(log_path, "w") as log:
             status = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, env=environment).returncode
+            if GATE and status == 0:
+                make_flags = [COMPILE_FLAGS[index + 1] for index, flag in enumerate(COMPILE_FLAGS) if flag == "-MAKEFLAGS"]
+                status = subprocess.run(["make", "-C", BUILD_DIR, "-f", "Vtb_top.mk", "-j", BUILD_JOBS] + make_flags,
+                                        stdout=log, stderr=subprocess.STDOUT, env=environment).returncode
         if status != 0 or not os.path.exists(binary):
             with open(failed, "w") as out:
                 out.write(digest.hexdigest())
@@ -110,6 +123,8 @@ def listed_files(path):
             parts = line.split()
             if parts[0] in ("-f", "-F"):
                 files += listed_files(os.path.join(base, parts[1]))
+            elif parts[0] == "-y":
+                files += sorted(glob.glob(os.path.join(base, parts[1], "*.v")))
             elif not parts[0].startswith("-"):
                 files.append(os.path.join(base, parts[0]))
     return files
@@ -1477,7 +1492,7 @@ def simulate(binary, stim, seed, outdir, name, regs, plusargs, extra_plusargs, c
         command.append(f"+verilator+coverage+file+{coverage_file}")
     with open(os.path.join(outdir, f"{name}.out"), "w") as out:
         try:
-            status = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, timeout=600).returncode
+            status = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, timeout=SIM_TIMEOUT).returncode
         except subprocess.TimeoutExpired:
             status = "timeout"
     sim_text = open(os.path.join(outdir, f"{name}.out")).read()
