@@ -431,12 +431,12 @@ gate-reset: gate-netlist
 # bound checkers, which name RTL signals, and without coverage. Verilator finds
 # the netlist's modules one to a file (-y) and verilates each on its own
 # (hier.vlt). The netlist's bbk_top is named in the list, because +incdir+rtl
-# would find the RTL one first. The build runs outside CI, so it gets two hours,
-# and four jobs bound its memory.
+# would find the RTL one first. The build runs outside CI, so it gets two hours.
 GATE_ENV = BBK_GATE=1 BBK_TOP_SIZES="$(GATE_SIZES)" BBK_DUT_F=build/gate/hier.f BBK_TOP_BUILD=$(CURDIR)/build/gate/top_build \
-  BBK_BUILD_JOBS=$(GATE_BUILD_JOBS) BBK_SIM_TIMEOUT=$(GATE_TIMEOUT) BBK_COVERAGE=0
+  BBK_BUILD_JOBS=$(GATE_BUILD_JOBS) BBK_VERILATE_JOBS=$(GATE_VERILATE_JOBS) BBK_SIM_TIMEOUT=$(GATE_TIMEOUT) BBK_COVERAGE=0
 GATE_BUILD_TIMEOUT ?= 7200
 GATE_BUILD_JOBS ?= 4
+GATE_VERILATE_JOBS ?= 2
 GATE_TIMEOUT ?= 3600
 
 gate-top: gate-netlist

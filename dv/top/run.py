@@ -22,6 +22,7 @@ VERILATOR = os.environ.get("VERILATOR", "verilator")
 DUT_LIST = os.environ.get("BBK_DUT_F", "rtl/bbk_sim.f")
 BUILD_DIR = os.environ.get("BBK_TOP_BUILD", os.path.join(ROOT, "build", "top", "_build"))
 BUILD_JOBS = os.environ.get("BBK_BUILD_JOBS", str(min(os.cpu_count() or 1, 8)))
+VERILATE_JOBS = os.environ.get("BBK_VERILATE_JOBS", BUILD_JOBS)
 # With BBK_COVERAGE=1 the tests run on a build that counts lines, branches and cover
 # points, so make coverage needs no build or run of its own.
 COVERAGE = os.environ.get("BBK_COVERAGE", "0") != "0"
@@ -82,10 +83,11 @@ def build():
         command = [VERILATOR, "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-WIDTH",
                    "--timescale", "1ns/1ps", "--x-assign", "unique", "--x-initial", "unique",
                    "+incdir+" + os.path.join(ROOT, "rtl"), "-f", dut_list] + sources + [
-                   "--top-module", "tb_top", "-Mdir", BUILD_DIR, "-j", BUILD_JOBS] + COMPILE_FLAGS + COVERAGE_FLAGS
+                   "--top-module", "tb_top", "-Mdir", BUILD_DIR, "-j", VERILATE_JOBS] + COMPILE_FLAGS + COVERAGE_FLAGS
         command += SIZE_FLAGS + GATE_FLAGS
-        # Verilator's own copy of a whole netlist stays resident through --build, so a
-        # netlist is verilated first and its blocks are built by make once it has exited.
+        # Verilator holds the whole netlist (about 8 GB) while it verilates the blocks,
+        # so they run few at a time (BBK_VERILATE_JOBS), and the C++ is compiled once
+        # it has exited.
         if GATE:
             command[command.index("--binary")] = "--cc"
             command += ["--exe", "--main"]
