@@ -373,7 +373,6 @@ GATE_PORTS = $(patsubst PORTS=%,%,$(filter PORTS=%,$(GATE_SIZES)))
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v) $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_MACROS = $(abspath $(wildcard rtl/ram/models/*.v))
 GATE_TEST ?= fp32_single_port
-GATE_MODULES = build/gate/modules
 IVERILOG ?= iverilog
 VVP ?= vvp
 
@@ -395,19 +394,6 @@ gate-netlist:
 	@mkdir -p build/gate
 	@printf '%s\n' $(GATE_CELLS) $(GATE_MACROS) $(abspath $(GATE_NETLIST)) > build/gate/netlist.new
 	@cmp -s build/gate/netlist.new build/gate/netlist.f || mv build/gate/netlist.new build/gate/netlist.f
-	@stat -c '%n %s %Y' $(GATE_NETLIST) > build/gate/modules.new; \
-	if ! cmp -s build/gate/modules.new build/gate/modules.stamp; then \
-	  rm -rf $(GATE_MODULES); mkdir -p $(GATE_MODULES); \
-	  awk -v dir=$(GATE_MODULES) '/^module /{ name = $$2; sub(/\(.*/, "", name); file = dir "/" name ".v" } \
-	    file { print > file } /^endmodule/{ if (file) close(file); file = "" }' $(GATE_NETLIST); \
-	  { echo '`verilator_config'; for file in $(GATE_MODULES)/*.v; do module=$$(basename $$file .v); \
-	    [ $$module = bbk_top ] || echo "hier_block -module \"$$module\""; done; } > build/gate/hier.vlt; \
-	  mv build/gate/modules.new build/gate/modules.stamp; \
-	fi
-	@printf '%s\n' $(GATE_CELLS) $(GATE_MACROS) $(abspath build/gate/hier.vlt) $(abspath $(GATE_MODULES))/bbk_top.v \
-	  "-y $(abspath $(GATE_MODULES))" +libext+.v \
-	  > build/gate/hier.new
-	@cmp -s build/gate/hier.new build/gate/hier.f || mv build/gate/hier.new build/gate/hier.f
 
 # Icarus starts every flop, latch and macro word at X. The testbench holds reset
 # with the inputs idle and checks every control output once a cycle.
@@ -428,22 +414,24 @@ gate-reset: gate-netlist
 	echo "$$result" > build/gate/reset.result; echo "gate-reset: $$result"; [[ "$$result" == PASS* ]]
 
 # The top-level testbench and model at the netlist's sizes, built without the
-# bound checkers, which name RTL signals, and without coverage. Verilator finds
-# the netlist's modules one to a file (-y) and verilates each on its own
-# (hier.vlt). The netlist's bbk_top is named in the list, because +incdir+rtl
-# would find the RTL one first. The build runs outside CI, so it gets two hours.
-GATE_ENV = BBK_GATE=1 BBK_TOP_SIZES="$(GATE_SIZES)" BBK_DUT_F=build/gate/hier.f BBK_TOP_BUILD=$(CURDIR)/build/gate/top_build \
-  BBK_BUILD_JOBS=$(GATE_BUILD_JOBS) BBK_VERILATE_JOBS=$(GATE_VERILATE_JOBS) BBK_SIM_TIMEOUT=$(GATE_TIMEOUT) BBK_COVERAGE=0
+# bound checkers, which name RTL signals, and without coverage. Verilator needs
+# about 28 KB a netlist cell, most of it from inline and scope onwards. Each
+# process of the build is held under GATE_MEMORY_KB, so that an oversized build
+# fails alone instead of exhausting a shared machine. The build runs outside CI
+# and has two hours.
+GATE_ENV = BBK_GATE=1 BBK_TOP_SIZES="$(GATE_SIZES)" BBK_DUT_F=build/gate/netlist.f BBK_TOP_BUILD=$(CURDIR)/build/gate/top_build \
+  BBK_COVERAGE=0 BBK_BUILD_JOBS=$(GATE_BUILD_JOBS) BBK_SIM_TIMEOUT=$(GATE_TIMEOUT)
 GATE_BUILD_TIMEOUT ?= 7200
 GATE_BUILD_JOBS ?= 4
-GATE_VERILATE_JOBS ?= 2
+GATE_MEMORY_KB ?= 11534336
 GATE_TIMEOUT ?= 3600
 
 gate-top: gate-netlist
 	@out=build/gate/$(GATE_TEST); rm -f $$out.result; mkdir -p $$out; \
 	line=$$(awk '$$1 == "$(GATE_TEST)"' dv/top/tests.list 2>/dev/null | head -n1); \
 	if [ -z "$$line" ]; then result="FAIL build (no test $(GATE_TEST) in dv/top/tests.list)"; \
-	elif ! $(GATE_ENV) timeout $(GATE_BUILD_TIMEOUT) $(PYTHON) dv/top/run.py build > build/gate/top_build.out 2>&1 < /dev/null; then \
+	elif ! (ulimit -v $(GATE_MEMORY_KB) && $(GATE_ENV) timeout $(GATE_BUILD_TIMEOUT) $(PYTHON) dv/top/run.py build) \
+	    > build/gate/top_build.out 2>&1 < /dev/null; then \
 	  result="FAIL build (see build/gate/top_build.out)"; \
 	else \
 	  set -- $$line; seed=$$2; shift 2; \

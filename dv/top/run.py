@@ -22,7 +22,6 @@ VERILATOR = os.environ.get("VERILATOR", "verilator")
 DUT_LIST = os.environ.get("BBK_DUT_F", "rtl/bbk_sim.f")
 BUILD_DIR = os.environ.get("BBK_TOP_BUILD", os.path.join(ROOT, "build", "top", "_build"))
 BUILD_JOBS = os.environ.get("BBK_BUILD_JOBS", str(min(os.cpu_count() or 1, 8)))
-VERILATE_JOBS = os.environ.get("BBK_VERILATE_JOBS", BUILD_JOBS)
 # With BBK_COVERAGE=1 the tests run on a build that counts lines, branches and cover
 # points, so make coverage needs no build or run of its own.
 COVERAGE = os.environ.get("BBK_COVERAGE", "0") != "0"
@@ -38,10 +37,7 @@ COMPILE_FLAGS = ["--output-split", "5000", "--output-split-cfuncs", "1000",
 SIZES = {name: int(value) for name, value in (item.split("=") for item in os.environ.get("BBK_TOP_SIZES", "").split())}
 SIZE_FLAGS = [f"-G{name}={value}" for name, value in SIZES.items()]
 GATE = os.environ.get("BBK_GATE", "0") != "0"
-# A flat netlist of a million cells kept verilator_bin busy past an hour and 8 GB.
-# Every netlist module is verilated on its own instead (hier_block in the gate file
-# list), so a module placed many times is compiled once and no process holds it all.
-GATE_FLAGS = ["+define+BBK_GATE", "--hierarchical", "-Wno-SPECIFYIGN"] if GATE else []
+GATE_FLAGS = ["+define+BBK_GATE"] if GATE else []
 SIM_TIMEOUT = int(os.environ.get("BBK_SIM_TIMEOUT", "600"))
 PORTS = SIZES.get("PORTS", 4)
 LATENCY_TARGET = 64
@@ -83,14 +79,8 @@ def build():
         command = [VERILATOR, "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-WIDTH",
                    "--timescale", "1ns/1ps", "--x-assign", "unique", "--x-initial", "unique",
                    "+incdir+" + os.path.join(ROOT, "rtl"), "-f", dut_list] + sources + [
-                   "--top-module", "tb_top", "-Mdir", BUILD_DIR, "-j", VERILATE_JOBS] + COMPILE_FLAGS + COVERAGE_FLAGS
+                   "--top-module", "tb_top", "-Mdir", BUILD_DIR, "-j", BUILD_JOBS] + COMPILE_FLAGS + COVERAGE_FLAGS
         command += SIZE_FLAGS + GATE_FLAGS
-        # Verilator holds the whole netlist (about 8 GB) while it verilates the blocks,
-        # so they run few at a time (BBK_VERILATE_JOBS), and the C++ is compiled once
-        # it has exited.
-        if GATE:
-            command[command.index("--binary")] = "--cc"
-            command += ["--exe", "--main"]
         lint_waivers = os.path.join(ROOT, "rtl", "lint.vlt")
         if os.path.exists(lint_waivers) and DUT_LIST == "rtl/bbk_sim.f":
             command.insert(1, lint_waivers)
@@ -101,10 +91,6 @@ def build():
         environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
         with open(log_path, "w") as log:
             status = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, env=environment).returncode
-            if GATE and status == 0:
-                make_flags = [COMPILE_FLAGS[index + 1] for index, flag in enumerate(COMPILE_FLAGS) if flag == "-MAKEFLAGS"]
-                status = subprocess.run(["make", "-C", BUILD_DIR, "-f", "Vtb_top.mk", "-j", BUILD_JOBS] + make_flags,
-                                        stdout=log, stderr=subprocess.STDOUT, env=environment).returncode
         if status != 0 or not os.path.exists(binary):
             with open(failed, "w") as out:
                 out.write(digest.hexdigest())
@@ -125,8 +111,6 @@ def listed_files(path):
             parts = line.split()
             if parts[0] in ("-f", "-F"):
                 files += listed_files(os.path.join(base, parts[1]))
-            elif parts[0] == "-y":
-                files += sorted(glob.glob(os.path.join(base, parts[1], "*.v")))
             elif not parts[0].startswith("-"):
                 files.append(os.path.join(base, parts[0]))
     return files
