@@ -414,20 +414,30 @@ gate-reset: gate-netlist
 	echo "$$result" > build/gate/reset.result; echo "gate-reset: $$result"; [[ "$$result" == PASS* ]]
 
 # The top-level testbench and model at the netlist's sizes, built without the
-# bound checkers, which name RTL signals.
-GATE_ENV = BBK_GATE=1 BBK_TOP_SIZES="$(GATE_SIZES)" BBK_DUT_F=build/gate/netlist.f BBK_TOP_BUILD=$(CURDIR)/build/gate/top_build
+# bound checkers, which name RTL signals, and without coverage. Verilator needs
+# about 28 KB a netlist cell, most of it from inline and scope onwards. Each
+# process of the build is held under GATE_MEMORY_KB, so that an oversized build
+# fails alone instead of exhausting a shared machine. The build runs outside CI
+# and has two hours.
+GATE_ENV = BBK_GATE=1 BBK_TOP_SIZES="$(GATE_SIZES)" BBK_DUT_F=build/gate/netlist.f BBK_TOP_BUILD=$(CURDIR)/build/gate/top_build \
+  BBK_COVERAGE=0 BBK_BUILD_JOBS=$(GATE_BUILD_JOBS) BBK_SIM_TIMEOUT=$(GATE_TIMEOUT)
+GATE_BUILD_TIMEOUT ?= 7200
+GATE_BUILD_JOBS ?= 4
+GATE_MEMORY_KB ?= 11534336
+GATE_TIMEOUT ?= 3600
 
 gate-top: gate-netlist
 	@out=build/gate/$(GATE_TEST); rm -f $$out.result; mkdir -p $$out; \
 	line=$$(awk '$$1 == "$(GATE_TEST)"' dv/top/tests.list 2>/dev/null | head -n1); \
 	if [ -z "$$line" ]; then result="FAIL build (no test $(GATE_TEST) in dv/top/tests.list)"; \
-	elif ! $(GATE_ENV) timeout $(BUILD_TIMEOUT) $(PYTHON) dv/top/run.py build > build/gate/top_build.out 2>&1 < /dev/null; then \
+	elif ! (ulimit -v $(GATE_MEMORY_KB) && $(GATE_ENV) timeout $(GATE_BUILD_TIMEOUT) $(PYTHON) dv/top/run.py build) \
+	    > build/gate/top_build.out 2>&1 < /dev/null; then \
 	  result="FAIL build (see build/gate/top_build.out)"; \
 	else \
 	  set -- $$line; seed=$$2; shift 2; \
-	  $(GATE_ENV) timeout $(TIMEOUT) $(PYTHON) dv/top/run.py $(GATE_TEST) $$seed $$out "$$@" > $$out.log 2>&1 < /dev/null; \
+	  $(GATE_ENV) timeout $(GATE_TIMEOUT) $(PYTHON) dv/top/run.py $(GATE_TEST) $$seed $$out "$$@" > $$out.log 2>&1 < /dev/null; \
 	  status=$$?; counts=$$(grep -oE '^[0-9]+ passed, [0-9]+ failed' $$out.log | tail -n1); \
-	  if [ $$status -eq 124 ]; then result="FAIL timeout ($(TIMEOUT) s, see $$out.log)"; \
+	  if [ $$status -eq 124 ]; then result="FAIL timeout ($(GATE_TIMEOUT) s, see $$out.log)"; \
 	  elif [ -z "$$counts" ]; then result="FAIL check (no summary line, exit $$status, see $$out.log)"; \
 	  elif [ $$status -ne 0 ] || [[ "$$counts" =~ ^0\ passed || ! "$$counts" =~ \ 0\ failed$$ ]]; then \
 	    result="FAIL check ($$counts, exit $$status, see $$out.log)"; \

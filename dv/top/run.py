@@ -38,6 +38,7 @@ SIZES = {name: int(value) for name, value in (item.split("=") for item in os.env
 SIZE_FLAGS = [f"-G{name}={value}" for name, value in SIZES.items()]
 GATE = os.environ.get("BBK_GATE", "0") != "0"
 GATE_FLAGS = ["+define+BBK_GATE"] if GATE else []
+SIM_TIMEOUT = int(os.environ.get("BBK_SIM_TIMEOUT", "600"))
 PORTS = SIZES.get("PORTS", 4)
 LATENCY_TARGET = 64
 
@@ -1477,7 +1478,7 @@ def simulate(binary, stim, seed, outdir, name, regs, plusargs, extra_plusargs, c
         command.append(f"+verilator+coverage+file+{coverage_file}")
     with open(os.path.join(outdir, f"{name}.out"), "w") as out:
         try:
-            status = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, timeout=600).returncode
+            status = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, timeout=SIM_TIMEOUT).returncode
         except subprocess.TimeoutExpired:
             status = "timeout"
     sim_text = open(os.path.join(outdir, f"{name}.out")).read()
