@@ -20,6 +20,7 @@ module bbk_acc_issue_sva #(
     input logic [PORTS*LINE_IDX_W-1:0]         rr_line,
     input logic [BANKS-1:0]                    rr_take,
     input logic [GROUPS-1:0]                   win,
+    input logic [GROUPS-1:0]                   retire,
     input logic [GROUPS*BANKS-1:0]             win_bank,
     input logic [GROUPS-1:0]                   valid_reg,
     input logic [GROUPS-1:0]                   open_reg,
@@ -37,20 +38,28 @@ module bbk_acc_issue_sva #(
   localparam BANK_W = $clog2(BANKS);
   localparam LANE_COUNT_W = $clog2(LANES + 1);
 
-  // PORTS OF THE GROUPS ISSUING TOGETHER AND OF THE STARTED GROUPS
+  // PORTS OF THE GROUPS ISSUING TOGETHER, RETIRING AND STARTED
   logic [PORTS-1:0] ports_union;
   int ports_total;
+  logic [PORTS-1:0] retire_union;
+  int retire_total;
   logic [PORTS-1:0] held_union;
   int held_total;
   always_comb begin
     ports_union = '0;
     ports_total = 0;
+    retire_union = '0;
+    retire_total = 0;
     held_union = '0;
     held_total = 0;
     for (int g = 0; g < GROUPS; g++) begin
       if (win[g]) begin
         ports_union |= ports_reg[g];
         ports_total += $countones(ports_reg[g]);
+      end
+      if (retire[g]) begin
+        retire_union |= ports_reg[g];
+        retire_total += $countones(ports_reg[g]);
       end
       if (valid_reg[g] && started_reg[g]) begin
         held_union |= ports_reg[g];
@@ -60,6 +69,8 @@ module bbk_acc_issue_sva #(
   end
 
   p_disjoint_ports : assert property (@(posedge clk) disable iff (rst) $countones(ports_union) == ports_total);
+  // The route ORs each port's done token over the retiring groups.
+  p_disjoint_retires : assert property (@(posedge clk) disable iff (rst) $countones(retire_union) == retire_total);
   p_disjoint_holders : assert property (@(posedge clk) disable iff (rst) $countones(held_union) == held_total);
   p_closed_window : assert property (@(posedge clk) disable iff (rst) (win & open_reg) == '0);
   p_valid_winner : assert property (@(posedge clk) disable iff (rst) (win & ~valid_reg) == '0);
@@ -244,6 +255,7 @@ bind bbk_acc_sched bbk_acc_issue_sva #(
     .rr_line    (rr_line),
     .rr_take    (u_issue.rr_take),
     .win        (win),
+    .retire     (retire),
     .win_bank   (win_bank),
     .valid_reg  (valid_reg),
     .open_reg   (open_reg),
