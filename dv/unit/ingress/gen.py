@@ -27,6 +27,8 @@ MODE_RANDOM, MODE_ALIGNED, MODE_BURST, MODE_RESET, MODE_RATE = range(5)
 
 FLAG_NACK = 0x02
 
+LONG_BEATS = (32, 40)  # past the parser's five-bit beat index
+
 
 # MODEL
 
@@ -356,6 +358,12 @@ def bad_frame(rng, reason):
     raise ValueError(reason)
 
 
+def long_frame(rng, beats):
+    frame = build(rng, count=rng.randrange(1, 200))
+    frame += bytes(rng.randrange(256) for _ in range(beats * BEAT - len(frame)))
+    return to_beats(frame)
+
+
 def good_frame(rng):
     choice = rng.randrange(10)
     if choice == 0:
@@ -482,6 +490,25 @@ def main():
         w.frame(port, to_beats(build(rng, type=1, count=rng.randrange(1, 19))), expect=0, gap=0)
         for _ in range(5):
             w.frame(port, good_frame(rng))
+
+    # long frames with good headers and a full last beat, each followed at once by a good frame
+    w.phase(1, UDP_PORT_A, MODE_BURST, 0)
+    for port in range(PORTS):
+        for beats in LONG_BEATS:
+            w.frame(port, long_frame(rng, beats), expect=OVERSIZE, gap=0)
+            w.frame(port, to_beats(build(rng, count=rng.randrange(100, 513))), expect=0, gap=0)
+            frame = long_frame(rng, beats)
+            frame[3][1][rng.randrange(BEAT)] = 0
+            w.frame(port, frame, expect=TKEEP, gap=0)
+            w.frame(port, to_beats(build(rng, count=rng.randrange(100, 513))), expect=0, gap=0)
+    for beats in LONG_BEATS:
+        w.phase(0, UDP_PORT_A, MODE_BURST, 0)
+        for port in range(PORTS):
+            w.frame(port, long_frame(rng, beats), expect=DISABLED, gap=0)
+        w.phase(1, UDP_PORT_A, MODE_BURST, 0)
+        for port in range(PORTS):
+            for _ in range(2):
+                w.frame(port, to_beats(build(rng, count=rng.randrange(100, 513))), expect=0, gap=0)
     w.close()
 
     missing = [r for r in REASONS if w.counts[r] == 0]
