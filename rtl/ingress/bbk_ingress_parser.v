@@ -478,10 +478,13 @@ module bbk_ingress_parser #(
   // BUFFER SPAN
   // Every payload beat below the frame's write limit is written, so the span is
   // known at the verdict and the next frame starts where this one ends.
-  wire [IDX_W-1:0] beats_seen = idx2_reg + {{(IDX_W - 1) {1'b0}}, tail_bytes2_reg};
+  // The beat index stops at IDX_MAX, so the count of beats seen carries one bit
+  // more. Without it a long frame whose tail holds payload would wrap to zero.
+  wire [IDX_W:0] beats_seen = {1'b0, idx2_reg} + {{IDX_W{1'b0}}, tail_bytes2_reg};
   wire [IDX_W-1:0] beats_written = (idx2_reg == {IDX_W{1'b0}}) ? {{(IDX_W - 1) {1'b0}},
                                                                     tail_bytes2_reg & hdr_some_payload} :
-                                   (beats_seen < size_write_beats) ? beats_seen : size_write_beats;
+                                   (beats_seen < {1'b0, size_write_beats}) ? beats_seen[IDX_W-1:0] :
+                                   size_write_beats;
   reg [BEAT_ADDR_W-1:0] frame_addr_reg;
 
   always @(posedge clk) begin
