@@ -186,3 +186,43 @@ bind bbk_ingress bbk_ingress_sva #(
     .m_close_ready (m_close_ready),
     .m_close_window(m_close_window)
 );
+
+/* verilator lint_off DECLFILENAME */
+// Bound check on one ingress port: each frame's payload span in the buffer.
+module bbk_ingress_port_sva #(
+    parameter ADDR_W = 6,
+    parameter NBEATS_W = 5
+) (
+    input logic clk,
+    input logic rst,
+    input logic head_push,
+    input logic [ADDR_W-1:0] span_addr,
+    input logic [NBEATS_W-1:0] span_beats,
+    input logic [ADDR_W-1:0] wr_ptr
+);
+
+  localparam SPAN_DELAY = 2;  // descriptor push to the write pointer past the tail beat
+
+  wire [ADDR_W-1:0] span_end = span_addr + ADDR_W'(span_beats);
+
+  // SPAN
+  // The tail beat is written one cycle after the push, and the next frame
+  // writes nothing before the cycle after that.
+  a_span_written :
+  assert property (@(posedge clk) disable iff (rst)
+      head_push |-> ##SPAN_DELAY wr_ptr == $past(span_end, SPAN_DELAY));
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+bind bbk_ingress_port bbk_ingress_port_sva #(
+    .ADDR_W  (BEAT_ADDR_W),
+    .NBEATS_W(NBEATS_W)
+) u_ingress_port_sva (
+    .clk       (clk),
+    .rst       (rst),
+    .head_push (head_push),
+    .span_addr (desc_data[D_ADDR+:BEAT_ADDR_W]),
+    .span_beats(desc_data[D_NBEATS+:NBEATS_W]),
+    .wr_ptr    (buf_wr_ptr)
+);
