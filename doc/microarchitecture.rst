@@ -118,7 +118,12 @@ after ``tlast``. The parser gets there as follows:
 - The beats a frame writes to the payload buffer follow from the beat count,
   the last beat's bytes and the frame's write limit, so ``D_NBEATS`` and
   ``D_ADDR`` are known at the verdict although the tail is written a cycle
-  later.
+  later. The beat index stops at 31 in a long frame, so the count of beats seen
+  is one bit wider than the index. A frame of 32 beats or more whose tail
+  reaches the payload offset still gets the span it wrote, and the next frame
+  of the port starts at the right beat. The bound checker holds the write
+  pointer, two cycles after each push, to the descriptor's address plus its
+  beat count.
 
 The merge keeps a queue with one entry for each cycle in which any port pushed
 a descriptor, holding the ports that pushed. Because every push follows its
