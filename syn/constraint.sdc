@@ -7,6 +7,20 @@ current_design bbk_top
 set clock_period 1739
 create_clock -name core_clock -period 1739 [get_ports clk]
 
+# The registers outside the block are clocked from the same tree, so the port
+# delays are taken from a virtual copy of the core clock.
+create_clock -name io_clock -period 1739
+
+# TREE LATENCY
+# Both clocks carry one estimate of the clock tree's insertion delay. After
+# clock tree synthesis the core clock's estimate gives way to the propagated
+# tree, and the virtual clock, which is never propagated, keeps it. One value
+# serves both corners, so 106 ps is taken midway between the insertion delays
+# that clock tree synthesis gave the reply pool alone at the fast corner (67 to
+# 80 ps) and at the slow corner (126 to 145 ps).
+set tree_latency 106
+set_clock_latency $tree_latency [get_clocks {core_clock io_clock}]
+
 # PORT DELAYS
 # Each port is assumed to connect to a register of the switch core. The maximum
 # delays leave 60 % of the cycle inside the block, and the minimum delays stand
@@ -16,10 +30,10 @@ set input_min 40
 set output_max [expr {0.20 * $clock_period}]
 set output_min 15
 
-set_input_delay -clock core_clock -max $input_max [all_inputs -no_clocks]
-set_input_delay -clock core_clock -min $input_min [all_inputs -no_clocks]
-set_output_delay -clock core_clock -max $output_max [all_outputs]
-set_output_delay -clock core_clock -min $output_min [all_outputs]
+set_input_delay -clock io_clock -max $input_max [all_inputs -no_clocks]
+set_input_delay -clock io_clock -min $input_min [all_inputs -no_clocks]
+set_output_delay -clock io_clock -max $output_max [all_outputs]
+set_output_delay -clock io_clock -min $output_min [all_outputs]
 
 # RESET
 # The synchronous reset is one unbuffered net until placement repairs it, so it

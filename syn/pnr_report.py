@@ -111,7 +111,7 @@ def port_delays(netlist, sdc, unit, netlist_path):
             ports.append((direction, name))
     delays = set()
     for kind, bound, port in re.findall(
-            r"^set_(input|output)_delay \S+ -clock \[get_clocks \{core_clock\}\] -(min|max) -add_delay "
+            r"^set_(input|output)_delay \S+ -clock \[get_clocks \{io_clock\}\] -(min|max) -add_delay "
             r"\[get_ports \{(.+?)\}\]$", sdc, re.M):
         delays.add((kind, bound, port))
     separate = [port for direction, port in ports
