@@ -90,10 +90,12 @@ def main(path, instance_file, top):
           f"{failing} failing endpoints at the slow corner")
     for unit, (slack, pin) in sorted(worst.items(), key=lambda item: item[1][0]):
         print(f"timing: {unit}: {count[unit]} failing endpoints, worst {slack:.1f} ps at {pin}")
+    # The report lists ten paths for each clock, so the ten worst of them all are kept.
     paths = worst_paths(sections["paths"])
     if not paths:
         print("timing: FAILED, unparsed path in the worst paths section")
         return 1
+    paths = sorted(paths, key=lambda path: path[0])[:10]
     for rank, (slack, start, end) in enumerate(paths, 1):
         print(f"timing: path {rank:2d}, slack {slack:.1f} ps, from {start} ({module_of(start, modules)})")
         print(f"timing:               to {end} ({module_of(end, modules)})")

@@ -73,7 +73,8 @@ def main(home, unit):
         sys.exit("paths: FAILED, unparsed synthesis or timing report")
     failing = len(re.findall(r"\(VIOLATED\)$", report.split("== endpoints", 1)[1].split("== paths", 1)[0], re.M))
     seconds, peak = run_log(home)
-    found = list(paths(report))
+    # Ten worst paths over both clocks
+    found = sorted(paths(report), key=lambda path: path[2])[:10]
     if not found:
         sys.exit("paths: FAILED, no path in the timing report")
     nets = output_nets(f"{base}/1_2_yosys.v", [pin for path in found for pin, _ in path[3] if "/" in pin])
