@@ -14,12 +14,14 @@ create_clock -name io_clock -period 1739
 # TREE LATENCY
 # Both clocks carry one estimate of the clock tree's insertion delay. After
 # clock tree synthesis the core clock's estimate gives way to the propagated
-# tree, and the virtual clock, which is never propagated, keeps it. One value
-# serves both corners, so 106 ps is taken midway between the insertion delays
-# that clock tree synthesis gave the reply pool alone at the fast corner (67 to
-# 80 ps) and at the slow corner (126 to 145 ps).
+# tree. The virtual clock's estimate is source latency, because clock tree
+# synthesis also marks the virtual clock propagated, which drops its network
+# latency to zero. One value serves both corners, so 106 ps is taken midway
+# between the insertion delays that clock tree synthesis gave the reply pool
+# alone at the fast corner (67 to 80 ps) and at the slow corner (126 to 145 ps).
 set tree_latency 106
-set_clock_latency $tree_latency [get_clocks {core_clock io_clock}]
+set_clock_latency $tree_latency [get_clocks core_clock]
+set_clock_latency -source $tree_latency [get_clocks io_clock]
 
 # PORT DELAYS
 # Each port is assumed to connect to a register of the switch core. The maximum
