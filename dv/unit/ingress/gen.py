@@ -499,7 +499,6 @@ def main():
         for _ in range(5):
             w.frame(port, good_frame(rng))
 
-<<<<<<< HEAD
     # register writes that take effect in the tlast cycle and in the cycle after
     w.phase(1, UDP_PORT_A, MODE_BURST, 0)
     edge = [
@@ -518,7 +517,7 @@ def main():
     for dport, switch, reason in edge:
         frame = build(rng, dport=dport, count=rng.randrange(1, 200))
         w.frame(0, to_beats(frame), expect=reason, gap=3, switch=switch)
-=======
+
     # long frames with good headers and a full last beat, each followed at once by a good frame
     w.phase(1, UDP_PORT_A, MODE_BURST, 0)
     for port in range(PORTS):
@@ -537,7 +536,6 @@ def main():
         for port in range(PORTS):
             for _ in range(2):
                 w.frame(port, to_beats(build(rng, count=rng.randrange(100, 513))), expect=0, gap=0)
->>>>>>> wt-ingfix
     w.close()
 
     missing = [r for r in REASONS if w.counts[r] == 0]
