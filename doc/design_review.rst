@@ -8,7 +8,6 @@ S. The design of the pipelined issue scheduler was reviewed the same way, with
 the specification, and added the cases marked P. Each row gives the failing case
 on the old plan, its severity, the fix now in the specification or the
 microarchitecture, and the test or run that covers it.
-A covering test named here that does not exist yet is marked "not written yet".
 
 ==== ======================================================== ======== ============================================ ========================================
 ID   Failing case                                             Severity Fix                                          Covered by

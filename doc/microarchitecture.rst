@@ -1504,6 +1504,12 @@ unless its port sends other frames meanwhile. A context for every buffer frame
 would make such a round direct, which needs a wider ``R_CTX`` and a busy bit
 for each frame in the accumulator.
 
+While rounds of one port complete faster than two contexts turn over, most of
+them are queued, and the backlog grows for as long as the rate lasts. A
+single-member job that completes a round with every one-beat frame on one port
+gets its results at 0.46 a cycle, in runs of four, and the 240th result leaves
+241 cycles after its admission (make top-stress_round_rate).
+
 Four top-level tests still leave a port idle while a frame triggered 64 or
 more cycles earlier waits:
 

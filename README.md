@@ -160,8 +160,8 @@ proof takes about 260 s alone and more beside other builds.
 `make synth` synthesizes the full-size design for ASAP7, `make pnr` runs the
 layout flow on the whole block at two ports, 64 slots and eight lanes,
 `make pnr-unit UNIT=<module>` runs it on one unit at those sizes and checks its
-reports, and `make model` runs the protocol models. These are not part of
-`make ci`.
+reports (`syn/pnr_report.py`), and `make model` runs the protocol models.
+These are not part of `make ci`.
 
 `make gate` runs the netlist of the layout build, the routed one once
 `make pnr` has finished and otherwise the one that the flow's `synth` step
@@ -171,7 +171,8 @@ eight cycles with the inputs idle, and fails if a ready, valid or interrupt
 output is unknown in any of the 400 cycles after reset. Verilator then runs the
 top-level test `fp32_single_port` on the same netlist, with the testbench and
 the model at the layout build's sizes and the test's ports and slot range folded
-into them.
+into them. That build counts no coverage, has two hours (`GATE_BUILD_TIMEOUT`)
+and fails when a process passes `GATE_MEMORY_KB` (11 GB).
 
 ## Synthesis
 
@@ -212,22 +213,28 @@ lists every kept module with the number of instances that share it.
 module, and the timing summary uses it to name the module at each end of the
 ten worst paths.
 
-The full-size run has not finished on this machine (8 cores, 24 GB), so the
-block has no full-size cell, area or timing figures yet. Both runs below were
-of a design whose round-done unit (`bbk_acc_done`) kept its per-copy round
-flags flat in one module, which was then changed (see Units alone), and
-neither has been repeated since:
+The full-size run finished on the RTL of the previous landing, in 2 hours 26
+minutes beside other builds, with a peak of 14.1 GB in the timing step
+(3.3 GB in Yosys). It gives 4,433,716 cells and 2,005,556 um2, 12.6 % of it
+sequential, with 4,844 `fakeregfile_128x64`, 352 `fakeregfile_32x46` and 69
+`fakeregfile_64x64` macros. The front end and merge took 23 minutes and ABC
+mapped module by module in about 1 hour 50 minutes, of which the group plan
+(`bbk_acc_plan`) took about 26 minutes. It misses 575 MHz:
 
-| Step of `make synth` | Speed script (ABC's default) | Area script (`ABC_AREA=1`) |
-|---|---|---|
-| Front end and merge (canonicalize) | 15 min 25 s, 2.0 GB | 22 min 27 s, 2.1 GB, beside other builds |
-| Coarse and fine passes, ABC mapping of `bbk_acc_bank` | done 39 min into the run, 4.2 GB | done about 48 min into the run |
-| ABC mapping of `bbk_acc_done` | not finished after 1 h 18 min, run stopped 1 h 58 min in | not finished after 25 min, run stopped 1 h 17 min in |
+| Unit | Failing endpoints | Worst slack | Worst endpoint |
+|---|---|---|---|
+| `u_egress` | 19,596 | -2,932.5 ps | link RAM read address of a scheduler, from the round done records (`m_done_data` of `bbk_acc_done`) through the turn logic |
+| `u_job_table` | 3,340 | -334.8 ps | `parent_epoch_reg` |
+| `u_accumulator` | 844 | -222.9 ps | the group plan's second candidate (`cand_second`) |
+| Whole block | 23,780 | -2,932.5 ps | total negative slack -10,699,288 ps |
 
-Without the merge the same run spent 2 hours 19 minutes and 13.8 GB before it
-reached ABC. ABC maps one module at a time, and the old `bbk_acc_done` was
-about 160,000 gates in one module, 112,000 of them multiplexers. Its flags are
-now in sixteen identical slices, and the unit alone maps in 305 s of ABC.
+The egress scheduler's path is the one that it misses alone (see below), with
+the round done record's register in front of it. The job table and the group
+plan meet 575 MHz alone (+949.6 ps and +72.3 ps), so their failing paths start
+in a neighbouring unit's logic, which the unit runs take as a register. Those
+paths were not traced further. The later changes of this release (the ingress
+parser's long-frame and setting fixes, the re-read check turns and the
+accumulator route's done token) were not synthesized at full size.
 
 ### Units alone
 
@@ -257,11 +264,12 @@ modules that they pass, to `build/paths_<unit>.txt`.
 - Slack is taken before placement, with ideal clocks and no wire load. Cells
   and area include the RAM macros.
 
-Rows marked "merged" were measured on the present RTL with identical modules
-merged. The other rows were measured before the merge, with one module for
-every instance, and before the accumulator's re-read path, its 32 completion
-records and the tracker's check read path were added, which have not been
-timed. The runs shared the machine with other builds and syntheses, so their
+Rows marked "merged" were measured with identical modules merged, on the
+present RTL except as noted below. The other rows were measured before the
+merge, with one module for every instance. The result port was measured before
+its pinned-frame checks and copy hints took turns on the check channel, which
+adds one flop and one gate to the check select. The runs shared the machine
+with other builds and syntheses, so their
 run times are only a guide. Rows marked "earlier
 release" were measured before the last changes to `bbk_fifo`, the admission
 merge and the egress scheduler, and before ABC was given the clock period as
@@ -271,8 +279,8 @@ module of its own, which changes no logic.
 | Unit or part | In the design | Cells | Area (um2) | Run time | Peak memory | Worst setup slack | Total negative slack |
 |---|---|---|---|---|---|---|---|
 | `bbk_ingress` | 1 | 327,209 | 63,664 | 38 min | 1.15 GB | +353.3 ps | 0 |
-| `bbk_slot_tracker` | 1 | 72,909 | 19,144 | 25 min | 0.45 GB | +146.6 ps | 0 |
-| `bbk_acc_sched` | 1 | 81,714 | 10,426 | 25.5 min | 0.64 GB | +9.1 ps | 0 |
+| `bbk_slot_tracker` (merged) | 1 | 85,772 | 22,732 | 6.9 min | 0.49 GB | +171.6 ps | 0 |
+| `bbk_acc_sched` (merged) | 1 | 96,961 | 12,440 | 36.1 min | 0.68 GB | +91.1 ps | 0 |
 | `bbk_cvt_in_line` (earlier release) | 4 | 77,557 | 9,585 | 9.7 min | 0.58 GB | +326.7 ps | 0 |
 | `bbk_acc_tree` (merged) | 1 | 686,407 | 120,253 | 3.8 min | 2.23 GB | +899.3 ps | 0 |
 | `bbk_acc_bank` | 4 | 280,757 | 356,288 | 32.3 min | 1.23 GB | +631.7 ps | 0 |
@@ -280,15 +288,15 @@ module of its own, which changes no logic.
 | `bbk_acc_plan` (merged, part of `bbk_acc_sched`) | 1 | 52,624 | 6,296 | 27.3 min | 0.56 GB | +72.3 ps | 0 |
 | `bbk_ingress_port` (merged, part of `bbk_ingress`) | 4 | 36,767 | 9,440 | | | +231.1 ps | 0 |
 | `bbk_acc_free` (earlier release) | 1 | 5,796 | 850 | 0.6 min | 0.29 GB | +925.7 ps | 0 |
-| `bbk_egress_sched` (earlier release) | 4 | 37,830 | 9,972 | 15 min | 0.37 GB | -381.2 ps | -70,946.7 ps (1,402 endpoints) |
-| `bbk_result_port` | 4 | 234,853 | 33,250 | 28.9 min | 0.88 GB | +260.1 ps | 0 |
+| `bbk_egress_sched` (merged) | 4 | 61,216 | 12,994 | 9.2 min | 0.42 GB | -2,248.9 ps | -1,444,654.2 ps (1,377 endpoints) |
+| `bbk_result_port` (merged) | 4 | 229,253 | 32,821 | 7.7 min | 0.82 GB | +176.1 ps | 0 |
 | `bbk_egress_buffer` | 4 | 45,431 | 15,874 | 2.6 min | 0.39 GB | +50.7 ps | 0 |
 | `bbk_reply_pool` (earlier release) | 1 | 1,087 | 205 | 0.3 min | 0.28 GB | +595.3 ps | 0 |
 | `bbk_csr` | 1 | 141,957 | 21,124 | 19 min | 0.62 GB | +564.4 ps | 0 |
 | `bbk_job_table` | 1 | 32,537 | 20,214 | 2.4 min | 0.36 GB | +949.6 ps | 0 |
 | `bbk_reconfig` | 1 | 41,893 | 5,551 | 4.0 min | 0.37 GB | +637.1 ps | 0 |
 | `bbk_timebase` | 1 | 270 | 41 | 0.7 min | 0.28 GB | +1,283.7 ps | 0 |
-| Sum over the units | | 4,289,790 | 1,985,426 | | | -381.2 ps | |
+| Sum over the units | | 4,389,044 | 2,001,400 | | | -2,248.9 ps | |
 
 The sum multiplies each row by its instances. It leaves out the two parts
 (`bbk_acc_plan` and `bbk_ingress_port`), which are inside units of the table,
@@ -307,10 +315,17 @@ and the glue of `bbk_accumulator`, `bbk_egress` and `bbk_top`.
 - `bbk_ingress_port` keeps its 32 x 352 descriptor queue in eight register
   file macros (82,836 cells and 16,036 um2 with the queue in flops).
 
-The one failing unit is the egress scheduler: the enqueue bypass, deficit
-counters, list pointers and link RAM address, worst -381.2 ps, from
+The one failing unit is the egress scheduler, at -2,248.9 ps (61,216 cells).
+Its worst path, 63 cells deep, runs from `s_done_data` through the turn logic
+(`bbk_egress_turn`) to the read address of the link RAM's 32 macro rows, and
+about 960 ps of it is two small cells driving 17 and 9 macro pins, which
+placement would buffer. The turn logic alone has 1,173 failing endpoints
+(worst -1,141.8 ps at `pointer_reg`). An earlier release of the scheduler,
+before it learned frame lengths from bypassed takes and kept its turns, lengths
+and purge walk in modules of their own, had 37,830 cells and -381.2 ps, from
 `s_done_data` or through the current list head (`head_reg[cur_reg]`). Two
-restructured schedulers were tried and neither is in this release. The first
+restructured schedulers were tried on that release and neither is in this
+release. The first
 registered the round done records and kept the current list's head and tail in
 flops, and timed worse (-613.8 ps). The second took every RAM read address from
 a register, kept each job's list as two chains that alternate, worked out the
@@ -330,133 +345,171 @@ The other three units that missed before now meet 575 MHz:
   first adder stage.
 - `bbk_result_port`: the converter's selected line is registered, the header's
   source address sums are formed from the configuration a cycle ahead, and each
-  frame's purge compare is registered. The worst paths are now the line path's
-  word sums, 28 to 31 cells deep.
+  frame's purge compare is registered. With four frames re-reading at once the
+  worst path (+176.1 ps, 35 cells) runs from the head of the re-read order
+  queue to the request pick over the four frames, and the line path's word
+  sums follow at +260.1 ps.
 - `bbk_acc_sched`: the plan stage picks its start candidates from the
   registered group table, and the work item's window test and its own group
-  join only at the final selects. Its worst paths run from the re-read request
-  (`rr_valid`) through the bank arbitration to the freed payload token, 30
-  cells deep.
+  join only at the final selects. With the re-read path and 32 completion
+  records it missed by 5.4 ps, from the re-read line (`rr_line`) through the
+  bank arbitration to the freed payload token, which a priority chain over the
+  24 groups picked. The token is now an OR over the retiring groups, because
+  at most one retiring group holds each port (the issue checker's
+  `p_disjoint_retires`), and the worst path (+91.1 ps, 30 cells) ends in the
+  groups' per-bank line counts.
 
 ## Measured results
 
 Each figure names the make target that measured it. Figures were taken on an
 8-core machine with every unit at its full size unless the test says otherwise.
 A whole `make ci` from a fresh clone with an empty home directory, through
-`.ci/run`, took 26 minutes 36 seconds on that machine.
+`.ci/run`, took 21 minutes 57 seconds on that machine.
 
 | Figure | Result | Target |
 |---|---|---|
-| Unit tests | lanes 807,000 checks, ingress 8,555, tracker 497,200, accumulator 95,431, control 428,110, egress 1,420, egress burst 4, deficit round robin 1,483, result port 46, queue 1,227,848, none failed; the same-line pace test fails and is listed in `dv/known_failing.txt` | `make test` |
-| Top-level tests, every unit checker bound | 42 of 46 pass; the other 4 are listed in `dv/known_failing.txt` with their reasons (see Known issues) | `make test` |
+| Unit tests | lanes 807,000 checks, ingress 9,422, tracker 497,200, accumulator 95,431, control 428,110, egress 1,420, egress burst 4, deficit round robin 1,483, result port 46, queue 1,227,848, none failed; the same-line pace test fails and is listed in `dv/known_failing.txt` | `make test` |
+| Top-level tests, every unit checker bound | 64 of 75 pass; the other 11 are listed in `dv/known_failing.txt` with their reasons (see Known issues); each compares every result with the reference model bit for bit | `make test` |
 | Ingress verdict and tracker | verdict 3 cycles after `tlast`, tracker 8 cycles from descriptor to work item | `make unit-ingress`, `make unit-tracker` |
 | Throughput, four ports of 512-element BF16 to 16-member groups | no drops, ingress buffer peak 24 beats (3,072 bytes, target under 4 KB) on every port, worst latency 52 cycles | `make top-throughput_bf16` |
 | Latency, four rounds completing together on four ports | 52 cycles worst (target 64) | `make top-latency_four_ports` |
 | Latency, one FP32 job on one port | 49 cycles worst (target 64) | `make top-fp32_single_port` |
 | Latency, four results of four element types completing in one cycle on four ports | 52 cycles worst over 8 batches (target 64) | `make top-result_four_types` |
 | Re-read paths, queued results beside direct ones | `exact_saturation` 46 cycles worst, `sequence_wrap` 56, `inner_parent_lost` 54, each with no idle egress cycle while a frame waited (target 64) | `make top-exact_saturation`, `make top-sequence_wrap`, `make top-inner_parent_lost` |
-| Line and branch coverage, unit and top-level tests merged | 2,097 of 2,110 line points (99.4 %) and 1,158 of 1,168 branch points (99.1 %) of Verilator's coverage over the RTL of `rtl/bbk_sim.f`, with the RAM simulation model excluded; all 141 cover points of the test plan hit | `make coverage` |
+| Line and branch coverage, unit and top-level tests merged | 2,100 of 2,113 line points (99.4 %) and 1,161 of 1,168 branch points (99.4 %) of Verilator's coverage over the RTL of `rtl/bbk_sim.f`, with the RAM simulation model excluded; all 141 cover points of the test plan hit | `make coverage` |
 | Egress burst, four bursts of 12 or more rounds with partials, replays, resend-ups and NACKs on one port | 53 cycles worst, not counting other frames' beats (target 64), 8 idle cycles while a frame waited (target 0) | `make top-egress_burst` |
 | Egress unit burst, 24 one-beat results held on one port, then 24 NACKs one a cycle | 0 idle cycles between beats, 16 frames in flight at the peak, no cycle without an offer | `make unit-egress_burst` |
 | Admission, two-beat frames from four ports to one line | 1.00 frame a cycle decided (target 1); result latency 61 cycles worst from the admission cycle of the last contribution (target 64), 0 idle egress cycles | `make top-frames_admission_rate` |
+| Replays requested one a cycle on one port, 24 one-beat replays of eight held rounds | 46 cycles from the first start to the last, one start every two cycles after the first six, the check channel's limit; every replay bit-exact | `make top-result_replay_rate` |
+| A BF16 round of eight lines completing one and two cycles after two one-line rounds of its port | 69 cycles from its admission to its first beat (target 64), bit-exact | `make top-result_queued_round` |
+| A single-member job completing a round with every one-beat frame, 240 frames back to back on one port | results leave at 0.46 a cycle, 241 cycles worst latency (target 64), bit-exact | `make top-stress_round_rate` |
+| Sixteen ranks on four ports sending one-beat frames back to back to one line | 0.74 frames a cycle admitted (target 1), 338 cycles worst latency (target 64), bit-exact | `make top-stress_line_pace` |
 | Same-line pace, 64 two-beat FP32 contributions to one line in 19 port mixes | every round bit-exact; from the last work item to round done 61 cycles with all four ports at 16 each and 145 cycles with one port alone, against 46 | `make unit-acc_pace` |
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, 325 rounds, no ingress stall cycle with or without the commits, teardowns finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
-| Mutants | 35 deliberate one-line bugs, every row's test passing first on an unchanged copy: 30 killed, M006, M025 and M034 proved equivalent with eqy, M012 and M017 waived with reasons, 15 min 24 s beside the other targets of `make ci` | `make mutants` |
+| Mutants | 35 deliberate one-line bugs, every row's test passing first on an unchanged copy: 30 killed, M006, M025 and M034 proved equivalent with eqy, M012 and M017 waived with reasons, done 21 minutes into `make ci`, beside its other targets | `make mutants` |
 | Proofs, twelve tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps), the queue's RAM form equal to its flop form at depths 1 to 5 and 8 (unbounded, six tasks); 1 s to 1,174 s a task at low priority beside the tests | `make formal` |
-| Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | worst slack -381.2 ps in the egress scheduler, and every other unit that finished meets 575 MHz (see Synthesis) | `make synth-unit` |
+| Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | worst slack -2,248.9 ps in the egress scheduler, and every other unit meets 575 MHz (see Units alone) | `make synth-unit` |
+| Whole block at full size, ASAP7 slow corner, 575 MHz, before placement, RTL of the previous landing | 4,433,716 cells, 2,005,556 um2, worst slack -2,932.5 ps, 23,780 failing endpoints, 2 h 26 min, 14.1 GB | `make synth` |
+| Units laid out alone at two ports, 64 slots and eight lanes | `bbk_timebase`, `bbk_reply_pool`, `bbk_acc_free` and `bbk_cvt_in_line` pass with every net routed, no DRC violation and positive setup and hold slack at both corners; `bbk_job_table` stopped in detailed placement; the rest not run (see Known issues) | `make pnr-unit` |
+| Gate level, synthesized netlist of the layout config | Icarus from X: every control output known in the 400 cycles after reset, 4,070 checks; Verilator `fp32_single_port`: not built (see Known issues) | `make gate` |
 | One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis (measured on an earlier release) | the flow on `syn/lane_alu/config.mk`, which `make synth-lane-alu` runs |
 | Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error (measured on an earlier release) | `make model` |
 
-`make synth` has not finished on the full-size design, and `make pnr` has no
-layout (see Synthesis and Known issues). `make gate` on the synthesized netlist
-of the layout config (1,115,113 cells) passes its Icarus run from X: every
-control output is known in each of the 400 cycles after reset, 4,070 checks in
-11 minutes at 10.9 GB. Its Verilator run of `fp32_single_port` failed: the
-netlist model's build was still in Verilator, at 8 GB, when the one-hour build
-limit (`BUILD_TIMEOUT`) stopped it. `make pnr-unit UNIT=bbk_timebase` lays out one
-unit through route at the layout sizes with no DRC violation, no unrouted net
-and positive setup and hold slack at both corners (312 cells, +21.6 ps worst
-hold slack). `make pnr-unit UNIT=bbk_reply_pool` stops in clock tree synthesis
-with -100.2 ps of hold slack on inputs that reach flops through little logic,
-because the SDC's 40 ps minimum input delay is taken from an ideal clock while
-the unit's flops are clocked about 145 ps later.
+`make synth` at full size gives 4,433,716 cells, 2,005,556 um2 and a worst
+slack of -2,932.5 ps at 575 MHz (see Synthesis and Known issues).
+
+`make pnr` has no layout of the whole block (see Known issues).
+`make pnr-unit` lays out one unit through route at the layout sizes and passes
+only with every net routed, no router DRC violation and positive setup and hold
+slack at both corners. These units pass:
+
+| Unit | Cells | Area (um2) | Setup WC / BC | Hold WC / BC | Flow time | Peak memory |
+|---|---|---|---|---|---|---|
+| `bbk_timebase` | 308 | 46 | +1,084.4 / +1,204.2 ps | +85.6 / +9.3 ps | 5.3 min | 1.50 GB |
+| `bbk_reply_pool` | 1,596 | 249 | +510.0 / +1,034.5 ps | +6.7 / +28.2 ps | 8.5 min | 2.53 GB |
+| `bbk_acc_free` | 2,815 | 438 | +856.9 / +1,126.4 ps | +29.8 / +28.7 ps | 12.3 min | 3.28 GB |
+| `bbk_cvt_in_line` | 10,298 | 1,322 | +96.6 / +757.2 ps | +52.3 / +38.9 ps | 27.5 min | 5.45 GB |
+
+The four passing units were laid out on the RTL before the ingress parser's
+long-frame and setting fixes, the re-read check turns and the one home of the
+RAM wrapper's flop limit. The first two are not in these units, and the last
+maps the same arrays. One clock tree estimate serves both corners, so the hold
+margins at the ports are thin (+6.7 ps at the reply pool's inputs at the slow
+corner).
+`make pnr-unit UNIT=bbk_job_table`, run on the present RTL, stopped in
+detailed placement, which could not place one of its 35,239 instances. It was
+not run again.
+
+`make gate` on the synthesized netlist of the layout config (1,115,113 cells)
+passes its Icarus run from X: every control output is known in each of the 400
+cycles after reset, 4,070 checks in 11 minutes at 10.9 GB. Its Verilator run of
+`fp32_single_port` has not built (see Known issues).
 
 ## Known issues
 
-Release 1.0 is not declared. The block has every feature of the specification
-and no known data corruption or hang, but it has no layout (`make pnr`) and no
-full-size synthesis figure (`make synth`), and the items below remain.
+This is release 1.0. The block has every feature of the specification and no
+known data corruption or hang. It does not pass every sign-off check of the
+requirement. The layout of the whole block and the gate-level Verilator run
+are missed after two attempts each. The block misses 575 MHz, by the most in
+the egress scheduler, where two restructured designs were tried, and on two
+paths between units that the first full-size synthesis showed and that have not
+been worked on. The latency and idle-cycle targets are missed in the cases
+below. Each item gives its best figure and reason.
 
-- `make synth` has not finished on the full-size design on this machine (see
-  Synthesis). Both runs stopped in ABC on the round-done unit
-  (`bbk_acc_done`), whose per-copy round flags were then one module of about
-  112,000 multiplexers. Those flags are now in sixteen identical slices, and
-  the unit alone maps in 305 s of ABC and meets 575 MHz, but the whole run has
-  not been repeated, so the block has no full-size cell, area or timing
-  figures.
-- The egress scheduler misses 575 MHz by -381.2 ps in `make synth-unit`
-  (measured before the scheduler was split into four files, which changed no
-  logic). Two restructured schedulers were tried and neither is in this
-  release (see Synthesis).
-- The accumulator scheduler as a whole, the result port with four frames
-  re-reading at once and the tracker's check read path have not been
-  synthesized since they changed. The group plan alone meets 575 MHz
-  (+72.3 ps), and the accumulator scheduler had +9.1 ps before its re-read
-  path and 32 completion records were added.
-- `make pnr` has no layout. It takes the whole block at two ports, 64 slots
-  and eight lanes, and the flow's synthesis of that config gives 1,115,113
-  cells and 287,317 um2 (measured before the ingress descriptor queues moved
-  into RAM macros, which took 46,069 of 82,836 cells out of one ingress port
-  at full size). The flow's
-  floorplan step ran for 57 minutes on it without reaching the floorplan
-  itself and was stopped. The requirement allows a block past 40,000 cells to
-  be laid out unit by unit, and about 60,000 cells already take 18 GB to route
-  here, so the layout must go unit by unit. `make pnr-unit` does that for one
-  unit at the layout sizes from `syn/pnr/unit.mk` and the block's SDC, and
-  `syn/pnr_report.py` fails it on a missing or unparsed report, an unrouted
-  net, a router DRC violation or negative setup or hold slack at either
-  corner. Only `bbk_timebase` has passed. `bbk_reply_pool` fails hold at both
-  corners (-100.2 ps after the flow's hold repair), because the SDC's 40 ps
-  minimum input delay is taken from an ideal clock while the unit's flops are
-  clocked about 145 ps later. The constraint must model the outside clock's
-  latency before the units can pass. At the layout sizes the slot tracker
-  (59,797 cells), the ingress port (about 82,500), the pre-add tree (77,168),
-  the group plan (54,088), each egress scheduler (about 71,000), each result
-  port (about 60,600), each egress buffer (44,115) and the counter unit
-  (75,432) are still over 40,000 cells, measured before the descriptor queues
-  moved into RAM.
-- `make gate` has run on the synthesized netlist of the layout config, because
-  no routed netlist exists. Icarus from X passes: every control output is
-  known in each of the 400 cycles after reset (4,070 checks, 11 minutes,
-  10.9 GB). The Verilator run of `fp32_single_port` on that netlist failed:
-  Verilator had not finished building the model when the one-hour build limit
-  stopped it. The specification gives no reset
-  length, and the gate testbench holds reset for eight cycles, as the
-  top-level testbench does.
-- The egress port still idles while old frames wait in four top-level tests
-  (`top-egress_burst` 8 idle cycles, `top-reset_mid_traffic` 10,
-  `top-reconfig_commit_in_flight` 4, `top-result_reset` 19), with every result
-  within 64 cycles and the causes in `dv/known_failing.txt`. A port now
-  re-reads four frames at once, but a round that finds both build contexts of
-  its port busy is still queued until its round done record, 41 to 46 cycles
-  after its trigger (design review F1), and its re-read lines then wait on the
-  port's one line path behind the direct lines of newer rounds, which cannot
-  wait. A context for every buffer frame in the accumulator, or a queue for
-  direct lines, would remove it; neither is built. A run of one-beat re-read
-  results needs 20 buffer frames against 16, so the port idles 4 cycles in 20.
+- The egress scheduler misses 575 MHz by -2,248.9 ps in `make synth-unit`
+  (see Units alone). It was -381.2 ps before it learned frame lengths from
+  bypassed takes, and two restructured schedulers tried on that release
+  reached -613.8 ps and -131.2 ps, the second failing the deficit round robin
+  bound, so neither is in this release. Every other unit meets 575 MHz alone.
+- `make synth` at full size misses 575 MHz by -2,932.5 ps, with 23,780
+  failing endpoints: 19,596 in the egress schedulers, 3,340 in the job table
+  (-334.8 ps) and 844 in the accumulator's group plan (-222.9 ps), the last two
+  on paths from a neighbouring unit (see Synthesis). It gives 4,433,716 cells
+  and 2,005,556 um2.
+- `make pnr` has no layout of the whole block. At two ports, 64 slots and
+  eight lanes the flow's synthesis gives 1,115,113 cells and 287,317 um2
+  (measured before the ingress descriptor queues moved into RAM macros), and
+  its floorplan step ran for 57 minutes without reaching the floorplan, in the
+  second of two attempts. The block is laid out unit by unit instead
+  (`make pnr-unit`), from `syn/pnr/unit.mk` and the block's SDC, whose port
+  delays are taken from a virtual clock that carries an estimate of the clock
+  tree's insertion delay (106 ps). Four units pass (see Measured results), and
+  the job table stopped in detailed placement. At the layout sizes the slot
+  tracker (59,797 cells), the ingress port (about 82,500 with its queue in
+  flops), the pre-add tree (77,168), the group plan (54,088), each egress
+  scheduler (about 71,000), each result port (about 60,600), each egress
+  buffer (44,115) and the counter unit (75,432) are over 40,000 cells and
+  have not been laid out, because about 60,000 cells take 18 GB to route
+  here.
+- `make gate` runs the synthesized netlist of the layout config, because no
+  routed netlist exists. Icarus from X passes: every control output is known
+  in each of the 400 cycles after reset (4,070 checks, 11 minutes, 10.9 GB).
+  The Verilator run of `fp32_single_port` on that netlist has not built in two
+  attempts. A flat build stayed in Verilator at 8 GB until its one-hour limit,
+  and Verilator needs about 28 KB a netlist cell, so the 1.1 million cells
+  need more memory than the machine has. Hierarchical builds of one block a
+  netlist module passed 12 GB within three minutes, because the parent process
+  holds the whole netlist while the blocks build. The gate build now runs
+  under a memory cap (`GATE_MEMORY_KB`, 11 GB), so it fails alone. The
+  specification gives no reset length, and the gate testbench holds reset for
+  eight cycles, as the top-level testbench does.
+- Results of rounds that complete faster than a port builds them queue without
+  a bound. A single-member job that completes a round with every one-beat
+  frame on one port gets its results at 0.46 a cycle, in bursts of four, and
+  latency reaches 241 cycles over 240 frames (`top-stress_round_rate`); the
+  same cause gives 85 cycles to forty aged rounds in `top-stress_timeouts`
+  and 297 and 287 cycles in `top-stress_enable_edge` and
+  `top-stress_udp_port_edge`. A round that finds both build contexts of its
+  port busy is queued until its round done record, 41 to 46 cycles after its
+  trigger (design review F1), and its re-read lines then wait on the port's
+  one line path behind the direct lines of newer rounds. A BF16 round of eight
+  lines behind two one-line rounds leaves 69 cycles after its admission
+  (`top-result_queued_round`). The same cause leaves the port idle while old
+  frames wait in `top-egress_burst` (8 idle cycles, latency 53),
+  `top-reset_mid_traffic` (10, latency 55), `top-reconfig_commit_in_flight`
+  (4) and `top-result_reset` (19). A context for every buffer frame in the
+  accumulator, or a queue for direct lines, would remove it; neither is
+  built. A run of one-beat re-read results needs 20 buffer frames against 16,
+  so the port idles 4 cycles in 20.
 - One accumulator line takes one add every five cycles (the ALU's latency,
   with its output fed straight back), and a group takes at most one frame a
-  port. Four ports at 16 contributions each, aligned to the windows, meet the
-  latency target (`top-frames_admission_rate`, 61 cycles), but a round whose
-  contributions come mostly from one port, or whose ports are out of phase
-  with the windows, forms more groups and falls behind: `make unit-acc_pace`
-  sees up to 145 cycles from the last work item to round done against the 46
-  that the target leaves (design review G2 and G3). A design with windows of
-  admission cycles, groups of up to five frames from any ports and a five-leaf
-  pre-add tree was reviewed (G10 to G14) and is not built. It adds 64 lane
-  ALUs and about 282,000 flops at full size, and even so a round whose members
-  wait on one port's payload reads misses 64 cycles (G13, 65 to 94 cycles),
-  which needs a wider payload read.
+  port. Four ports at 16 two-beat contributions each, aligned to the windows,
+  meet the latency target (`top-frames_admission_rate`, 61 cycles), but a
+  round whose contributions come mostly from one port, or whose ports are out
+  of phase with the windows, forms more groups and falls behind:
+  `make unit-acc_pace` sees up to 145 cycles from the last work item to round
+  done against the 46 that the target leaves (design review G2 and G3). Four
+  ports sending one-beat frames to one line back to back slow admission to
+  0.74 frames a cycle, and latency reaches 338 cycles
+  (`top-stress_line_pace`, and 264 cycles in `top-stress_group_order`). A
+  design with windows of admission cycles, groups of up to five frames from
+  any ports and a five-leaf pre-add tree was reviewed (G10 to G14) and is not
+  built. It adds 64 lane ALUs and about 282,000 flops at full size, and even
+  so a round whose members wait on one port's payload reads misses 64 cycles
+  (G13, 65 to 94 cycles), which needs a wider payload read.
+- The engine's source addresses and UDP port are read at more than one stage
+  of a frame's build, so software must change them only while no frame is
+  sent, as the specification says. The block does not enforce it.
 - The counter unit keeps 13 of its 14 banks in flops (about 20,000 bits),
   because the RAM wrapper maps only arrays over 4,096 bits to macros.
 - The message model leaves out slot ranges above one, quota changes, teardown,
