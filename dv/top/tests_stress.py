@@ -64,6 +64,12 @@ def results_by_job(result):
     return done
 
 
+def model_kinds(result, optional_only=False):
+    """The model's egress frames by kind, or only those it marks optional."""
+    return Counter(item["kind"] for model in result["models"] for item in model.egress
+                   if item["optional"] or not optional_only)
+
+
 def check_rounds(checks, result, label, expected):
     done = results_by_job(result)
     for tag, rounds in sorted(expected.items()):
@@ -119,7 +125,7 @@ def test_stress_mix(stim):
                   f"op {job['op']} out {job['out_type']} count {job['count']} quantum {job['quantum']} "
                   f"members {len(ranks_of(job['members']))} range {job['range']}")
         check_rounds(checks, result, "stress mix", chunks)
-        kinds = Counter(item["kind"] for model in result["models"] for item in model.egress)
+        kinds = model_kinds(result)
         print(f"stress mix: model frames {dict(kinds)}")
 
     stim.post_checks.append(post)
@@ -166,7 +172,7 @@ def test_stress_duplicates(stim):
 
     def post(checks, result):
         check_rounds(checks, result, "stress duplicates", {tag: chunks for tag in jobs})
-        kinds = Counter(item["kind"] for model in result["models"] for item in model.egress)
+        kinds = model_kinds(result)
         print(f"stress duplicates: model frames {dict(kinds)}")
         checks.check(kinds["replay"] > 0, "stress duplicates: no replay predicted")
 
@@ -449,7 +455,7 @@ def test_stress_replay_reuse(stim):
 
     def post(checks, result):
         check_rounds(checks, result, "replay reuse", {tag: chunks for tag in jobs})
-        kinds = Counter(item["kind"] for model in result["models"] for item in model.egress)
+        kinds = model_kinds(result)
         optional = sum(1 for model in result["models"] for item in model.egress if item["optional"])
         replays = sum(1 for segment in result["segments"] for seen in segment["egress"]
                       if (fr.parse_agg(seen["bytes"]) or {}).get("flags", 0) & fr.FLAG_REPLAY)
@@ -495,8 +501,8 @@ def test_stress_overwrite_race(stim):
 
     def post(checks, result):
         check_rounds(checks, result, "overwrite race", {tag: chunks for tag in jobs})
-        kinds = Counter(item["kind"] for model in result["models"] for item in model.egress)
-        optional = Counter(item["kind"] for model in result["models"] for item in model.egress if item["optional"])
+        kinds = model_kinds(result)
+        optional = model_kinds(result, optional_only=True)
         print(f"overwrite race: model frames {dict(kinds)}, optional {dict(optional)}")
         checks.check(kinds["resend-up"] > 0, "overwrite race: no resend-up predicted")
 
@@ -547,7 +553,7 @@ def test_stress_teardown_reuse(stim):
     stim.plusargs.update(bp=90, watchdog=600000)
 
     def post(checks, result):
-        kinds = Counter(item["kind"] for model in result["models"] for item in model.egress)
+        kinds = model_kinds(result)
         optional = sum(1 for model in result["models"] for item in model.egress if item["optional"])
         seen = Counter(fr.parse_agg(frame["bytes"])["job"] for segment in result["segments"]
                        for frame in segment["egress"] if fr.parse_agg(frame["bytes"]))
@@ -1281,8 +1287,8 @@ def test_stress_backlog_replays(stim):
 
     def post(checks, result):
         check_rounds(checks, result, "backlog replays", {tag: chunks for tag in jobs})
-        kinds = Counter(item["kind"] for model in result["models"] for item in model.egress)
-        optional = Counter(item["kind"] for model in result["models"] for item in model.egress if item["optional"])
+        kinds = model_kinds(result)
+        optional = model_kinds(result, optional_only=True)
         print(f"backlog replays: model frames {dict(kinds)}, optional {dict(optional)}")
         checks.check(kinds["replay"] > 0, "backlog replays: no replay predicted")
 
