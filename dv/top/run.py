@@ -185,6 +185,10 @@ class Stimulus:
     def drain(self):
         self.ops.append(("Q", 0, 0, 0))
 
+    def hold(self, ports):
+        """Holds m_axis_tready low on the egress ports of the mask and releases the others."""
+        self.ops.append(("K", ports, 0, 0))
+
     def final_reads(self, ports=PORTS):
         # A drain can end as the last frame's tlast is taken, so the counters get time to
         # count its decision and its reply time to leave.
@@ -1507,7 +1511,7 @@ def simulate(binary, stim, seed, outdir, name, regs, plusargs, extra_plusargs, c
     for port, figures in sorted(tail.get("ports", {}).items()):
         print(f"{name}: port {port}: {figures['frames']} frames, {figures['beats']} beats accepted, "
               f"{figures['stall']} cycles with tvalid high and tready low, {figures['ready_low']} with tready low")
-    latency_bound = plusargs.get("bp", 0) == 0
+    latency_bound = plusargs.get("bp", 0) == 0 and not any(op[0] == "K" for op in stim.ops)
     seen_frames = []
     models = []
     latencies = []

@@ -381,6 +381,7 @@ module tb_top;
   int out_first[PORTS];
   logic [31:0] out_user[PORTS];
   int egress_idle = 0;
+  logic [PORTS-1:0] out_hold = '0;  // ports held off by the script
   assign m_axis_tready = out_ready;
 
   task automatic deliver(int p);
@@ -439,7 +440,7 @@ module tb_top;
         out_bytes[p].delete();
       end
     end
-    out_ready[p] <= rst_next ? 1'b0 : !chance(bp_percent);
+    out_ready[p] <= rst_next ? 1'b0 : !chance(bp_percent) && !out_hold[p];
   endtask
 
   // CONTROL DRIVER
@@ -592,7 +593,8 @@ module tb_top;
   // cycles unless that is 255. T runs the next a operations back to back, each
   // starting in the cycle after the previous one ended, with no delays. J flips
   // bits b and c (c negative for none) of row a[15:0] of bank a[31:16], and takes
-  // no cycle of its own.
+  // no cycle of its own. K holds m_axis_tready low on the egress ports of mask a
+  // and releases the others, also without a cycle of its own.
   task automatic control_tick();
     s_axil_awvalid <= 1'b0;
     s_axil_wvalid <= 1'b0;
@@ -608,8 +610,13 @@ module tb_top;
       bit ended;
       reg_op_t op;
       ended = 0;
-      while (reg_pc < reg_ops.size() && !finished && reg_ops[reg_pc].op == "J") begin
-        inject(reg_ops[reg_pc]);
+      while (reg_pc < reg_ops.size() && !finished && (reg_ops[reg_pc].op == "J" || reg_ops[reg_pc].op == "K"))
+      begin
+        if (reg_ops[reg_pc].op == "J") inject(reg_ops[reg_pc]);
+        else begin
+          out_hold = reg_ops[reg_pc].a[PORTS-1:0];
+          $fdisplay(log_fd, "K %0d %0d", cycle, reg_ops[reg_pc].a);
+        end
         reg_pc++;
       end
       if (reg_pc >= reg_ops.size() || finished) return;

@@ -1,0 +1,356 @@
+from collections import Counter
+
+import frames as fr
+from run import ENGINE, LATENCY_TARGET, admitted, fp32_job, pair_egress
+from tests_burst import random_value
+
+DRR_PORT = 0
+STARTED_LIMIT = 16  # frames a port may have started and not wholly sent
+HEADER_BYTES = {(0, 0): 66, (0, 1): 70, (1, 0): 86, (1, 1): 90}
+
+
+# JOBS AND TRAFFIC
+
+
+def drr_job(tag, base, span, quantum, elem_type, count, ipv6=0, vlan=0):
+    """A single-member job, so every contribution completes a round and sends one result on the port."""
+    job = fp32_job(None, tag, members=1, count=count, out_port=DRR_PORT, rng_range=span, base=base,
+                   in_type=elem_type, out_type=elem_type, quantum=quantum, ipv6=ipv6, vlan=vlan,
+                   tci=0x0500 + tag)
+    if ipv6:
+        job["grp_ip"] = 0xFF0E0000000000000000000000000200 + tag
+    return job
+
+
+def result_bytes(job):
+    return HEADER_BYTES[(job["ipv6"], job["vlan"])] + job["count"] * fr.ELEMENT_BYTES[job["out_type"]]
+
+
+def setup_jobs(stim, specs, ports):
+    """Creates the jobs of specs (tag: quantum, type, count, ipv6, vlan, rounds) with packed slot
+    ranges, and gives each job one rank 0 worker on each of its ingress ports."""
+    jobs = {}
+    workers = {}
+    base = 0
+    for tag, (quantum, elem_type, count, ipv6, vlan, rounds) in specs.items():
+        jobs[tag] = drr_job(tag, base, rounds, quantum, elem_type, count, ipv6, vlan)
+        base += rounds
+        stim.create(tag, jobs[tag])
+    for tag in specs:
+        workers[tag] = [stim.worker(0, port=port) for port in ports[tag]]
+        for worker in workers[tag]:
+            stim.groups.append((jobs[tag]["group"], worker["id"]))
+    return jobs, workers
+
+
+def send_rounds(stim, tag, job, workers, first, rounds, not_before=0, gap=0):
+    """Rounds first to first + rounds - 1, taken in turn by the job's workers."""
+    for seq in range(first, first + rounds):
+        worker = workers[seq % len(workers)]
+        data = fr.worker_frame(worker, ENGINE, 0, tag, job["epoch"], seq, job["in_type"], job["op"],
+                               [random_value(stim.random, job["in_type"]) for _ in range(job["count"])])
+        stim.frame(worker, data, not_before=not_before, gap=gap, job=tag, seq=seq)
+
+
+def describe_jobs(jobs):
+    return "; ".join(f"job {tag} quantum {job['quantum']} {result_bytes(job)} B x {job['range']}"
+                     for tag, job in jobs.items())
+
+
+# WHAT THE PORT SHOWS
+
+
+def port_results(result, port):
+    """Result frames seen on the port, per reset segment, each with the cycle from which its
+    round's done record has surely arrived. That is LATENCY_TARGET cycles after its admission,
+    the point from which the back-to-back rule counts a frame as waiting."""
+    segments = []
+    for model, segment in zip(result["models"], result["segments"]):
+        matched, _, _ = pair_egress(model, segment)
+        seen = []
+        for frame, item in matched:
+            if frame["port"] != port or item["kind"] != "result":
+                continue
+            fields = fr.parse_agg(frame["bytes"])
+            seen.append({"job": fields["job"], "seq": fields["seq"], "first": frame["first"],
+                         "last": frame["last"], "bytes": len(frame["bytes"]), "trigger": item["trigger"],
+                         "waits": admitted(item) + LATENCY_TARGET})
+        segments.append(sorted(seen, key=lambda frame: frame["first"]))
+    return segments
+
+
+def backlog_runs(frames, tags):
+    """Runs of cycles [start, end] in which every job of tags has more than STARTED_LIMIT frames
+    whose done record has arrived and which are not yet wholly sent. Such a job has a frame
+    that waits, so it is backlogged."""
+    steps = Counter()
+    for frame in frames:
+        if frame["job"] in tags and frame["waits"] < frame["last"]:
+            steps[(frame["waits"], frame["job"])] += 1
+            steps[(frame["last"], frame["job"])] -= 1
+    pending = Counter()
+    runs = []
+    start = None
+    for cycle in sorted({cycle for cycle, _ in steps}):
+        for tag in tags:
+            pending[tag] += steps[(cycle, tag)]
+        backlogged = all(pending[tag] > STARTED_LIMIT for tag in tags)
+        if backlogged and start is None:
+            start = cycle
+        elif not backlogged and start is not None:
+            runs.append((start, cycle - 1))
+            start = None
+    return runs
+
+
+def share(frame, quantum):
+    """A frame's bytes in units of its job's quantum. A job with quantum zero starts one frame a
+    turn, so each of its frames counts as one unit."""
+    return frame["bytes"] / quantum if quantum else 1.0
+
+
+def check_pair(checks, frames, jobs, a, b, label):
+    """The bytes that jobs a and b send, each divided by its quantum, differ by at most
+    3 + M / QA + M / QB over every interval that both spend backlogged, counted once the port
+    has sent 16 frames since both became backlogged. Sent bytes are exact at frame ends, so
+    every pair of frame ends in the run is compared. Returns the frames measured."""
+    quantum = {a: jobs[a]["quantum"], b: jobs[b]["quantum"]}
+    longest = max(frame["bytes"] for frame in frames if frame["job"] in (a, b))
+    bound = 3 + sum(longest / quantum[tag] if quantum[tag] else 1.0 for tag in (a, b))
+    measured = 0
+    for start, end in backlog_runs(frames, (a, b)):
+        ends = sorted((frame for frame in frames if frame["last"] > start), key=lambda frame: frame["last"])
+        if len(ends) < STARTED_LIMIT or ends[STARTED_LIMIT - 1]["last"] >= end:
+            continue
+        origin = ends[STARTED_LIMIT - 1]["last"]
+        difference = 0.0
+        low = high = (0.0, origin)
+        sent = Counter()
+        for frame in ends[STARTED_LIMIT:]:
+            if frame["last"] > end:
+                break
+            if frame["job"] in (a, b):
+                difference += share(frame, quantum[frame["job"]]) * (1 if frame["job"] == a else -1)
+                sent[frame["job"]] += 1
+                measured += 1
+                low = min(low, (difference, frame["last"]))
+                high = max(high, (difference, frame["last"]))
+        spread = high[0] - low[0]
+        print(f"{label}: jobs {a} and {b} backlogged in cycles {start} to {end}, counted from {origin}: "
+              f"{sent[a]} and {sent[b]} frames, widest difference {spread:.2f} quanta, bound {bound:.2f}")
+        first, last = sorted((low, high), key=lambda point: point[1])
+        checks.check(spread <= bound,
+                     f"{label}: jobs {a} (quantum {quantum[a]}) and {b} (quantum {quantum[b]}) both backlogged "
+                     f"from cycle {start} to {end} on port {DRR_PORT}.\n"
+                     f"  expected: sent bytes over quantum differ by at most 3 + M/QA + M/QB = {bound:.2f} "
+                     f"(M = {longest} bytes) between frame ends after cycle {origin}\n"
+                     f"  seen: difference {first[0]:.2f} after cycle {first[1]} and {last[0]:.2f} after cycle "
+                     f"{last[1]}, {spread:.2f} apart")
+    return measured
+
+
+def check_all_pairs(checks, result, jobs, label, minimum):
+    """Applies the pair bound to every pair of the jobs, and fails a pair that the run kept
+    backlogged together for fewer than minimum of their frames."""
+    tags = sorted(jobs)
+    for frames in port_results(result, DRR_PORT):
+        for index, a in enumerate(tags):
+            for b in tags[index + 1:]:
+                if not jobs[a]["quantum"] and not jobs[b]["quantum"]:
+                    continue
+                measured = check_pair(checks, frames, jobs, a, b, label)
+                checks.check(measured >= minimum, f"{label}: jobs {a} and {b} were backlogged together for "
+                             f"{measured} of their frames, the test needs {minimum}")
+
+
+def turn_changes(frames):
+    """Back-to-back frame pairs of two different jobs, and idle cycles between frames while a
+    frame of the port had waited since its admission plus LATENCY_TARGET."""
+    changes = 0
+    idle = 0
+    for before, after in zip(frames, frames[1:]):
+        waiting = any(frame["waits"] <= before["last"] < frame["first"] for frame in frames)
+        if not waiting:
+            continue
+        gap = after["first"] - before["last"] - 1
+        idle += gap
+        if before["job"] != after["job"] and gap == 0:
+            changes += 1
+    return changes, idle
+
+
+# TESTS
+
+
+def hold_and_release(stim, hold_cycles):
+    """Holds the port from the start of traffic for hold_cycles, then releases it. The short
+    delay after the release lets the port start, so the drain waits for it to go quiet."""
+    stim.hold(1 << DRR_PORT)
+    stim.start()
+    stim.delay(hold_cycles)
+    stim.hold(0)
+    stim.delay(200)
+
+
+def finish(stim, watchdog):
+    stim.drain()
+    stim.final_reads()
+    stim.plusargs.update(watchdog=watchdog)
+
+
+def test_drr_two_jobs(stim):
+    """A quantum below the frame length against one of about a frame, built up behind a held
+    port and then sent at full rate."""
+    stim.configure_engine()
+    specs = {3: (300, fr.TYPE_FP32, 200, 0, 0, 40), 9: (900, fr.TYPE_BF16, 300, 1, 0, 100)}
+    jobs, workers = setup_jobs(stim, specs, {3: [1], 9: [2, 3]})
+    hold_and_release(stim, 700)
+    for tag, job in jobs.items():
+        send_rounds(stim, tag, job, workers[tag], 0, job["range"])
+    finish(stim, 20000)
+    label = "drr two jobs"
+    print(f"{label}: {describe_jobs(jobs)}")
+    stim.post_checks.append(lambda checks, result: check_all_pairs(checks, result, jobs, label, 60))
+
+
+def test_drr_two_jobs_random(stim):
+    """Two quanta above the frame length, a 17-beat and a 2-beat frame, with random tready and no
+    hold, so the backlog comes from ingress running ahead of the port."""
+    stim.configure_engine()
+    specs = {20: (6000, fr.TYPE_INT32, 512, 0, 0, 60), 21: (2500, fr.TYPE_FP16, 64, 0, 1, 240)}
+    jobs, workers = setup_jobs(stim, specs, {20: [1], 21: [2, 3]})
+    stim.start()
+    for tag, job in jobs.items():
+        send_rounds(stim, tag, job, workers[tag], 0, job["range"])
+    stim.plusargs.update(bp=45)
+    finish(stim, 30000)
+    label = "drr two jobs random"
+    print(f"{label}: {describe_jobs(jobs)}")
+    stim.post_checks.append(lambda checks, result: check_all_pairs(checks, result, jobs, label, 60))
+
+
+def test_drr_three_jobs(stim):
+    """Two equal quanta on frames of 3 and 9 beats and a zero quantum, behind a held port that
+    is then released with random tready."""
+    stim.configure_engine()
+    specs = {30: (1024, fr.TYPE_FP32, 64, 0, 0, 112), 31: (1024, fr.TYPE_BF16, 512, 1, 1, 44),
+             32: (0, fr.TYPE_FP16, 300, 0, 0, 46)}
+    jobs, workers = setup_jobs(stim, specs, {30: [1, 2], 31: [3], 32: [2]})
+    hold_and_release(stim, 900)
+    for tag, job in jobs.items():
+        send_rounds(stim, tag, job, workers[tag], 0, job["range"])
+    stim.plusargs.update(bp=30)
+    finish(stim, 30000)
+    label = "drr three jobs"
+    print(f"{label}: {describe_jobs(jobs)}")
+    stim.post_checks.append(lambda checks, result: check_all_pairs(checks, result, jobs, label, 20))
+
+
+def test_drr_four_jobs(stim):
+    """A tiny quantum, one of a third of a 17-beat frame, a large one and a zero one, on frames of
+    1 to 17 beats in all four encapsulations, behind a held port."""
+    stim.configure_engine()
+    specs = {40: (64, fr.TYPE_BF16, 100, 0, 0, 40), 41: (700, fr.TYPE_FP32, 512, 0, 1, 40),
+             42: (4096, fr.TYPE_INT32, 200, 1, 1, 112), 43: (0, fr.TYPE_FP16, 16, 1, 0, 40)}
+    jobs, workers = setup_jobs(stim, specs, {40: [1], 41: [2], 42: [3, 1], 43: [2]})
+    hold_and_release(stim, 1200)
+    for tag, job in jobs.items():
+        send_rounds(stim, tag, job, workers[tag], 0, job["range"])
+    finish(stim, 30000)
+    label = "drr four jobs"
+    print(f"{label}: {describe_jobs(jobs)}")
+    stim.post_checks.append(lambda checks, result: check_all_pairs(checks, result, jobs, label, 20))
+
+
+def test_drr_deficit_reset(stim):
+    """Job 50 has a quantum of 16 bytes and 578-byte frames, so each frame leaves its deficit far
+    below zero. Its one frame is sent behind a held port, after which it has nothing to send and
+    loses the deficit. Twenty more frames then arrive while job 51 is still backlogged, and the
+    first of them must start on job 50's next turn."""
+    stim.configure_engine()
+    specs = {50: (16, fr.TYPE_FP32, 128, 0, 0, 21), 51: (4096, fr.TYPE_FP32, 128, 0, 0, 200)}
+    jobs, workers = setup_jobs(stim, specs, {50: [3], 51: [1, 2]})
+    hold_and_release(stim, 600)
+    send_rounds(stim, 50, jobs[50], workers[50], 0, 1)
+    send_rounds(stim, 51, jobs[51], workers[51], 0, 200)
+    # The held port keeps the phase start 600 cycles from the release, and 51 still has about
+    # 150 frames to send when the rest of job 50 arrives.
+    send_rounds(stim, 50, jobs[50], workers[50], 1, 20, not_before=850)
+    finish(stim, 30000)
+    label = "drr deficit reset"
+    print(f"{label}: {describe_jobs(jobs)}")
+
+    def post(checks, result):
+        for frames in port_results(result, DRR_PORT):
+            check_return(checks, frames, jobs, 50, 51, label)
+        check_all_pairs(checks, result, jobs, label, 0)
+
+    stim.post_checks.append(post)
+
+
+def check_return(checks, frames, jobs, back, other, label):
+    """Once job back is backlogged again, the other job gets at most the rest of its turn and
+    then one turn (quantum plus a frame) before job back starts, plus the 16 frames that the port
+    may have started before and the 16 that may overtake a started frame."""
+    old = [frame for frame in frames if frame["job"] == back and frame["seq"] == 0]
+    new = [frame for frame in frames if frame["job"] == back and frame["seq"] > 0]
+    if not checks.check(len(old) == 1 and new, f"{label}: job {back} frames not all seen"):
+        return
+    came_back = min(frame["waits"] for frame in new)
+    earliest = min(frame["trigger"] for frame in new)
+    checks.check(old[0]["last"] < earliest, f"{label}: job {back} round 0 left in cycle {old[0]['last']}, not "
+                 f"before its next round arrived in cycle {earliest}, so the job never stopped being backlogged")
+    first = min(frame["first"] for frame in new)
+    longest = max(frame["bytes"] for frame in frames)
+    allowance = 2 * STARTED_LIMIT * longest + jobs[other]["quantum"] + longest
+    ahead = [frame for frame in frames if frame["job"] == other and came_back < frame["first"] < first]
+    left = sum(1 for frame in frames if frame["job"] == other and frame["last"] > first)
+    sent = sum(frame["bytes"] for frame in ahead)
+    print(f"{label}: job {back} backlogged again by cycle {came_back}, first frame in cycle {first}, after "
+          f"{len(ahead)} frames ({sent} bytes) of job {other}, allowance {allowance} bytes")
+    checks.check(left > STARTED_LIMIT, f"{label}: job {other} had only {left} frames left when job {back} "
+                 "restarted, so it was not backlogged throughout")
+    checks.check(sent <= allowance,
+                 f"{label}: job {back} (quantum {jobs[back]['quantum']}) had an empty backlog after round 0 and "
+                 f"was backlogged again from cycle {came_back}.\n"
+                 f"  expected: at most {allowance} bytes of job {other} (quantum {jobs[other]['quantum']}) before "
+                 f"its first frame, as it starts with no deficit\n"
+                 f"  seen: {sent} bytes in {len(ahead)} frames before it started in cycle {first}")
+
+
+def test_drr_turns_idle(stim):
+    """Four jobs on four ingress ports send to one port with tready always high, so turns change
+    while frames wait. Quanta of 1 and 0 bytes give turns that start nothing and turns of one
+    frame, and the harness counts idle cycles of the port while a frame waits."""
+    stim.configure_engine()
+    specs = {60: (1, fr.TYPE_FP32, 64, 0, 0, 40), 61: (0, fr.TYPE_BF16, 512, 0, 0, 40),
+             62: (700, fr.TYPE_INT32, 30, 0, 0, 60), 63: (0xFFFF, fr.TYPE_FP16, 200, 1, 0, 60)}
+    jobs, workers = setup_jobs(stim, specs, {60: [0], 61: [1], 62: [2], 63: [3]})
+    stim.start()
+    for tag, job in jobs.items():
+        send_rounds(stim, tag, job, workers[tag], 0, job["range"])
+    finish(stim, 30000)
+    label = "drr turns idle"
+    print(f"{label}: {describe_jobs(jobs)}")
+
+    def post(checks, result):
+        for frames in port_results(result, DRR_PORT):
+            changes, idle = turn_changes(frames)
+            print(f"{label}: {changes} back-to-back changes of job while frames waited, {idle} idle cycles "
+                  "between frames then")
+            checks.check(changes >= 20, f"{label}: only {changes} changes of job while frames waited")
+            checks.check(idle == 0, f"{label}: port {DRR_PORT} left {idle} cycles idle between frames while a "
+                         "frame waited")
+        check_all_pairs(checks, result, jobs, label, 0)
+
+    stim.post_checks.append(post)
+
+
+TESTS = {
+    "drr_two_jobs": test_drr_two_jobs,
+    "drr_two_jobs_random": test_drr_two_jobs_random,
+    "drr_three_jobs": test_drr_three_jobs,
+    "drr_four_jobs": test_drr_four_jobs,
+    "drr_deficit_reset": test_drr_deficit_reset,
+    "drr_turns_idle": test_drr_turns_idle,
+}
