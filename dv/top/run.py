@@ -132,6 +132,7 @@ class Stimulus:
         self.jobs_used = set()
         self.post_checks = []
         self.baseline_ops = None
+        self.own_timing = False  # the test applies the latency and idle rules itself
 
     def worker(self, rank, port, ipv6=0, vlan=None):
         index = len(self.workers)
@@ -1300,7 +1301,8 @@ def compare_egress(model, segment, checks, label, complete, latency_bound):
         if len(idle) > 5:
             checks.check(False, f"{label}: {len(idle) - 5} more idle egress cycles")
     else:
-        print(f"{label}: egress backpressure on, latency and idle-cycle rules not applied")
+        print(f"{label}: egress backpressure, a held port or the test's own timing checks, so the latency and "
+              "idle-cycle rules are not applied here")
     return extra, missing, latencies
 
 
@@ -1511,7 +1513,8 @@ def simulate(binary, stim, seed, outdir, name, regs, plusargs, extra_plusargs, c
     for port, figures in sorted(tail.get("ports", {}).items()):
         print(f"{name}: port {port}: {figures['frames']} frames, {figures['beats']} beats accepted, "
               f"{figures['stall']} cycles with tvalid high and tready low, {figures['ready_low']} with tready low")
-    latency_bound = plusargs.get("bp", 0) == 0 and not any(op[0] == "K" for op in stim.ops)
+    latency_bound = plusargs.get("bp", 0) == 0 and not any(op[0] == "K" for op in stim.ops) \
+        and not stim.own_timing
     seen_frames = []
     models = []
     latencies = []

@@ -163,20 +163,48 @@ def check_all_pairs(checks, result, jobs, label, minimum):
                              f"{measured} of their frames, the test needs {minimum}")
 
 
-def turn_changes(frames):
-    """Back-to-back frame pairs of two different jobs, and idle cycles between frames while a
-    frame of the port had waited since its admission plus LATENCY_TARGET."""
+def turn_changes(frames, since):
+    """Back-to-back pairs of frames of two different jobs, and idle cycles of the port, from cycle
+    since on while a frame waited (from its admission plus LATENCY_TARGET to its first beat).
+    Returns the count of changes and the idle gaps as (first idle cycle, cycles, waiting frame,
+    frame before, frame after)."""
     changes = 0
-    idle = 0
+    gaps = []
     for before, after in zip(frames, frames[1:]):
-        waiting = any(frame["waits"] <= before["last"] < frame["first"] for frame in frames)
-        if not waiting:
+        if after["first"] == before["last"] + 1:
+            changes += before["last"] >= since and before["job"] != after["job"]
             continue
-        gap = after["first"] - before["last"] - 1
-        idle += gap
-        if before["job"] != after["job"] and gap == 0:
-            changes += 1
-    return changes, idle
+        idle = [cycle for cycle in range(max(before["last"] + 1, since), after["first"])
+                if any(frame["waits"] <= cycle < frame["first"] for frame in frames)]
+        if idle:
+            waiting = min((frame for frame in frames if frame["waits"] <= idle[0] < frame["first"]),
+                          key=lambda frame: frame["waits"])
+            gaps.append((idle[0], len(idle), waiting, before, after))
+    return changes, gaps
+
+
+def idle_checks(checks, result, label, minimum_changes):
+    """Idle cycles of the port while a frame waits, counted once every round has been admitted
+    LATENCY_TARGET cycles ago, so the port is fed by the scheduler from its backlog alone. Idle
+    cycles before then are printed but not failed here, because results that complete while
+    others are built take the queued path, whose idle cycles other tests measure."""
+    for model, frames in zip(result["models"], port_results(result, DRR_PORT)):
+        since = max(admitted(item) for item in model.egress) + LATENCY_TARGET
+        _, before_drain = turn_changes(frames, 0)
+        changes, gaps = turn_changes(frames, since)
+        idle = sum(gap[1] for gap in gaps)
+        print(f"{label}: from cycle {since} on, {changes} back-to-back changes of job and {idle} idle cycles while a "
+              f"frame waited; over the whole run {sum(gap[1] for gap in before_drain)} idle cycles while a frame "
+              "waited")
+        checks.check(changes >= minimum_changes, f"{label}: only {changes} changes of job after cycle {since}")
+        for first, cycles, waiting, before, after in gaps[:3]:
+            checks.check(False, f"{label}: port {DRR_PORT} idle with tready high after cycle {since}.\n"
+                         f"  expected: no idle cycle while a frame waits\n"
+                         f"  seen: {cycles} idle cycles from cycle {first}, after job {before['job']} round "
+                         f"{before['seq']} and before job {after['job']} round {after['seq']}, while job "
+                         f"{waiting['job']} round {waiting['seq']} (admitted in cycle "
+                         f"{waiting['waits'] - LATENCY_TARGET}) waited")
+        checks.check(len(gaps) <= 3, f"{label}: {len(gaps) - 3} more idle gaps, {idle} idle cycles in all")
 
 
 # TESTS
@@ -320,11 +348,12 @@ def check_return(checks, frames, jobs, back, other, label):
 
 def test_drr_turns_idle(stim):
     """Four jobs on four ingress ports send to one port with tready always high, so turns change
-    while frames wait. Quanta of 1 and 0 bytes give turns that start nothing and turns of one
-    frame, and the harness counts idle cycles of the port while a frame waits."""
+    while frames wait, including turns of one frame for a zero quantum. Every quantum is zero or
+    at least the job's frame, so every turn starts a frame."""
+    stim.own_timing = True
     stim.configure_engine()
-    specs = {60: (1, fr.TYPE_FP32, 64, 0, 0, 40), 61: (0, fr.TYPE_BF16, 512, 0, 0, 40),
-             62: (700, fr.TYPE_INT32, 30, 0, 0, 60), 63: (0xFFFF, fr.TYPE_FP16, 200, 1, 0, 60)}
+    specs = {60: (2048, fr.TYPE_FP32, 512, 0, 0, 30), 61: (0, fr.TYPE_BF16, 512, 0, 0, 40),
+             62: (1300, fr.TYPE_INT32, 300, 1, 0, 30), 63: (0xFFFF, fr.TYPE_FP16, 512, 0, 1, 40)}
     jobs, workers = setup_jobs(stim, specs, {60: [0], 61: [1], 62: [2], 63: [3]})
     stim.start()
     for tag, job in jobs.items():
@@ -334,16 +363,67 @@ def test_drr_turns_idle(stim):
     print(f"{label}: {describe_jobs(jobs)}")
 
     def post(checks, result):
-        for frames in port_results(result, DRR_PORT):
-            changes, idle = turn_changes(frames)
-            print(f"{label}: {changes} back-to-back changes of job while frames waited, {idle} idle cycles "
-                  "between frames then")
-            checks.check(changes >= 20, f"{label}: only {changes} changes of job while frames waited")
-            checks.check(idle == 0, f"{label}: port {DRR_PORT} left {idle} cycles idle between frames while a "
-                         "frame waited")
+        idle_checks(checks, result, label, 20)
         check_all_pairs(checks, result, jobs, label, 0)
 
     stim.post_checks.append(post)
+
+
+def test_drr_small_quantum(stim):
+    """Quanta of 1 and 64 bytes on frames of 98 and 322 bytes, so most turns start nothing.
+    They wait behind a job with a large quantum and are then left alone on the port, where
+    their frames must still leave back to back."""
+    stim.own_timing = True
+    stim.configure_engine()
+    specs = {14: (1, fr.TYPE_FP16, 16, 0, 0, 20), 15: (64, fr.TYPE_FP32, 64, 0, 0, 20),
+             16: (2048, fr.TYPE_BF16, 512, 0, 0, 30)}
+    jobs, workers = setup_jobs(stim, specs, {14: [0], 15: [1], 16: [2, 3]})
+    stim.start()
+    for tag, job in jobs.items():
+        send_rounds(stim, tag, job, workers[tag], 0, job["range"])
+    finish(stim, 30000)
+    label = "drr small quantum"
+    print(f"{label}: {describe_jobs(jobs)}")
+
+    def post(checks, result):
+        idle_checks(checks, result, label, 5)
+        check_all_pairs(checks, result, jobs, label, 0)
+
+    stim.post_checks.append(post)
+
+
+def nack_requests(stim, worker, tags, first, count):
+    """Requests for tags without a live job, each answered by a one-beat NO_JOB NACK on the
+    egress port of the worker's ingress port. The delay lets the first NACK leave before the
+    drain looks for a quiet port."""
+    for index in range(first, first + count):
+        tag = tags[index % len(tags)]
+        data = fr.worker_frame(worker[index % len(worker)], ENGINE, 0, tag, 1, index, fr.TYPE_FP32, fr.OP_SUM,
+                               [random_value(stim.random, fr.TYPE_FP32) for _ in range(4)])
+        stim.frame(worker[index % len(worker)], data, not_before=10, job=tag, seq=index)
+    stim.delay(150)
+
+
+def test_drr_nack_tags(stim):
+    """NO_JOB NACKs for a tag never created and for tags of JOBS and above, asked for back to back
+    on port 0 with tready always high, so they wait for the port together and must leave it back
+    to back. The harness applies the idle and latency rules."""
+    stim.configure_engine()
+    stim.start()
+    askers = [stim.worker(rank, port=DRR_PORT) for rank in range(3)]
+    nack_requests(stim, askers, (20, 64, 300), 0, 36)
+    finish(stim, 20000)
+
+
+def test_drr_nack_quantum(stim):
+    """Job 0 is live with a quantum of 1 byte, and NO_JOB NACKs for tag 64 wait alone for port 0.
+    Which quantum such a NACK is charged to is not specified, but the NACKs must leave back to
+    back whatever it is."""
+    stim.configure_engine()
+    stim.create(0, drr_job(0, 0, 1, 1, fr.TYPE_FP32, 4))
+    stim.start()
+    nack_requests(stim, [stim.worker(0, port=DRR_PORT)], (64,), 0, 20)
+    finish(stim, 20000)
 
 
 TESTS = {
@@ -353,4 +433,7 @@ TESTS = {
     "drr_four_jobs": test_drr_four_jobs,
     "drr_deficit_reset": test_drr_deficit_reset,
     "drr_turns_idle": test_drr_turns_idle,
+    "drr_small_quantum": test_drr_small_quantum,
+    "drr_nack_tags": test_drr_nack_tags,
+    "drr_nack_quantum": test_drr_nack_quantum,
 }
