@@ -113,7 +113,10 @@ def check_pair(checks, frames, jobs, a, b, label):
     """The bytes that jobs a and b send, each divided by its quantum, differ by at most
     3 + M / QA + M / QB over every interval that both spend backlogged, counted once the port
     has sent 16 frames since both became backlogged. Sent bytes are exact at frame ends, so
-    every pair of frame ends in the run is compared. Returns the frames measured."""
+    every pair of frame ends in the run is compared. Returns the frames measured.
+
+    The bound is stated for non-zero quanta only. A zero quantum starts one frame a turn, so
+    its frames count one unit each and its term of the bound is one frame."""
     quantum = {a: jobs[a]["quantum"], b: jobs[b]["quantum"]}
     longest = max(frame["bytes"] for frame in frames if frame["job"] in (a, b))
     bound = 3 + sum(longest / quantum[tag] if quantum[tag] else 1.0 for tag in (a, b))
