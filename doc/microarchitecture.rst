@@ -169,13 +169,24 @@ Signal                     Dir   Width                        Meaning
 ``state_valid``            in    1                            pulse: set one job's state field only
 ``state_job``, ``state``   in    ``JOB_W``, 2
 ``pe_valid``               in    1                            pulse: set one job's parent epoch (row 1); a commit or
-                                                              state write of the same job in the same cycle wins
+                                                              state write of the same job landing in the same cycle
+                                                              wins
 ``pe_job``, ``pe_epoch``   in    ``JOB_W``, ``EPOCH_W``
 ``job_live``               out   ``JOBS``                     state is live
 ``job_down``               out   ``JOBS``                     state is tearing down
 ``job_timeout``            out   ``JOBS*TIMEOUT_W``
 ``job_quantum``            out   ``JOBS*QUANTUM_W``
 ========================== ===== ============================ ==========================================================
+
+Commits and state writes are registered at the table's input and land one cycle
+after ``bbk_reconfig`` issues them. The controller's job register fans out to
+its own tables, and the table's write decode would otherwise follow it in the
+same cycle. A command still takes effect before its ``CMD_DONE``. Parent epoch
+writes come straight from a register in the tracker and land in the cycle they
+are issued, because a partial reads its parent epoch again two cycles after its
+round done record (see Egress). ``job_live`` and ``job_down`` are flops written
+beside the state field, not decodes of it, because each bit fans out to the
+plan of every accumulator group.
 
 Tracker
 ~~~~~~~
@@ -1567,7 +1578,9 @@ Signal                    Dir   Width                        Meaning
 ``job_busy`` of the tracker and the accumulator and ``now_unit``. Teardown runs:
 state to tearing down, wait until neither the tracker nor the accumulator is
 busy with the job, purge its egress descriptors, clear its slots (and any
-pending ones), state to free. The teardowns and the releases of departing slots
+pending ones), state to free. Before it tests the busy flags, teardown waits
+``JT_RD_LATENCY + 3`` cycles, one of them for the job table's input register.
+The teardowns and the releases of departing slots
 run in ``bbk_reconfig_release``, one job at a time, and the ownership tables
 and the command sequence stay in ``bbk_reconfig``.
 

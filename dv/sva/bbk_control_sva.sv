@@ -162,13 +162,35 @@ module bbk_job_table_sva #(
     input logic [1:0] state_value,
     input logic pe_valid,
     input logic [5:0] pe_job,
-    input logic [15:0] pe_epoch
+    input logic [15:0] pe_epoch,
+    input logic [JOBS-1:0] job_live,
+    input logic [JOBS-1:0] job_down
 );
 
   `include "bbk_defs.vh"
 
   logic [JOB_ENTRY_W-1:0] model_entry[JOBS];
   logic [TPL_W-1:0] model_tpl[JOBS];
+
+  // Commits and state writes land one cycle after they are issued, and parent
+  // epoch writes in the cycle they are issued.
+  logic commit_valid_d;
+  logic [5:0] commit_job_d;
+  logic [339:0] commit_entry_d;
+  logic [415:0] commit_tpl_d;
+  logic state_valid_d;
+  logic [5:0] state_job_d;
+  logic [1:0] state_value_d;
+
+  always_ff @(posedge clk) begin
+    commit_valid_d <= !rst && commit_valid;
+    commit_job_d <= commit_job;
+    commit_entry_d <= commit_entry;
+    commit_tpl_d <= commit_tpl;
+    state_valid_d <= !rst && state_valid;
+    state_job_d <= state_job;
+    state_value_d <= state_value;
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -177,16 +199,16 @@ module bbk_job_table_sva #(
         model_tpl[j] <= '0;
       end
     end else begin
-      if (pe_valid && !(commit_valid && commit_job == pe_job)
-          && !(state_valid && state_job == pe_job)) begin
+      if (pe_valid && !(commit_valid_d && commit_job_d == pe_job)
+          && !(state_valid_d && state_job_d == pe_job)) begin
         model_entry[pe_job][J_PARENT_EPOCH+:EPOCH_W] <= pe_epoch;
       end
-      if (state_valid) begin
-        model_entry[state_job][J_STATE+:2] <= state_value;
+      if (state_valid_d) begin
+        model_entry[state_job_d][J_STATE+:2] <= state_value_d;
       end
-      if (commit_valid) begin
-        model_entry[commit_job] <= commit_entry;
-        model_tpl[commit_job] <= commit_tpl;
+      if (commit_valid_d) begin
+        model_entry[commit_job_d] <= commit_entry_d;
+        model_tpl[commit_job_d] <= commit_tpl_d;
       end
     end
   end
@@ -197,7 +219,17 @@ module bbk_job_table_sva #(
 
   always_ff @(posedge clk) begin
     if (rst) written <= '0;
-    else if (commit_valid) written[commit_job] <= 1'b1;
+    else if (commit_valid_d) written[commit_job_d] <= 1'b1;
+  end
+
+  // STATE FLAGS
+  for (genvar j = 0; j < JOBS; j++) begin : g_state
+    a_job_live :
+    assert property (@(posedge clk) disable iff (rst)
+        job_live[j] == (model_entry[j][J_STATE+:2] == JOB_LIVE));
+    a_job_down :
+    assert property (@(posedge clk) disable iff (rst)
+        job_down[j] == (model_entry[j][J_STATE+:2] == JOB_DOWN));
   end
 
   wire [JOB_ENTRY_W-1:0] trk_expect = written[trk_rd_job] ? model_entry[trk_rd_job] : '0;
@@ -328,5 +360,7 @@ bind bbk_job_table bbk_job_table_sva #(
     .state_value (state_value),
     .pe_valid    (pe_valid),
     .pe_job      (pe_job),
-    .pe_epoch    (pe_epoch)
+    .pe_epoch    (pe_epoch),
+    .job_live    (job_live),
+    .job_down    (job_down)
 );

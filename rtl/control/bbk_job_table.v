@@ -76,22 +76,59 @@ module bbk_job_table #(
   output wire [JOBS*TIMEOUT_W-1:0] job_timeout;
   output wire [JOBS*QUANTUM_W-1:0] job_quantum;
 
+  // WRITE PORT REGISTERS
+  // Commits and state writes are registered here and land one cycle after
+  // they are issued, because the controller's job register fans out across
+  // its own tables. Parent epoch writes come from a register in the tracker
+  // and land in the cycle they are issued, so that a partial reading its
+  // parent epoch again two cycles after round done sees a row 1 NACK's write.
+  reg commit_valid_reg;
+  reg [JOB_W-1:0] commit_job_reg;
+  reg [JOB_ENTRY_W-1:0] commit_entry_reg;
+  reg [TPL_W-1:0] commit_tpl_reg;
+  reg state_valid_reg;
+  reg [JOB_W-1:0] state_job_reg;
+  reg [1:0] state_value_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      commit_valid_reg <= 1'b0;
+      state_valid_reg  <= 1'b0;
+    end else begin
+      commit_valid_reg <= commit_valid;
+      state_valid_reg  <= state_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    commit_job_reg   <= commit_job;
+    commit_entry_reg <= commit_entry;
+    commit_tpl_reg   <= commit_tpl;
+    state_job_reg    <= state_job;
+    state_value_reg  <= state_value;
+  end
+
   // PER-JOB FLOPS
   reg [1:0] state_reg[0:JOBS-1];
   reg [EPOCH_W-1:0] parent_epoch_reg[0:JOBS-1];
   reg [JOBS-1:0] written_reg;  // RAM word holds a committed entry
+  reg [JOBS-1:0] live_reg;  // state decodes, kept in flops for their fanout
+  reg [JOBS-1:0] down_reg;
   reg [TIMEOUT_W-1:0] timeout_reg[0:JOBS-1];
   reg [QUANTUM_W-1:0] quantum_reg[0:JOBS-1];
 
   wire [WORD_W-1:0] commit_word = {
-    commit_tpl, commit_entry[JOB_ENTRY_W-1:UPPER_LSB], commit_entry[J_PARENT_EPOCH-1:J_MEMBERS]
+    commit_tpl_reg, commit_entry_reg[JOB_ENTRY_W-1:UPPER_LSB], commit_entry_reg[J_PARENT_EPOCH-1:J_MEMBERS]
   };
+  wire [1:0] commit_state = commit_entry_reg[J_STATE+:2];
 
   integer j;
 
   always @(posedge clk) begin
     if (rst) begin
       written_reg <= {JOBS{1'b0}};
+      live_reg <= {JOBS{1'b0}};
+      down_reg <= {JOBS{1'b0}};
       for (j = 0; j < JOBS; j = j + 1) begin
         state_reg[j] <= JOB_FREE;
         parent_epoch_reg[j] <= {EPOCH_W{1'b0}};
@@ -99,19 +136,23 @@ module bbk_job_table #(
         quantum_reg[j] <= {QUANTUM_W{1'b0}};
       end
     end else begin
-      if (pe_valid && !(commit_valid && commit_job == pe_job)
-          && !(state_valid && state_job == pe_job)) begin
+      if (pe_valid && !(commit_valid_reg && commit_job_reg == pe_job)
+          && !(state_valid_reg && state_job_reg == pe_job)) begin
         parent_epoch_reg[pe_job] <= pe_epoch;
       end
-      if (state_valid) begin
-        state_reg[state_job] <= state_value;
+      if (state_valid_reg) begin
+        state_reg[state_job_reg] <= state_value_reg;
+        live_reg[state_job_reg] <= (state_value_reg == JOB_LIVE);
+        down_reg[state_job_reg] <= (state_value_reg == JOB_DOWN);
       end
-      if (commit_valid) begin
-        written_reg[commit_job] <= 1'b1;
-        state_reg[commit_job] <= commit_entry[J_STATE+:2];
-        parent_epoch_reg[commit_job] <= commit_entry[J_PARENT_EPOCH+:EPOCH_W];
-        timeout_reg[commit_job] <= commit_entry[J_TIMEOUT+:TIMEOUT_W];
-        quantum_reg[commit_job] <= commit_entry[J_QUANTUM+:QUANTUM_W];
+      if (commit_valid_reg) begin
+        written_reg[commit_job_reg] <= 1'b1;
+        state_reg[commit_job_reg] <= commit_state;
+        live_reg[commit_job_reg] <= (commit_state == JOB_LIVE);
+        down_reg[commit_job_reg] <= (commit_state == JOB_DOWN);
+        parent_epoch_reg[commit_job_reg] <= commit_entry_reg[J_PARENT_EPOCH+:EPOCH_W];
+        timeout_reg[commit_job_reg] <= commit_entry_reg[J_TIMEOUT+:TIMEOUT_W];
+        quantum_reg[commit_job_reg] <= commit_entry_reg[J_QUANTUM+:QUANTUM_W];
       end
     end
   end
@@ -119,8 +160,8 @@ module bbk_job_table #(
   genvar g;
   generate
     for (g = 0; g < JOBS; g = g + 1) begin : g_flat
-      assign job_live[g] = (state_reg[g] == JOB_LIVE);
-      assign job_down[g] = (state_reg[g] == JOB_DOWN);
+      assign job_live[g] = live_reg[g];
+      assign job_down[g] = down_reg[g];
       assign job_timeout[g*TIMEOUT_W+:TIMEOUT_W] = timeout_reg[g];
       assign job_quantum[g*QUANTUM_W+:QUANTUM_W] = quantum_reg[g];
     end
@@ -151,8 +192,8 @@ module bbk_job_table #(
           .ADDR_W(JOB_W)
       ) u_ram (
           .clk    (clk),
-          .wr_en  (commit_valid),
-          .wr_addr(commit_job),
+          .wr_en  (commit_valid_reg),
+          .wr_addr(commit_job_reg),
           .wr_data(commit_word[WIDTH-1:0]),
           .rd_en  (rd_en[g]),
           .rd_addr(job),

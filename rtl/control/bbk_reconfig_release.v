@@ -32,7 +32,9 @@ module bbk_reconfig_release #(
 
   localparam END_W = RANGE_W + 1;
   localparam WAIT_W = 3;
-  localparam SETTLE_CYCLES = JT_RD_LATENCY + 2;
+  // The job table lands a state write one cycle after it is issued, which
+  // adds one cycle to the settling time.
+  localparam SETTLE_CYCLES = JT_RD_LATENCY + 3;
   localparam QUIET_CYCLES = 2;
 
   // BACKGROUND STATES

@@ -515,6 +515,25 @@ module tb_control;
     pe_epoch = EPOCH_W'($urandom());
   end
 
+  // The table lands commits and state writes one cycle after they are issued.
+  logic commit_valid_d = 1'b0;
+  logic [JOB_W-1:0] commit_job_d;
+  logic [JOB_ENTRY_W-1:0] commit_entry_d;
+  logic [TPL_W-1:0] commit_tpl_d;
+  logic state_valid_d = 1'b0;
+  logic [JOB_W-1:0] state_job_d;
+  logic [1:0] state_value_d;
+
+  always @(posedge clk) begin
+    commit_valid_d <= !rst && commit_valid;
+    commit_job_d <= commit_job;
+    commit_entry_d <= commit_entry;
+    commit_tpl_d <= commit_tpl;
+    state_valid_d <= !rst && state_valid;
+    state_job_d <= state_job;
+    state_value_d <= state_value;
+  end
+
   // Reference table for the egress ports, written from the commits.
   logic [JOB_ENTRY_W-1:0] ref_entry[JOBS];
   logic [TPL_W-1:0] ref_tpl[JOBS];
@@ -546,15 +565,15 @@ module tb_control;
           egr_expect_tpl[p][1] <= '0;
         end
       end
-      if (pe_valid && !(commit_valid && commit_job == pe_job)
-          && !(state_valid && state_job == pe_job)) begin
+      if (pe_valid && !(commit_valid_d && commit_job_d == pe_job)
+          && !(state_valid_d && state_job_d == pe_job)) begin
         ref_entry[pe_job][J_PARENT_EPOCH+:EPOCH_W] <= pe_epoch;
       end
-      if (state_valid) ref_entry[state_job][J_STATE+:2] <= state_value;
-      if (commit_valid) begin
-        ref_entry[commit_job] <= commit_entry;
-        ref_tpl[commit_job] <= commit_tpl;
-        ref_written[commit_job] <= 1'b1;
+      if (state_valid_d) ref_entry[state_job_d][J_STATE+:2] <= state_value_d;
+      if (commit_valid_d) begin
+        ref_entry[commit_job_d] <= commit_entry_d;
+        ref_tpl[commit_job_d] <= commit_tpl_d;
+        ref_written[commit_job_d] <= 1'b1;
       end
     end
   end
