@@ -230,6 +230,9 @@ state.
 ``bbk_slot_issue`` takes the decision stage's result: it builds the work item
 and the reply request, registers the counter event, timeout report and parent
 epoch write, and holds the output queue with its credits and busy counts.
+The head of the output queue is a register of its own in front of a 15-entry
+flop queue, so ``m_work_*`` and ``m_close_*`` leave from flops. A decision
+still reaches the head in the cycle after it is pushed.
 
 Build-start checks do not enter the pipeline, so a check never takes an
 admission cycle and descriptors keep their one-a-cycle pace while builders

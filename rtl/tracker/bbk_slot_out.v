@@ -55,33 +55,63 @@ module bbk_slot_out #(
   output wire [JOBS-1:0] job_busy;
 
   // QUEUE
-  // The decision is written into the queue, whose storage is the tracker's
-  // output register.
-  wire out_valid;
-  wire [OUT_W-1:0] out_data;
-  wire [OUT_COUNT_W-1:0] out_count_unused;
-  wire push_ready_unused;  // credits keep the queue from filling
-  wire out_pop = out_valid & (out_data[O_CLOSE] ? m_close_ready : m_work_ready);
+  // The head of the queue is a register of its own, and the entries behind it
+  // are a flop queue. The work item and close marker ports fan out across the
+  // accumulator, so they are driven straight from flops rather than from the
+  // queue's head select. An entry still reaches the head in the cycle after
+  // its push.
+  reg head_work_reg;  // the head is a work item
+  reg head_close_reg;  // the head is a close marker
+  reg [OUT_W-1:0] head_data_reg;
+  wire out_valid = head_work_reg | head_close_reg;
+  wire [OUT_W-1:0] out_data = head_data_reg;
+  wire out_pop = (head_work_reg & m_work_ready) | (head_close_reg & m_close_ready);
+  wire [OUT_W-1:0] push_data = {push_close, push_counted, push_job, push_work};
+  wire behind_valid;
+  wire behind_ready;
+  wire [OUT_W-1:0] behind_data;
+  wire [OUT_COUNT_W-1:0] behind_count_unused;
+  wire head_load = ~out_valid | out_pop;
+  wire push_to_head = push_valid & ~behind_valid & head_load;
+  wire push_ready_unused = behind_ready | push_to_head;  // credits keep the queue from filling
+  wire [OUT_W-1:0] head_next = behind_valid ? behind_data : push_data;
+  wire head_next_valid = behind_valid | push_valid;
 
   bbk_fifo #(
       .WIDTH  (OUT_W),
-      .DEPTH  (OUT_DEPTH),
+      .DEPTH  (OUT_DEPTH - 1),
       .COUNT_W(OUT_COUNT_W)
   ) u_out (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(push_valid),
-      .s_ready(push_ready_unused),
-      .s_data ({push_close, push_counted, push_job, push_work}),
-      .m_valid(out_valid),
-      .m_ready(out_pop),
-      .m_data (out_data),
-      .count  (out_count_unused)
+      .s_valid(push_valid & ~push_to_head),
+      .s_ready(behind_ready),
+      .s_data (push_data),
+      .m_valid(behind_valid),
+      .m_ready(head_load),
+      .m_data (behind_data),
+      .count  (behind_count_unused)
   );
 
-  assign m_work_valid = out_valid & ~out_data[O_CLOSE];
+  always @(posedge clk) begin
+    if (rst) begin
+      head_work_reg  <= 1'b0;
+      head_close_reg <= 1'b0;
+    end else if (head_load) begin
+      head_work_reg  <= head_next_valid & ~head_next[O_CLOSE];
+      head_close_reg <= head_next_valid & head_next[O_CLOSE];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_load) begin
+      head_data_reg <= head_next;
+    end
+  end
+
+  assign m_work_valid = head_work_reg;
   assign m_work_data = out_data[O_WORK+:WORK_ITEM_W];
-  assign m_close_valid = out_valid & out_data[O_CLOSE];
+  assign m_close_valid = head_close_reg;
   assign m_close_window = out_data[O_WORK+:WINDOW_W];
 
   // CREDITS
