@@ -77,11 +77,10 @@ module bbk_job_table #(
   output wire [JOBS*QUANTUM_W-1:0] job_quantum;
 
   // WRITE PORT REGISTERS
-  // Commits and state writes are registered here and land one cycle after
-  // they are issued, because the controller's job register fans out across
-  // its own tables. Parent epoch writes come from a register in the tracker
-  // and land in the cycle they are issued, so that a partial reading its
-  // parent epoch again two cycles after round done sees a row 1 NACK's write.
+  // Commits and state writes land one cycle after they are issued, because
+  // the controller's job register also fans out across its own tables. Parent
+  // epoch writes are not delayed, so that a partial that reads its parent epoch
+  // again two cycles after round done still sees a row 1 NACK's write.
   reg commit_valid_reg;
   reg [JOB_W-1:0] commit_job_reg;
   reg [JOB_ENTRY_W-1:0] commit_entry_reg;

@@ -55,11 +55,9 @@ module bbk_slot_out #(
   output wire [JOBS-1:0] job_busy;
 
   // QUEUE
-  // The head of the queue is a register of its own, and the entries behind it
-  // are a flop queue. The work item and close marker ports fan out across the
-  // accumulator, so they are driven straight from flops rather than from the
-  // queue's head select. An entry still reaches the head in the cycle after
-  // its push.
+  // The head is a register of its own in front of a flop queue, because the
+  // work item and close marker ports fan out across the accumulator. An entry
+  // still reaches the head in the cycle after its push.
   reg head_work_reg;  // the head is a work item
   reg head_close_reg;  // the head is a close marker
   reg [OUT_W-1:0] head_data_reg;
