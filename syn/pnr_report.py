@@ -63,18 +63,21 @@ def design_area(log, path):
 def corner_report(text, path):
     """Worst slack by corner and check, and the unrouted net count, of the sign-off hook."""
     slack, unrouted = {}, None
-    for line in text.splitlines():
+    for number, line in enumerate(text.splitlines(), 1):
         corner = re.match(r"^corner (\S+) (setup|hold) worst slack (\S+)$", line)
         routing = re.match(r"^unrouted nets (\d+)$", line)
         if corner:
-            value = float(corner.group(3))
+            try:
+                value = float(corner.group(3))
+            except ValueError:
+                fail(f"unparsed slack at {path} line {number}: {line!r}")
             if not math.isfinite(value) or abs(value) > 1e9:
                 fail(f"no timed path for {corner.group(2)} at corner {corner.group(1)} in {path}")
             slack[corner.group(1), corner.group(2)] = value
         elif routing:
             unrouted = int(routing.group(1))
         else:
-            fail(f"unparsed line in {path}: {line!r}")
+            fail(f"unparsed line at {path} line {number}: {line!r}")
     for corner in CORNERS:
         for check in ("setup", "hold"):
             if (corner, check) not in slack:
