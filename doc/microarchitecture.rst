@@ -124,6 +124,14 @@ after ``tlast``. The parser gets there as follows:
   of the port starts at the right beat. The bound checker holds the write
   pointer, two cycles after each push, to the descriptor's address plus its
   beat count.
+- The byte length that the length checks compare is built from a separate
+  10-bit beat number that stops at 1,023. It is exact up to 1,023 beats. A
+  longer frame reads at least 130,944 bytes, more than an IP or UDP length can
+  state (65,593 bytes at most), so it still fails the length check. Only bit 7
+  of the last beat's byte count carries into the beat number, so the next
+  number is registered beside the number, and the length is a multiplexer after
+  the byte count with no adder. The bound checker compares the length of every
+  frame whose last tkeep is a run from byte 0 with its own count of the beats.
 - ``cfg_enable`` and ``cfg_udp_port`` are registered in the cycle after
   ``tlast`` is accepted. The register file loads a write at the end of the
   cycle in which it takes effect, so the next cycle is the first in which the

@@ -226,3 +226,70 @@ bind bbk_ingress_port bbk_ingress_port_sva #(
     .span_beats(desc_data[D_NBEATS+:NBEATS_W]),
     .wr_ptr    (buf_wr_ptr)
 );
+
+/* verilator lint_off DECLFILENAME */
+// Bound check on the ingress parser: the byte length measured for the length checks.
+module bbk_ingress_parser_sva #(
+    parameter KEEP_W = 128,
+    parameter LEN_W = 17
+) (
+    input logic clk,
+    input logic rst,
+    input logic s_axis_tvalid,
+    input logic s_axis_tready,
+    input logic s_axis_tlast,
+    input logic [KEEP_W-1:0] s_axis_tkeep,
+    input logic desc_valid,
+    input logic [LEN_W-1:0] frame_len
+);
+
+  localparam VERDICT_DELAY = 2;  // tlast acceptance to the verdict
+  localparam BEAT_BYTES = KEEP_W;
+  localparam logic [63:0] EXACT_BEATS = (64'd1 << (LEN_W - $clog2(BEAT_BYTES))) - 1;
+  localparam logic [63:0] LEN_FLOOR = EXACT_BEATS * BEAT_BYTES;
+
+  // FRAME LENGTH
+  // Only a last beat whose tkeep is a run from byte 0 has a length, because any
+  // other is a TKEEP drop. Past the exact range the measured length must stay
+  // above any IP or UDP length.
+  logic [63:0] beats_before;
+  wire accept = s_axis_tvalid && s_axis_tready;
+  wire last_accept = accept && s_axis_tlast;
+  wire keep_run = s_axis_tkeep[0] && ((s_axis_tkeep & (s_axis_tkeep + 1'b1)) == '0);
+  wire keep_none = s_axis_tkeep == '0;
+  wire [63:0] frame_bytes = beats_before * BEAT_BYTES + 64'($countones(s_axis_tkeep));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      beats_before <= '0;
+    end else if (accept) begin
+      beats_before <= s_axis_tlast ? '0 : beats_before + 1'b1;
+    end
+  end
+
+  a_length_exact :
+  assert property (@(posedge clk) disable iff (rst)
+      last_accept && (keep_run || keep_none) && beats_before < EXACT_BEATS
+      |-> ##VERDICT_DELAY desc_valid && 64'(frame_len) == $past(frame_bytes, VERDICT_DELAY));
+
+  a_length_floor :
+  assert property (@(posedge clk) disable iff (rst)
+      last_accept && (keep_run || keep_none) && beats_before >= EXACT_BEATS
+      |-> ##VERDICT_DELAY desc_valid && 64'(frame_len) >= LEN_FLOOR);
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+bind bbk_ingress_parser bbk_ingress_parser_sva #(
+    .KEEP_W(KEEP_W),
+    .LEN_W (LEN_W)
+) u_ingress_parser_sva (
+    .clk          (clk),
+    .rst          (rst),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .s_axis_tlast (s_axis_tlast),
+    .s_axis_tkeep (s_axis_tkeep),
+    .desc_valid   (desc_valid),
+    .frame_len    (len2_reg)
+);

@@ -31,11 +31,13 @@ module bbk_ingress_parser #(
 
   localparam HDR_BITS = 90 * 8;
   localparam IDX_W = 5;
-  localparam LEN_W = 13;
+  localparam NUM_W = 10;  // beat number for the length, past any length a header can state
+  localparam LEN_W = NUM_W + 7;
   localparam CBYTES_W = 18;
   localparam SUM_W = 19;  // length sums
   localparam HF_W = DESC_W - D_TAG;
   localparam [IDX_W-1:0] IDX_MAX = 5'd31;
+  localparam [NUM_W-1:0] NUM_MAX = {NUM_W{1'b1}};
   localparam [IDX_W-1:0] MAX_BEATS = MAX_FRAME_BEATS;
   localparam [15:0] CSUM_ONES = 16'hFFFF;
   localparam [15:0] IP_UDP = 16'd17;
@@ -79,11 +81,13 @@ module bbk_ingress_parser #(
 
   // ACCEPTANCE
   reg [IDX_W-1:0] beat_idx_reg;
+  reg [NUM_W-1:0] beat_num_reg;
   reg [DESC_COUNT_W-1:0] frames_reg;
   reg frame_room_reg;
 
   wire accept = s_axis_tvalid & s_axis_tready;
   wire beat_first = (beat_idx_reg == {IDX_W{1'b0}});
+  wire [NUM_W-1:0] beat_num_up = (beat_num_reg == NUM_MAX) ? NUM_MAX : beat_num_reg + 1'b1;
   wire tlast_accept = accept & s_axis_tlast;
   wire [DESC_COUNT_W-1:0] frames_next = frames_reg + {{(DESC_COUNT_W - 1) {1'b0}}, tlast_accept}
                                       - {{(DESC_COUNT_W - 1) {1'b0}}, desc_pop};
@@ -94,14 +98,19 @@ module bbk_ingress_parser #(
   always @(posedge clk) begin
     if (rst) begin
       beat_idx_reg <= {IDX_W{1'b0}};
+      beat_num_reg <= {NUM_W{1'b0}};
       frames_reg <= {DESC_COUNT_W{1'b0}};
       frame_room_reg <= 1'b1;
     end else begin
       if (accept) begin
         if (s_axis_tlast) begin
           beat_idx_reg <= {IDX_W{1'b0}};
-        end else if (beat_idx_reg != IDX_MAX) begin
-          beat_idx_reg <= beat_idx_reg + 1'b1;
+          beat_num_reg <= {NUM_W{1'b0}};
+        end else begin
+          beat_num_reg <= beat_num_up;
+          if (beat_idx_reg != IDX_MAX) begin
+            beat_idx_reg <= beat_idx_reg + 1'b1;
+          end
         end
       end
       frames_reg <= frames_next;
@@ -117,6 +126,8 @@ module bbk_ingress_parser #(
   reg first1_reg;
   reg last1_reg;
   reg [IDX_W-1:0] idx1_reg;
+  reg [NUM_W-1:0] num1_reg;
+  reg [NUM_W-1:0] num1_up_reg;
   reg [BEAT_BITS-1:0] data1_reg;
   reg [KEEP_W-1:0] keep1_reg;
   reg [SWPORT_W-1:0] user1_reg;
@@ -144,6 +155,8 @@ module bbk_ingress_parser #(
       first1_reg <= beat_first;
       last1_reg <= s_axis_tlast;
       idx1_reg <= beat_idx_reg;
+      num1_reg <= beat_num_reg;
+      num1_up_reg <= beat_num_up;
       data1_reg <= masked_data;
       keep1_reg <= s_axis_tkeep;
       user1_reg <= s_axis_tuser[TUSER_PORT_LSB+:SWPORT_W];
@@ -371,7 +384,9 @@ module bbk_ingress_parser #(
     idx2_reg <= idx1_reg;
     keep_bad2_reg <= last1_reg ? ~keep_run : ~keep_full;
     tail_bytes2_reg <= keep_at_payload;
-    len2_reg <= {idx1_reg, 7'd0} + {{(LEN_W - 8) {1'b0}}, keep_count};
+    // Only bit 7 of the tkeep count carries into the beat number, so the next
+    // number is registered beside it and no adder follows the count.
+    len2_reg <= {keep_count[7] ? num1_up_reg : num1_reg, keep_count[6:0]};
     beat_sum2_reg <= beat_sum;
     // Settings are taken a cycle after tlast because a register write lands at
     // the end of the cycle in which it takes effect.

@@ -28,6 +28,7 @@ MODE_RANDOM, MODE_ALIGNED, MODE_BURST, MODE_RESET, MODE_RATE = range(5)
 FLAG_NACK = 0x02
 
 LONG_BEATS = (32, 40)  # past the parser's five-bit beat index
+TAIL_BEATS = (32, 33, 64, 65, 1023, 1024, 1030)  # up to past the range of the measured length
 
 
 # MODEL
@@ -358,9 +359,9 @@ def bad_frame(rng, reason):
     raise ValueError(reason)
 
 
-def long_frame(rng, beats):
+def long_frame(rng, beats, tail=BEAT):
     frame = build(rng, count=rng.randrange(1, 200))
-    frame += bytes(rng.randrange(256) for _ in range(beats * BEAT - len(frame)))
+    frame += bytes(rng.randrange(256) for _ in range((beats - 1) * BEAT + tail - len(frame)))
     return to_beats(frame)
 
 
@@ -536,6 +537,13 @@ def main():
         for port in range(PORTS):
             for _ in range(2):
                 w.frame(port, to_beats(build(rng, count=rng.randrange(100, 513))), expect=0, gap=0)
+
+    # long frames whose last beat is partly kept
+    w.phase(1, UDP_PORT_A, MODE_BURST, 0)
+    for index, beats in enumerate(TAIL_BEATS):
+        port = index % PORTS
+        w.frame(port, long_frame(rng, beats, rng.randrange(1, BEAT)), expect=OVERSIZE, gap=0)
+        w.frame(port, to_beats(build(rng, count=rng.randrange(100, 513))), expect=0, gap=0)
     w.close()
 
     missing = [r for r in REASONS if w.counts[r] == 0]
