@@ -761,9 +761,11 @@ Offset Name                  Type Reset      Fields
 0x0074 ``TIMEOUT_LOST``      RO   0          events lost to a full queue
 ====== ===================== ==== ========== ==================================================
 
-``irq`` is high while any bit of ``INT_STATUS & INT_ENABLE`` is set. A cause bit
-is set by its event and cleared by writing 1 to it. An event in the same cycle
-as the clearing write leaves the bit set.
+``irq`` is high while any bit of ``INT_STATUS & INT_ENABLE`` is set. It follows
+the two registers as a read sees them, so it changes in the cycle in which a
+write of either one takes effect. A cause bit is set by its event and cleared by
+writing 1 to it. An event in the same cycle as the clearing write leaves the bit
+set.
 
 ===== ====================== ==============================================
 Bit   Name                   Set when

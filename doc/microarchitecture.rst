@@ -1564,6 +1564,7 @@ Signal                    Dir   Width                        Meaning
 ``cmd_tpl``               csr>  ``TPL_W``
 ``cmd_busy``              >csr  1
 ``cmd_done``              >csr  1                            pulse with ``cmd_result``
+``cmd_done_next``         >csr  1                            ``cmd_done`` of the next cycle
 ``cmd_result``            >csr  3
 ``load_valid``            >csr  1                            pulse: fill the shadow from ``load_entry``, ``load_tpl``
 ``stat_clear_valid/job``  >csr                               pulse: clear a job's counters (CREATE)
@@ -1583,6 +1584,19 @@ and the command sequence stay in ``bbk_reconfig``.
 ``m_timeout_*`` from the tracker, ``ecc_*`` from the accumulator,
 ``res_sent_*``, ``discard_*`` and ``reply_drop`` from egress, and ``job_live``
 and ``job_down`` from the job table, and drives ``cfg_*`` and ``irq``.
+
+``irq`` comes from a register, but it must change in the cycle in which a write
+of ``INT_STATUS`` or ``INT_ENABLE`` takes effect, because a read accepted in
+that cycle already returns the new value. The register is therefore loaded one
+cycle ahead:
+
+- ``bbk_csr_axil`` passes on the write that will fire in the next cycle
+  (``wr_next_*``), from the address and data being accepted or already held.
+- The event inputs are registered once before they set a cause bit, so the
+  inputs themselves are the next cycle's events. ``cmd_done_next`` gives the
+  same for ``CMD_DONE``.
+- ``irq_reg`` takes the causes and enables that the registers will hold after
+  the next cycle's write and events.
 
 Counters
 ~~~~~~~~

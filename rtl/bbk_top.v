@@ -224,6 +224,7 @@ module bbk_top #(
   wire [TPL_W-1:0] cmd_tpl;
   wire cmd_busy;
   wire cmd_done;
+  wire cmd_done_next;
   wire [2:0] cmd_result;
   wire load_valid;
   wire [JOB_ENTRY_W-1:0] load_entry;
@@ -495,6 +496,7 @@ module bbk_top #(
       .cmd_tpl         (cmd_tpl),
       .cmd_busy        (cmd_busy),
       .cmd_done        (cmd_done),
+      .cmd_done_next   (cmd_done_next),
       .cmd_result      (cmd_result),
       .load_valid      (load_valid),
       .load_entry      (load_entry),
@@ -564,6 +566,7 @@ module bbk_top #(
       .cmd_tpl          (cmd_tpl),
       .cmd_busy         (cmd_busy),
       .cmd_done         (cmd_done),
+      .cmd_done_next    (cmd_done_next),
       .cmd_result       (cmd_result),
       .load_valid       (load_valid),
       .load_entry       (load_entry),

@@ -38,6 +38,7 @@ module bbk_csr #(
     cmd_tpl,
     cmd_busy,
     cmd_done,
+    cmd_done_next,
     cmd_result,
     load_valid,
     load_entry,
@@ -101,6 +102,7 @@ module bbk_csr #(
   output wire [TPL_W-1:0] cmd_tpl;
   input wire cmd_busy;
   input wire cmd_done;
+  input wire cmd_done_next;
   input wire [2:0] cmd_result;
   input wire load_valid;
   input wire [JOB_ENTRY_W-1:0] load_entry;
@@ -133,6 +135,10 @@ module bbk_csr #(
   wire [31:0] wr_data;
   wire [31:0] wr_mask;
   wire wr_ok;
+  wire wr_next_fire;
+  wire [15:2] wr_next_index;
+  wire [31:0] wr_next_data;
+  wire [31:0] wr_next_mask;
   wire [15:2] rd_index;
   wire rd_ok;
   wire rd_counter;
@@ -166,6 +172,10 @@ module bbk_csr #(
       .wr_data       (wr_data),
       .wr_mask       (wr_mask),
       .wr_ok         (wr_ok),
+      .wr_next_fire  (wr_next_fire),
+      .wr_next_index (wr_next_index),
+      .wr_next_data  (wr_next_data),
+      .wr_next_mask  (wr_next_mask),
       .rd_index      (rd_index),
       .rd_ok         (rd_ok),
       .rd_counter    (rd_counter),
@@ -190,6 +200,10 @@ module bbk_csr #(
       .wr_data          (wr_data),
       .wr_mask          (wr_mask),
       .wr_ok            (wr_ok),
+      .wr_next_fire     (wr_next_fire),
+      .wr_next_index    (wr_next_index),
+      .wr_next_data     (wr_next_data),
+      .wr_next_mask     (wr_next_mask),
       .rd_index         (rd_index),
       .rd_ok            (rd_ok),
       .rd_counter       (rd_counter),
@@ -207,6 +221,7 @@ module bbk_csr #(
       .cmd_tpl          (cmd_tpl),
       .cmd_busy         (cmd_busy),
       .cmd_done         (cmd_done),
+      .cmd_done_next    (cmd_done_next),
       .cmd_result       (cmd_result),
       .load_valid       (load_valid),
       .load_entry       (load_entry),

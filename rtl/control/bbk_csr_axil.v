@@ -24,6 +24,10 @@ module bbk_csr_axil (
     wr_data,
     wr_mask,
     wr_ok,
+    wr_next_fire,
+    wr_next_index,
+    wr_next_data,
+    wr_next_mask,
     rd_index,
     rd_ok,
     rd_counter,
@@ -60,6 +64,10 @@ module bbk_csr_axil (
   output wire [31:0] wr_data;
   output wire [31:0] wr_mask;
   input wire wr_ok;
+  output wire wr_next_fire;
+  output wire [15:2] wr_next_index;
+  output wire [31:0] wr_next_data;
+  output wire [31:0] wr_next_mask;
   output wire [15:2] rd_index;
   input wire rd_ok;
   input wire rd_counter;
@@ -120,6 +128,20 @@ module bbk_csr_axil (
   assign wr_index = aw_addr_reg;
   assign wr_data = w_data_reg;
   assign wr_mask = {{8{w_strb_reg[3]}}, {8{w_strb_reg[2]}}, {8{w_strb_reg[1]}}, {8{w_strb_reg[0]}}};
+
+  // NEXT WRITE
+  // The write that fires in the next cycle, for outputs registered from the
+  // contents that a write leaves.
+  wire aw_accept = s_axil_awvalid && s_axil_awready;
+  wire w_accept = s_axil_wvalid && s_axil_wready;
+  wire [3:0] w_strb_next = w_accept ? s_axil_wstrb : w_strb_reg;
+
+  assign wr_next_fire = (aw_accept || (aw_held_reg && !do_write)) && (w_accept || (w_held_reg && !do_write));
+  assign wr_next_index = aw_accept ? s_axil_awaddr[15:2] : aw_addr_reg;
+  assign wr_next_data = w_accept ? s_axil_wdata : w_data_reg;
+  assign wr_next_mask = {
+    {8{w_strb_next[3]}}, {8{w_strb_next[2]}}, {8{w_strb_next[1]}}, {8{w_strb_next[0]}}
+  };
 
   // READ CHANNEL
   // A register is sampled the cycle after the address is taken. A counter

@@ -13,6 +13,10 @@ module bbk_csr_regs #(
     wr_data,
     wr_mask,
     wr_ok,
+    wr_next_fire,
+    wr_next_index,
+    wr_next_data,
+    wr_next_mask,
     rd_index,
     rd_ok,
     rd_counter,
@@ -30,6 +34,7 @@ module bbk_csr_regs #(
     cmd_tpl,
     cmd_busy,
     cmd_done,
+    cmd_done_next,
     cmd_result,
     load_valid,
     load_entry,
@@ -100,6 +105,10 @@ module bbk_csr_regs #(
   input wire [31:0] wr_data;
   input wire [31:0] wr_mask;
   output wire wr_ok;
+  input wire wr_next_fire;
+  input wire [15:2] wr_next_index;
+  input wire [31:0] wr_next_data;
+  input wire [31:0] wr_next_mask;
   input wire [15:2] rd_index;
   output wire rd_ok;
   output wire rd_counter;
@@ -117,6 +126,7 @@ module bbk_csr_regs #(
   output wire [TPL_W-1:0] cmd_tpl;
   input wire cmd_busy;
   input wire cmd_done;
+  input wire cmd_done_next;
   input wire [2:0] cmd_result;
   input wire load_valid;
   input wire [JOB_ENTRY_W-1:0] load_entry;
@@ -201,6 +211,8 @@ module bbk_csr_regs #(
   reg [31:0] shadow_reg[0:SHADOW_REGS-1];
 
   wire [INT_W-1:0] merged = wr_data[INT_W-1:0] & wr_mask[INT_W-1:0];
+  wire [INT_W-1:0] int_enable_next = (wr_here && wr_word == A_INT_ENABLE) ?
+      ((int_enable_reg & ~wr_mask[INT_W-1:0]) | merged) : int_enable_reg;
   wire wr_is_shadow = (wr_word >= A_SHADOW) && (wr_word < A_SHADOW + 4 * SHADOW_REGS);
   wire [4:0] shadow_index = wr_word[6:2];
   integer s;
@@ -228,9 +240,7 @@ module bbk_csr_regs #(
         A_IPV6_1: ipv6_reg[1] <= ((ipv6_reg[1] & ~wr_mask) | (wr_data & wr_mask));
         A_IPV6_2: ipv6_reg[2] <= ((ipv6_reg[2] & ~wr_mask) | (wr_data & wr_mask));
         A_IPV6_3: ipv6_reg[3] <= ((ipv6_reg[3] & ~wr_mask) | (wr_data & wr_mask));
-        A_INT_ENABLE: begin
-          int_enable_reg <= (int_enable_reg & ~wr_mask[INT_W-1:0]) | merged;
-        end
+        A_INT_ENABLE: int_enable_reg <= int_enable_next;
         default: begin
         end
       endcase
@@ -480,16 +490,45 @@ module bbk_csr_regs #(
   assign int_events[INT_CMD_DONE] = cmd_done;
   assign int_events[INT_REPLY_DROP] = ev_reply_drop_reg;
   wire [INT_W-1:0] int_clear = (wr_here && wr_word == A_INT_STATUS) ? merged : {INT_W{1'b0}};
+  wire [INT_W-1:0] int_status_next = (int_status_reg & ~int_clear) | int_events;
 
   always @(posedge clk) begin
     if (rst) begin
       int_status_reg <= {INT_W{1'b0}};
     end else begin
-      int_status_reg <= (int_status_reg & ~int_clear) | int_events;
+      int_status_reg <= int_status_next;
     end
   end
 
-  assign irq = !rst && |(int_status_reg & int_enable_reg);
+  // INTERRUPT LINE
+  // irq changes in the cycle in which a write or an event changes the causes or
+  // the enables, because a read accepted then already returns the change. Its
+  // register is therefore loaded a cycle ahead, from the next write and events.
+  wire [15:0] ahead_word = {wr_next_index, 2'b00};
+  wire [INT_W-1:0] ahead_merged = wr_next_data[INT_W-1:0] & wr_next_mask[INT_W-1:0];
+  wire [INT_W-1:0] ahead_clear = (wr_next_fire && ahead_word == A_INT_STATUS) ? ahead_merged : {INT_W{1'b0}};
+  wire [INT_W-1:0] ahead_enable = (wr_next_fire && ahead_word == A_INT_ENABLE) ?
+      ((int_enable_next & ~wr_next_mask[INT_W-1:0]) | ahead_merged) : int_enable_next;
+  wire [INT_W-1:0] ahead_events;
+  assign ahead_events[INT_TIMEOUT] = timeout_valid;
+  assign ahead_events[INT_ECC_CORRECTED] = (ecc_corrected != 3'd0);
+  assign ahead_events[INT_ECC_UNCORRECTABLE] = (ecc_uncorrectable != 3'd0);
+  assign ahead_events[INT_TEARDOWN_DONE] = teardown_done;
+  assign ahead_events[INT_CMD_DONE] = cmd_done_next;
+  assign ahead_events[INT_REPLY_DROP] = reply_drop;
+  wire [INT_W-1:0] ahead_status = (int_status_next & ~ahead_clear) | ahead_events;
+  wire unused_ahead_bits = &{1'b0, wr_next_data[31:INT_W], wr_next_mask[31:INT_W]};
+  reg irq_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      irq_reg <= 1'b0;
+    end else begin
+      irq_reg <= |(ahead_status & ahead_enable);
+    end
+  end
+
+  assign irq = !rst && irq_reg;
 
   // REGISTER READ
   // Counters are read through the counter unit, so only flops are muxed here.

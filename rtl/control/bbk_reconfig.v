@@ -13,6 +13,7 @@ module bbk_reconfig #(
     cmd_tpl,
     cmd_busy,
     cmd_done,
+    cmd_done_next,
     cmd_result,
     load_valid,
     load_entry,
@@ -70,6 +71,7 @@ module bbk_reconfig #(
   input wire [TPL_W-1:0] cmd_tpl;
   output wire cmd_busy;
   output wire cmd_done;
+  output wire cmd_done_next;
   output wire [2:0] cmd_result;
   output wire load_valid;
   output wire [JOB_ENTRY_W-1:0] load_entry;
@@ -485,6 +487,7 @@ module bbk_reconfig #(
   // OUTPUTS
   assign cmd_busy = (cstate_reg != C_IDLE);
   assign cmd_done = done_reg;
+  assign cmd_done_next = (cstate_reg >= C_DONE);  // the states that set done_reg
   assign cmd_result = result_reg;
   assign load_valid = load_reg;
   assign load_entry = cfg_rd_entry;

@@ -23,7 +23,7 @@ module reconfig_observed #(
 
   localparam SLOTS = 1024;
   localparam PORTS = 4;
-  localparam OBSERVED_W = 15 + 5 * JOB_W + 2 * JOB_ENTRY_W + 2 * TPL_W + SLOT_W + RANGE_W;
+  localparam OBSERVED_W = 16 + 5 * JOB_W + 2 * JOB_ENTRY_W + 2 * TPL_W + SLOT_W + RANGE_W;
 
   input wire clk;
   input wire rst;
@@ -43,6 +43,7 @@ module reconfig_observed #(
 
   wire cmd_busy;
   wire cmd_done;
+  wire cmd_done_next;
   wire [2:0] cmd_result;
   wire load_valid;
   wire [JOB_ENTRY_W-1:0] load_entry;
@@ -79,6 +80,7 @@ module reconfig_observed #(
       .cmd_tpl         (cmd_tpl),
       .cmd_busy        (cmd_busy),
       .cmd_done        (cmd_done),
+      .cmd_done_next   (cmd_done_next),
       .cmd_result      (cmd_result),
       .load_valid      (load_valid),
       .load_entry      (load_entry),
@@ -120,6 +122,7 @@ module reconfig_observed #(
       observed_reg <= {
         cmd_busy,
         cmd_done,
+        cmd_done_next,
         cmd_result,
         load_valid,
         load_entry,

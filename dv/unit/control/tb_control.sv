@@ -55,6 +55,7 @@ module tb_control;
   wire [TPL_W-1:0] cmd_tpl;
   wire cmd_busy;
   wire cmd_done;
+  wire cmd_done_next;
   wire [2:0] cmd_result;
   wire load_valid;
   wire [JOB_ENTRY_W-1:0] load_entry;
@@ -155,6 +156,7 @@ module tb_control;
       .cmd_tpl          (cmd_tpl),
       .cmd_busy         (cmd_busy),
       .cmd_done         (cmd_done),
+      .cmd_done_next    (cmd_done_next),
       .cmd_result       (cmd_result),
       .load_valid       (load_valid),
       .load_entry       (load_entry),
@@ -196,6 +198,7 @@ module tb_control;
       .cmd_tpl         (cmd_tpl),
       .cmd_busy        (cmd_busy),
       .cmd_done        (cmd_done),
+      .cmd_done_next   (cmd_done_next),
       .cmd_result      (cmd_result),
       .load_valid      (load_valid),
       .load_entry      (load_entry),
@@ -1469,6 +1472,78 @@ module tb_control;
     axi_write(H("BBK_INT_ENABLE"), 0);
   endtask
 
+  // INTERRUPT LINE TIMING
+  // AW and W are offered from cycles aw_at and w_at of the write. irq must hold
+  // its old level up to the cycle in which the last of them is accepted and its
+  // new level from the next cycle, in which the write takes effect.
+  task automatic irq_write(input int addr, input int value, input int aw_at, input int w_at,
+                           input bit old_level, input bit new_level, input string what);
+    bit aw_taken = 1'b0;
+    bit w_taken = 1'b0;
+    int step = 0;
+    while (!(aw_taken && w_taken)) begin
+      @(negedge clk);
+      awaddr = addr[15:0];
+      awvalid = !aw_taken && step >= aw_at;
+      wdata = value;
+      wstrb = 4'hF;
+      wvalid = !w_taken && step >= w_at;
+      check(irq == old_level, $sformatf("%s: irq %0d before the write takes effect", what, irq));
+      @(posedge clk);
+      if (awvalid && awready) aw_taken = 1'b1;
+      if (wvalid && wready) w_taken = 1'b1;
+      step++;
+    end
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    check(irq == new_level, $sformatf("%s: irq %0d in the cycle the write takes effect", what, irq));
+    bready = 1'b1;
+    @(negedge clk);
+    check(irq == new_level, $sformatf("%s: irq %0d in the cycle after", what, irq));
+    while (!bvalid) @(negedge clk);
+    @(negedge clk);
+    bready = 1'b0;
+    check(irq == new_level, $sformatf("%s: irq %0d after the response", what, irq));
+  endtask
+
+  task automatic test_irq_timing();
+    int drop_bit = 1 << H("BBK_INT_REPLY_DROP_SHIFT");
+    int done_bit = 1 << H("BBK_INT_CMD_DONE_SHIFT");
+    int waited = 0;
+    axi_write(H("BBK_INT_ENABLE"), 0);
+    axi_write(H("BBK_INT_STATUS"), -1);
+    @(negedge clk);
+    reply_drop = 1'b1;
+    @(negedge clk);
+    reply_drop = 1'b0;
+    repeat (3) @(negedge clk);
+    check(!irq, "irq low while the cause is disabled");
+
+    // enable and clear, with AW and W in every order
+    irq_write(H("BBK_INT_ENABLE"), drop_bit, 0, 0, 1'b0, 1'b1, "enable, AW with W");
+    irq_write(H("BBK_INT_ENABLE"), 0, 2, 0, 1'b1, 1'b0, "disable, W first");
+    irq_write(H("BBK_INT_ENABLE"), drop_bit, 0, 3, 1'b0, 1'b1, "enable, AW first");
+    irq_write(H("BBK_INT_ENABLE"), drop_bit | done_bit, 1, 1, 1'b1, 1'b1, "enable another cause");
+    irq_write(H("BBK_INT_STATUS"), drop_bit, 1, 0, 1'b1, 1'b0, "clear");
+
+    // a command is decided in the cycle in which a read first returns CMD_DONE
+    fork
+      axi_write(H("BBK_CMD"), field(7, "BBK_CMD_OP"));
+      begin
+        @(negedge clk);
+        while (!cmd_done && waited < 100) begin
+          check(!irq, "irq low before the command is decided");
+          @(negedge clk);
+          waited++;
+        end
+        check(cmd_done && irq, "irq high in the cycle that decides the command");
+      end
+    join
+    irq_write(H("BBK_INT_STATUS"), done_bit, 0, 0, 1'b1, 1'b0, "clear CMD_DONE");
+    axi_write(H("BBK_INT_ENABLE"), 0);
+  endtask
+
   // CMD while busy is refused.
   task automatic test_busy();
     job_t c;
@@ -1566,6 +1641,7 @@ module tb_control;
     test_peak();
     test_timeout_queue();
     test_interrupt_race();
+    test_irq_timing();
     test_reciprocals();
     readers_on = 1'b0;
     test_mid_reset();
