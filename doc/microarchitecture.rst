@@ -124,6 +124,14 @@ after ``tlast``. The parser gets there as follows:
   of the port starts at the right beat. The bound checker holds the write
   pointer, two cycles after each push, to the descriptor's address plus its
   beat count.
+- The byte length that the length checks compare is built from a separate
+  10-bit beat number that stops at 1,023. It is exact up to 1,023 beats. A
+  longer frame reads at least 130,944 bytes, more than an IP or UDP length can
+  state (65,593 bytes at most), so it still fails the length check. Only bit 7
+  of the last beat's byte count carries into the beat number, so the next
+  number is registered beside the number, and the length is a multiplexer after
+  the byte count with no adder. The bound checker compares the length of every
+  frame whose last tkeep is a run from byte 0 with its own count of the beats.
 - ``cfg_enable`` and ``cfg_udp_port`` are registered in the cycle after
   ``tlast`` is accepted. The register file loads a write at the end of the
   cycle in which it takes effect, so the next cycle is the first in which the
@@ -1570,6 +1578,7 @@ Signal                    Dir   Width                        Meaning
 ``cmd_tpl``               csr>  ``TPL_W``
 ``cmd_busy``              >csr  1
 ``cmd_done``              >csr  1                            pulse with ``cmd_result``
+``cmd_done_next``         >csr  1                            ``cmd_done`` of the next cycle
 ``cmd_result``            >csr  3
 ``load_valid``            >csr  1                            pulse: fill the shadow from ``load_entry``, ``load_tpl``
 ``stat_clear_valid/job``  >csr                               pulse: clear a job's counters (CREATE)
@@ -1591,6 +1600,19 @@ and the command sequence stay in ``bbk_reconfig``.
 ``m_timeout_*`` from the tracker, ``ecc_*`` from the accumulator,
 ``res_sent_*``, ``discard_*`` and ``reply_drop`` from egress, and ``job_live``
 and ``job_down`` from the job table, and drives ``cfg_*`` and ``irq``.
+
+``irq`` comes from a register, but it must change in the cycle in which a write
+of ``INT_STATUS`` or ``INT_ENABLE`` takes effect, because a read accepted in
+that cycle already returns the new value. The register is therefore loaded one
+cycle ahead:
+
+- ``bbk_csr_axil`` passes on the write that will fire in the next cycle
+  (``wr_next_*``), from the address and data being accepted or already held.
+- The event inputs are registered once before they set a cause bit, so the
+  inputs themselves are the next cycle's events. ``cmd_done_next`` gives the
+  same for ``CMD_DONE``.
+- ``irq_reg`` takes the causes and enables that the registers will hold after
+  the next cycle's write and events.
 
 Counters
 ~~~~~~~~
