@@ -5,6 +5,9 @@ module bbk_egress_charge #(
     clk,
     rst,
     cur_job,
+    pick_job,
+    turn_start,
+    cur_deficit,
     list_reply,
     list_kind,
     reply_ipv6,
@@ -18,9 +21,12 @@ module bbk_egress_charge #(
     cost_bytes,
     est_known,
     est_bytes,
-    pend_job,
+    cost_more,
+    renew_more,
+    cur_quantum,
     pend_count,
     correct_go,
+    correct_job,
     correct_delta
 );
 
@@ -35,10 +41,14 @@ module bbk_egress_charge #(
   localparam CLASS_PARTIAL = 2'd1;
   localparam CLASS_REPLAY = 2'd2;
   localparam PEND_W = JOB_IDX_W + 2 + COST_W + HLEN_W + 1;
+  localparam HEADERS = 4;
 
   input wire clk;
   input wire rst;
   input wire [JOB_IDX_W-1:0] cur_job;
+  input wire [JOB_IDX_W-1:0] pick_job;
+  input wire turn_start;  // pick_job is the current job from the next cycle
+  input wire [DEF_W-1:0] cur_deficit;  // two's complement
   input wire list_reply;  // the offered head is a pool entry
   input wire [KIND_W-1:0] list_kind;
   input wire reply_ipv6;  // encapsulation of the offered pool entry
@@ -52,10 +62,13 @@ module bbk_egress_charge #(
   input wire [COST_W-1:0] cost_bytes;
   output reg est_known;
   output reg [COST_W-1:0] est_bytes;
-  output wire [JOB_IDX_W-1:0] pend_job;
+  output reg cost_more;  // the deficit exceeds the length
+  output reg renew_more;  // the deficit plus the quantum exceeds the length
+  output wire [QUANTUM_W-1:0] cur_quantum;
   output wire [3:0] pend_count;
-  output wire correct_go;
-  output wire [DEF_W-1:0] correct_delta;  // two's complement
+  output reg correct_go;
+  output reg [JOB_IDX_W-1:0] correct_job;
+  output reg [DEF_W-1:0] correct_delta;  // two's complement
 
   // LENGTH TABLE
   // A NACK's length follows from its descriptor. Other frames take the length
@@ -68,29 +81,140 @@ module bbk_egress_charge #(
   reg [JOBS-1:0] payload_known_reg;
 
   wire [HLEN_W-1:0] reply_hlen = 7'd66 + (reply_vlan ? 7'd4 : 7'd0) + (reply_ipv6 ? 7'd20 : 7'd0);
+  wire [1:0] reply_header = {reply_ipv6, reply_vlan};
   wire offer_nack = list_reply & (list_kind == KIND_NACK);
   wire [1:0] offer_class = (list_kind == KIND_REPLAY) ? CLASS_REPLAY :
       (((list_kind == KIND_PARTIAL) | (list_kind == KIND_RESEND)) ? CLASS_PARTIAL : CLASS_RESULT);
   wire [1:0] bypass_class = (bypass_kind == KIND_PARTIAL) ? CLASS_PARTIAL : CLASS_RESULT;
 
+  function [HLEN_W-1:0] header_bytes;
+    input integer variant;
+    begin
+      header_bytes = 7'd66 + ((variant % 2) != 0 ? 7'd4 : 7'd0) + (variant >= 2 ? 7'd20 : 7'd0);
+    end
+  endfunction
+
+  // CURRENT JOB COPIES
+  // The lengths of the current job, and each length less its quantum, are kept
+  // in registers and follow the job into a new turn. The turn decision then only
+  // selects among compares of registers by the kind read from the descriptor RAM.
+  // A length learned in the last cycle is seen one cycle late, which can only
+  // hold a turn for its length once more.
+  reg [COST_W-1:0] cur_result_reg;
+  reg [COST_W-1:0] cur_partial_reg;
+  reg [COST_W*HEADERS-1:0] cur_replay_reg;  // payload plus each header length
+  reg [2:0] cur_known_reg;  // result, partial, replay
+  reg [QUANTUM_W-1:0] cur_quantum_reg;
+  reg [DEF_W-1:0] result_less_reg;  // length less the quantum
+  reg [DEF_W-1:0] partial_less_reg;
+  reg [DEF_W*HEADERS-1:0] replay_less_reg;
+  reg [DEF_W*HEADERS-1:0] nack_less_reg;
+
+  // Both jobs are looked up and the turn start selects last, because it is
+  // decided late in the cycle.
+  wire [COST_W*2-1:0] side_result = {result_cost_reg[pick_job], result_cost_reg[cur_job]};
+  wire [COST_W*2-1:0] side_partial = {partial_cost_reg[pick_job], partial_cost_reg[cur_job]};
+  wire [COST_W*2-1:0] side_payload = {payload_cost_reg[pick_job], payload_cost_reg[cur_job]};
+  wire [QUANTUM_W*2-1:0] side_quantum = {
+    job_quantum[QUANTUM_W*pick_job+:QUANTUM_W], job_quantum[QUANTUM_W*cur_job+:QUANTUM_W]
+  };
+  wire [5:0] side_known = {
+    payload_known_reg[pick_job],
+    partial_known_reg[pick_job],
+    result_known_reg[pick_job],
+    payload_known_reg[cur_job],
+    partial_known_reg[cur_job],
+    result_known_reg[cur_job]
+  };
+  reg [DEF_W*2-1:0] side_result_less;
+  reg [DEF_W*2-1:0] side_partial_less;
+  reg [COST_W*HEADERS*2-1:0] side_replay;
+  reg [DEF_W*HEADERS*2-1:0] side_replay_less;
+  reg [DEF_W*HEADERS*2-1:0] side_nack_less;
+
+  integer side;
+  integer header;
+
+  always @(*) begin
+    for (side = 0; side < 2; side = side + 1) begin
+      side_result_less[DEF_W*side+:DEF_W] = {{(DEF_W - COST_W) {1'b0}}, side_result[COST_W*side+:COST_W]} -
+          {2'b00, side_quantum[QUANTUM_W*side+:QUANTUM_W]};
+      side_partial_less[DEF_W*side+:DEF_W] = {{(DEF_W - COST_W) {1'b0}}, side_partial[COST_W*side+:COST_W]} -
+          {2'b00, side_quantum[QUANTUM_W*side+:QUANTUM_W]};
+      for (header = 0; header < HEADERS; header = header + 1) begin
+        side_replay[COST_W*(HEADERS*side+header)+:COST_W] = side_payload[COST_W*side+:COST_W] +
+            {{(COST_W - HLEN_W) {1'b0}}, header_bytes(header)};
+        side_replay_less[DEF_W*(HEADERS*side+header)+:DEF_W] = {{(DEF_W - COST_W) {1'b0}}, side_payload[COST_W*side+:COST_W]} +
+            {{(DEF_W - HLEN_W) {1'b0}}, header_bytes(header)} - {2'b00, side_quantum[QUANTUM_W*side+:QUANTUM_W]};
+        side_nack_less[DEF_W*(HEADERS*side+header)+:DEF_W] = {{(DEF_W - HLEN_W) {1'b0}}, header_bytes(header)} -
+            {2'b00, side_quantum[QUANTUM_W*side+:QUANTUM_W]};
+      end
+    end
+  end
+
+  wire copy_side = turn_start;
+
+  always @(posedge clk) begin
+    cur_result_reg <= side_result[COST_W*copy_side+:COST_W];
+    cur_partial_reg <= side_partial[COST_W*copy_side+:COST_W];
+    cur_replay_reg <= side_replay[COST_W*HEADERS*copy_side+:COST_W*HEADERS];
+    cur_known_reg <= side_known[3*copy_side+:3];
+    cur_quantum_reg <= side_quantum[QUANTUM_W*copy_side+:QUANTUM_W];
+    result_less_reg <= side_result_less[DEF_W*copy_side+:DEF_W];
+    partial_less_reg <= side_partial_less[DEF_W*copy_side+:DEF_W];
+    replay_less_reg <= side_replay_less[DEF_W*HEADERS*copy_side+:DEF_W*HEADERS];
+    nack_less_reg <= side_nack_less[DEF_W*HEADERS*copy_side+:DEF_W*HEADERS];
+  end
+
+  assign cur_quantum = cur_quantum_reg;
+
+  // LENGTH COMPARES
+  wire signed [DEF_W-1:0] deficit = cur_deficit;
+  wire more_result = deficit > $signed({{(DEF_W - COST_W) {1'b0}}, cur_result_reg});
+  wire more_partial = deficit > $signed({{(DEF_W - COST_W) {1'b0}}, cur_partial_reg});
+  wire renew_result = deficit > $signed(result_less_reg);
+  wire renew_partial = deficit > $signed(partial_less_reg);
+  reg [HEADERS-1:0] more_replay;
+  reg [HEADERS-1:0] more_nack;
+  reg [HEADERS-1:0] renew_replay;
+  reg [HEADERS-1:0] renew_nack;
+
+  always @(*) begin
+    for (header = 0; header < HEADERS; header = header + 1) begin
+      more_replay[header] = deficit > $signed({{(DEF_W - COST_W) {1'b0}}, cur_replay_reg[COST_W*header+:COST_W]});
+      more_nack[header] = deficit > $signed({{(DEF_W - HLEN_W) {1'b0}}, header_bytes(header)});
+      renew_replay[header] = deficit > $signed(replay_less_reg[DEF_W*header+:DEF_W]);
+      renew_nack[header] = deficit > $signed(nack_less_reg[DEF_W*header+:DEF_W]);
+    end
+  end
+
+  // OFFERED FRAME
   always @(*) begin
     case (offer_class)
       CLASS_PARTIAL: begin
-        est_known = partial_known_reg[cur_job];
-        est_bytes = partial_cost_reg[cur_job];
+        est_known  = cur_known_reg[1];
+        est_bytes  = cur_partial_reg;
+        cost_more  = more_partial;
+        renew_more = renew_partial;
       end
       CLASS_REPLAY: begin
-        est_known = payload_known_reg[cur_job];
-        est_bytes = payload_cost_reg[cur_job] + {{(COST_W - HLEN_W) {1'b0}}, reply_hlen};
+        est_known  = cur_known_reg[2];
+        est_bytes  = cur_replay_reg[COST_W*reply_header+:COST_W];
+        cost_more  = more_replay[reply_header];
+        renew_more = renew_replay[reply_header];
       end
       default: begin
-        est_known = result_known_reg[cur_job];
-        est_bytes = result_cost_reg[cur_job];
+        est_known  = cur_known_reg[0];
+        est_bytes  = cur_result_reg;
+        cost_more  = more_result;
+        renew_more = renew_result;
       end
     endcase
     if (offer_nack) begin
-      est_known = 1'b1;
-      est_bytes = {{(COST_W - HLEN_W) {1'b0}}, reply_hlen};
+      est_known  = 1'b1;
+      est_bytes  = {{(COST_W - HLEN_W) {1'b0}}, reply_hlen};
+      cost_more  = more_nack[reply_header];
+      renew_more = renew_nack[reply_header];
     end else if (!est_known) begin
       est_bytes = {COST_W{1'b0}};
     end
@@ -110,8 +234,7 @@ module bbk_egress_charge #(
   wire [COST_W-1:0] pend_est = pend_head[JOB_IDX_W+2+:COST_W];
   wire [HLEN_W-1:0] pend_hlen = pend_head[JOB_IDX_W+2+COST_W+:HLEN_W];
   wire pend_charged = pend_head[PEND_W-1];
-
-  assign pend_job = pend_head[0+:JOB_IDX_W];
+  wire [JOB_IDX_W-1:0] pend_job = pend_head[0+:JOB_IDX_W];
 
   bbk_fifo #(
       .WIDTH  (PEND_W),
@@ -155,13 +278,22 @@ module bbk_egress_charge #(
   end
 
   // CHARGE CORRECTION
+  // The correction is registered and reaches the deficit one cycle after the
+  // length returns, to keep the builder's length off the turn decision.
   wire pend_quantum_zero = (job_quantum[QUANTUM_W*pend_job+:QUANTUM_W] == {QUANTUM_W{1'b0}});
 
-  assign correct_go = cost_valid & pend_charged & ~pend_quantum_zero;
-  assign correct_delta = $signed(
-      {{(DEF_W - COST_W) {1'b0}}, pend_est}
-  ) - $signed(
-      {{(DEF_W - COST_W) {1'b0}}, cost_bytes}
-  );
+  always @(posedge clk) begin
+    if (rst) begin
+      correct_go <= 1'b0;
+    end else begin
+      correct_go <= cost_valid & pend_charged & ~pend_quantum_zero;
+    end
+    correct_job <= pend_job;
+    correct_delta <= $signed(
+        {{(DEF_W - COST_W) {1'b0}}, pend_est}
+    ) - $signed(
+        {{(DEF_W - COST_W) {1'b0}}, cost_bytes}
+    );
+  end
 
 endmodule

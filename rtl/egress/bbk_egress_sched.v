@@ -103,6 +103,8 @@ module bbk_egress_sched #(
   reg bypass_valid_reg;
   reg stale_reg;
   reg [ID_W-1:0] bypass_id_reg;
+  reg done_hit_reg;
+  reg [DONE_W-1:0] done_data_reg;
 
   // TURN AND PURGE
   wire turn_idle;
@@ -110,7 +112,10 @@ module bbk_egress_sched #(
   wire turn_offer;
   wire [JOB_IDX_W-1:0] cur_job;
   wire [JOB_IDX_W-1:0] pick_job;
-  wire pick_is_cur;
+  wire [JOB_IDX_W-1:0] first_job;
+  wire [JOB_IDX_W-1:0] next_job;
+  wire turn_start;
+  wire [DEF_W-1:0] cur_deficit;
   wire start_read;
   wire turn_continue;
   wire purge_hold;
@@ -124,21 +129,39 @@ module bbk_egress_sched #(
   assign purge_busy = purge_hold;
 
   // DONE RECORDS
-  wire [SLOT_IDX_W-1:0] done_slot = s_done_data[R_SLOT+:SLOT_IDX_W];
-  wire [JOB_IDX_W-1:0] done_job = s_done_data[R_JOB+:JOB_IDX_W];
-  wire done_hit = s_done_valid & ~s_done_data[R_DIRECT] & (s_done_data[R_OUT_PORT+:PORT_W] == PORT[PORT_W-1:0]);
+  // A round done record is offered at once when it may bypass the lists, and
+  // is otherwise linked from a register in the next cycle, so the take of the
+  // builder never reaches the list update.
+  wire done_in_hit = s_done_valid & ~s_done_data[R_DIRECT] & (s_done_data[R_OUT_PORT+:PORT_W] == PORT[PORT_W-1:0]);
+  wire done_bypass_taken;
+  reg done_taken_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      done_hit_reg   <= 1'b0;
+      done_taken_reg <= 1'b0;
+    end else begin
+      done_hit_reg   <= done_in_hit;
+      done_taken_reg <= done_bypass_taken;
+    end
+    done_data_reg <= s_done_data;
+  end
+
+  wire [SLOT_IDX_W-1:0] done_slot = done_data_reg[R_SLOT+:SLOT_IDX_W];
+  wire [JOB_IDX_W-1:0] done_job = done_data_reg[R_JOB+:JOB_IDX_W];
+  wire done_hit = done_hit_reg & ~done_taken_reg;
   wire done_drop = done_hit & job_down[done_job];
   wire done_replace = done_hit & ~done_drop & queued_reg[done_slot];
-  wire done_bypass_taken;
-  wire done_link = done_hit & ~done_drop & ~queued_reg[done_slot] & ~done_bypass_taken;
+  wire done_link = done_hit & ~done_drop & ~queued_reg[done_slot];
   wire done_write = done_replace | done_link;
   wire [RES_W-1:0] done_record = {
-    s_done_data[R_COPY],
-    s_done_data[R_SEQ+:SEQ_W],
-    s_done_data[R_EPOCH+:EPOCH_W],
-    s_done_data[R_KIND+:KIND_W],
-    s_done_data[R_JOB+:JOB_W]
+    done_data_reg[R_COPY],
+    done_data_reg[R_SEQ+:SEQ_W],
+    done_data_reg[R_EPOCH+:EPOCH_W],
+    done_data_reg[R_KIND+:KIND_W],
+    done_data_reg[R_JOB+:JOB_W]
   };
+  wire [DONE_W-1:0] done_unused = done_data_reg;  // direct records and contexts are the builder's
 
   // REPLY QUEUE
   // Reply entries wait here before they are linked, so each cycle links at most
@@ -254,8 +277,10 @@ module bbk_egress_sched #(
   // builder, and is linked only if the builder does not take it at once.
   wire offer_stale = stale_reg | (done_replace & ~cur_head[SLOT_IDX_W] & (cur_head[SLOT_IDX_W-1:0] == done_slot));
   wire list_offer = turn_offer & ~purge_hold & ~offer_stale;
-  wire done_bypass = done_hit & ~done_drop & ~queued_reg[done_slot] & ~(|nonempty_reg) & ~rq_valid &
-      turn_idle & ~purge_hold;
+  // No slot is queued while every list is empty, and a record still to be
+  // linked from the register holds the bypass off.
+  wire done_bypass = done_in_hit & ~job_down[s_done_data[R_JOB+:JOB_IDX_W]] & ~done_hit & ~(|nonempty_reg) &
+      ~rq_valid & turn_idle & ~purge_hold;
   wire list_reply = cur_head[SLOT_IDX_W];
   wire [KIND_W-1:0] list_kind = list_reply ? reply_rd_data[Q_KIND+:KIND_W] : res_rd_data[JOB_W+:KIND_W];
   assign done_bypass_taken = done_bypass & offer_take;
@@ -263,7 +288,7 @@ module bbk_egress_sched #(
   assign offer_reply = ~done_bypass & list_reply;
   assign offer_index = cur_head[INDEX_W-1:0];
   assign offer_charge = ~done_bypass;
-  assign offer_slot = done_bypass ? {{(SLOT_W - SLOT_IDX_W) {1'b0}}, done_slot} :
+  assign offer_slot = done_bypass ? {{(SLOT_W - SLOT_IDX_W) {1'b0}}, s_done_data[R_SLOT+:SLOT_IDX_W]} :
       (list_reply ? reply_rd_data[Q_SLOT+:SLOT_W] : {{(SLOT_W - SLOT_IDX_W) {1'b0}}, cur_head[SLOT_IDX_W-1:0]});
   assign offer_job = done_bypass ? s_done_data[R_JOB+:JOB_W] :
       (list_reply ? reply_rd_data[Q_JOB+:JOB_W] : res_rd_data[0+:JOB_W]);
@@ -372,7 +397,7 @@ module bbk_egress_sched #(
         read_id = pop_next;
       end else if (start_read) begin
         read_go = 1'b1;
-        read_id = pick_is_cur ? pop_next : head_reg[pick_job];
+        read_id = turn_idle ? head_reg[first_job] : head_reg[next_job];
       end
     end
   end
@@ -380,9 +405,12 @@ module bbk_egress_sched #(
   // FRAME LENGTHS
   wire est_known;
   wire [COST_W-1:0] est_bytes;
-  wire [JOB_IDX_W-1:0] pend_job;
+  wire cost_more;
+  wire renew_more;
+  wire [QUANTUM_W-1:0] cur_quantum;
   wire [3:0] pend_count;
   wire correct_go;
+  wire [JOB_IDX_W-1:0] correct_job;
   wire [DEF_W-1:0] correct_delta;
 
   bbk_egress_charge #(
@@ -391,22 +419,28 @@ module bbk_egress_sched #(
       .clk          (clk),
       .rst          (rst),
       .cur_job      (cur_job),
+      .pick_job     (pick_job),
+      .turn_start   (turn_start),
+      .cur_deficit  (cur_deficit),
       .list_reply   (list_reply),
       .list_kind    (list_kind),
       .reply_ipv6   (reply_rd_data[Q_ADDR]),
       .reply_vlan   (reply_rd_data[Q_ADDR+D_VLAN-D_IPV6]),
       .take         (pop_go),
       .bypass_take  (done_bypass_taken),
-      .bypass_job   (done_job),
+      .bypass_job   (s_done_data[R_JOB+:JOB_IDX_W]),
       .bypass_kind  (s_done_data[R_KIND+:KIND_W]),
       .job_quantum  (job_quantum),
       .cost_valid   (cost_valid),
       .cost_bytes   (cost_bytes),
       .est_known    (est_known),
       .est_bytes    (est_bytes),
-      .pend_job     (pend_job),
+      .cost_more    (cost_more),
+      .renew_more   (renew_more),
+      .cur_quantum  (cur_quantum),
       .pend_count   (pend_count),
       .correct_go   (correct_go),
+      .correct_job  (correct_job),
       .correct_delta(correct_delta)
   );
 
@@ -427,16 +461,22 @@ module bbk_egress_sched #(
       .offer_stale  (offer_stale),
       .est_known    (est_known),
       .est_bytes    (est_bytes),
-      .pend_job     (pend_job),
+      .cost_more    (cost_more),
+      .renew_more   (renew_more),
+      .cur_quantum  (cur_quantum),
       .pend_count   (pend_count),
       .correct_go   (correct_go),
+      .correct_job  (correct_job),
       .correct_delta(correct_delta),
       .turn_idle    (turn_idle),
       .turn_read    (turn_read),
       .turn_offer   (turn_offer),
       .cur_job      (cur_job),
+      .cur_deficit  (cur_deficit),
       .pick_job     (pick_job),
-      .pick_is_cur  (pick_is_cur),
+      .first_job    (first_job),
+      .next_job     (next_job),
+      .turn_start   (turn_start),
       .start_read   (start_read),
       .turn_continue(turn_continue)
   );
@@ -459,7 +499,7 @@ module bbk_egress_sched #(
       .link_rd_data     (link_rd_data),
       .done_drop        (done_drop),
       .done_replace     (done_replace),
-      .done_job         (s_done_data[R_JOB+:JOB_W]),
+      .done_job         (done_data_reg[R_JOB+:JOB_W]),
       .bld_discard_valid(bld_discard_valid),
       .bld_discard_job  (bld_discard_job),
       .purge_hold       (purge_hold),

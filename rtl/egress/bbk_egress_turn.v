@@ -15,16 +15,22 @@ module bbk_egress_turn #(
     offer_stale,
     est_known,
     est_bytes,
-    pend_job,
+    cost_more,
+    renew_more,
+    cur_quantum,
     pend_count,
     correct_go,
+    correct_job,
     correct_delta,
     turn_idle,
     turn_read,
     turn_offer,
     cur_job,
+    cur_deficit,
     pick_job,
-    pick_is_cur,
+    first_job,
+    next_job,
+    turn_start,
     start_read,
     turn_continue
 );
@@ -54,101 +60,139 @@ module bbk_egress_turn #(
   input wire offer_stale;
   input wire est_known;
   input wire [COST_W-1:0] est_bytes;
-  input wire [JOB_IDX_W-1:0] pend_job;
+  input wire cost_more;  // the deficit exceeds the offered length
+  input wire renew_more;  // the deficit plus the quantum exceeds it
+  input wire [QUANTUM_W-1:0] cur_quantum;
   input wire [3:0] pend_count;
   input wire correct_go;
+  input wire [JOB_IDX_W-1:0] correct_job;
   input wire [DEF_W-1:0] correct_delta;  // two's complement
   output wire turn_idle;
   output wire turn_read;
   output wire turn_offer;
   output wire [JOB_IDX_W-1:0] cur_job;
-  output reg [JOB_IDX_W-1:0] pick_job;
-  output wire pick_is_cur;
+  output wire [DEF_W-1:0] cur_deficit;
+  output wire [JOB_IDX_W-1:0] pick_job;
+  output wire [JOB_IDX_W-1:0] first_job;  // pick of an idle turn
+  output wire [JOB_IDX_W-1:0] next_job;  // pick at the end of a turn
+  output wire turn_start;
   output wire start_read;
   output wire turn_continue;
 
-  integer pick;
   integer reset_job;
   integer update_job;
 
   reg [1:0] state_reg;
   reg [JOB_IDX_W-1:0] cur_reg;
-  reg [JOB_IDX_W-1:0] pointer_reg;
+  reg [JOB_IDX_W-1:0] pointer_reg;  // first job of the next pick
   reg signed [DEF_W-1:0] deficit_reg[0:JOBS-1];
+  reg signed [DEF_W-1:0] plus_reg[0:JOBS-1];  // deficit plus quantum
+  reg [JOBS-1:0] quantum_zero_reg;
+  reg signed [DEF_W-1:0] cur_deficit_reg;
+  reg [JOB_IDX_W-1:0] next_job_reg;
+  reg next_found_reg;
+  reg take_wrote_reg;
+  reg start_wrote_reg;
+  reg [JOB_IDX_W-1:0] take_job_reg;
+  reg [JOB_IDX_W-1:0] start_job_reg;
 
   assign turn_idle = (state_reg == S_IDLE);
   assign turn_read = (state_reg == S_READ);
   assign turn_offer = (state_reg == S_OFFER);
   assign cur_job = cur_reg;
+  assign cur_deficit = cur_deficit_reg;
 
   // NEXT JOB
-  // The next turn is picked in the cycle that ends the current one, starting
-  // after the current job, so the port is offered a descriptor every cycle.
-  reg pick_found;
-  reg pick_upper;
-  reg [JOB_IDX_W-1:0] pick_upper_job;
-  reg [JOBS-1:0] pick_mask;
-  reg [JOB_IDX_W-1:0] pick_from;
-  wire turn_end;
-  wire cur_emptied = take & pop_single & ~pop_enq_same;
+  // An idle scheduler picks from the lists as they stand. During a turn the
+  // job after the current one is picked a cycle ahead and registered, so a turn
+  // that ends with a take starts the next one at once. A turn start registers
+  // the pick after the new job in the same way.
+  wire first_found;
+  wire second_found_unused;  // found whenever the first pick is
+  wire [JOB_IDX_W-1:0] second_job;
+  wire after_found;
+  wire [JOB_IDX_W-1:0] after_job;
 
-  always @(*) begin
-    pick_mask = nonempty;
-    pick_from = pointer_reg;
-    if (state_reg == S_OFFER) begin
-      pick_from = cur_reg + 1'b1;
-      if (cur_emptied) begin
-        pick_mask[cur_reg] = 1'b0;
-      end
-    end
-    pick_found = 1'b0;
-    pick_upper = 1'b0;
-    pick_job = {JOB_IDX_W{1'b0}};
-    pick_upper_job = {JOB_IDX_W{1'b0}};
-    for (pick = JOBS - 1; pick >= 0; pick = pick - 1) begin
-      if (pick_mask[pick]) begin
-        pick_found = 1'b1;
-        pick_job   = pick[JOB_IDX_W-1:0];
-        if (pick[JOB_IDX_W-1:0] >= pick_from) begin
-          pick_upper = 1'b1;
-          pick_upper_job = pick[JOB_IDX_W-1:0];
-        end
-      end
-    end
-    if (pick_upper) begin
-      pick_job = pick_upper_job;
-    end
-  end
+  bbk_egress_pick #(
+      .JOBS(JOBS)
+  ) u_first (
+      .mask (nonempty),
+      .from (pointer_reg),
+      .found(first_found),
+      .job  (first_job)
+  );
+
+  bbk_egress_pick #(
+      .JOBS(JOBS)
+  ) u_second (
+      .mask (nonempty),
+      .from (first_job + 1'b1),
+      .found(second_found_unused),
+      .job  (second_job)
+  );
+
+  bbk_egress_pick #(
+      .JOBS(JOBS)
+  ) u_after (
+      .mask (nonempty),
+      .from (next_job_reg + 1'b1),
+      .found(after_found),
+      .job  (after_job)
+  );
+
+  assign next_job = next_job_reg;
+  assign pick_job = turn_idle ? first_job : next_job_reg;
+
+  // A deficit written by a renewal or a turn start in the last cycle is not
+  // yet in its job's sum, so that job waits a cycle before a new turn. The
+  // idle pick and the registered pick are looked up apart and selected last.
+  wire first_quantum_zero = quantum_zero_reg[first_job];
+  wire next_quantum_zero = quantum_zero_reg[next_job_reg];
+  wire first_fresh = first_quantum_zero | ~((take_wrote_reg & (take_job_reg == first_job)) |
+      (start_wrote_reg & (start_job_reg == first_job)));
+  wire next_fresh = next_quantum_zero | ~((take_wrote_reg & (take_job_reg == next_job_reg)) |
+      (start_wrote_reg & (start_job_reg == next_job_reg)));
+  wire signed [DEF_W-1:0] first_plus = plus_reg[first_job];
+  wire signed [DEF_W-1:0] next_plus = plus_reg[next_job_reg];
+  wire first_serve = (first_plus > 0) | first_quantum_zero;
+  wire next_serve = (next_plus > 0) | next_quantum_zero;
+
+  wire pick_quantum_zero = turn_idle ? first_quantum_zero : next_quantum_zero;
+  wire pick_fresh = turn_idle ? first_fresh : next_fresh;
+  wire pick_found = turn_idle ? first_found : (next_found_reg & nonempty[next_job_reg]);
+  wire signed [DEF_W-1:0] pick_plus = turn_idle ? first_plus : next_plus;
+  wire pick_serve = turn_idle ? first_serve : next_serve;
+  wire pick_correct = correct_go & (correct_job == pick_job);
+  wire signed [DEF_W-1:0] pick_deficit = pick_quantum_zero ? {DEF_W{1'b0}} :
+      pick_plus + (pick_correct ? correct_delta : {DEF_W{1'b0}});
 
   // CHARGE OF THE TAKEN HEAD
   wire cur_left = ~pop_single | pop_enq_same;
-  wire [QUANTUM_W-1:0] cur_quantum = job_quantum[QUANTUM_W*cur_reg+:QUANTUM_W];
   wire cur_quantum_zero = (cur_quantum == {QUANTUM_W{1'b0}});
-  wire cur_correct = correct_go & (pend_job == cur_reg);
-  wire signed [DEF_W-1:0] cost_deficit = cur_quantum_zero ? {DEF_W{1'b0}} : deficit_reg[cur_reg] - $signed(
-      {{(DEF_W - COST_W) {1'b0}}, est_bytes}
-  ) + (cur_correct ? correct_delta : {DEF_W{1'b0}});
+  wire cur_correct = correct_go & (correct_job == cur_reg);
+  wire signed [DEF_W-1:0] cur_delta = cur_correct ? correct_delta : {DEF_W{1'b0}};
+  wire signed [DEF_W-1:0] est_wide = $signed({{(DEF_W - COST_W) {1'b0}}, est_bytes});
+  wire signed [DEF_W-1:0] cur_renewed = cur_deficit_reg + $signed({2'b00, cur_quantum});
+  wire signed [DEF_W-1:0] cost_deficit = cur_deficit_reg - est_wide + cur_delta;
+  wire signed [DEF_W-1:0] renew_deficit = cur_renewed - est_wide + cur_delta;
   wire cost_wait = take & cur_left & ~cur_quantum_zero & ~est_known;
+  wire cost_continue = take & cur_left & ~cur_quantum_zero & est_known & cost_more;
+  wire turn_end = take & ~cost_wait & ~cost_continue;
 
-  assign turn_continue = take & cur_left & ~cur_quantum_zero & est_known & (cost_deficit > 0);
-  assign turn_end = take & ~cost_wait & ~turn_continue;
+  // A turn that ends while its job is the only one backlogged is renewed in
+  // place with one more quantum.
+  wire cur_alone = next_found_reg & (next_job_reg == cur_reg);
+  wire renew = turn_end & cur_left & cur_alone;
+  wire renew_serve = cur_quantum_zero | renew_more;
+  wire signed [DEF_W-1:0] take_deficit = (~cur_left | cur_quantum_zero) ? {DEF_W{1'b0}} :
+      (renew ? renew_deficit : cost_deficit);
 
   // NEW TURN
-  wire [QUANTUM_W-1:0] pick_quantum = job_quantum[QUANTUM_W*pick_job+:QUANTUM_W];
-  wire pick_quantum_zero = (pick_quantum == {QUANTUM_W{1'b0}});
-  wire pick_correct = correct_go & (pend_job == pick_job) & ~pick_is_cur;
-  wire signed [DEF_W-1:0] pick_base = pick_is_cur ? cost_deficit : deficit_reg[pick_job];
-  wire signed [DEF_W-1:0] pick_deficit = pick_base + $signed(
-      {2'b00, pick_quantum}
-  ) + (pick_correct ? correct_delta : {DEF_W{1'b0}});
-  wire pick_serve = (pick_deficit > 0) | pick_quantum_zero;
-  wire turn_start = pick_found & ~purge_hold & ((state_reg == S_IDLE) | turn_end);
-
-  // A head whose successor is linked in this same cycle is read again.
   wire pop_relink = pop_single & pop_enq_same;
 
-  assign pick_is_cur = turn_end & (pick_job == cur_reg);
-  assign start_read  = turn_start & pick_serve & ~(pick_is_cur & pop_relink);
+  assign turn_start = pick_found & pick_fresh & ~purge_hold & (turn_idle | (turn_end & ~cur_alone));
+  assign start_read = turn_start & pick_serve;
+  assign turn_continue = ~purge_hold & (cost_continue | (renew & renew_serve)) & ~pop_relink;
 
   // DEFICITS
   always @(posedge clk) begin
@@ -161,19 +205,75 @@ module bbk_egress_turn #(
         if (walk_detach && (purge_job == update_job[JOB_IDX_W-1:0])) begin
           deficit_reg[update_job] <= {DEF_W{1'b0}};
         end else if (turn_start && (pick_job == update_job[JOB_IDX_W-1:0])) begin
-          deficit_reg[update_job] <= pick_quantum_zero ? {DEF_W{1'b0}} : pick_deficit;
+          deficit_reg[update_job] <= pick_deficit;
         end else if (take && (cur_reg == update_job[JOB_IDX_W-1:0])) begin
-          deficit_reg[update_job] <= cur_left ? cost_deficit : {DEF_W{1'b0}};
-        end else if (correct_go && (pend_job == update_job[JOB_IDX_W-1:0]) && nonempty[update_job]) begin
+          deficit_reg[update_job] <= take_deficit;
+        end else if (correct_go && (correct_job == update_job[JOB_IDX_W-1:0]) && nonempty[update_job]) begin
           deficit_reg[update_job] <= deficit_reg[update_job] + correct_delta;
         end
       end
     end
   end
 
+  // Each job's deficit plus quantum, with the correction of this cycle, is
+  // ready for a turn start in the next cycle. A take writes the sum of its own
+  // job directly, except after a renewal.
+  wire signed [DEF_W-1:0] take_plus = cur_quantum_zero ? {DEF_W{1'b0}} :
+      (cur_left ? renew_deficit : $signed({2'b00, cur_quantum}));
+
+  always @(posedge clk) begin
+    for (update_job = 0; update_job < JOBS; update_job = update_job + 1) begin
+      quantum_zero_reg[update_job] <= (job_quantum[QUANTUM_W*update_job+:QUANTUM_W] == {QUANTUM_W{1'b0}});
+      if (take && (cur_reg == update_job[JOB_IDX_W-1:0])) begin
+        plus_reg[update_job] <= take_plus;
+      end else begin
+        plus_reg[update_job] <= deficit_reg[update_job] + $signed(
+            {2'b00, job_quantum[QUANTUM_W*update_job+:QUANTUM_W]}
+        ) + ((correct_go && (correct_job == update_job[JOB_IDX_W-1:0]) && nonempty[update_job]) ?
+            correct_delta : {DEF_W{1'b0}});
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (turn_start) begin
+      cur_deficit_reg <= pick_deficit;
+    end else if (take) begin
+      cur_deficit_reg <= take_deficit;
+    end else if (cur_correct && nonempty[cur_reg]) begin
+      cur_deficit_reg <= cur_deficit_reg + correct_delta;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      take_wrote_reg  <= 1'b0;
+      start_wrote_reg <= 1'b0;
+    end else begin
+      take_wrote_reg  <= take & renew;
+      start_wrote_reg <= turn_start;
+    end
+    take_job_reg  <= cur_reg;
+    start_job_reg <= pick_job;
+  end
+
+  // PICK AHEAD
+  always @(posedge clk) begin
+    if (rst) begin
+      next_found_reg <= 1'b0;
+      next_job_reg   <= {JOB_IDX_W{1'b0}};
+    end else if (turn_start) begin
+      next_found_reg <= turn_idle ? first_found : after_found;
+      next_job_reg   <= turn_idle ? second_job : after_job;
+    end else begin
+      next_found_reg <= first_found;
+      next_job_reg   <= first_job;
+    end
+  end
+
   // TURN STATE
   wire wait_done = (state_reg == S_WAIT) & (pend_count == 4'd0);
-  wire wait_continue = nonempty[cur_reg] & (deficit_reg[cur_reg] > 0);
+  wire wait_continue = nonempty[cur_reg] & (cur_deficit_reg > 0);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -183,15 +283,14 @@ module bbk_egress_turn #(
     end else if (purge_hold) begin
       state_reg <= S_IDLE;
     end else begin
+      if (turn_start) begin
+        cur_reg <= pick_job;
+        pointer_reg <= pick_job + 1'b1;
+      end
       case (state_reg)
         S_IDLE: begin
-          if (turn_start) begin
-            cur_reg <= pick_job;
-            if (pick_serve) begin
-              state_reg <= S_OFFER;
-            end else begin
-              pointer_reg <= pick_job + 1'b1;
-            end
+          if (start_read) begin
+            state_reg <= S_OFFER;
           end
         end
         S_READ: begin
@@ -202,31 +301,15 @@ module bbk_egress_turn #(
             state_reg <= S_READ;
           end else if (cost_wait) begin
             state_reg <= S_WAIT;
-          end else if (turn_continue) begin
+          end else if (cost_continue || (renew && renew_serve)) begin
             state_reg <= pop_relink ? S_READ : S_OFFER;
           end else if (turn_end) begin
-            pointer_reg <= cur_reg + 1'b1;
-            if (turn_start) begin
-              cur_reg <= pick_job;
-              if (pick_serve) begin
-                state_reg <= start_read ? S_OFFER : S_READ;
-              end else begin
-                state_reg   <= S_IDLE;
-                pointer_reg <= pick_job + 1'b1;
-              end
-            end else begin
-              state_reg <= S_IDLE;
-            end
+            state_reg <= start_read ? S_OFFER : S_IDLE;
           end
         end
         default: begin
           if (wait_done) begin
-            if (wait_continue) begin
-              state_reg <= S_READ;
-            end else begin
-              state_reg   <= S_IDLE;
-              pointer_reg <= cur_reg + 1'b1;
-            end
+            state_reg <= wait_continue ? S_READ : S_IDLE;
           end
         end
       endcase

@@ -1,5 +1,6 @@
 +incdir+rtl/egress
 rtl/egress/bbk_reply_pool.v
+rtl/egress/bbk_egress_pick.v
 rtl/egress/bbk_egress_charge.v
 rtl/egress/bbk_egress_turn.v
 rtl/egress/bbk_egress_purge.v
