@@ -975,13 +975,15 @@ partial is named by its slot and a reply by its pool index, so the link RAM has
 ``SLOTS + 32`` words and needs no free list. ``bbk_egress_sched`` holds the
 lists, the descriptor and link RAMs and the offer, and instantiates:
 
-- ``bbk_egress_turn`` (next job, deficits and turn state),
+- ``bbk_egress_turn`` (next job, deficits and turn state), with three
+  ``bbk_egress_pick`` rotating priority encoders,
 - ``bbk_egress_charge`` (frame length table and the queue of taken frames),
 - ``bbk_egress_purge`` (purge walk and discard events).
 
 Round done records and reply entries are linked at most one a cycle, round done
 records first, and a record for a slot that already has a queued result
-rewrites that result in place.
+rewrites that result in place. A round done record is registered for a cycle
+before it is linked, so the builder's take never reaches the list update.
 
 Jobs share the port by deficit round robin with ``QUANTUM`` in bytes. A turn
 adds the quantum to the job's deficit and serves the job while the deficit
@@ -994,13 +996,31 @@ one:
 - The head descriptor and its link are read together. In the cycle in which
   the offer is taken, the scheduler charges the frame, decides whether the
   turn goes on, and reads the next head, either the successor from the link
-  RAM or the head of the job picked for the next turn. That head is offered in
+  RAM or the head of the job that has the next turn. That head is offered in
   the next cycle.
-- The next job is picked in the same cycle by a rotating priority encoder over
-  the non-empty lists, starting after the current job. A job whose deficit is
-  still not positive after its quantum costs one cycle without an offer.
+- The take only selects among results computed from registers. When a turn
+  starts, the job's lengths are copied into registers: result, partial, replay
+  payload plus each of the four header lengths, and each of these less the
+  job's quantum. While the head is read, each is compared with the registered
+  deficit, and the kind and encapsulation of the head select the compare that
+  decides whether the turn goes on or, for a job that is alone, is renewed.
+- The job after the current one is picked a cycle ahead, by a rotating priority
+  encoder over the non-empty lists, and registered. Each job's deficit plus
+  quantum is also kept in a register, so a turn that ends with a take starts
+  the next job at once. The encoder is a tree of depth ``log2(JOBS)``. An idle
+  scheduler picks from the lists as they stand.
+- A turn that ends while its job is the only one backlogged is renewed in place
+  with one more quantum, as a new turn of that job would be.
 - A link written into a head in the cycle it is read, or while it is offered,
   is captured in a register, because the link RAM returns the old word.
+
+Some cycles pass without an offer:
+
+- A job whose deficit is still not positive after its quantum costs one cycle,
+  and one more before its next turn, because its deficit plus quantum is
+  refreshed from the written deficit first.
+- A list that became non-empty in the last two cycles is not yet seen by the
+  registered pick. Its job has its turn one rotation later.
 
 The charge must be known in the cycle of the take, while the builder returns
 the length two cycles later. A NACK's length follows from its descriptor. For
@@ -1009,14 +1029,19 @@ for a result, for a partial or resend-up, and the payload of a replay (whose
 header follows from its descriptor). A queue of the taken frames other than
 NACKs matches each returned length to its frame, in take order, and updates the
 table. For a charged frame it also adds the difference between the charged and
-the true length to the job's deficit. The deficit is therefore exact over time,
+the true length to the job's deficit, one cycle after the length returns. A
+correction that arrives with a take or a turn start is added to the deficit
+but is not seen by that decision. A length learned in the last cycle is not yet
+in the current job's copies, which can hold a turn for its length once more.
+The deficit is therefore exact over time,
 and each turn decision is the one the true lengths give unless the job's entry
 or template changed within the last three takes. A frame whose kind has no
 length yet for its job holds the turn until its length returns, which happens
 once per job and kind.
 
 A round done record that finds every list empty and the builder able to take it
-is offered in the same cycle and never linked. It is not charged, because no
+is offered in the same cycle and never linked, unless the record before it is
+still to be linked from the register. It is not charged, because no
 job is backlogged then, but it enters the length queue with its charge bit
 clear, so its length fills the table and corrects no deficit. A port held by
 the switch takes every result through this path until its 16 frames are
