@@ -983,7 +983,8 @@ lists, the descriptor and link RAMs and the offer, and instantiates:
 Round done records and reply entries are linked at most one a cycle, round done
 records first, and a record for a slot that already has a queued result
 rewrites that result in place. A round done record is registered for a cycle
-before it is linked, so the builder's take never reaches the list update.
+before it is linked, together with its slot's queued bit, so neither the
+builder's take nor the slot lookup reaches the list update.
 
 Jobs share the port by deficit round robin with ``QUANTUM`` in bytes. A turn
 adds the quantum to the job's deficit and serves the job while the deficit
@@ -1007,8 +1008,10 @@ one:
 - The job after the current one is picked a cycle ahead, by a rotating priority
   encoder over the non-empty lists, and registered. Each job's deficit plus
   quantum is also kept in a register, so a turn that ends with a take starts
-  the next job at once. The encoder is a tree of depth ``log2(JOBS)``. An idle
-  scheduler picks from the lists as they stand.
+  the next job at once. The encoder is a tree of depth ``log2(JOBS)``.
+- An idle scheduler picks from the lists as they stand. It loads the job's
+  deficit plus quantum and reads the head in the next cycle, so the head is
+  offered two cycles after the pick.
 - A turn that ends while its job is the only one backlogged is renewed in place
   with one more quantum, as a new turn of that job would be.
 - A link written into a head in the cycle it is read, or while it is offered,
@@ -1016,9 +1019,9 @@ one:
 
 Some cycles pass without an offer:
 
-- A job whose deficit is still not positive after its quantum costs one cycle,
-  and one more before its next turn, because its deficit plus quantum is
-  refreshed from the written deficit first.
+- A turn that starts from idle costs the cycle of its load.
+- A job whose deficit is still not positive after its quantum costs two cycles
+  for each quantum.
 - A list that became non-empty in the last two cycles is not yet seen by the
   registered pick. Its job has its turn one rotation later.
 

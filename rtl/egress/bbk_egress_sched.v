@@ -92,6 +92,14 @@ module bbk_egress_sched #(
     end
   endfunction
 
+  function slot_match;
+    input [ID_W-1:0] id;
+    input [SLOT_IDX_W-1:0] slot;
+    begin
+      slot_match = ~id[SLOT_IDX_W] & (id[SLOT_IDX_W-1:0] == slot);
+    end
+  endfunction
+
   integer empty_job;
 
   // LIST STATE
@@ -111,8 +119,6 @@ module bbk_egress_sched #(
   wire turn_read;
   wire turn_offer;
   wire [JOB_IDX_W-1:0] cur_job;
-  wire [JOB_IDX_W-1:0] pick_job;
-  wire [JOB_IDX_W-1:0] first_job;
   wire [JOB_IDX_W-1:0] next_job;
   wire turn_start;
   wire [DEF_W-1:0] cur_deficit;
@@ -135,6 +141,7 @@ module bbk_egress_sched #(
   wire done_in_hit = s_done_valid & ~s_done_data[R_DIRECT] & (s_done_data[R_OUT_PORT+:PORT_W] == PORT[PORT_W-1:0]);
   wire done_bypass_taken;
   reg done_taken_reg;
+  reg done_queued_reg;  // the slot has a queued result when the record is linked
 
   always @(posedge clk) begin
     if (rst) begin
@@ -151,8 +158,8 @@ module bbk_egress_sched #(
   wire [JOB_IDX_W-1:0] done_job = done_data_reg[R_JOB+:JOB_IDX_W];
   wire done_hit = done_hit_reg & ~done_taken_reg;
   wire done_drop = done_hit & job_down[done_job];
-  wire done_replace = done_hit & ~done_drop & queued_reg[done_slot];
-  wire done_link = done_hit & ~done_drop & ~queued_reg[done_slot];
+  wire done_replace = done_hit & ~done_drop & done_queued_reg;
+  wire done_link = done_hit & ~done_drop & ~done_queued_reg;
   wire done_write = done_replace | done_link;
   wire [RES_W-1:0] done_record = {
     done_data_reg[R_COPY],
@@ -205,6 +212,8 @@ module bbk_egress_sched #(
   // names is offered in the next cycle.
   reg read_go;
   reg [ID_W-1:0] read_id;
+  reg read_tail_match;  // the read head is the tail being linked
+  reg read_slot_match;  // the read head is the slot being rewritten
   wire [RES_W-1:0] res_rd_data;
   wire [REPLY_W-1:0] reply_rd_data;
 
@@ -346,7 +355,7 @@ module bbk_egress_sched #(
     if (rst) begin
       bypass_valid_reg <= 1'b0;
     end else if (read_go) begin
-      bypass_valid_reg <= link_wr_en & (enq_tail == read_id);
+      bypass_valid_reg <= link_wr_en & read_tail_match;
     end else if (link_wr_en && (enq_tail == cur_head) && turn_offer) begin
       bypass_valid_reg <= 1'b1;
     end
@@ -362,11 +371,21 @@ module bbk_egress_sched #(
     if (rst) begin
       stale_reg <= 1'b0;
     end else begin
-      stale_reg <= read_go & done_replace & ~read_id[SLOT_IDX_W] & (read_id[SLOT_IDX_W-1:0] == done_slot);
+      stale_reg <= read_go & done_replace & read_slot_match;
     end
   end
 
   // SLOT OCCUPANCY
+  // The slot of an arriving round done record is looked up as the record is
+  // registered, with the link, pop and purge walk of this cycle applied.
+  wire [SLOT_IDX_W-1:0] done_in_slot = s_done_data[R_SLOT+:SLOT_IDX_W];
+  wire done_in_queued = (queued_reg[done_in_slot] | (done_link & (done_slot == done_in_slot))) &
+      ~(pop_go & slot_match(cur_head, done_in_slot)) & ~(walk_result_gone & (walk_slot == done_in_slot));
+
+  always @(posedge clk) begin
+    done_queued_reg <= done_in_queued;
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       queued_reg <= {SLOTS{1'b0}};
@@ -384,20 +403,29 @@ module bbk_egress_sched #(
   end
 
   // NEXT READ
+  // The tail and slot compares of the read are made for each candidate and
+  // selected with it, to keep them off the path of the take.
   wire pop_relink = pop_single & pop_enq_same;
+  wire [ID_W-1:0] next_head = head_reg[next_job];
 
   always @(*) begin
     read_go = 1'b0;
     read_id = cur_head;
+    read_tail_match = (enq_tail == cur_head);
+    read_slot_match = slot_match(cur_head, done_slot);
     if (!purge_hold) begin
       if (turn_read) begin
         read_go = 1'b1;
       end else if (turn_continue && !pop_relink) begin
         read_go = 1'b1;
         read_id = pop_next;
+        read_tail_match = (enq_tail == pop_next);
+        read_slot_match = slot_match(pop_next, done_slot);
       end else if (start_read) begin
         read_go = 1'b1;
-        read_id = turn_idle ? head_reg[first_job] : head_reg[next_job];
+        read_id = next_head;
+        read_tail_match = (enq_tail == next_head);
+        read_slot_match = slot_match(next_head, done_slot);
       end
     end
   end
@@ -419,7 +447,7 @@ module bbk_egress_sched #(
       .clk          (clk),
       .rst          (rst),
       .cur_job      (cur_job),
-      .pick_job     (pick_job),
+      .pick_job     (next_job),
       .turn_start   (turn_start),
       .cur_deficit  (cur_deficit),
       .list_reply   (list_reply),
@@ -473,8 +501,6 @@ module bbk_egress_sched #(
       .turn_offer   (turn_offer),
       .cur_job      (cur_job),
       .cur_deficit  (cur_deficit),
-      .pick_job     (pick_job),
-      .first_job    (first_job),
       .next_job     (next_job),
       .turn_start   (turn_start),
       .start_read   (start_read),

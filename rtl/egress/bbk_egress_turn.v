@@ -27,8 +27,6 @@ module bbk_egress_turn #(
     turn_offer,
     cur_job,
     cur_deficit,
-    pick_job,
-    first_job,
     next_job,
     turn_start,
     start_read,
@@ -42,10 +40,11 @@ module bbk_egress_turn #(
   localparam COST_W = 12;
 
   // TURN STATES
-  localparam [1:0] S_IDLE = 2'd0;
-  localparam [1:0] S_READ = 2'd1;
-  localparam [1:0] S_OFFER = 2'd2;
-  localparam [1:0] S_WAIT = 2'd3;
+  localparam [2:0] S_IDLE = 3'd0;
+  localparam [2:0] S_READ = 3'd1;
+  localparam [2:0] S_OFFER = 3'd2;
+  localparam [2:0] S_WAIT = 3'd3;
+  localparam [2:0] S_LOAD = 3'd4;
 
   input wire clk;
   input wire rst;
@@ -72,17 +71,15 @@ module bbk_egress_turn #(
   output wire turn_offer;
   output wire [JOB_IDX_W-1:0] cur_job;
   output wire [DEF_W-1:0] cur_deficit;
-  output wire [JOB_IDX_W-1:0] pick_job;
-  output wire [JOB_IDX_W-1:0] first_job;  // pick of an idle turn
   output wire [JOB_IDX_W-1:0] next_job;  // pick at the end of a turn
-  output wire turn_start;
+  output wire turn_start;  // a turn ends with a take and the next job's turn starts
   output wire start_read;
   output wire turn_continue;
 
   integer reset_job;
   integer update_job;
 
-  reg [1:0] state_reg;
+  reg [2:0] state_reg;
   reg [JOB_IDX_W-1:0] cur_reg;
   reg [JOB_IDX_W-1:0] pointer_reg;  // first job of the next pick
   reg signed [DEF_W-1:0] deficit_reg[0:JOBS-1];
@@ -97,17 +94,19 @@ module bbk_egress_turn #(
   reg [JOB_IDX_W-1:0] start_job_reg;
 
   assign turn_idle = (state_reg == S_IDLE);
-  assign turn_read = (state_reg == S_READ);
+  assign turn_read = (state_reg == S_READ) | (state_reg == S_LOAD);
   assign turn_offer = (state_reg == S_OFFER);
   assign cur_job = cur_reg;
   assign cur_deficit = cur_deficit_reg;
 
   // NEXT JOB
-  // An idle scheduler picks from the lists as they stand. During a turn the
-  // job after the current one is picked a cycle ahead and registered, so a turn
-  // that ends with a take starts the next one at once. A turn start registers
-  // the pick after the new job in the same way.
+  // An idle scheduler picks from the lists as they stand, and loads the job's
+  // deficit and reads its head in the next cycle. During a turn the job after
+  // the current one is picked a cycle ahead and registered, so a turn that ends
+  // with a take starts the next one at once. A turn start registers the pick
+  // after the new job in the same way.
   wire first_found;
+  wire [JOB_IDX_W-1:0] first_job;
   wire second_found_unused;  // found whenever the first pick is
   wire [JOB_IDX_W-1:0] second_job;
   wire after_found;
@@ -141,36 +140,32 @@ module bbk_egress_turn #(
   );
 
   assign next_job = next_job_reg;
-  assign pick_job = turn_idle ? first_job : next_job_reg;
 
   // A deficit written by a renewal or a turn start in the last cycle is not
-  // yet in its job's sum, so that job waits a cycle before a new turn. The
-  // idle pick and the registered pick are looked up apart and selected last.
-  wire first_quantum_zero = quantum_zero_reg[first_job];
+  // yet in its job's sum, so that job waits a cycle before a new turn.
   wire next_quantum_zero = quantum_zero_reg[next_job_reg];
-  wire first_fresh = first_quantum_zero | ~((take_wrote_reg & (take_job_reg == first_job)) |
-      (start_wrote_reg & (start_job_reg == first_job)));
   wire next_fresh = next_quantum_zero | ~((take_wrote_reg & (take_job_reg == next_job_reg)) |
       (start_wrote_reg & (start_job_reg == next_job_reg)));
-  wire signed [DEF_W-1:0] first_plus = plus_reg[first_job];
   wire signed [DEF_W-1:0] next_plus = plus_reg[next_job_reg];
-  wire first_serve = (first_plus > 0) | first_quantum_zero;
   wire next_serve = (next_plus > 0) | next_quantum_zero;
+  wire next_correct = correct_go & (correct_job == next_job_reg);
+  wire signed [DEF_W-1:0] next_deficit = next_quantum_zero ? {DEF_W{1'b0}} :
+      next_plus + (next_correct ? correct_delta : {DEF_W{1'b0}});
+  wire next_found = next_found_reg & nonempty[next_job_reg];
 
-  wire pick_quantum_zero = turn_idle ? first_quantum_zero : next_quantum_zero;
-  wire pick_fresh = turn_idle ? first_fresh : next_fresh;
-  wire pick_found = turn_idle ? first_found : (next_found_reg & nonempty[next_job_reg]);
-  wire signed [DEF_W-1:0] pick_plus = turn_idle ? first_plus : next_plus;
-  wire pick_serve = turn_idle ? first_serve : next_serve;
-  wire pick_correct = correct_go & (correct_job == pick_job);
-  wire signed [DEF_W-1:0] pick_deficit = pick_quantum_zero ? {DEF_W{1'b0}} :
-      pick_plus + (pick_correct ? correct_delta : {DEF_W{1'b0}});
+  // IDLE TURN LOAD
+  wire idle_start = turn_idle & first_found & ~purge_hold;
+  wire load_go = (state_reg == S_LOAD) & ~purge_hold;
+  wire load_quantum_zero = quantum_zero_reg[cur_reg];
+  wire signed [DEF_W-1:0] load_plus = plus_reg[cur_reg];
+  wire load_serve = (load_plus > 0) | load_quantum_zero;
 
   // CHARGE OF THE TAKEN HEAD
   wire cur_left = ~pop_single | pop_enq_same;
   wire cur_quantum_zero = (cur_quantum == {QUANTUM_W{1'b0}});
   wire cur_correct = correct_go & (correct_job == cur_reg);
   wire signed [DEF_W-1:0] cur_delta = cur_correct ? correct_delta : {DEF_W{1'b0}};
+  wire signed [DEF_W-1:0] load_deficit = load_quantum_zero ? {DEF_W{1'b0}} : load_plus + cur_delta;
   wire signed [DEF_W-1:0] est_wide = $signed({{(DEF_W - COST_W) {1'b0}}, est_bytes});
   wire signed [DEF_W-1:0] cur_renewed = cur_deficit_reg + $signed({2'b00, cur_quantum});
   wire signed [DEF_W-1:0] cost_deficit = cur_deficit_reg - est_wide + cur_delta;
@@ -190,8 +185,8 @@ module bbk_egress_turn #(
   // NEW TURN
   wire pop_relink = pop_single & pop_enq_same;
 
-  assign turn_start = pick_found & pick_fresh & ~purge_hold & (turn_idle | (turn_end & ~cur_alone));
-  assign start_read = turn_start & pick_serve;
+  assign turn_start = next_found & next_fresh & ~purge_hold & turn_end & ~cur_alone;
+  assign start_read = turn_start & next_serve;
   assign turn_continue = ~purge_hold & (cost_continue | (renew & renew_serve)) & ~pop_relink;
 
   // DEFICITS
@@ -204,8 +199,10 @@ module bbk_egress_turn #(
       for (update_job = 0; update_job < JOBS; update_job = update_job + 1) begin
         if (walk_detach && (purge_job == update_job[JOB_IDX_W-1:0])) begin
           deficit_reg[update_job] <= {DEF_W{1'b0}};
-        end else if (turn_start && (pick_job == update_job[JOB_IDX_W-1:0])) begin
-          deficit_reg[update_job] <= pick_deficit;
+        end else if (turn_start && (next_job_reg == update_job[JOB_IDX_W-1:0])) begin
+          deficit_reg[update_job] <= next_deficit;
+        end else if (load_go && (cur_reg == update_job[JOB_IDX_W-1:0])) begin
+          deficit_reg[update_job] <= load_deficit;
         end else if (take && (cur_reg == update_job[JOB_IDX_W-1:0])) begin
           deficit_reg[update_job] <= take_deficit;
         end else if (correct_go && (correct_job == update_job[JOB_IDX_W-1:0]) && nonempty[update_job]) begin
@@ -237,7 +234,9 @@ module bbk_egress_turn #(
 
   always @(posedge clk) begin
     if (turn_start) begin
-      cur_deficit_reg <= pick_deficit;
+      cur_deficit_reg <= next_deficit;
+    end else if (load_go) begin
+      cur_deficit_reg <= load_deficit;
     end else if (take) begin
       cur_deficit_reg <= take_deficit;
     end else if (cur_correct && nonempty[cur_reg]) begin
@@ -251,10 +250,10 @@ module bbk_egress_turn #(
       start_wrote_reg <= 1'b0;
     end else begin
       take_wrote_reg  <= take & renew;
-      start_wrote_reg <= turn_start;
+      start_wrote_reg <= turn_start | load_go;
     end
     take_job_reg  <= cur_reg;
-    start_job_reg <= pick_job;
+    start_job_reg <= turn_start ? next_job_reg : cur_reg;
   end
 
   // PICK AHEAD
@@ -262,9 +261,12 @@ module bbk_egress_turn #(
     if (rst) begin
       next_found_reg <= 1'b0;
       next_job_reg   <= {JOB_IDX_W{1'b0}};
+    end else if (idle_start) begin
+      next_found_reg <= first_found;
+      next_job_reg   <= second_job;
     end else if (turn_start) begin
-      next_found_reg <= turn_idle ? first_found : after_found;
-      next_job_reg   <= turn_idle ? second_job : after_job;
+      next_found_reg <= after_found;
+      next_job_reg   <= after_job;
     end else begin
       next_found_reg <= first_found;
       next_job_reg   <= first_job;
@@ -283,18 +285,24 @@ module bbk_egress_turn #(
     end else if (purge_hold) begin
       state_reg <= S_IDLE;
     end else begin
-      if (turn_start) begin
-        cur_reg <= pick_job;
-        pointer_reg <= pick_job + 1'b1;
+      if (idle_start) begin
+        cur_reg <= first_job;
+        pointer_reg <= first_job + 1'b1;
+      end else if (turn_start) begin
+        cur_reg <= next_job_reg;
+        pointer_reg <= next_job_reg + 1'b1;
       end
       case (state_reg)
         S_IDLE: begin
-          if (start_read) begin
-            state_reg <= S_OFFER;
+          if (idle_start) begin
+            state_reg <= S_LOAD;
           end
         end
         S_READ: begin
           state_reg <= S_OFFER;
+        end
+        S_LOAD: begin
+          state_reg <= load_serve ? S_OFFER : S_IDLE;
         end
         S_OFFER: begin
           if (offer_stale) begin
@@ -307,10 +315,13 @@ module bbk_egress_turn #(
             state_reg <= start_read ? S_OFFER : S_IDLE;
           end
         end
-        default: begin
+        S_WAIT: begin
           if (wait_done) begin
             state_reg <= wait_continue ? S_READ : S_IDLE;
           end
+        end
+        default: begin
+          state_reg <= S_IDLE;
         end
       endcase
     end
