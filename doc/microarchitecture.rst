@@ -1011,7 +1011,8 @@ one:
   the next job at once. The encoder is a tree of depth ``log2(JOBS)``.
 - An idle scheduler picks from the lists as they stand. It loads the job's
   deficit plus quantum and reads the head in the next cycle, so the head is
-  offered two cycles after the pick.
+  offered two cycles after the pick. A turn that ends with no registered pick,
+  or with one whose sum is not yet refreshed, picks and loads in the same way.
 - A turn that ends while its job is the only one backlogged is renewed in place
   with one more quantum, as a new turn of that job would be.
 - A link written into a head in the cycle it is read, or while it is offered,
@@ -1019,7 +1020,8 @@ one:
 
 Some cycles pass without an offer:
 
-- A turn that starts from idle costs the cycle of its load.
+- A turn that starts from idle, or without a registered pick, costs the cycle
+  of its load.
 - A job whose deficit is still not positive after its quantum costs two cycles
   for each quantum.
 - A list that became non-empty in the last two cycles is not yet seen by the
@@ -1043,8 +1045,9 @@ length yet for its job holds the turn until its length returns, which happens
 once per job and kind.
 
 A round done record that finds every list empty and the builder able to take it
-is offered in the same cycle and never linked, unless the record before it is
-still to be linked from the register. It is not charged, because no
+is offered in the same cycle and never linked. A record of the cycle before that
+is still to be linked does not hold it off, so the two may start in either
+order. It is not charged, because no
 job is backlogged then, but it enters the length queue with its charge bit
 clear, so its length fills the table and corrects no deficit. A port held by
 the switch takes every result through this path until its 16 frames are

@@ -286,10 +286,10 @@ module bbk_egress_sched #(
   // builder, and is linked only if the builder does not take it at once.
   wire offer_stale = stale_reg | (done_replace & ~cur_head[SLOT_IDX_W] & (cur_head[SLOT_IDX_W-1:0] == done_slot));
   wire list_offer = turn_offer & ~purge_hold & ~offer_stale;
-  // No slot is queued while every list is empty, and a record still to be
-  // linked from the register holds the bypass off.
-  wire done_bypass = done_in_hit & ~job_down[s_done_data[R_JOB+:JOB_IDX_W]] & ~done_hit & ~(|nonempty_reg) &
-      ~rq_valid & turn_idle & ~purge_hold;
+  // No slot is queued while every list is empty. A record still to be linked
+  // from the register is a different round, so it does not hold the bypass off.
+  wire done_bypass = done_in_hit & ~job_down[s_done_data[R_JOB+:JOB_IDX_W]] & ~(|nonempty_reg) & ~rq_valid &
+      turn_idle & ~purge_hold;
   wire list_reply = cur_head[SLOT_IDX_W];
   wire [KIND_W-1:0] list_kind = list_reply ? reply_rd_data[Q_KIND+:KIND_W] : res_rd_data[JOB_W+:KIND_W];
   assign done_bypass_taken = done_bypass & offer_take;

@@ -154,11 +154,14 @@ module bbk_egress_turn #(
   wire next_found = next_found_reg & nonempty[next_job_reg];
 
   // IDLE TURN LOAD
-  wire idle_start = turn_idle & first_found & ~purge_hold;
-  wire load_go = (state_reg == S_LOAD) & ~purge_hold;
+  // A turn that ends without a registered pick goes the same way, from the
+  // lists as they stand, and a loaded job whose list has emptied is skipped.
+  wire end_load;
+  wire idle_start = (turn_idle | end_load) & first_found & ~purge_hold;
+  wire load_go = (state_reg == S_LOAD) & ~purge_hold & nonempty[cur_reg];
   wire load_quantum_zero = quantum_zero_reg[cur_reg];
   wire signed [DEF_W-1:0] load_plus = plus_reg[cur_reg];
-  wire load_serve = (load_plus > 0) | load_quantum_zero;
+  wire load_serve = ((load_plus > 0) | load_quantum_zero) & nonempty[cur_reg];
 
   // CHARGE OF THE TAKEN HEAD
   wire cur_left = ~pop_single | pop_enq_same;
@@ -186,6 +189,7 @@ module bbk_egress_turn #(
   wire pop_relink = pop_single & pop_enq_same;
 
   assign turn_start = next_found & next_fresh & ~purge_hold & turn_end & ~cur_alone;
+  assign end_load = turn_end & ~renew & ~(next_found & next_fresh & ~cur_alone);
   assign start_read = turn_start & next_serve;
   assign turn_continue = ~purge_hold & (cost_continue | (renew & renew_serve)) & ~pop_relink;
 
@@ -312,7 +316,7 @@ module bbk_egress_turn #(
           end else if (cost_continue || (renew && renew_serve)) begin
             state_reg <= pop_relink ? S_READ : S_OFFER;
           end else if (turn_end) begin
-            state_reg <= start_read ? S_OFFER : S_IDLE;
+            state_reg <= start_read ? S_OFFER : (idle_start ? S_LOAD : S_IDLE);
           end
         end
         S_WAIT: begin
