@@ -228,13 +228,22 @@ mapped module by module in about 1 hour 50 minutes, of which the group plan
 | `u_accumulator` | 844 | -222.9 ps | the group plan's second candidate (`cand_second`) |
 | Whole block | 23,780 | -2,932.5 ps | total negative slack -10,699,288 ps |
 
-The egress scheduler's path is the one that it misses alone (see below), with
+The egress scheduler's path was the one that it missed alone (see below), with
 the round done record's register in front of it. The job table and the group
-plan meet 575 MHz alone (+949.6 ps and +72.3 ps), so their failing paths start
-in a neighbouring unit's logic, which the unit runs take as a register. Those
-paths were not traced further. The later changes of this release (the ingress
-parser's long-frame and setting fixes, the re-read check turns and the
-accumulator route's done token) were not synthesized at full size.
+plan met 575 MHz alone (+949.6 ps and +72.3 ps), so their failing paths came
+from their neighbours. The job table's writes started at the reconfiguration
+controller's job register, whose one buffer drove 72 loads. The table now
+registers its commit and state write ports, and a synthesis of the controller
+and the table together gives +505.1 ps, against -283.6 ps before. The group
+plan's path most likely started at the tracker's work item, which came from the
+head select of a 16-entry flop queue and fans out across the accumulator. That
+head is now a register of its own, and a synthesis of the tracker's output
+stage with the group table has the work item arrive 335 ps earlier. The start
+point was not confirmed, because the full run's netlist was not kept. The job
+table's egress read ports, driven from the result port's late-read pick, still
+miss (-309.8 ps on 76 endpoints in the controller and table synthesis). No
+full-size run was made of this release, whose changes after that run include
+the egress scheduler's rework and these registers.
 
 ### Units alone
 
@@ -266,7 +275,9 @@ modules that they pass, to `build/paths_<unit>.txt`.
 
 Rows marked "merged" were measured with identical modules merged, on the
 present RTL except as noted below. The other rows were measured before the
-merge, with one module for every instance. The result port was measured before
+merge, with one module for every instance. The job table was measured before
+its commit and state write ports were registered, and the slot tracker before
+its output queue's head became a register of its own. The result port was measured before
 its pinned-frame checks and copy hints took turns on the check channel, which
 adds one flop and one gate to the check select. The runs shared the machine
 with other builds and syntheses, so their
@@ -286,9 +297,9 @@ module of its own, which changes no logic.
 | `bbk_acc_bank` | 4 | 280,757 | 356,288 | 32.3 min | 1.23 GB | +631.7 ps | 0 |
 | `bbk_acc_done` (merged) | 1 | 192,299 | 24,078 | 7.7 min | 0.76 GB | +288.3 ps | 0 |
 | `bbk_acc_plan` (merged, part of `bbk_acc_sched`) | 1 | 52,624 | 6,296 | 27.3 min | 0.56 GB | +72.3 ps | 0 |
-| `bbk_ingress_port` (merged, part of `bbk_ingress`) | 4 | 36,767 | 9,440 | | | +231.1 ps | 0 |
+| `bbk_ingress_port` (merged, part of `bbk_ingress`) | 4 | 37,080 | | | | +207.0 ps | 0 |
 | `bbk_acc_free` (earlier release) | 1 | 5,796 | 850 | 0.6 min | 0.29 GB | +925.7 ps | 0 |
-| `bbk_egress_sched` (merged) | 4 | 61,216 | 12,994 | 9.2 min | 0.42 GB | -2,248.9 ps | -1,444,654.2 ps (1,377 endpoints) |
+| `bbk_egress_sched` (merged) | 4 | 95,814 | 16,981 | 10.8 min | 0.50 GB | -617.9 ps | -333,111.4 ps (2,092 endpoints) |
 | `bbk_result_port` (merged) | 4 | 229,253 | 32,821 | 7.7 min | 0.82 GB | +176.1 ps | 0 |
 | `bbk_egress_buffer` | 4 | 45,431 | 15,874 | 2.6 min | 0.39 GB | +50.7 ps | 0 |
 | `bbk_reply_pool` (earlier release) | 1 | 1,087 | 205 | 0.3 min | 0.28 GB | +595.3 ps | 0 |
@@ -296,7 +307,7 @@ module of its own, which changes no logic.
 | `bbk_job_table` | 1 | 32,537 | 20,214 | 2.4 min | 0.36 GB | +949.6 ps | 0 |
 | `bbk_reconfig` | 1 | 41,893 | 5,551 | 4.0 min | 0.37 GB | +637.1 ps | 0 |
 | `bbk_timebase` | 1 | 270 | 41 | 0.7 min | 0.28 GB | +1,283.7 ps | 0 |
-| Sum over the units | | 4,389,044 | 2,001,400 | | | -2,248.9 ps | |
+| Sum over the units | | 4,527,436 | 2,017,348 | | | -617.9 ps | |
 
 The sum multiplies each row by its instances. It leaves out the two parts
 (`bbk_acc_plan` and `bbk_ingress_port`), which are inside units of the table,
@@ -315,25 +326,28 @@ and the glue of `bbk_accumulator`, `bbk_egress` and `bbk_top`.
 - `bbk_ingress_port` keeps its 32 x 352 descriptor queue in eight register
   file macros (82,836 cells and 16,036 um2 with the queue in flops).
 
-The one failing unit is the egress scheduler, at -2,248.9 ps (61,216 cells).
-Its worst path, 63 cells deep, runs from `s_done_data` through the turn logic
-(`bbk_egress_turn`) to the read address of the link RAM's 32 macro rows, and
-about 960 ps of it is two small cells driving 17 and 9 macro pins, which
-placement would buffer. The turn logic alone has 1,173 failing endpoints
-(worst -1,141.8 ps at `pointer_reg`). An earlier release of the scheduler,
-before it learned frame lengths from bypassed takes and kept its turns, lengths
-and purge walk in modules of their own, had 37,830 cells and -381.2 ps, from
-`s_done_data` or through the current list head (`head_reg[cur_reg]`). Two
-restructured schedulers were tried on that release and neither is in this
-release. The first
-registered the round done records and kept the current list's head and tail in
-flops, and timed worse (-613.8 ps). The second took every RAM read address from
-a register, kept each job's list as two chains that alternate, worked out the
-next turn a cycle ahead and put a buffer of six decided descriptors in front of
-the builder. It reached -131.2 ps (`cur_quantum_reg`, from the purge walk
-through the link select and the end of turn), but it failed the egress unit
-test's mixed deficit round robin check (jobs 4.75 rounds apart against a bound
-of 4.07), so it was not merged.
+The one failing unit is the egress scheduler, at -617.9 ps (95,814 cells).
+Its turn logic picks the job after the current one a cycle ahead and registers
+it, keeps each job's deficit plus quantum in a register, and compares the
+current job's deficit with registered copies of its frame lengths, so a take
+only selects among compares that are already made. Round done records that do
+not bypass to the builder are linked a cycle later from a register. The worst
+path, 40 cells deep, runs from the head of the reply queue through the job of
+that entry, the test whether a descriptor of the current job is being linked
+and the turn decision to the read address of the link RAM's macro rows, where
+two small cells drive 17 and 9 macro pins (664 ps, which placement would
+buffer). The turn logic has 1,674 failing endpoints (worst -289.9 ps at
+`deficit_reg`). The 64 per-job deficit sums account for most of the added
+cells. An idle scheduler's first turn, a turn end without a usable registered
+pick and a record linked from the register each take one cycle more than
+before.
+
+Before this rework the scheduler had 61,216 cells and -2,248.9 ps, on a path
+63 cells deep from `s_done_data` through the turn logic, and an earlier release
+had 37,830 cells and -381.2 ps. Two other restructured schedulers were tried on
+that earlier release and not merged: one timed worse (-613.8 ps), and the other
+reached -131.2 ps but failed the egress unit test's mixed deficit round robin
+check (jobs 4.75 rounds apart against a bound of 4.07).
 
 The other three units that missed before now meet 575 MHz:
 
@@ -388,7 +402,7 @@ A whole `make ci` from a fresh clone with an empty home directory, through
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, 325 rounds, no ingress stall cycle with or without the commits, teardowns finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
 | Mutants | 35 deliberate one-line bugs, every row's test passing first on an unchanged copy: 30 killed, M006, M025 and M034 proved equivalent with eqy, M012 and M017 waived with reasons, done 21 minutes into `make ci`, beside its other targets | `make mutants` |
 | Proofs, twelve tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps), the queue's RAM form equal to its flop form at depths 1 to 5 and 8 (unbounded, six tasks); 1 s to 1,174 s a task at low priority beside the tests | `make formal` |
-| Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | worst slack -2,248.9 ps in the egress scheduler, and every other unit meets 575 MHz (see Units alone) | `make synth-unit` |
+| Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | worst slack -617.9 ps in the egress scheduler, and every other unit meets 575 MHz (see Units alone) | `make synth-unit` |
 | Whole block at full size, ASAP7 slow corner, 575 MHz, before placement, RTL of the previous landing | 4,433,716 cells, 2,005,556 um2, worst slack -2,932.5 ps, 23,780 failing endpoints, 2 h 26 min, 14.1 GB | `make synth` |
 | Units laid out alone at two ports, 64 slots and eight lanes | `bbk_timebase`, `bbk_reply_pool`, `bbk_acc_free` and `bbk_cvt_in_line` pass with every net routed, no DRC violation and positive setup and hold slack at both corners; `bbk_job_table` stopped in detailed placement; the rest not run (see Known issues) | `make pnr-unit` |
 | Gate level, synthesized netlist of the layout config | Icarus from X: every control output known in the 400 cycles after reset, 4,070 checks; Verilator `fp32_single_port`: not built (see Known issues) | `make gate` |
@@ -430,22 +444,23 @@ cycles after reset, 4,070 checks in 11 minutes at 10.9 GB. Its Verilator run of
 This is release 1.0. The block has every feature of the specification and no
 known data corruption or hang. It does not pass every sign-off check of the
 requirement. The layout of the whole block and the gate-level Verilator run
-are missed after two attempts each. The block misses 575 MHz, by the most in
-the egress scheduler, where two restructured designs were tried, and on two
-paths between units that the first full-size synthesis showed and that have not
-been worked on. The latency and idle-cycle targets are missed in the cases
+are missed after two attempts each. The block misses 575 MHz in the egress
+scheduler, which this release restructures, and on the job table's read ports
+from the result port. The latency and idle-cycle targets are missed in the cases
 below. Each item gives its best figure and reason.
 
-- The egress scheduler misses 575 MHz by -2,248.9 ps in `make synth-unit`
-  (see Units alone). It was -381.2 ps before it learned frame lengths from
-  bypassed takes, and two restructured schedulers tried on that release
-  reached -613.8 ps and -131.2 ps, the second failing the deficit round robin
-  bound, so neither is in this release. Every other unit meets 575 MHz alone.
+- The egress scheduler misses 575 MHz by -617.9 ps in `make synth-unit`
+  (see Units alone), from the reply queue's head through the turn decision to
+  the link RAM's read address. It was -2,248.9 ps before this release's
+  rework. Every other unit meets 575 MHz alone.
 - `make synth` at full size misses 575 MHz by -2,932.5 ps, with 23,780
   failing endpoints: 19,596 in the egress schedulers, 3,340 in the job table
   (-334.8 ps) and 844 in the accumulator's group plan (-222.9 ps), the last two
   on paths from a neighbouring unit (see Synthesis). It gives 4,433,716 cells
-  and 2,005,556 um2.
+  and 2,005,556 um2. That run was of the previous release. Since then the job
+  table's write ports and the tracker's work item are registered and the
+  egress scheduler is reworked; the job table's read ports from the result
+  port (-309.8 ps) are not changed, and this release has no full-size run.
 - `make pnr` has no layout of the whole block. At two ports, 64 slots and
   eight lanes the flow's synthesis gives 1,115,113 cells and 287,317 um2
   (measured before the ingress descriptor queues moved into RAM macros), and
@@ -478,7 +493,7 @@ below. Each item gives its best figure and reason.
   frame on one port gets its results at 0.46 a cycle, in bursts of four, and
   latency reaches 241 cycles over 240 frames (`top-stress_round_rate`); the
   same cause gives 85 cycles to forty aged rounds in `top-stress_timeouts`
-  and 297 and 287 cycles in `top-stress_enable_edge` and
+  and 296 and 298 cycles in `top-stress_enable_edge` and
   `top-stress_udp_port_edge`. A round that finds both build contexts of its
   port busy is queued until its round done record, 41 to 46 cycles after its
   trigger (design review F1), and its re-read lines then wait on the port's
@@ -507,6 +522,17 @@ below. Each item gives its best figure and reason.
   built. It adds 64 lane ALUs and about 282,000 flops at full size, and even
   so a round whose members wait on one port's payload reads misses 64 cycles
   (G13, 65 to 94 cycles), which needs a wider payload read.
+- A job whose quantum is far below its frame length needs many turns for
+  one frame, and a turn that starts no frame still takes cycles of the port,
+  so the port is idle while frames wait. Quanta of 1 and 64 bytes with results
+  of 98 and 322 bytes leave 3,228 idle cycles in `top-drr_small_quantum`. The
+  deficit round robin of the specification adds one quantum a turn, so only
+  several turns in one cycle would keep the port busy. NACKs for a tag that
+  names no job are scheduled under the job of the tag's low six bits and take
+  its quantum, about 2,430 idle cycles under a quantum of 1
+  (`top-drr_nack_quantum`). The fairness bound of the specification holds in
+  every deficit round robin test, and `top-drr_turns_idle` sees no idle cycle
+  in 78 turn changes once the backlog alone feeds the port.
 - The engine's source addresses and UDP port are read at more than one stage
   of a frame's build, so software must change them only while no frame is
   sent, as the specification says. The block does not enforce it.
