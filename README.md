@@ -527,10 +527,10 @@ below. Each item gives its best figure and reason.
   so the port is idle while frames wait. Quanta of 1 and 64 bytes with results
   of 98 and 322 bytes leave 3,228 idle cycles in `top-drr_small_quantum`. The
   deficit round robin of the specification adds one quantum a turn, so only
-  several turns in one cycle would keep the port busy. NACKs for a tag that
-  names no job are scheduled under the job of the tag's low six bits and take
-  its quantum, about 2,430 idle cycles under a quantum of 1
-  (`top-drr_nack_quantum`). The fairness bound of the specification holds in
+  several turns in one cycle would keep the port busy. NACKs for tag 64, which
+  names no job, leave with about 2,430 idle cycles between them while job 0
+  runs with a quantum of 1 (`top-drr_nack_quantum`), as if they took job 0's
+  turns and quantum; the RTL path was not traced. The fairness bound of the specification holds in
   every deficit round robin test, and `top-drr_turns_idle` sees no idle cycle
   in 78 turn changes once the backlog alone feeds the port.
 - The engine's source addresses and UDP port are read at more than one stage
