@@ -404,7 +404,7 @@ A whole `make ci` from a fresh clone with an empty home directory, through
 | Proofs, twelve tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps), the queue's RAM form equal to its flop form at depths 1 to 5 and 8 (unbounded, six tasks); 1 s to 1,174 s a task at low priority beside the tests | `make formal` |
 | Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | worst slack -617.9 ps in the egress scheduler, and every other unit meets 575 MHz (see Units alone) | `make synth-unit` |
 | Whole block at full size, ASAP7 slow corner, 575 MHz, before placement, RTL of the previous landing | 4,433,716 cells, 2,005,556 um2, worst slack -2,932.5 ps, 23,780 failing endpoints, 2 h 26 min, 14.1 GB | `make synth` |
-| Units laid out alone at two ports, 64 slots and eight lanes | `bbk_timebase`, `bbk_reply_pool`, `bbk_acc_free` and `bbk_cvt_in_line` pass with every net routed, no DRC violation and positive setup and hold slack at both corners; `bbk_job_table` stopped in detailed placement; the rest not run (see Known issues) | `make pnr-unit` |
+| Units laid out alone at two ports, 64 slots and eight lanes | `bbk_timebase`, `bbk_reply_pool`, `bbk_acc_free`, `bbk_cvt_in_line` and `bbk_acc_done` pass with every net routed, no DRC violation and positive setup and hold slack at both corners; `bbk_job_table` fails hold repair in clock tree synthesis; the rest not run (see Known issues) | `make pnr-unit` |
 | Gate level, synthesized netlist of the layout config | Icarus from X: every control output known in the 400 cycles after reset, 4,070 checks; Verilator `fp32_single_port`: not built (see Known issues) | `make gate` |
 | One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis (measured on an earlier release) | the flow on `syn/lane_alu/config.mk`, which `make synth-lane-alu` runs |
 | Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error (measured on an earlier release) | `make model` |
@@ -423,16 +423,31 @@ slack at both corners. These units pass:
 | `bbk_reply_pool` | 1,596 | 249 | +510.0 / +1,034.5 ps | +6.7 / +28.2 ps | 8.5 min | 2.53 GB |
 | `bbk_acc_free` | 2,815 | 438 | +856.9 / +1,126.4 ps | +29.8 / +28.7 ps | 12.3 min | 3.28 GB |
 | `bbk_cvt_in_line` | 10,298 | 1,322 | +96.6 / +757.2 ps | +52.3 / +38.9 ps | 27.5 min | 5.45 GB |
+| `bbk_acc_done` | 33,471 | 4,236 | +102.5 / +761.7 ps | +48.6 / +43.1 ps | 106.1 min | 13.08 GB |
 
-The four passing units were laid out on the RTL before the ingress parser's
+The first four units were laid out on the RTL before the ingress parser's
 long-frame and setting fixes, the re-read check turns and the one home of the
 RAM wrapper's flop limit. The first two are not in these units, and the last
-maps the same arrays. One clock tree estimate serves both corners, so the hold
-margins at the ports are thin (+6.7 ps at the reply pool's inputs at the slow
-corner).
-`make pnr-unit UNIT=bbk_job_table`, run on the present RTL, stopped in
-detailed placement, which could not place one of its 35,239 instances. It was
-not run again.
+maps the same arrays. `bbk_acc_done` was laid out on the RTL before this
+release's scheduler rework and unit boundary registers, none of which is in it.
+Its run shared the machine with simulator builds, so its flow time is only a
+guide, and its detailed route peaked at 13.08 GB. One clock tree estimate
+serves both corners, so the hold margins at the ports are thin (+6.7 ps at the
+reply pool's inputs at the slow corner). The estimate is also too short for
+larger units. The tree of `bbk_acc_done` is about 245 to 275 ps deep, and clock
+tree synthesis added 3,152 hold buffers at its inputs (worst -138.2 ps before
+repair), most of which a block layout, whose inputs come from registers on the
+same tree, would not need.
+
+`make pnr-unit UNIT=bbk_job_table` with `CORE_UTILIZATION=30` and
+`PLACE_DENSITY=0.45` on the command line now passes detailed placement, and
+then stops in clock tree synthesis, where hold repair reaches its buffer limit
+with 6,265 endpoints failing (worst -587.4 ps, -395.5 ps after 8,015 buffers).
+The worst path runs from the input `egr_rd_job` through one buffer to a read
+address pin of the table's RAM macros, whose clock arrives about 774 ps after
+the clock pin through nine buffer levels, with one buffer driving four macro
+clock pins. A tree estimate for each unit, or a shallower macro clock tree,
+would be needed; neither was tried.
 
 `make gate` on the synthesized netlist of the layout config (1,115,113 cells)
 passes its Icarus run from X: every control output is known in each of the 400
@@ -468,8 +483,8 @@ below. Each item gives its best figure and reason.
   second of two attempts. The block is laid out unit by unit instead
   (`make pnr-unit`), from `syn/pnr/unit.mk` and the block's SDC, whose port
   delays are taken from a virtual clock that carries an estimate of the clock
-  tree's insertion delay (106 ps). Four units pass (see Measured results), and
-  the job table stopped in detailed placement. At the layout sizes the slot
+  tree's insertion delay (106 ps). Five units pass (see Measured results), and
+  the job table fails hold repair in clock tree synthesis. At the layout sizes the slot
   tracker (59,797 cells), the ingress port (about 82,500 with its queue in
   flops), the pre-add tree (77,168), the group plan (54,088), each egress
   scheduler (about 71,000), each result port (about 60,600), each egress
