@@ -87,7 +87,7 @@ module bbk_egress_charge #(
       (((list_kind == KIND_PARTIAL) | (list_kind == KIND_RESEND)) ? CLASS_PARTIAL : CLASS_RESULT);
   wire [1:0] bypass_class = (bypass_kind == KIND_PARTIAL) ? CLASS_PARTIAL : CLASS_RESULT;
 
-  function [HLEN_W-1:0] header_bytes;
+  function automatic [HLEN_W-1:0] header_bytes;
     input integer variant;
     begin
       header_bytes = 7'd66 + ((variant % 2) != 0 ? 7'd4 : 7'd0) + (variant >= 2 ? 7'd20 : 7'd0);
@@ -134,6 +134,7 @@ module bbk_egress_charge #(
 
   integer side;
   integer header;
+  integer compare_header;
 
   always @(*) begin
     for (side = 0; side < 2; side = side + 1) begin
@@ -180,11 +181,13 @@ module bbk_egress_charge #(
   reg [HEADERS-1:0] renew_nack;
 
   always @(*) begin
-    for (header = 0; header < HEADERS; header = header + 1) begin
-      more_replay[header] = deficit > $signed({{(DEF_W - COST_W) {1'b0}}, cur_replay_reg[COST_W*header+:COST_W]});
-      more_nack[header] = deficit > $signed({{(DEF_W - HLEN_W) {1'b0}}, header_bytes(header)});
-      renew_replay[header] = deficit > $signed(replay_less_reg[DEF_W*header+:DEF_W]);
-      renew_nack[header] = deficit > $signed(nack_less_reg[DEF_W*header+:DEF_W]);
+    for (compare_header = 0; compare_header < HEADERS; compare_header = compare_header + 1) begin
+      more_replay[compare_header] = deficit > $signed(
+          {{(DEF_W - COST_W) {1'b0}}, cur_replay_reg[COST_W*compare_header+:COST_W]}
+      );
+      more_nack[compare_header] = deficit > $signed({{(DEF_W - HLEN_W) {1'b0}}, header_bytes(compare_header)});
+      renew_replay[compare_header] = deficit > $signed(replay_less_reg[DEF_W*compare_header+:DEF_W]);
+      renew_nack[compare_header] = deficit > $signed(nack_less_reg[DEF_W*compare_header+:DEF_W]);
     end
   end
 

@@ -78,6 +78,7 @@ module bbk_egress_turn #(
 
   integer reset_job;
   integer update_job;
+  integer plus_job;
 
   reg [2:0] state_reg;
   reg [JOB_IDX_W-1:0] cur_reg;
@@ -223,14 +224,14 @@ module bbk_egress_turn #(
       (cur_left ? renew_deficit : $signed({2'b00, cur_quantum}));
 
   always @(posedge clk) begin
-    for (update_job = 0; update_job < JOBS; update_job = update_job + 1) begin
-      quantum_zero_reg[update_job] <= (job_quantum[QUANTUM_W*update_job+:QUANTUM_W] == {QUANTUM_W{1'b0}});
-      if (take && (cur_reg == update_job[JOB_IDX_W-1:0])) begin
-        plus_reg[update_job] <= take_plus;
+    for (plus_job = 0; plus_job < JOBS; plus_job = plus_job + 1) begin
+      quantum_zero_reg[plus_job] <= (job_quantum[QUANTUM_W*plus_job+:QUANTUM_W] == {QUANTUM_W{1'b0}});
+      if (take && (cur_reg == plus_job[JOB_IDX_W-1:0])) begin
+        plus_reg[plus_job] <= take_plus;
       end else begin
-        plus_reg[update_job] <= deficit_reg[update_job] + $signed(
-            {2'b00, job_quantum[QUANTUM_W*update_job+:QUANTUM_W]}
-        ) + ((correct_go && (correct_job == update_job[JOB_IDX_W-1:0]) && nonempty[update_job]) ?
+        plus_reg[plus_job] <= deficit_reg[plus_job] + $signed(
+            {2'b00, job_quantum[QUANTUM_W*plus_job+:QUANTUM_W]}
+        ) + ((correct_go && (correct_job == plus_job[JOB_IDX_W-1:0]) && nonempty[plus_job]) ?
             correct_delta : {DEF_W{1'b0}});
       end
     end
