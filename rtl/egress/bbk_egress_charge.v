@@ -80,19 +80,20 @@ module bbk_egress_charge #(
   reg [JOBS-1:0] partial_known_reg;
   reg [JOBS-1:0] payload_known_reg;
 
-  wire [HLEN_W-1:0] reply_hlen = 7'd66 + (reply_vlan ? 7'd4 : 7'd0) + (reply_ipv6 ? 7'd20 : 7'd0);
-  wire [1:0] reply_header = {reply_ipv6, reply_vlan};
-  wire offer_nack = list_reply & (list_kind == KIND_NACK);
-  wire [1:0] offer_class = (list_kind == KIND_REPLAY) ? CLASS_REPLAY :
-      (((list_kind == KIND_PARTIAL) | (list_kind == KIND_RESEND)) ? CLASS_PARTIAL : CLASS_RESULT);
-  wire [1:0] bypass_class = (bypass_kind == KIND_PARTIAL) ? CLASS_PARTIAL : CLASS_RESULT;
-
+  // Header length by variant, bit 0 VLAN and bit 1 IPv6
   function automatic [HLEN_W-1:0] header_bytes;
     input integer variant;
     begin
       header_bytes = 7'd66 + ((variant % 2) != 0 ? 7'd4 : 7'd0) + (variant >= 2 ? 7'd20 : 7'd0);
     end
   endfunction
+
+  wire [1:0] reply_header = {reply_ipv6, reply_vlan};
+  wire [HLEN_W-1:0] reply_hlen = header_bytes({30'd0, reply_header});
+  wire offer_nack = list_reply & (list_kind == KIND_NACK);
+  wire [1:0] offer_class = (list_kind == KIND_REPLAY) ? CLASS_REPLAY :
+      (((list_kind == KIND_PARTIAL) | (list_kind == KIND_RESEND)) ? CLASS_PARTIAL : CLASS_RESULT);
+  wire [1:0] bypass_class = (bypass_kind == KIND_PARTIAL) ? CLASS_PARTIAL : CLASS_RESULT;
 
   // CURRENT JOB COPIES
   // The lengths of the current job, and each length less its quantum, are kept
