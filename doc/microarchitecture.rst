@@ -184,7 +184,18 @@ Signal                     Dir   Width                        Meaning
 ``job_down``               out   ``JOBS``                     state is tearing down
 ``job_timeout``            out   ``JOBS*TIMEOUT_W``
 ``job_quantum``            out   ``JOBS*QUANTUM_W``
+``job_frame``              out   ``JOBS*JOB_FRAME_W``         frame lengths and turn credit of each job (``F_*``
+                                                              layout), flops written with each commit
 ========================== ===== ============================ ==========================================================
+
+``job_frame`` gives, for each job, the bytes on the egress bus of its result
+(``F_RESULT``) and its partial or resend-up (``F_PARTIAL``), each behind the
+header that ``SH_ENCAP`` gives, the payload of a result (``F_PAYLOAD``), to
+which a replay adds its requester's header, and the turn credit
+(``F_CREDIT``). The credit is ``QUANTUM``, raised to ``90 + 4 * COUNT`` where
+it is smaller, and zero for a quantum of zero. A header is 66 bytes, plus 4
+with 802.1Q and 20 for IPv6. The lengths are written in the cycle in which the
+commit lands, so a scheduler that reads them sees the entry's own lengths.
 
 Commits and state writes are registered at the table's input and land one cycle
 after ``bbk_reconfig`` issues them. The controller's job register fans out to

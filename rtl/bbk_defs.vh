@@ -220,6 +220,19 @@ localparam J_GROUP = J_PARENT_PORT + SWPORT_W;
 localparam J_QUANTUM = J_GROUP + GROUP_W;
 localparam JOB_ENTRY_W = J_QUANTUM + QUANTUM_W;
 
+// JOB FRAME LENGTHS
+// Bytes of each frame form of a job on the egress bus, written with every
+// commit. A reply adds its requester's header to F_PAYLOAD.
+localparam FLEN_W = 12;
+localparam F_RESULT = 0;
+localparam F_PARTIAL = F_RESULT + FLEN_W;
+localparam F_PAYLOAD = F_PARTIAL + FLEN_W;
+localparam F_CREDIT = F_PAYLOAD + FLEN_W;  // turn credit, zero for one frame a turn
+localparam JOB_FRAME_W = F_CREDIT + QUANTUM_W;
+localparam [FLEN_W-1:0] HDR_BYTES_MIN = 12'd66;  // IPv4, no 802.1Q
+localparam [FLEN_W-1:0] HDR_BYTES_MAX = 12'd90;  // IPv6 with 802.1Q
+localparam [QUANTUM_W-1:0] NOJOB_CREDIT = 16'd90;  // NACKs whose tag names no job
+
 // ADDRESSING TEMPLATE LAYOUT
 localparam T_IPV6 = 0;
 localparam T_VLAN = T_IPV6 + 1;
