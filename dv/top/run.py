@@ -539,6 +539,12 @@ def test_rank_leaves(stim):
 CLOCK_HZ = 575e6
 PORT_RATE = 400e9
 PEAK_LIMIT_BEATS = 32
+WIRE_EXTRA_BYTES = 20  # preamble, start delimiter and inter-frame gap of every frame
+
+
+def wire_rate(frame_bytes, frames_per_cycle):
+    """Gb/s of frames of frame_bytes at frames_per_cycle, counting preamble and gap."""
+    return (frame_bytes + WIRE_EXTRA_BYTES) * 8 * frames_per_cycle * CLOCK_HZ / 1e9
 
 
 def reads_of(result, addr):

@@ -2,7 +2,7 @@ from collections import Counter
 
 import frames as fr
 import regmap as rm
-from run import ENGINE, answers_of, fp32_job, random_fp32
+from run import ENGINE, answers_of, fp32_job, frame_bytes, random_fp32, wire_rate
 from tests_burst import parent_answer, typed_job, values
 from tests_soak import random_format
 from tests_stats import bad_frames
@@ -920,6 +920,8 @@ def test_stress_timeouts(stim):
                 stim.frame(worker, data, not_before=not_before, job=tag, seq=seq, wait_seq=seq - 2 if seq > 1 else -1)
     for job in aged.values():
         stim.groups += [(job["group"], first["id"]), (job["group"], second["id"])]
+    print(f"timeouts: the aged rounds' {len(data)}-byte frames offer {wire_rate(len(data), 1.0):.0f} Gb/s "
+          f"on ports 0 and 1 in runs of {2 * len(aged)} back to back")
 
     # reports of the first wave fall between 4,096 and about 12,300 cycles
     stim.delay(13000)
@@ -979,6 +981,7 @@ def test_stress_enable_edge(stim):
         for seq in range(240):
             frame = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, 0, 0, [random_fp32(rng)])
             stim.frame(worker, frame, not_before=0, job=tag, seq=seq)
+    print(f"enable edge: {len(frame)}-byte frames back to back offer {wire_rate(len(frame), 1.0):.0f} Gb/s a port")
     stim.delay(60)
     stim.write("CTRL", 0)
     stim.delay(20)
@@ -1017,6 +1020,7 @@ def test_stress_round_rate(stim):
     for seq in range(frames):
         frame = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, 0, 0, [random_fp32(rng)])
         stim.frame(worker, frame, not_before=0, job=tag, seq=seq)
+    print(f"round rate: {len(frame)}-byte frames back to back offer {wire_rate(len(frame), 1.0):.0f} Gb/s on port 0")
     stim.drain()
     stim.final_reads()
 
@@ -1321,6 +1325,8 @@ def test_stress_udp_port_edge(stim):
         for seq in range(frames):
             stim.frame(first, fr.worker_frame(first, ENGINE, 0, tag, 1, seq, 0, 0, [random_fp32(rng)]),
                        not_before=0, job=tag, seq=seq)
+    size = frame_bytes(stim, len(stim.frames) - 1)
+    print(f"udp port edge: {size}-byte frames back to back offer {wire_rate(size, 1.0):.0f} Gb/s a port")
     stim.delay(60)
     stim.write("UDP_PORT", ENGINE["udp_port"] + 1)
     stim.delay(20)
