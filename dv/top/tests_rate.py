@@ -96,6 +96,11 @@ def rate_stimulus(stim, phases, elements, label):
         check_rounds(checks, result, label, expected)
         planned_span = start_cycle(FRAMES_PER_PORT - 1, frame_bytes) - start_cycle(0, frame_bytes)
         for phase, (ports, _) in enumerate(plan, start=1):
+            taken = sorted(event[0] for segment in result["segments"] for event in segment["events"]
+                           if event[2] == "frame" and stim.frames[event[4]]["phase"] == phase)
+            if len(taken) > 1:
+                print(f"{label}: phase {phase} ports {list(ports)} took {len(taken)} frames at "
+                      f"{(len(taken) - 1) / max(taken[-1] - taken[0], 1):.3f} frames a cycle in all")
             for port in ports:
                 times = sorted(event[0] for segment in result["segments"] for event in segment["events"]
                                if event[2] == "frame" and event[3] == port
