@@ -18,6 +18,10 @@ report_tns -digits 1
 puts "== endpoints"
 report_checks -path_delay max -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0 -format end -digits 1
 
+# Start and end of the worst path to every failing endpoint, for the unit pairs.
+puts "== starts"
+report_checks -path_delay max -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0 -format short -digits 1
+
 # WORST PATHS
 puts "== paths"
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {fanout} -digits 1

@@ -54,7 +54,7 @@ def main(path, instance_file, top):
     sections = {}
     for match in re.finditer(r"^== (\w+)\n(.*?)(?=^== )", text, re.S | re.M):
         sections[match.group(1)] = match.group(2)
-    missing = [name for name in ("summary", "endpoints", "paths") if name not in sections]
+    missing = [name for name in ("summary", "endpoints", "starts", "paths") if name not in sections]
     if missing or "== end" not in text:
         print(f"timing: FAILED, report sections missing: {missing or ['end']}")
         return 1
@@ -90,6 +90,29 @@ def main(path, instance_file, top):
           f"{failing} failing endpoints at the slow corner")
     for unit, (slack, pin) in sorted(worst.items(), key=lambda item: item[1][0]):
         print(f"timing: {unit}: {count[unit]} failing endpoints, worst {slack:.1f} ps at {pin}")
+    # Unit pairs: the kept instance under the top at each end of a failing path,
+    # with the worst slack of the end instance's failing pins.
+    instance_slack = {}
+    for line in sections["endpoints"].splitlines():
+        fields = line.split()
+        if len(fields) >= 4 and fields[-1] == "(VIOLATED)":
+            instance = fields[0].rsplit("/", 1)[0]
+            instance_slack[instance] = min(instance_slack.get(instance, 0.0), float(fields[-2]))
+    pairs = {}
+    for block in re.split(r"\n(?=Startpoint: )", sections["starts"].strip()):
+        start = re.search(r"^Startpoint: (\S+)", block, re.M)
+        end = re.search(r"^Endpoint: (\S+)", block, re.M)
+        if not block:
+            continue
+        if not (start and end and end.group(1) in instance_slack):
+            print("timing: FAILED, unparsed path in the start points section")
+            return 1
+        key = (start.group(1).split("/")[0], end.group(1).split("/")[0])
+        slack = instance_slack[end.group(1)]
+        number, least = pairs.get(key, (0, 0.0))
+        pairs[key] = (number + 1, min(least, slack))
+    for (start, end), (number, slack) in sorted(pairs.items(), key=lambda item: item[1][1]):
+        print(f"timing: from {start} to {end}: {number} failing endpoints, worst {slack:.1f} ps")
     # The report lists ten paths for each clock, so the ten worst of them all are kept.
     paths = worst_paths(sections["paths"])
     if not paths:
