@@ -350,3 +350,39 @@ F6   With the release of F5, a port held by the switch takes  low      A bypasse
      kind and held the turn until its length returned, so the
      port was offered nothing while results waited.
 ==== ======================================================== ======== ============================================ ========================================
+
+Egress scheduler rebuild
+------------------------
+
+The egress scheduler is rebuilt in the classic form of deficit round robin,
+with an active FIFO, exact frame lengths charged at enqueue and a credit that
+covers the longest frame of each job. The rows below are faults of the present
+scheduler that the rebuild removes. Its design text is in the microarchitecture
+and no RTL has it yet, so the tests named below cover these rows once it is
+built. On the present RTL drr_small_quantum and drr_nack_quantum fail and are
+in the known-failing list.
+
+==== ======================================================== ======== ============================================ ========================================
+ID   Failing case                                             Severity Fix                                          Covered by
+==== ======================================================== ======== ============================================ ========================================
+D1   Twenty NO_JOB NACKs for tag 64 wait alone on port 0      medium   NACKs whose tag is JOBS or above form a      top-level drr_nack_quantum (NACKs for
+     while job 0 is live with a quantum of 1 byte, and leave           class of their own (class 64) with a credit  tag 64 beside a live job 0 with a
+     with about 2,430 idle cycles between them.                        of 90 bytes, so they never spend job 0's     quantum of 1) and drr_nack_tags
+     bbk_slot_issue builds the reply request's job field from          deficit. The class is taken from the tag
+     the tag's low six bits, so tag 64 gives job 0, and the            when the reply is linked. The specification
+     scheduler links the reply into job 0's list by that               names the class and its credit.
+     field and charges it job 0's quantum.
+D2   Jobs 14 and 15 have quanta of 1 and 64 bytes and frames  high     The credit is QUANTUM raised to 90 + 4 *     top-level drr_small_quantum
+     of 98 and 322 bytes. A turn added one quantum, so most            COUNT, the job's longest frame, so every
+     turns started no frame, and each such turn cost the port          turn starts a frame, and the first frame of
+     cycles. The port was idle for 3,228 cycles while frames           a turn always starts. A turn that ends hands
+     waited, against the back-to-back rule.                            over to the next set in the same cycle. The
+                                                                       share bound is stated in credits.
+D3   A MODIFY changes job 3 from 512 to 16 BF16 elements      medium   Every descriptor carries its exact length    top-level drr_two_jobs_random and
+     while ten of its results wait. Each is charged the                from job_frame from the cycle it is linked,  drr_deficit_reset (share bound with
+     learned length of the old entry (1,090 bytes) and                 and the builder returns nothing. A frame     mixed lengths); a top-level test of a
+     corrected after its take, so the turn                             whose length at its build differs from its   commit that changes a waiting frame's
+     decisions use lengths the frames do not have, and a               charge is discarded and counted in           length is to be written with the RTL
+     frame of a kind with no learned length holds the turn             DISCARDS, which the specification now
+     until its length returns.                                         states.
+==== ======================================================== ======== ============================================ ========================================

@@ -619,46 +619,101 @@ in the requester's encapsulation (IP version and 802.1Q TCI), with ``tuser``
 [7:0] set to the request's ingress ``tuser`` [7:0]. A resend-up is addressed like
 a partial.
 
-A slot has at most one result or partial waiting to be sent. A replay, resend-up
-or NACK waits in a pool of 32 reply descriptors. A reply that finds the pool
-full is dropped and counted in ``REPLY_DROPS``. A descriptor leaves the pool when
-its frame starts to be built, and a port has at most 16 frames that have
-started to be built and are not yet wholly sent or discarded. A frame that has
-passed its check is always sent whole, even when its job is torn down. Before a
-waiting result, partial, replay or resend-up is built, the block checks that the
-slot still holds that round of that job, that it is result-ready, and that it is
-partial-sent for a partial or resend-up and done for a result or replay. A
-descriptor that fails the check is discarded and counted in the job's
+A slot has at most one result or partial waiting to be sent. When a newer round
+of the slot completes while it waits, the newer frame takes its place and the
+older one is discarded and counted in the job's ``DISCARDS``. A replay,
+resend-up or NACK waits in a pool of 32 reply descriptors. A reply that finds
+the pool full is dropped and counted in ``REPLY_DROPS``. A descriptor leaves the
+pool when its frame starts to be built, and a port has at most 16 frames that
+have started to be built and are not yet wholly sent or discarded. A frame that
+has passed its check is always sent whole, even when its job is torn down.
+Before a waiting result, partial, replay or resend-up is built, the block checks
+that the slot still holds that round of that job, that it is result-ready, and
+that it is partial-sent for a partial or resend-up and done for a result or
+replay. A descriptor that fails the check is discarded and counted in the job's
 ``DISCARDS``.
 
 Results, partials and resend-ups leave on the job's ``OUT_PORT``, and replays
 and NACKs on the egress port of the request's ingress port.
 
+Frame order on one port
+~~~~~~~~~~~~~~~~~~~~~~~
+
 The order of frames on one egress port is free, also between two results or
-partials of one job, except that jobs share each port by deficit round robin
-with the job's ``QUANTUM`` in bytes. A result built from its lines as they are
-written may leave ahead of one that completed earlier and is built from a read.
-How long a frame may wait is bounded by the latency and back-to-back rules of
-Performance, which hold whatever the order. A frame waits on a port from its
-round done record or reply until it starts to be built, and a job is backlogged
-on a port while one of its frames waits there. The rules are:
+partials of one job, except that frames start by the deficit round robin below.
+A result built from its lines as they are written may leave ahead of one that
+completed earlier and is built from a read. How long a frame may wait is bounded
+by the latency and back-to-back rules of Performance, which hold whatever the
+order.
 
-- A frame's length is its byte count on the egress bus.
-- Each turn adds the job's quantum to its deficit. The job starts frames while
-  its deficit is positive, and each frame's length is subtracted as it starts.
-- A job that is no longer backlogged loses its deficit, so a frame that starts
-  without waiting is not charged.
-- A job whose quantum is zero starts one frame a turn.
+A frame waits on a port from its round done record or reply until it starts to
+be built. Its length is its byte count on the egress bus, taken from the job
+entry as it stands when the frame begins to wait. A header is 66 bytes, plus 4
+with 802.1Q and plus 20 for IPv6.
 
-Let jobs A and B, with non-zero quanta ``QA`` and ``QB``, both be backlogged on a
-port throughout an interval, and let ``M`` be the longest frame of either job.
-The bytes of the frames of each job that start in the interval, divided by its
-quantum, must differ by at most ``3 + M / QA + M / QB``. Because a port holds at
-most 16 started frames, a job with more than 16 frames on the port whose round
-done record or reply has arrived and which are not yet wholly sent is backlogged
-there. The same bound holds for the bytes that each job sends, counted from the
-time both jobs are backlogged and the port has since sent 16 frames, for as long
-as both stay backlogged.
+=========== ====================================================================
+Frame       Length
+=========== ====================================================================
+result      the header of ``SH_ENCAP``, then ``COUNT`` elements of the output
+            type
+partial,    the header of ``SH_ENCAP``, then ``COUNT`` elements of the output
+resend-up   type, or of ``FIX32`` when the operation is ``EXACT``
+replay      the requester's header, then ``COUNT`` elements of the output type
+NACK        the requester's header alone
+=========== ====================================================================
+
+A frame is charged the length it had when it began to wait. A frame that takes
+the place of an older frame of its slot is charged the older frame's length.
+When a frame starts to be built, its length is computed again from the job entry
+as it stands then. If the two differ, because a commit changed the job's
+``COUNT``, output type, operation or ``SH_ENCAP`` in between, the frame is
+discarded: it reads no lines, is never sent, and is counted in the job's
+``DISCARDS``. A NACK's length depends only on its request, so a NACK is never
+discarded this way. A frame whose job is committed with such a change between the
+frame's trigger and its first beat is either sent, built from one of the two
+entries, or discarded, and which one is free.
+
+Each port serves classes by deficit round robin. Every job is a class, and the
+NACKs whose tag is ``JOBS`` or above form one more class of their own, so they
+never spend a job's deficit. A class is backlogged on a port while one of its
+frames waits there. The rules are:
+
+- A class that becomes backlogged joins the end of the port's active list with
+  a deficit of zero.
+- The class at the head of the list takes a turn. Its credit is added to its
+  deficit, and it starts its waiting frames one by one while its deficit is at
+  least the length of its next frame. Each frame's length is subtracted as it
+  starts. The first frame of a turn always starts, and if its length exceeds the
+  deficit, the deficit becomes zero.
+- When the turn ends, a class that is still backlogged goes to the end of the
+  list and keeps its deficit. A class that is no longer backlogged leaves the
+  list and loses its deficit.
+- A job's credit is its ``QUANTUM``, raised to ``90 + 4 * COUNT`` where it is
+  smaller. That is the longest frame the job can have, so every turn starts at
+  least one frame. A job whose ``QUANTUM`` is zero has a credit of zero and
+  starts exactly one frame a turn. The class of NACKs without a job has a credit
+  of 90 bytes, the longest NACK.
+
+The first-frame rule matters only for a frame longer than its class's credit,
+which needs a commit while the frame waited. Because every turn starts a frame,
+a port never leaves a cycle idle for want of credit, whatever quanta software
+writes.
+
+Let classes A and B, with non-zero credits ``CA`` and ``CB``, both be backlogged
+on a port throughout an interval in which neither job is committed, and let
+``M`` be the longest frame of either class. The charges of the frames of each
+class that start in the interval, divided by its credit, must differ by at most
+``3 + M / CA + M / CB``. A class whose credit is zero counts each of its frames
+as a charge of 1 and has a credit of 1 in this bound. Where ``QUANTUM`` is below
+``90 + 4 * COUNT``, the credit is ``90 + 4 * COUNT``, so the job gets the share
+of a job with that quantum and not a smaller one. A frame's charge is its length
+except for a frame that took the place of an older one.
+
+Because a port holds at most 16 started frames, a job with more than 16 frames
+on the port whose round done record or reply has arrived and which are not yet
+wholly sent is backlogged there. The same bound holds for the bytes that each
+class sends, counted from the time both classes are backlogged and the port has
+since sent 16 frames, for as long as both stay backlogged.
 
 Reconfiguration
 ---------------
@@ -848,8 +903,9 @@ Kind  Name              Counts
 4     ``NACKS``         NACKs decided (rows 3 and 7), for tags below ``JOBS``
 5     ``TIMEOUTS``      timeout events
 6     ``RESULTS``       results and partials sent
-7     ``DISCARDS``      waiting descriptors discarded by the build-start check or
-                        a teardown
+7     ``DISCARDS``      waiting descriptors discarded by the build-start check, by
+                        a length that changed while they waited, by a newer
+                        round of their slot, or by a teardown
 ===== ================= =====================================================
 
 Performance

@@ -954,9 +954,9 @@ Unit                  Takes                                  Gives
 ``bbk_result_take``   reservations (``rsv_*``), scheduler    frame ``f`` and its descriptor fields, the job
                       offers, round done records             entry read, the context of each direct frame, late
                                                              parent epoch reads
-``bbk_result_params`` the taken frame, job entry and         line parameters of ``f`` at ``A + 2``, the frame
-                      template                               length to the scheduler, the header record of
-                                                             ``f`` at ``A + 4``
+``bbk_result_params`` the taken frame, job entry and         line parameters of ``f`` at ``A + 2``, the length
+                      template                               check against ``offer_bytes``, the header record
+                                                             of ``f`` at ``A + 4``
 ``bbk_result_reread`` re-read frames in take order, their    up to ``PINS`` pins, line requests (``rr_*``,
                       line parameters and copies, check      ``rr_owned``), build-start checks, a tag (frame,
                       answers                                line, last) for every returned line
@@ -1003,99 +1003,368 @@ Signal                         Dir    Width                        Meaning
 Scheduler
 ^^^^^^^^^
 
-Each port keeps one linked list of waiting descriptors per job. A result or
-partial is named by its slot and a reply by its pool index, so the link RAM has
-``SLOTS + 32`` words and needs no free list. ``bbk_egress_sched`` holds the
-lists, the descriptor and link RAMs and the offer, and instantiates:
+Each port's ``bbk_egress_sched`` keeps the port's waiting descriptors in linked
+lists, one for each class, and serves the classes by deficit round robin in the
+classic form, with an active FIFO of backlogged classes. Classes 0 to 63 are
+the jobs and class 64 holds NACKs whose tag is ``JOBS`` or above, so
+``CLASS_W`` is 7. A result or partial is named by its slot and a reply by its
+pool index, so the link RAM has ``SLOTS + 32`` words and needs no free list.
+Every descriptor carries its charge, the exact frame length from ``job_frame``,
+from the cycle it is linked, and the builder returns nothing.
 
-- ``bbk_egress_turn`` (next job, deficits and turn state), with three
-  ``bbk_egress_pick`` rotating priority encoders,
-- ``bbk_egress_charge`` (frame length table and the queue of taken frames),
-- ``bbk_egress_purge`` (purge walk and discard events).
+The module is split as follows:
 
-Round done records and reply entries are linked at most one a cycle, round done
-records first, and a record for a slot that already has a queued result
-rewrites that result in place. A round done record is registered for a cycle
-before it is linked, together with its slot's queued bit, so neither the
-builder's take nor the slot lookup reaches the list update.
+- ``bbk_egress_enq``: the round done register, the reply queue, the enqueue
+  pipeline, the tails and the queued bit of each slot.
+- ``bbk_egress_drr``: the class table, the two serve sets, the active FIFO and
+  the decision.
+- ``bbk_egress_offer``: the descriptor read, the offer queue and the rewrite of
+  decided descriptors.
+- ``bbk_egress_purge``: the purge walk and the discard events, as before.
 
-Jobs share the port by deficit round robin with ``QUANTUM`` in bytes. A turn
-adds the quantum to the job's deficit and serves the job while the deficit
-stays positive, with each frame's length subtracted as it is taken. A job whose
-list empties has its deficit cleared. A quantum of zero serves one frame a turn.
+``bbk_egress_sched`` itself holds the RAMs.
 
-The scheduler offers a descriptor in every cycle in which the builder can take
-one:
+Ports
+"""""
 
-- The head descriptor and its link are read together. In the cycle in which
-  the offer is taken, the scheduler charges the frame, decides whether the
-  turn goes on, and reads the next head, either the successor from the link
-  RAM or the head of the job that has the next turn. That head is offered in
-  the next cycle.
-- The take only selects among results computed from registers. When a turn
-  starts, the job's lengths are copied into registers: result, partial, replay
-  payload plus each of the four header lengths, and each of these less the
-  job's quantum. While the head is read, each is compared with the registered
-  deficit, and the kind and encapsulation of the head select the compare that
-  decides whether the turn goes on or, for a job that is alone, is renewed.
-- The job after the current one is picked a cycle ahead, by a rotating priority
-  encoder over the non-empty lists, and registered. Each job's deficit plus
-  quantum is also kept in a register, so a turn that ends with a take starts
-  the next job at once. The encoder is a tree of depth ``log2(JOBS)``.
-- An idle scheduler picks from the lists as they stand. It loads the job's
-  deficit plus quantum and reads the head in the next cycle, so the head is
-  offered two cycles after the pick. A turn that ends with no registered pick,
-  or with one whose sum is not yet refreshed, picks and loads in the same way.
-- A turn that ends while its job is the only one backlogged is renewed in place
-  with one more quantum, as a new turn of that job would be.
-- A link written into a head in the cycle it is read, or while it is offered,
-  is captured in a register, because the link RAM returns the old word.
+============================ ===== ========================== =====================================================
+Signal                       Dir   Width                      Meaning
+============================ ===== ========================== =====================================================
+``s_done_valid``, ``_data``  in    1, ``DONE_W``              round done records of every port, registered first
+``enq_valid``, ``_index``,   in    1, 5, ``REPLY_W``          a reply from the pool (registered there)
+``enq_data``
+``job_down``                 in    ``JOBS``                   the job is tearing down
+``job_frame``                in    ``JOBS*JOB_FRAME_W``       lengths and credit of each job (``F_*`` layout)
+``purge_valid``, ``_job``    in    1, ``JOB_W``               pulse: start a purge
+``purge_busy``               out   1                          a purge has not finished in the lists
+``offer_valid``              out   1                          the head of the offer queue is offered
+``offer_take``               in    1                          the builder takes it, a few gates after its flops
+``offer_reply``, ``_index``  out   1, 5                       a reply and its pool index
+``offer_slot``, ``_job``,    out                              descriptor fields, as before
+``_kind``, ``_epoch``,
+``_seq``, ``_copy``,
+``_data``
+``offer_bytes``              out   ``FLEN_W``                 the frame's own length, which the builder compares
+``bld_discard_valid``,       in    1, ``JOB_W``               a taken frame failed its check or its length
+``_job``
+``discard_valid``, ``_job``  out   1, ``JOB_W``               pulse: one discard to count
+``rel_valid``, ``rel_index`` out   1, 5                       pulse: a pool entry returned by a discard
+============================ ===== ========================== =====================================================
 
-Some cycles pass without an offer:
+``offer_charge``, ``cost_valid``, ``cost_bytes`` and ``job_quantum`` are gone.
+``offer_bytes`` is the length computed when the descriptor was written. It
+equals the charge except for a result that took the place of an older one of
+its slot (see Rewrites). The builder computes the frame's length from the job
+entry and template at its parameters stage and, when it differs from
+``offer_bytes``, fails the frame as it fails a build-start check. The frame
+reads no lines and is counted in ``DISCARDS`` at the commit stage. A NACK always
+agrees.
 
-- A turn that starts from idle, or without a registered pick, costs the cycle
-  of its load.
-- A job whose deficit is still not positive after its quantum costs two cycles
-  for each quantum.
-- A list that became non-empty in the last two cycles is not yet seen by the
-  registered pick. Its job has its turn one rotation later.
+Storage
+"""""""
 
-The charge must be known in the cycle of the take, while the builder returns
-the length two cycles later. A NACK's length follows from its descriptor. For
-other frames the scheduler keeps, per job, the last length the builder returned
-for a result, for a partial or resend-up, and the payload of a replay (whose
-header follows from its descriptor). A queue of the taken frames other than
-NACKs matches each returned length to its frame, in take order, and updates the
-table. For a charged frame it also adds the difference between the charged and
-the true length to the job's deficit, one cycle after the length returns. A
-correction that arrives with a take or a turn start is added to the deficit
-but is not seen by that decision. A length learned in the last cycle is not yet
-in the current job's copies, which can hold a turn for its length once more.
-The deficit is therefore exact over time,
-and each turn decision is the one the true lengths give unless the job's entry
-or template changed within the last three takes. A frame whose kind has no
-length yet for its job holds the turn until its length returns, which happens
-once per job and kind.
+========================= ================================ ========================== ================================
+Storage                   Words x bits                     Written                    Read
+========================= ================================ ========================== ================================
+link RAM, two copies      ``(SLOTS + 32)`` x 23            E2, at the old tail (flop) copy k by serve set k at its
+                          (successor id, successor charge)                            head id (flop), and by the walk
+result RAM                ``SLOTS`` x (job, kind, epoch,   E2, at the slot (flop)     D, at the decided id (flop)
+                          seq, copy, length)
+reply RAM                 32 x ``REPLY_W``                 ``enq_*``, at the index    D, at the decided id (flop)
+                                                           (flop)
+reply side table, flops   32 x 12 (class, kind, IPv6,      ``enq_*``                  E1, at the reply queue head
+                          802.1Q)
+tails, flops              65 x (2 x 11 + 1)                E1, read and written in    E1
+                                                           one cycle
+queued bits, flops        ``SLOTS``                        E2 set, take clear         E0, at the slot (flop)
+class table, flops        65 x 76 (count, strand,          write-back and E2          load, at the FIFO head (flop)
+                          deficit, two strand heads with
+                          charges), active bit
+serve sets, flops         2 x about 110                    every cycle                the decision
+active FIFO, flops        65 x 7, two write ports          re-append and E2           load
+offer queue, flops        4 x about 410                    capture                    offer
+========================= ================================ ========================== ================================
 
-A round done record that finds every list empty and the builder able to take it
-is offered in the same cycle and never linked. A record of the cycle before that
-is still to be linked does not hold it off, so the two may start in either
-order. It is not charged, because no
-job is backlogged then, but it enters the length queue with its charge bit
-clear, so its length fills the table and corrects no deficit. A port held by
-the switch takes every result through this path until its 16 frames are
-started, and without the learned length the first frame taken from a list after
-the release would hold the turn until its length returned. Records that arrive
-one a cycle at an empty scheduler can all take this path while the builder has
-free frames, so up to 16 frames of a port may start in arrival order before any
-list fills. Deficit round robin orders only frames that wait, and the share
-bound of the specification counts only frames that start while both jobs are
-backlogged.
+The link word at a descriptor's id names its successor in the strand and the
+successor's charge, so one read gives both. The two link RAM copies are written
+together and hold the same words. Each serve set reads its own copy every
+cycle at its own registered address, so neither the choice between the sets nor
+the decision reaches a RAM address.
 
-A reply waits in the reply queue until a cycle without a round done record to
-link. If its job's list empties in that time, the job loses its deficit while
-it is still backlogged in the sense of the specification. Each time, the job
-loses at most one quantum of credit or is excused at most one frame of debt.
+Strands
+"""""""
+
+A class's list is kept as two strands, and its descriptors are linked into
+them alternately. A strand is walked at one hop every two cycles, because a
+link read is issued from a flop and its data is registered before it is used as
+an address again. Two strands popped alternately give one descriptor a cycle
+from a single class.
+
+Each class has a count ``n`` of waiting descriptors and a dequeue strand
+``deq``. The strand popped next is ``deq`` and holds ``ceil(n / 2)`` of them,
+and the other holds ``floor(n / 2)``. An enqueue goes to strand
+``enq = deq ^ n[0]``, which is the tail owner's own toggle, because a pop flips
+both ``deq`` and the parity of ``n``. The enqueue side keeps ``enq`` and the two
+tails, and the dequeue side keeps ``n``, ``deq``, the deficit and the head of
+each strand (id and charge). The strand of an enqueue already holds
+``floor(n / 2)`` descriptors, so the new descriptor becomes that strand's head
+when ``n`` is at most 1 and is linked behind the tail otherwise.
+
+Enqueue pipeline
+""""""""""""""""
+
+Round done records with ``R_DIRECT`` clear and ``R_OUT_PORT`` equal to the port,
+and replies from the pool, are linked at most one a cycle:
+
+===== ======================================================================================
+Stage Work
+===== ======================================================================================
+E0    ``s_done_*`` is captured in the round done register. The port and ``R_DIRECT`` are
+      compared after it, and the slot's queued bit is read at the registered slot. A reply
+      is written into the reply RAM and its side table and pushed into the reply queue.
+E1    The round done register goes ahead. The reply queue head goes ahead in a cycle
+      without a record, so a reply waits while records arrive back to back and is never
+      lost, because the queue holds every pool entry at most once. The class is the job,
+      or 64 for a NACK whose tag is ``JOBS`` or above (the reply request's job field is
+      only the tag's low bits). ``job_frame`` of the class gives the length:
+      ``F_RESULT``, ``F_PARTIAL``, the requester's header for a NACK, or that header plus
+      ``F_PAYLOAD`` for a replay (one 12-bit add). Class 64 has ``NOJOB_CREDIT``. The record is dropped if
+      its job is tearing down, and it rewrites in place if its slot is queued (see
+      Rewrites). Otherwise the tail of strand ``enq`` of the class is read, replaced by the
+      descriptor's id, and ``enq`` flips, all in this stage.
+E2    The descriptor is written. With ``n`` at least 2, both link RAM copies are written
+      at the old tail (a flop from E1) with the id and charge. With ``n`` at most 1 the
+      descriptor becomes the head of its strand. ``n`` grows by one, in the class table
+      or in the serve set that holds the class. A class whose ``n`` was 0 and that is
+      not active is made active: it is loaded straight into a free serve set when the
+      FIFO is empty, and pushed into the FIFO otherwise. A result sets its slot's queued
+      bit. The descriptor is visible to the decision in the next cycle.
+===== ======================================================================================
+
+``n`` at E2 is read where the class is, before a pop of the class in the same
+cycle, so the link write enable does not wait for the decision. When that pop
+empties the strand of the new descriptor (``n`` = 2), the descriptor also
+becomes the strand's head by forwarding (see Hazards). A descriptor linked in
+cycle ``t`` is decided at ``t + 1`` at the earliest.
+
+Decision
+""""""""
+
+Two serve sets hold loaded classes, the current set ``S`` and the next set
+``T``. A set holds a class's id, count, strand, deficit ``d``, the deficit plus
+credit ``dc``, its credit, a fresh bit (a turn started and no frame taken yet),
+the head of each strand with its charge, and a registered copy of the head to
+pop next (its id is the set's link read address and its charge is ``L``). A
+class is loaded with ``d`` raised by its credit and ``dc`` by twice its credit,
+through the one load adder, from the class table at the FIFO head or from E2.
+
+Each cycle in which the offer queue has room and no purge holds the lists, the
+decision is made from registers:
+
+- ``take_S`` when ``S`` has a ready head and ``fresh``, or ``d >= L``, or ``T``
+  is empty (``S`` is alone, and the FIFO is then empty too).
+- ``take_T`` when ``take_S`` is low and ``T`` has a ready head.
+
+A take by ``S`` sets ``d`` to ``d - L``, or to ``dc - L`` when ``S`` is alone
+and ``d < L``, which renews the turn in place. Both differences are made in
+parallel and each is clamped at zero. ``dc`` follows ``d`` plus the credit, so
+no add is on the decision path.
+
+A take by ``T`` ends the turn of ``S`` and makes ``T`` current. The set that held
+``S`` is then refilled in the same cycle:
+
+- ``S`` still backlogged and the FIFO empty: ``S`` stays as the next set, with
+  ``d`` set to ``dc`` and ``fresh`` set. This is the case of two classes that
+  take turns of one frame.
+- ``S`` still backlogged and the FIFO not empty: ``S`` is written back to the
+  class table and pushed into the FIFO, and the set is loaded with the FIFO head.
+- ``S`` empty: its deficit is cleared in the class table, its active bit
+  cleared, and the set is loaded with the FIFO head or left empty.
+
+A set whose class has no descriptor left and that takes nothing is emptied in
+the same way. Both pushes into the FIFO (the turn that ends and a class that E2
+makes active) can happen in one cycle, and the ended turn goes first. While the
+FIFO holds a class, both sets are full, because E2 loads a free set directly, a
+vacated set is reloaded at once, and a set left empty by a purge is loaded from
+the FIFO head in the next cycle. One frame is therefore decided in every cycle
+in which a class has a waiting frame and the offer queue has room: a turn that
+ends hands over to ``T`` in the same cycle.
+
+A pop of strand ``r`` takes its head. The link read of the set's copy, issued
+in that cycle at the head's id, returns the successor and its charge in the next
+cycle, and they become the strand's head at the end of that cycle. Strand ``r``
+is not popped in that cycle, because the next pop is on the other strand. A set
+with ``n`` at most 1 after the pop ignores the read.
+
+Pipeline
+""""""""
+
+=========== ========= ==============================================================================
+Stage       Cycle     Work
+=========== ========= ==============================================================================
+D0 decide   ``t``     ``take_S`` or ``take_T``, deficit, count and strand updates, set refill and
+                      load, FIFO pushes and pop. Both sets read their link copies at their head ids.
+D1 read     ``t + 1`` The link data refill the popped strand's head. The result or reply RAM is read
+                      at the decided id (flop).
+D2 offer    ``t + 2`` The RAM data with the id, kind and length are captured into the offer queue,
+                      and offered from the RAM output in this cycle when the queue is empty.
+=========== ========= ==============================================================================
+
+The offer queue holds four descriptors. A decision is made only while fewer than
+four are decided and not taken, counted from registers without this cycle's
+take, so the decision never waits for ``offer_take``. A take in cycle ``t + 2``
+frees its entry for the decision in ``t + 3``, so three entries keep one
+decision a cycle going, and the fourth absorbs a cycle of ``offer_take`` low.
+
+Two classes with one-frame turns (A in set 0, B in set 1, each credit equal to
+its frame length):
+
+===== =================== ============================== =================================
+Cycle Set 0               Set 1                          Decision
+===== =================== ============================== =================================
+0     A, ``S``, d = L     B, ``T``, d = L                ``take_S`` (A), d = 0
+1     A, d = 0 < L        B                              ``take_T`` (B), A renewed, d = L
+2     A, ``T``, d = L     B, ``S``, d = 0                ``take_T`` (A), B renewed
+3     A, ``S``            B, ``T``, d = L                ``take_T`` (B)
+===== =================== ============================== =================================
+
+With many classes of one frame a turn, every cycle is a ``take_T``, the vacated
+set loads the FIFO head and the ended class goes to the FIFO tail. A single
+class with ``n`` frames pops strands 0, 1, 0, 1 in consecutive cycles, each
+strand's head refilled one cycle after its pop.
+
+Hazards
+"""""""
+
+=============================================== ==========================================================
+Case                                            Handling
+=============================================== ==========================================================
+E2 makes the new descriptor the head of the     Only with ``n`` = 2 before the pop, when both are on
+strand popped in the same cycle                 strand ``deq``. The descriptor and its charge are
+                                                forwarded into the strand's head and the link read is
+                                                ignored. This is the one forwarding register.
+E2 writes the link word that a set reads in the Happens only in the case above, since a pop reads the
+same cycle                                      head's word and E2 writes the tail's, which are equal
+                                                only in a strand of one. The RAM returns the old word,
+                                                and it is ignored.
+E2 targets a class held in a set, loaded this   E2's count, head and active updates are merged into that
+cycle or written back this cycle                set's next state or into the write-back word, by compares
+                                                of registered class ids.
+The link data of a pop arrive in the cycle in   They are merged into the write-back, so the class table
+which the class is written back                 is whole when the class is loaded again.
+A class is loaded in the cycle after its write- It can only reach the FIFO head after a class that was
+back                                            ahead of it, so its write-back has landed (flops).
+A commit lands while E1 reads ``job_frame``     Either entry is used, and which one is free.
+Two FIFO pushes in one cycle                    Two write ports. A class is in the FIFO at most once, so
+                                                65 entries never overflow.
+=============================================== ==========================================================
+
+Rewrites
+""""""""
+
+A round done record whose slot has a queued result rewrites that result in
+place. It writes the result RAM at the slot in E2 and counts the older round in
+``DISCARDS``. The descriptor keeps its place and its charge in the list, so no
+link word changes, but ``offer_bytes`` is the new record's own length, which is
+what the builder compares. A partial rewritten by an overwrite's result is
+charged the partial's length and sent as a result.
+
+The queued bit is set at E2 and cleared when the descriptor is taken, one cycle
+late from a registered take. E1 masks the bit read at E0 with that take and adds
+a link of the same slot in E2, so two records of one slot in consecutive cycles
+link once and rewrite once. A decided
+descriptor is still waiting, so a rewrite also reaches it:
+
+- The offer is held back (``offer_valid`` low) in a cycle in which the offered
+  descriptor is a result whose slot equals that of the record in E1 or E2, so a
+  rewrite never loses its frame to a take in the same cycle.
+- E2 compares the slot with D1, D2 and the offer queue entries, and
+  rewrites the matching entry's fields and length. A rewrite in the cycle of the
+  D1 read returns the old word, so it is marked in D1 and the record's fields are
+  taken at D2.
+
+Purge
+"""""
+
+A purge holds the decision (``purge_busy``) and proceeds as follows:
+
+- Entries of the purged job in D1, D2 and the offer queue, other than NACKs,
+  are marked dead. A dead entry leaves the queue head without an offer, one a
+  cycle and only in a cycle without a pool return from E1, with a discard event
+  and, for a reply, a pool return.
+- The class is detached in a cycle in which E1 and E2 hold none of its
+  descriptors. Its heads and counts go into the walk registers, and the class
+  gets ``n`` = 0, ``d`` = 0 and ``deq`` equal to ``enq``. A set that holds it
+  empties. A class in the FIFO stays there and is dropped when it is loaded with
+  ``n`` = 0. Records of the job are dropped at E1 because ``job_down`` is set, and
+  replies of the job other than NACKs are dropped at E1 with a discard event and
+  a pool return, for the whole purge.
+- The walk reads strand 0 through link copy 0 and strand 1 through copy 1, in
+  list order, so it visits one descriptor a cycle. A result or partial is
+  discarded and its queued bit cleared, a replay or resend-up is discarded and
+  its pool entry returned (``rel_valid``), and a NACK goes back into the reply
+  queue to be linked again. The walk waits in a cycle in which ``enq_valid``
+  meets a NACK, in which another discard or pool return is made, or in which the
+  discard queue has fewer than two free entries.
+- ``purge_busy`` falls once the walk has ended, no dead entry is left and the
+  reply queue holds no reply of the job.
+
+Discard events of E1 (a job tearing down, a rewrite, a drop in a purge), of the
+walk and of dead entries go through the four-entry discard queue, and the
+builder's discards (``bld_discard_*``) go first on ``discard_valid``, as before.
+Class 64 is never purged.
+
+Reset clears the stage valids, the sets, the FIFO, the active bits, every count,
+deficit and strand bit, the queued bits, the reply queue, the offer queue and the
+purge state. RAM contents are not cleared, and a word is read only where a count
+says it was written.
+
+Idle latency
+""""""""""""
+
+=========== ================================================
+Cycle       Event
+=========== ================================================
+``r``       ``s_done_valid`` with the record
+``r + 1``   E0, round done register
+``r + 2``   E1, class, length and tail
+``r + 3``   E2, link, and the class is loaded into a set
+``r + 4``   D0, ``take_T``
+``r + 5``   D1, result RAM read
+``r + 6``   D2, ``offer_valid`` from the RAM output
+=========== ================================================
+
+A round done record therefore reaches the offer six cycles after it is on
+``s_done_valid`` when the scheduler is idle. The previous design offered such a
+record in its own cycle, so a queued result now starts six cycles later. A reply
+takes the same path from the cycle after ``enq_valid``.
+
+Departures from the specification
+""""""""""""""""""""""""""""""""""
+
+- A frame begins to wait, in the sense of the specification, at its round done
+  record or reply, but the decision sees it three cycles later, and a reply may
+  wait longer in the reply queue. If its class's list empties in those cycles,
+  the class loses its deficit while it is still backlogged, at most one credit
+  each time.
+- A class renewed in place or loaded from the class table uses the credit of
+  ``job_frame`` at its load, which a commit can change one turn late.
+
+Cost and timing
+"""""""""""""""
+
+The decision compares a 17-bit deficit with a 12-bit charge from flops, selects
+one of two parallel subtractions with the result and writes about 250 flops of
+the two sets, which needs a buffer tree. The compare, clamp and select take
+about 1.1 ns of the 1.739 ns cycle at the slow corner. The load path (a 65:1
+multiplexer of the class table and of ``F_CREDIT`` at the FIFO head, then one
+17-bit add) and E1 (a 64:1 multiplexer of ``job_frame``, then a 12-bit add) are
+each about the same. No RAM address comes from logic other than a multiplexer of
+flops by flops.
+
+We expect about 10,000 flops a port, mostly the class table (65 x 100 bits with
+the tails) and the queued bits, and about 30,000 cells in all. These are
+estimates, not synthesis results.
 
 Result pipeline
 ^^^^^^^^^^^^^^^
@@ -1111,8 +1380,9 @@ take        ``A``              a reservation (``rsv_valid``) or a scheduler desc
                                descriptor fields are stored for ``f``
 parameters  ``A + 2``          job entry and template arrive, and the line parameters of
                                ``f`` (output type, exact mode, scale, lines, bytes of the
-                               last line), the header fields and the frame length for the
-                               scheduler are registered
+                               last line), the header fields and the frame length are
+                               registered, and a length that differs from ``offer_bytes``
+                               fails the frame
 header sums ``A + 3``,         address, field and IPv4 header sums, then the header record
             ``A + 4``          of ``f`` is written to the frame record RAM
 copy hint   from ``A + 1``     replays and resend-ups only: a build-start check whose
