@@ -1068,9 +1068,9 @@ Storage                   Words x bits                     Written              
 ========================= ================================ ========================== ================================
 link RAM, two copies      ``(SLOTS + 32)`` x 23            E2, at the old tail (flop) copy k by serve set k at its
                           (successor id, successor charge)                            head id (flop), and by the walk
-result RAM                ``SLOTS`` x (job, kind, epoch,   E2, at the slot (flop)     D, at the decided id (flop)
+result RAM                ``SLOTS`` x (job, kind, epoch,   E2, at the slot (flop)     D1, at the decided id (flop)
                           seq, copy, length)
-reply RAM                 32 x ``REPLY_W``                 ``enq_*``, at the index    D, at the decided id (flop)
+reply RAM                 32 x ``REPLY_W``                 ``enq_*``, at the index    D1, at the decided id (flop)
                                                            (flop)
 reply side table, flops   32 x 12 (class, kind, IPv6,      ``enq_*``                  E1, at the reply queue head
                           802.1Q)
@@ -1128,9 +1128,9 @@ E1    The round done register goes ahead. The reply queue head goes ahead in a c
       or 64 for a NACK whose tag is ``JOBS`` or above (the reply request's job field is
       only the tag's low bits). ``job_frame`` of the class gives the length:
       ``F_RESULT``, ``F_PARTIAL``, the requester's header for a NACK, or that header plus
-      ``F_PAYLOAD`` for a replay (one 12-bit add). Class 64 has ``NOJOB_CREDIT``. The record is dropped if
-      its job is tearing down, and it rewrites in place if its slot is queued (see
-      Rewrites). Otherwise the tail of strand ``enq`` of the class is read, replaced by the
+      ``F_PAYLOAD`` for a replay (one 12-bit add). Class 64 has ``NOJOB_CREDIT``. The
+      record is dropped if its job is tearing down, and it rewrites in place if its slot
+      is queued (see Rewrites). Otherwise the tail of strand ``enq`` of the class is read, replaced by the
       descriptor's id, and ``enq`` flips, all in this stage.
 E2    The descriptor is written. With ``n`` at least 2, both link RAM copies are written
       at the old tail (a flop from E1) with the id and charge. With ``n`` at most 1 the
@@ -1161,8 +1161,8 @@ through the one load adder, from the class table at the FIFO head or from E2.
 Each cycle in which the offer queue has room and no purge holds the lists, the
 decision is made from registers:
 
-- ``take_S`` when ``S`` has a ready head and ``fresh``, or ``d >= L``, or ``T``
-  is empty (``S`` is alone, and the FIFO is then empty too).
+- ``take_S`` when ``S`` has a ready head and one of these holds: ``fresh`` is
+  set, ``d >= L``, or ``S`` is alone (``T`` and the FIFO are empty).
 - ``take_T`` when ``take_S`` is low and ``T`` has a ready head.
 
 A take by ``S`` sets ``d`` to ``d - L``, or to ``dc - L`` when ``S`` is alone
@@ -1269,8 +1269,8 @@ link word changes, but ``offer_bytes`` is the new record's own length, which is
 what the builder compares. A partial rewritten by an overwrite's result is
 charged the partial's length and sent as a result.
 
-The queued bit is set at E2 and cleared when the descriptor is taken, one cycle
-late from a registered take. E1 masks the bit read at E0 with that take and adds
+The queued bit is set at E2 and cleared when the descriptor is taken or
+discarded, one cycle late from a registered take. E1 masks the bit read at E0 with that take and adds
 a link of the same slot in E2, so two records of one slot in consecutive cycles
 link once and rewrite once. A decided
 descriptor is still waiting, so a rewrite also reaches it:
@@ -1292,9 +1292,11 @@ A purge holds the decision (``purge_busy``) and proceeds as follows:
   are marked dead. A dead entry leaves the queue head without an offer, one a
   cycle and only in a cycle without a pool return from E1, with a discard event
   and, for a reply, a pool return.
-- The class is detached in a cycle in which E1 and E2 hold none of its
-  descriptors. Its heads and counts go into the walk registers, and the class
-  gets ``n`` = 0, ``d`` = 0 and ``deq`` equal to ``enq``. A set that holds it
+- The reply queue is held for two cycles, so that E1 and E2 hold no descriptor
+  of the class (its records are dropped at E1), and the class is detached in
+  the third cycle. NACKs that keep arriving for a torn-down job's tag therefore
+  never delay the detach. The class's heads and counts go into the walk
+  registers, and the class gets ``n`` = 0, ``d`` = 0 and ``deq`` equal to ``enq``. A set that holds it
   empties. A class in the FIFO stays there and is dropped when it is loaded with
   ``n`` = 0. Records of the job are dropped at E1 because ``job_down`` is set, and
   replies of the job other than NACKs are dropped at E1 with a discard event and
@@ -1307,7 +1309,7 @@ A purge holds the decision (``purge_busy``) and proceeds as follows:
   meets a NACK, in which another discard or pool return is made, or in which the
   discard queue has fewer than two free entries.
 - ``purge_busy`` falls once the walk has ended, no dead entry is left and the
-  reply queue holds no reply of the job.
+  reply queue holds no reply of the job other than NACKs.
 
 Discard events of E1 (a job tearing down, a rewrite, a drop in a purge), of the
 walk and of dead entries go through the four-entry discard queue, and the
@@ -1337,7 +1339,8 @@ Cycle       Event
 A round done record therefore reaches the offer six cycles after it is on
 ``s_done_valid`` when the scheduler is idle. The previous design offered such a
 record in its own cycle, so a queued result now starts six cycles later. A reply
-takes the same path from the cycle after ``enq_valid``.
+on ``enq_valid`` in cycle ``q`` is in the reply queue in ``q + 1``, takes the same
+stages and is offered in ``q + 6``.
 
 Departures from the specification
 """"""""""""""""""""""""""""""""""
