@@ -143,6 +143,7 @@ module bbk_top #(
   wire [JOBS-1:0] job_down;
   wire [JOBS*TIMEOUT_W-1:0] job_timeout;
   wire [JOBS*QUANTUM_W-1:0] job_quantum;
+  wire [JOBS*JOB_FRAME_W-1:0] job_frame;
 
   // TRACKER TO ACCUMULATOR
   wire work_valid;
@@ -305,7 +306,8 @@ module bbk_top #(
       .job_live    (job_live),
       .job_down    (job_down),
       .job_timeout (job_timeout),
-      .job_quantum (job_quantum)
+      .job_quantum (job_quantum),
+      .job_frame   (job_frame)
   );
 
   bbk_slot_tracker #(
@@ -472,6 +474,7 @@ module bbk_top #(
       .egr_rd_tpl    (egr_rd_tpl),
       .job_down      (job_down),
       .job_quantum   (job_quantum),
+      .job_frame     (job_frame),
       .purge_valid   (purge_valid),
       .purge_job     (purge_job),
       .purge_done    (purge_done),

@@ -164,7 +164,9 @@ module bbk_job_table_sva #(
     input logic [5:0] pe_job,
     input logic [15:0] pe_epoch,
     input logic [JOBS-1:0] job_live,
-    input logic [JOBS-1:0] job_down
+    input logic [JOBS-1:0] job_down,
+    input logic [JOBS*16-1:0] job_quantum,
+    input logic [JOBS*52-1:0] job_frame
 );
 
   `include "bbk_defs.vh"
@@ -279,6 +281,42 @@ module bbk_job_table_sva #(
         && egr_rd_tpl[p*TPL_W+:TPL_W] == egr_expect_tpl_delay[JT_RD_LATENCY-1][p]);
   end
 
+  // FRAME LENGTHS
+  // A record changes only in the cycle after its own commit lands or after a
+  // reset, and a job never committed has none. The credit is zero exactly for
+  // a zero quantum, and otherwise covers every frame of the job, a replay
+  // behind the longest requester header included.
+  logic [JOBS-1:0] frame_landed;
+  logic [JOBS*JOB_FRAME_W-1:0] frame_last;
+
+  always_ff @(posedge clk) begin
+    if (rst) frame_landed <= '1;
+    else if (commit_valid_d) frame_landed <= JOBS'(1) << commit_job_d;
+    else frame_landed <= '0;
+    frame_last <= job_frame;
+  end
+
+  for (genvar j = 0; j < JOBS; j++) begin : g_frame
+    wire [JOB_FRAME_W-1:0] frame = job_frame[j*JOB_FRAME_W+:JOB_FRAME_W];
+    wire [QUANTUM_W-1:0] credit = frame[F_CREDIT+:QUANTUM_W];
+    wire [QUANTUM_W-1:0] result_length = QUANTUM_W'(frame[F_RESULT+:FLEN_W]);
+    wire [QUANTUM_W-1:0] partial_length = QUANTUM_W'(frame[F_PARTIAL+:FLEN_W]);
+    wire [QUANTUM_W-1:0] longest_reply = QUANTUM_W'(frame[F_PAYLOAD+:FLEN_W])
+        + QUANTUM_W'(HDR_BYTES_MAX);
+
+    a_frame_on_commit :
+    assert property (@(posedge clk) disable iff (rst)
+        frame != frame_last[j*JOB_FRAME_W+:JOB_FRAME_W] |-> frame_landed[j]);
+    a_frame_never_committed :
+    assert property (@(posedge clk) disable iff (rst) !written[j] |-> frame == '0);
+    a_credit_zero :
+    assert property (@(posedge clk) disable iff (rst)
+        (credit == '0) == (job_quantum[j*QUANTUM_W+:QUANTUM_W] == '0));
+    a_credit_covers :
+    assert property (@(posedge clk) disable iff (rst) credit != '0
+        |-> credit >= result_length && credit >= partial_length && credit >= longest_reply);
+  end
+
 endmodule
 
 bind bbk_csr bbk_csr_sva u_csr_sva (
@@ -362,5 +400,7 @@ bind bbk_job_table bbk_job_table_sva #(
     .pe_job      (pe_job),
     .pe_epoch    (pe_epoch),
     .job_live    (job_live),
-    .job_down    (job_down)
+    .job_down    (job_down),
+    .job_quantum (job_quantum),
+    .job_frame   (job_frame)
 );

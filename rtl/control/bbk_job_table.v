@@ -29,10 +29,12 @@ module bbk_job_table #(
     job_live,
     job_down,
     job_timeout,
-    job_quantum
+    job_quantum,
+    job_frame
 );
 
   `include "bbk_defs.vh"
+  `include "common/bbk_frame_len.vh"
 
   // The state and parent epoch have writers of their own, so they live in
   // flops and every other field lives in RAM. Each read port has its own RAM
@@ -75,6 +77,7 @@ module bbk_job_table #(
   output wire [JOBS-1:0] job_down;
   output wire [JOBS*TIMEOUT_W-1:0] job_timeout;
   output wire [JOBS*QUANTUM_W-1:0] job_quantum;
+  output wire [JOBS*JOB_FRAME_W-1:0] job_frame;
 
   // WRITE PORT REGISTERS
   // Commits and state writes land one cycle after they are issued, because
@@ -115,11 +118,41 @@ module bbk_job_table #(
   reg [JOBS-1:0] down_reg;
   reg [TIMEOUT_W-1:0] timeout_reg[0:JOBS-1];
   reg [QUANTUM_W-1:0] quantum_reg[0:JOBS-1];
+  reg [JOB_FRAME_W-1:0] frame_reg[0:JOBS-1];
 
   wire [WORD_W-1:0] commit_word = {
     commit_tpl_reg, commit_entry_reg[JOB_ENTRY_W-1:UPPER_LSB], commit_entry_reg[J_PARENT_EPOCH-1:J_MEMBERS]
   };
   wire [1:0] commit_state = commit_entry_reg[J_STATE+:2];
+
+  // FRAME LENGTHS OF THE COMMIT
+  // A partial or resend-up of an exact-mode job carries FIX32 whatever the
+  // output type. The credit floor is the longest frame any job of this count
+  // can have, a 4-byte payload behind the longest header.
+  wire [COUNT_W-1:0] commit_count = commit_entry_reg[J_COUNT+:COUNT_W];
+  wire [TYPE_W-1:0] commit_out_type = commit_entry_reg[J_OUT_TYPE+:TYPE_W];
+  wire commit_exact = (commit_entry_reg[J_OP+:OP_W] == BBK_OP_EXACT);
+  wire [TYPE_W-1:0] commit_partial_type = commit_exact ? BBK_TYPE_FIX32 : commit_out_type;
+  wire [QUANTUM_W-1:0] commit_quantum = commit_entry_reg[J_QUANTUM+:QUANTUM_W];
+  wire [FLEN_W-1:0] commit_header = header_length(commit_tpl_reg[T_IPV6], commit_tpl_reg[T_VLAN]);
+  wire [FLEN_W-1:0] commit_payload = payload_length(commit_count, commit_out_type);
+  wire [FLEN_W-1:0] commit_partial_payload = payload_length(commit_count, commit_partial_type);
+  wire [FLEN_W-1:0] commit_wide_payload = payload_length(commit_count, BBK_TYPE_FP32);
+  wire [FLEN_W-1:0] commit_longest = HDR_BYTES_MAX + commit_wide_payload;
+  wire [QUANTUM_W-1:0] commit_floor = {{(QUANTUM_W - FLEN_W) {1'b0}}, commit_longest};
+
+  reg [JOB_FRAME_W-1:0] commit_frame;
+
+  always @(*) begin
+    commit_frame[F_RESULT+:FLEN_W]  = commit_header + commit_payload;
+    commit_frame[F_PARTIAL+:FLEN_W] = commit_header + commit_partial_payload;
+    commit_frame[F_PAYLOAD+:FLEN_W] = commit_payload;
+    if (commit_quantum == {QUANTUM_W{1'b0}} || commit_quantum >= commit_floor) begin
+      commit_frame[F_CREDIT+:QUANTUM_W] = commit_quantum;
+    end else begin
+      commit_frame[F_CREDIT+:QUANTUM_W] = commit_floor;
+    end
+  end
 
   integer j;
 
@@ -133,6 +166,7 @@ module bbk_job_table #(
         parent_epoch_reg[j] <= {EPOCH_W{1'b0}};
         timeout_reg[j] <= {TIMEOUT_W{1'b0}};
         quantum_reg[j] <= {QUANTUM_W{1'b0}};
+        frame_reg[j] <= {JOB_FRAME_W{1'b0}};
       end
     end else begin
       if (pe_valid && !(commit_valid_reg && commit_job_reg == pe_job)
@@ -152,6 +186,7 @@ module bbk_job_table #(
         parent_epoch_reg[commit_job_reg] <= commit_entry_reg[J_PARENT_EPOCH+:EPOCH_W];
         timeout_reg[commit_job_reg] <= commit_entry_reg[J_TIMEOUT+:TIMEOUT_W];
         quantum_reg[commit_job_reg] <= commit_entry_reg[J_QUANTUM+:QUANTUM_W];
+        frame_reg[commit_job_reg] <= commit_frame;
       end
     end
   end
@@ -163,6 +198,7 @@ module bbk_job_table #(
       assign job_down[g] = down_reg[g];
       assign job_timeout[g*TIMEOUT_W+:TIMEOUT_W] = timeout_reg[g];
       assign job_quantum[g*QUANTUM_W+:QUANTUM_W] = quantum_reg[g];
+      assign job_frame[g*JOB_FRAME_W+:JOB_FRAME_W] = frame_reg[g];
     end
   endgenerate
 

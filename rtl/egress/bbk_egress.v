@@ -58,6 +58,7 @@ module bbk_egress #(
     egr_rd_tpl,
     job_down,
     job_quantum,
+    job_frame,
     purge_valid,
     purge_job,
     purge_done,
@@ -147,6 +148,7 @@ module bbk_egress #(
   input wire [PORTS*TPL_W-1:0] egr_rd_tpl;
   input wire [JOBS-1:0] job_down;
   input wire [JOBS*QUANTUM_W-1:0] job_quantum;
+  input wire [JOBS*JOB_FRAME_W-1:0] job_frame;
 
   // TEARDOWN AND COUNTERS
   input wire purge_valid;

@@ -12,6 +12,7 @@ opt -fast
 
 [files]
 ../../../rtl/bbk_defs.vh
+common/bbk_frame_len.vh ../../../rtl/common/bbk_frame_len.vh
 ../../../rtl/ram/bbk_ram_1r1w.v
 ../../../rtl/control/bbk_job_table.v
 ../../../dv/formal/control/job_table_atomic.sv

@@ -35,6 +35,7 @@ module job_table_atomic (
   wire [JOBS-1:0] job_down;
   wire [JOBS*TIMEOUT_W-1:0] job_timeout;
   wire [JOBS*QUANTUM_W-1:0] job_quantum;
+  wire [JOBS*JOB_FRAME_W-1:0] job_frame;
 
   bbk_job_table #(
       .PORTS(1),
@@ -66,7 +67,8 @@ module job_table_atomic (
       .job_live    (job_live),
       .job_down    (job_down),
       .job_timeout (job_timeout),
-      .job_quantum (job_quantum)
+      .job_quantum (job_quantum),
+      .job_frame   (job_frame)
   );
 
   // FIELDS WRITTEN ONLY BY COMMITS

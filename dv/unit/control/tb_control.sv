@@ -83,6 +83,7 @@ module tb_control;
   wire [JOBS-1:0] job_down;
   wire [JOBS*TIMEOUT_W-1:0] job_timeout;
   wire [JOBS*QUANTUM_W-1:0] job_quantum;
+  wire [JOBS*JOB_FRAME_W-1:0] job_frame;
   wire [JOB_ENTRY_W-1:0] trk_rd_entry;
   wire [PORTS*JOB_ENTRY_W-1:0] egr_rd_entry;
   wire [PORTS*TPL_W-1:0] egr_rd_tpl;
@@ -259,7 +260,8 @@ module tb_control;
       .job_live    (job_live),
       .job_down    (job_down),
       .job_timeout (job_timeout),
-      .job_quantum (job_quantum)
+      .job_quantum (job_quantum),
+      .job_frame   (job_frame)
   );
 
   // RESULTS
@@ -577,6 +579,74 @@ module tb_control;
         ref_entry[commit_job_d] <= commit_entry_d;
         ref_tpl[commit_job_d] <= commit_tpl_d;
         ref_written[commit_job_d] <= 1'b1;
+      end
+    end
+  end
+
+  // FRAME LENGTH REFERENCE
+  // Records are rebuilt here from each commit with the frame sizes of the
+  // specification and compared with every job's record in every cycle.
+  function automatic int element_bytes(int element_type);
+    if (element_type == H("BBK_TYPE_BF16") || element_type == H("BBK_TYPE_FP16")) return 2;
+    return 4;
+  endfunction
+
+  function automatic logic [JOB_FRAME_W-1:0] spec_frame(int count, int out_type, int op,
+                                                        int quantum, bit ipv6, bit vlan);
+    logic [JOB_FRAME_W-1:0] frame = '0;
+    int header = 66 + (vlan ? 4 : 0) + (ipv6 ? 20 : 0);
+    int payload = count * element_bytes(out_type);
+    int partial = count * ((op == H("BBK_OP_EXACT")) ? 4 : element_bytes(out_type));
+    int credit_floor = 90 + 4 * count;
+    int credit = (quantum == 0) ? 0 : ((quantum < credit_floor) ? credit_floor : quantum);
+    frame[F_RESULT+:FLEN_W] = header + payload;
+    frame[F_PARTIAL+:FLEN_W] = header + partial;
+    frame[F_PAYLOAD+:FLEN_W] = payload;
+    frame[F_CREDIT+:QUANTUM_W] = credit;
+    return frame;
+  endfunction
+
+  function automatic string show_frame(logic [JOB_FRAME_W-1:0] frame);
+    return $sformatf("result %0d partial %0d payload %0d credit %0d", frame[F_RESULT+:FLEN_W],
+                     frame[F_PARTIAL+:FLEN_W], frame[F_PAYLOAD+:FLEN_W],
+                     frame[F_CREDIT+:QUANTUM_W]);
+  endfunction
+
+  function automatic logic [JOB_FRAME_W-1:0] frame_record(int job);
+    return job_frame[job*JOB_FRAME_W+:JOB_FRAME_W];
+  endfunction
+
+  logic [JOB_FRAME_W-1:0] ref_frame[JOBS];
+  bit frame_due = 1'b0;
+  int frame_due_job;
+  int frame_mismatches = 0;
+  int frame_landings = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (int j = 0; j < JOBS; j++) ref_frame[j] <= '0;
+      frame_due <= 1'b0;
+    end else begin
+      for (int j = 0; j < JOBS; j++) begin
+        if (frame_record(j) != ref_frame[j]) begin
+          frame_mismatches++;
+          if (frame_mismatches <= 10)
+            $display("FAIL [%0d] job %0d frame record %s, expected %s", cycle, j,
+                     show_frame(frame_record(j)), show_frame(ref_frame[j]));
+        end
+      end
+      if (frame_due) begin
+        check(frame_record(frame_due_job) == ref_frame[frame_due_job], $sformatf(
+              "job %0d frame record in the cycle after its commit landed", frame_due_job));
+      end
+      frame_due <= commit_valid_d;
+      frame_due_job <= commit_job_d;
+      if (commit_valid_d) begin
+        frame_landings++;
+        ref_frame[commit_job_d] <= spec_frame(
+            commit_entry_d[J_COUNT+:COUNT_W], commit_entry_d[J_OUT_TYPE+:TYPE_W],
+            commit_entry_d[J_OP+:OP_W], commit_entry_d[J_QUANTUM+:QUANTUM_W],
+            commit_tpl_d[T_IPV6], commit_tpl_d[T_VLAN]);
       end
     end
   end
@@ -1579,6 +1649,154 @@ module tb_control;
     teardown(40, "job 40");
   endtask
 
+  // FRAME LENGTHS
+  // Every encapsulation with every kind of output, counts 1 and 512 and a
+  // random one, and quanta of zero, below, at and above the credit floor.
+  function automatic job_t frame_job(int base, int combo, int count, int quantum, int encap);
+    job_t j = good_job(base, 4);
+    case (combo)
+      0: begin j.in_type = H("BBK_TYPE_FP32"); j.op = H("BBK_OP_SUM"); j.out_type = H("BBK_TYPE_FP32"); end
+      1: begin j.in_type = H("BBK_TYPE_BF16"); j.op = H("BBK_OP_SUM"); j.out_type = H("BBK_TYPE_BF16"); end
+      2: begin j.in_type = H("BBK_TYPE_FP16"); j.op = H("BBK_OP_MAX"); j.out_type = H("BBK_TYPE_FP16"); end
+      3: begin j.in_type = H("BBK_TYPE_FP32"); j.op = H("BBK_OP_MIN"); j.out_type = H("BBK_TYPE_BF16"); end
+      4: begin j.in_type = H("BBK_TYPE_BF16"); j.op = H("BBK_OP_SUM"); j.out_type = H("BBK_TYPE_FP32"); end
+      5: begin j.in_type = H("BBK_TYPE_INT32"); j.op = H("BBK_OP_SUM"); j.out_type = H("BBK_TYPE_INT32"); end
+      6: begin j.in_type = H("BBK_TYPE_INT32"); j.op = H("BBK_OP_MAX"); j.out_type = H("BBK_TYPE_INT32"); end
+      7: begin j.in_type = H("BBK_TYPE_FP32"); j.op = H("BBK_OP_EXACT"); j.out_type = H("BBK_TYPE_FP32"); end
+      8: begin j.in_type = H("BBK_TYPE_BF16"); j.op = H("BBK_OP_EXACT"); j.out_type = H("BBK_TYPE_BF16"); end
+      9: begin j.in_type = H("BBK_TYPE_FP16"); j.op = H("BBK_OP_EXACT"); j.out_type = H("BBK_TYPE_FP16"); end
+      default: begin j.in_type = H("BBK_TYPE_FP16"); j.op = H("BBK_OP_EXACT"); j.out_type = H("BBK_TYPE_FIX32"); end
+    endcase
+    j.count = count;
+    j.quantum = quantum;
+    j.encap = (j.encap & ~3) | (encap & 3);
+    return j;
+  endfunction
+
+  function automatic int frame_quantum(int pick, int count);
+    int credit_floor = 90 + 4 * count;
+    case (pick % 7)
+      0: return 0;
+      1: return 1;
+      2: return credit_floor - 1;
+      3: return credit_floor;
+      4: return credit_floor + 1;
+      5: return 16'hFFFF;
+      default: return $urandom_range(1, 16'hFFFF);
+    endcase
+  endfunction
+
+  task automatic check_frame(job_t j, int job, string what);
+    logic [JOB_FRAME_W-1:0] expected;
+    expected = spec_frame(j.count, j.out_type, j.op, j.quantum, j.encap[0], j.encap[1]);
+    check(frame_record(job) == expected, $sformatf("%s: job %0d frame record %s, expected %s",
+                                                   what, job, show_frame(frame_record(job)),
+                                                   show_frame(expected)));
+  endtask
+
+  task automatic test_frame_lengths();
+    localparam FRAME_JOBS = 4;
+    job_t live[FRAME_JOBS];
+    bit created[FRAME_JOBS];
+    job_t c;
+    int counts[3];
+    int job;
+    int pick = 0;
+    int result;
+    foreach (created[k]) created[k] = 1'b0;
+    for (int encap = 0; encap < 4; encap++) begin
+      for (int combo = 0; combo < 11; combo++) begin
+        counts = '{1, 512, $urandom_range(2, 511)};
+        foreach (counts[n]) begin
+          job = pick % FRAME_JOBS;
+          c = frame_job(200 + 8 * job, combo, counts[n], frame_quantum(pick, counts[n]), encap);
+          if (!created[job]) begin
+            create(c, job, $sformatf("frame case %0d", pick));
+            created[job] = 1'b1;
+          end else begin
+            c.epoch = (live[job].epoch + 1) & 16'hFFFF;
+            write_shadow(c);
+            expect_cmd(H("BBK_CMD_MODIFY"), job, "BBK_RESULT_OK", $sformatf("frame case %0d", pick));
+          end
+          check_frame(c, job, $sformatf("frame case %0d (encap %0d, combo %0d, count %0d)", pick,
+                                        encap, combo, counts[n]));
+          live[job] = c;
+          pick++;
+        end
+      end
+    end
+
+    // LOAD and a refused command leave the records alone
+    expect_cmd(H("BBK_CMD_LOAD"), 0, "BBK_RESULT_OK", "LOAD beside the records");
+    write_shadow(live[1]);
+    expect_cmd(H("BBK_CMD_MODIFY"), 1, "BBK_RESULT_EPOCH", "MODIFY refused for its epoch");
+    for (int k = 0; k < FRAME_JOBS; k++) check_frame(live[k], k, "after LOAD and a refusal");
+
+    // teardown writes only the state, so the records stay as committed
+    for (int k = 0; k < FRAME_JOBS; k++) begin
+      teardown(k, $sformatf("frame job %0d", k));
+      check_frame(live[k], k, "after teardown");
+    end
+    run_cmd(H("BBK_CMD_TEARDOWN"), 0, result);
+    check(result == H("BBK_RESULT_NO_JOB"), "teardown of a free frame job refused");
+  endtask
+
+  // A commit lands on one job while the record of another is sampled in every
+  // cycle. The other record must not move, and the committed one must change
+  // exactly in the cycle after its landing.
+  task automatic test_frame_race();
+    job_t keep;
+    job_t c;
+    logic [JOB_FRAME_W-1:0] keep_frame;
+    logic [JOB_FRAME_W-1:0] old_frame;
+    logic [JOB_FRAME_W-1:0] new_frame;
+    bit stop = 1'b0;
+    bit landed = 1'b0;
+    int samples = 0;
+    int landings = 0;
+    int epoch;
+    keep = frame_job(300, 8, 512, 16'hFFFF, 3);
+    create(keep, 5, "record kept during a commit");
+    keep_frame = spec_frame(keep.count, keep.out_type, keep.op, keep.quantum, keep.encap[0],
+                            keep.encap[1]);
+    c = frame_job(310, 3, 1, 50, 0);
+    new_frame = spec_frame(c.count, c.out_type, c.op, c.quantum, c.encap[0], c.encap[1]);
+    old_frame = frame_record(6);
+    fork
+      begin
+        create(c, 6, "commit beside a sampled record");
+        epoch = c.epoch;
+        c = frame_job(310, 10, 300, 0, 2);
+        c.epoch = (epoch + 1) & 16'hFFFF;
+        new_frame = spec_frame(c.count, c.out_type, c.op, c.quantum, c.encap[0], c.encap[1]);
+        write_shadow(c);
+        expect_cmd(H("BBK_CMD_MODIFY"), 6, "BBK_RESULT_OK", "modify beside a sampled record");
+        stop = 1'b1;
+      end
+      begin
+        while (!stop) begin
+          @(negedge clk);
+          samples++;
+          check(frame_record(5) == keep_frame, "sampled record unchanged by the other commit");
+          if (landed) begin
+            check(frame_record(6) == new_frame, "committed record new in the cycle after landing");
+            landed = 1'b0;
+          end
+          if (commit_valid_d && commit_job_d == 6) begin
+            landings++;
+            check(frame_record(6) == old_frame, "committed record old in its landing cycle");
+            landed = 1'b1;
+          end
+          old_frame = frame_record(6);
+        end
+      end
+    join
+    check(landings == 2 && samples > 100, $sformatf("%0d landings beside %0d samples", landings,
+                                                    samples));
+    teardown(5, "job 5");
+    teardown(6, "job 6");
+  endtask
+
   // Reset in the middle of a write, then an access in the first cycle.
   task automatic test_mid_reset();
     axi_write(H("BBK_UDP_PORT"), 32'h1111);
@@ -1662,11 +1880,20 @@ module tb_control;
     test_interrupt_race();
     test_irq_timing();
     test_reciprocals();
+    test_frame_lengths();
+    test_frame_race();
     readers_on = 1'b0;
+    check(job_frame != '0, "records left for the reset to clear");
     test_mid_reset();
+    check(job_frame == '0, "reset clears every frame record");
     test_modify_after_reset();
     test_counters_full_rate();
     check(decide_worst <= DECIDE_BOUND, $sformatf("worst decision %0d cycles", decide_worst));
+    check(frame_mismatches == 0, $sformatf(
+          "frame records of every job against the reference in every cycle, %0d landings (%0d mismatches)",
+          frame_landings, frame_mismatches));
+    $display("frame records: %0d commits landed, %0d mismatching job-cycles", frame_landings,
+             frame_mismatches);
     $display("worst decision %0d cycles", decide_worst);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "control unit test failed");

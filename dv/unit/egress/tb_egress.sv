@@ -166,6 +166,7 @@ module tb_egress #(
       .egr_rd_tpl    (egr_rd_tpl),
       .job_down      (job_down),
       .job_quantum   (job_quantum),
+      .job_frame     ('0),
       .purge_valid   (purge_valid),
       .purge_job     (purge_job),
       .purge_done    (purge_done),

@@ -126,6 +126,7 @@ module tb_egress_drr;
       .egr_rd_tpl    (egr_rd_tpl),
       .job_down      ('0),
       .job_quantum   (job_quantum),
+      .job_frame     ('0),
       .purge_valid   (1'b0),
       .purge_job     ('0),
       .purge_done    (purge_done),
