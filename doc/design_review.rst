@@ -360,7 +360,8 @@ covers the longest frame of each job. The rows below are faults of the present
 scheduler that the rebuild removes. Its design text is in the microarchitecture
 and no RTL has it yet, so the tests named below cover these rows once it is
 built. On the present RTL drr_small_quantum and drr_nack_quantum fail and are
-in the known-failing list.
+in the known-failing list. The design text of the rebuild was reviewed the same
+way, and rows D4 to D10 are the faults of its first version.
 
 ==== ======================================================== ======== ============================================ ========================================
 ID   Failing case                                             Severity Fix                                          Covered by
@@ -385,4 +386,45 @@ D3   A MODIFY changes job 3 from 512 to 16 BF16 elements      medium   Every des
      decisions use lengths the frames do not have, and a               charge is discarded and counted in           length is to be written with the RTL
      frame of a kind with no learned length holds the turn             DISCARDS, which the specification now
      until its length returns.                                         states.
+D4   Job A's only result is popped from the current set while high     A turn that ends counts the class as         unit egress_drr (a second result of one
+     a second result of A is in E2, with job B in the next             backlogged when an E2 link of it lands in    job at 14 offsets around the first one's
+     set and the FIFO empty. B takes the next cycle, A's set           the same cycle, by compares of registered    pop, beside one-frame turns of another
+     is cleared as not backlogged, and the E2 link lands in            class ids, and a class at the FIFO head with job and a third job joining)
+     A's cleared entry, so A has one waiting result, is                nothing waiting is dropped only if no link
+     inactive and is in no set or FIFO. The result and every           of it lands. A bound checker requires every
+     later one of A on the port are never decided.                     class with waiting descriptors to be active
+                                                                       and in a set or the FIFO.
+D5   A queued result R1 is taken in the cycle of the E0 read  high     E0 masks the queued bit with the registered  unit egress_drr (newer round of a
+     of the newer round R2 of its slot, or in the cycle                takes and discards of its cycle, and E1      waiting slot, sent at 16 offsets around
+     before it. E1 still sees the slot queued, so R2 rewrites          masks it again with those of its own cycle,  the older round's take)
+     a descriptor that is gone: R2 is never sent and R1 is             so the two cycles in which a clear is not
+     counted twice in DISCARDS.                                        yet in the bit are both covered.
+D6   Job A's last frame is taken, B takes the next turn and   medium   A set that is empty or vacated in the cycle  unit egress_drr (same sweep as D4, job C
+     A's set is left empty because the FIFO is empty, while            loads the FIFO head whenever the FIFO holds  joining at seven offsets)
+     E2 activates job C in the same cycle and pushes it into           a class, and a class that E2 activates while
+     the FIFO. No rule loads the empty set, B's one-frame              the FIFO is empty is loaded into such a set,
+     turn cannot end, and no decision is made again.                   also one vacated in the same cycle.
+D7   Job A's records arrive every five cycles and each waits  medium   The specification counts a class as          unit egress_drr and egress share checks,
+     at least six, so by the specification A is backlogged             backlogged for the bound from the fourth     measured while both classes stay
+     throughout, but the scheduler sees each frame three               cycle after its record, or after its reply   backlogged; no test can fail on the
+     cycles after its record and A's list empties between              leaves the reply queue, until the scheduler  first design, because the fix is to the
+     them. A gets 200 frames and B 300 in 1,000 cycles, far            picks its frame. No scheduler can give a     specification
+     outside the share bound.                                          class more frames than arrive.
+D8   Job J has 300 queued results and job K's results wait    medium   A third link RAM copy, written with the      unit egress_drr (purge of a job in the
+     when J is torn down. The purge holds every decision               other two, is read by the walk. The decision current turn beside a stream of NACKs:
+     while the walk visits one descriptor a cycle, so the              is held only for the two cycles that flush   no cycle without an offer while frames
+     port is idle for about 260 cycles while K's frames wait.          the reply queue and the cycle of the detach, wait)
+                                                                       and other classes are served during the
+                                                                       walk.
+D9   With the bypass removed, an idle record is offered six   medium   A record that finds the scheduler wholly     unit egress_drr (idle bypass: three
+     cycles after it arrives, so queued rounds of 2 to 4               empty is offered on s_done in its own cycle  records each taken in its own cycle);
+     lines on an otherwise idle port take 65 to 69 cycles to           with its length from job_frame, as the first top-level latency tests
+     their first beat and miss the 64-cycle target that they           frame of its class's turn, and is linked
+     met before.                                                       only if the builder does not take it.
+D10  Job J's result for slot X waits on a held port when a    medium   A generation bit for results, the job of     unit egress_reuse, which fails and is in
+     MODIFY moves J off X and job K takes X. K's record finds          each queued generation kept with its queued  the known-failing list
+     X queued and rewrites J's descriptor, in J's list. A              bit, and a tombstone for the old job's
+     teardown of J then discards K's live result and counts            descriptor, so the new job's record is
+     it to J.                                                          linked in its own class. Designed, not yet
+                                                                       in the RTL.
 ==== ======================================================== ======== ============================================ ========================================

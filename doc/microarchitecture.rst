@@ -1020,9 +1020,10 @@ The module is split as follows:
   pipeline, the tails and the queued bit of each slot.
 - ``bbk_egress_drr``: the class table, the two serve sets, the active FIFO and
   the decision.
-- ``bbk_egress_offer``: the descriptor read, the offer queue and the rewrite of
-  decided descriptors.
-- ``bbk_egress_purge``: the purge walk and the discard events, as before.
+- ``bbk_egress_offer``: the descriptor read, the offer queue, the rewrite of
+  decided descriptors and the idle bypass.
+- ``bbk_egress_purge``: the purge walk, which reads a link RAM copy of its own,
+  and the discard events.
 
 ``bbk_egress_sched`` itself holds the RAMs.
 
@@ -1068,8 +1069,9 @@ Storage
 ========================= ================================ ========================== ================================
 Storage                   Words x bits                     Written                    Read
 ========================= ================================ ========================== ================================
-link RAM, two copies      ``(SLOTS + 32)`` x 23            E2, at the old tail (flop) copy k by serve set k at its
-                          (successor id, successor charge)                            head id (flop), and by the walk
+link RAM, three copies    ``(SLOTS + 32)`` x 23            E2, at the old tail (flop) copy k by serve set k at its
+                          (successor id, successor charge)                            head id (flop), copy 2 by the
+                                                                                      walk at its visited id (flop)
 result RAM                ``SLOTS`` x (job, kind, epoch,   E2, at the slot (flop)     D1, at the decided id (flop)
                           seq, copy, length)
 reply RAM                 32 x ``REPLY_W``                 ``enq_*``, at the index    D1, at the decided id (flop)
@@ -1088,10 +1090,11 @@ offer queue, flops        4 x about 410                    capture              
 ========================= ================================ ========================== ================================
 
 The link word at a descriptor's id names its successor in the strand and the
-successor's charge, so one read gives both. The two link RAM copies are written
-together and hold the same words. Each serve set reads its own copy every
-cycle at its own registered address, so neither the choice between the sets nor
-the decision reaches a RAM address.
+successor's charge, so one read gives both. The three link RAM copies are
+written together and hold the same words. Each serve set reads its own copy
+every cycle at its own registered address, so neither the choice between the
+sets nor the decision reaches a RAM address. The third copy belongs to the purge
+walk, so that decisions for other classes go on while a purged list is walked.
 
 Strands
 """""""
@@ -1121,10 +1124,13 @@ and replies from the pool, are linked at most one a cycle:
 ===== ======================================================================================
 Stage Work
 ===== ======================================================================================
-E0    ``s_done_*`` is captured in the round done register. The port and ``R_DIRECT`` are
-      compared after it, and the slot's queued bit is read at the registered slot. A reply
-      is written into the reply RAM and its side table and pushed into the reply queue.
-E1    The round done register goes ahead. The reply queue head goes ahead in a cycle
+E0    ``s_done_*`` is captured in the round done register, unless the idle bypass took
+      it. The port and ``R_DIRECT`` are compared after it, and the slot's queued bit is
+      read at the registered slot and masked with the registered takes and discards of
+      this cycle. A reply is written into the reply RAM and its side table and pushed into
+      the reply queue.
+E1    The round done register goes ahead. Its queued bit is masked again with the
+      registered takes and discards of this cycle. The reply queue head goes ahead in a cycle
       without a record, so a reply waits while records arrive back to back and is never
       lost, because the queue holds every pool entry at most once. The class is the job,
       or 64 for a NACK whose tag is ``JOBS`` or above (the reply request's job field is
@@ -1139,8 +1145,9 @@ E2    The descriptor is written. With ``n`` at least 2, both link RAM copies are
       descriptor becomes the head of its strand. ``n`` grows by one, in the class table
       or in the serve set that holds the class. A class whose ``n`` was 0 and that is
       not active is made active: it is loaded straight into a free serve set when the
-      FIFO is empty, and pushed into the FIFO otherwise. A result sets its slot's queued
-      bit. The descriptor is visible to the decision in the next cycle.
+      FIFO is empty, and pushed into the FIFO otherwise. A result's slot is marked queued
+      as the record enters E2, so E0 sees the mark from then on. The descriptor is
+      visible to the decision in the next cycle.
 ===== ======================================================================================
 
 ``n`` at E2 is read where the class is, before a pop of the class in the same
@@ -1169,8 +1176,10 @@ decision is made from registers:
 
 A take by ``S`` sets ``d`` to ``d - L``, or to ``dc - L`` when ``S`` is alone
 and ``d < L``, which renews the turn in place. Both differences are made in
-parallel and each is clamped at zero. ``dc`` follows ``d`` plus the credit, so
-no add is on the decision path.
+parallel and each is clamped at zero. ``dc`` becomes ``dc - L`` after a plain
+take and ``dc + credit - L`` after a renewal, or the credit where the deficit
+clamps at zero. The three differences come from registers, so no add follows
+the decision.
 
 A take by ``T`` ends the turn of ``S`` and makes ``T`` current. The set that held
 ``S`` is then refilled in the same cycle:
@@ -1183,14 +1192,23 @@ A take by ``T`` ends the turn of ``S`` and makes ``T`` current. The set that hel
 - ``S`` empty: its deficit is cleared in the class table, its active bit
   cleared, and the set is loaded with the FIFO head or left empty.
 
-A set whose class has no descriptor left and that takes nothing is emptied in
-the same way. Both pushes into the FIFO (the turn that ends and a class that E2
+``S`` counts as backlogged when an E2 link of its class lands in the same cycle,
+compared by registered class ids, so such a class is kept or queued and never
+cleared while a descriptor is being linked into it. A set whose class has no
+descriptor left, takes nothing and gets no link is emptied in the same way. A
+class at the FIFO head that has no descriptor and gets no link in that cycle
+leaves the FIFO without a load (this follows a purge).
+
+Each cycle makes at most one load, through the one load adder. A set that is
+empty, or vacated in this cycle, is loaded with the FIFO head whenever the FIFO
+holds a class. When the FIFO is empty, a class that E2 makes active is loaded
+into such a set, also one vacated in the same cycle, and otherwise pushed into
+the FIFO. Both pushes into the FIFO (the turn that ends and a class that E2
 makes active) can happen in one cycle, and the ended turn goes first. While the
-FIFO holds a class, both sets are full, because E2 loads a free set directly, a
-vacated set is reloaded at once, and a set left empty by a purge is loaded from
-the FIFO head in the next cycle. One frame is therefore decided in every cycle
-in which a class has a waiting frame and the offer queue has room: a turn that
-ends hands over to ``T`` in the same cycle.
+FIFO holds a class, a set is empty for at most the cycle in which it is
+reloaded. One frame is therefore decided in every cycle in which a class has a
+waiting frame in a set and the offer queue has room: a turn that ends hands over
+to ``T`` in the same cycle.
 
 A pop of strand ``r`` takes its head. The link read of the set's copy, issued
 in that cycle at the head's id, returns the successor and its charge in the next
@@ -1271,11 +1289,13 @@ link word changes, but ``offer_bytes`` is the new record's own length, which is
 what the builder compares. A partial rewritten by an overwrite's result is
 charged the partial's length and sent as a result.
 
-The queued bit is set at E2 and cleared when the descriptor is taken or
-discarded, one cycle late from a registered take. E1 masks the bit read at E0 with that take and adds
-a link of the same slot in E2, so two records of one slot in consecutive cycles
-link once and rewrite once. A decided
-descriptor is still waiting, so a rewrite also reaches it:
+The queued bit is set as the record enters E2 and cleared when the descriptor
+is taken or discarded, one cycle late from a registered take or discard. A
+record reads the bit in E0 and masks it there and again in E1 with the
+registered clears of each cycle, so a take in the cycle of the E0 read or in the
+cycle before it is always seen. E1 also adds a link of the same slot in E2, so
+two records of one slot in consecutive cycles link once and rewrite once. A
+decided descriptor is still waiting, so a rewrite also reaches it:
 
 - The offer is held back (``offer_valid`` low) in a cycle in which the offered
   descriptor is a result whose slot equals that of the record in E1 or E2, so a
@@ -1285,10 +1305,23 @@ descriptor is still waiting, so a rewrite also reaches it:
   D1 read returns the old word, so it is marked in D1 and the record's fields are
   taken at D2.
 
+A slot can pass to another job while a result of its old job still waits, when
+a MODIFY moves the old job off the slot and a new job takes it. The record of
+the new job must then not rewrite the old job's descriptor, which sits in the
+old job's list. The fix is a generation bit for results: a result's id is its
+slot and a generation, the link and result RAMs grow to ``2 * SLOTS + 32`` and
+``2 * SLOTS`` words, and the job of each queued generation is kept with its
+queued bit. A record whose job differs from the queued one leaves the old
+descriptor as a tombstone, discarded and counted to the old job when it is
+decided or walked, and is linked in its own class under the other generation.
+The RTL does not have this yet, and the unit test of the case
+(``unit-egress_reuse``) fails and is in the known-failing list.
+
 Purge
 """""
 
-A purge holds the decision (``purge_busy``) and proceeds as follows:
+A purge (``purge_busy``) holds the decision only for the two cycles in which
+the reply queue is held and the cycle of the detach. It proceeds as follows:
 
 - Entries of the purged job in D1, D2 and the offer queue, other than NACKs,
   are marked dead. A dead entry leaves the queue head without an offer, one a
@@ -1303,8 +1336,9 @@ A purge holds the decision (``purge_busy``) and proceeds as follows:
   ``n`` = 0. Records of the job are dropped at E1 because ``job_down`` is set, and
   replies of the job other than NACKs are dropped at E1 with a discard event and
   a pool return, for the whole purge.
-- The walk reads strand 0 through link copy 0 and strand 1 through copy 1, in
-  list order, so it visits one descriptor a cycle. A result or partial is
+- The walk reads the detached list through link copy 2, alternating between the
+  strands in list order, so it visits one descriptor a cycle while the serve
+  sets go on deciding for the other classes. A result or partial is
   discarded and its queued bit cleared, a replay or resend-up is discarded and
   its pool entry returned (``rel_valid``), and a NACK goes back into the reply
   queue to be linked again. The walk waits in a cycle in which ``enq_valid``
@@ -1323,6 +1357,19 @@ deficit and strand bit, the queued bits, the reply queue, the offer queue and th
 purge state. RAM contents are not cleared, and a word is read only where a count
 says it was written.
 
+Idle bypass
+"""""""""""
+
+A round done record that finds the scheduler empty is offered on ``s_done_*``
+in its own cycle, as the first frame of its class's turn. The scheduler is empty
+when no class is in a serve set or the FIFO, E0 to E2, D1, D2, the offer queue
+and the reply queue are empty and no purge runs, all from registers. The offer
+carries the record's fields and its length from ``job_frame``. A record that the
+builder takes here is marked in the round done register and never linked, and
+one that is not taken goes on through E0 as usual. Because its class is not
+backlogged before or after the frame, the frame is deficit round robin's first
+frame of a turn that ends at once.
+
 Idle latency
 """"""""""""
 
@@ -1338,20 +1385,21 @@ Cycle       Event
 ``r + 6``   D2, ``offer_valid`` from the RAM output
 =========== ================================================
 
-A round done record therefore reaches the offer six cycles after it is on
-``s_done_valid`` when the scheduler is idle. The previous design offered such a
-record in its own cycle, so a queued result now starts six cycles later. A reply
-on ``enq_valid`` in cycle ``q`` is in the reply queue in ``q + 1``, takes the same
-stages and is offered in ``q + 6``.
+A round done record that finds the scheduler wholly empty is offered in its own
+cycle by the idle bypass, as before the rebuild. The table gives the path of a
+record that meets other waiting frames or that the builder cannot take at once:
+it reaches the offer six cycles after it is on ``s_done_valid`` when nothing is
+ahead of it. A reply on ``enq_valid`` in cycle ``q`` is in the reply queue in
+``q + 1`` and in E1 from then on, so it is offered in ``q + 4`` at the
+earliest.
 
 Departures from the specification
 """"""""""""""""""""""""""""""""""
 
-- A frame begins to wait, in the sense of the specification, at its round done
-  record or reply, but the decision sees it three cycles later, and a reply may
-  wait longer in the reply queue. If its class's list empties in those cycles,
-  the class loses its deficit while it is still backlogged, at most one credit
-  each time.
+- The specification counts a class as backlogged for the share bound from the
+  cycle its frame can first be decided, the fourth cycle after its round done
+  record, or after a reply leaves the reply queue. A frame that waits in E0 to
+  E2 or in the reply queue does not keep its class in the active list.
 - A class renewed in place or loaded from the class table uses the credit of
   ``job_frame`` at its load, which a commit can change one turn late.
 
@@ -1803,9 +1851,9 @@ conversion, then masking into the word sum stage), and c1 adds that line's sum
 from the line sum register. The figures above include the input register.
 
 A round done record that finds the scheduler empty and the pipeline able to
-take it is offered in the same cycle and never linked. Otherwise it is linked
-in its own cycle and, on an idle scheduler, offered two cycles later (pick and
-RAM read, then offer). A port with waiting descriptors is offered one in every
+take it is offered in the same cycle and never linked (see Idle bypass).
+Otherwise it is linked three cycles later and, with nothing ahead of it,
+offered three cycles after that (decision, RAM read, then offer). A port with waiting descriptors is offered one in every
 cycle in which the builder can take it.
 
 The latency target leaves little room for a queued result. Its round done record
@@ -1828,10 +1876,7 @@ which bank 0 has a free slot.
 A run of one- or two-beat replays is held to one in two cycles by the check
 channel, which carries a copy hint and a build-start check for each replay
 (see Buffer frame count). When 24 one-beat replays are requested one a cycle
-on one port, the first starts six cycles before the second, because the
-scheduler holds the job's turn until the first replay length of the job
-returns. The next five start in consecutive cycles and the rest one every two
-cycles, 46 cycles from the first start to the last (make
+on one port, the rest start one every two cycles after the first few (make
 top-result_replay_rate). Carrying the held copy in the reply descriptor would
 leave one check for each replay, which needs a change in the tracker.
 

@@ -142,7 +142,7 @@ module bbk_top #(
   wire [JOBS-1:0] job_live;
   wire [JOBS-1:0] job_down;
   wire [JOBS*TIMEOUT_W-1:0] job_timeout;
-  wire [JOBS*QUANTUM_W-1:0] job_quantum;
+  wire [JOBS*QUANTUM_W-1:0] job_quantum_unused;  // folded into the credit of job_frame
   wire [JOBS*JOB_FRAME_W-1:0] job_frame;
 
   // TRACKER TO ACCUMULATOR
@@ -306,7 +306,7 @@ module bbk_top #(
       .job_live    (job_live),
       .job_down    (job_down),
       .job_timeout (job_timeout),
-      .job_quantum (job_quantum),
+      .job_quantum (job_quantum_unused),
       .job_frame   (job_frame)
   );
 
@@ -473,7 +473,6 @@ module bbk_top #(
       .egr_rd_entry  (egr_rd_entry),
       .egr_rd_tpl    (egr_rd_tpl),
       .job_down      (job_down),
-      .job_quantum   (job_quantum),
       .job_frame     (job_frame),
       .purge_valid   (purge_valid),
       .purge_job     (purge_job),

@@ -57,7 +57,6 @@ module bbk_egress #(
     egr_rd_entry,
     egr_rd_tpl,
     job_down,
-    job_quantum,
     job_frame,
     purge_valid,
     purge_job,
@@ -147,7 +146,6 @@ module bbk_egress #(
   input wire [PORTS*JOB_ENTRY_W-1:0] egr_rd_entry;
   input wire [PORTS*TPL_W-1:0] egr_rd_tpl;
   input wire [JOBS-1:0] job_down;
-  input wire [JOBS*QUANTUM_W-1:0] job_quantum;
   input wire [JOBS*JOB_FRAME_W-1:0] job_frame;
 
   // TEARDOWN AND COUNTERS
@@ -238,10 +236,8 @@ module bbk_egress #(
       wire [EPOCH_W-1:0] offer_epoch;
       wire [SEQ_W-1:0] offer_seq;
       wire offer_copy;
-      wire offer_charge;
       wire [REPLY_W-1:0] offer_data;
-      wire cost_valid;
-      wire [BYTES_W-1:0] cost_bytes;
+      wire [FLEN_W-1:0] offer_bytes;
       wire bld_discard_valid;
       wire [JOB_W-1:0] bld_discard_job;
       wire release_valid;
@@ -271,7 +267,7 @@ module bbk_egress #(
           .enq_index        (enq_index),
           .enq_data         (enq_data),
           .job_down         (job_down),
-          .job_quantum      (job_quantum),
+          .job_frame        (job_frame),
           .purge_valid      (purge_valid),
           .purge_job        (purge_job),
           .purge_busy       (purge_lists_busy[p]),
@@ -285,10 +281,8 @@ module bbk_egress #(
           .offer_epoch      (offer_epoch),
           .offer_seq        (offer_seq),
           .offer_copy       (offer_copy),
-          .offer_charge     (offer_charge),
           .offer_data       (offer_data),
-          .cost_valid       (cost_valid),
-          .cost_bytes       (cost_bytes),
+          .offer_bytes      (offer_bytes),
           .bld_discard_valid(bld_discard_valid),
           .bld_discard_job  (bld_discard_job),
           .discard_valid    (discard_valid[p]),
@@ -357,10 +351,8 @@ module bbk_egress #(
           .offer_epoch   (offer_epoch),
           .offer_seq     (offer_seq),
           .offer_copy    (offer_copy),
-          .offer_charge  (offer_charge),
           .offer_data    (offer_data),
-          .cost_valid    (cost_valid),
-          .cost_bytes    (cost_bytes),
+          .offer_bytes   (offer_bytes),
           .wr_valid      (wr_valid),
           .wr_frame      (wr_frame),
           .wr_line       (wr_line),

@@ -7,147 +7,218 @@ module bbk_egress_purge #(
     rst,
     purge_valid,
     purge_job,
+    hold,
+    rq_hold,
+    detach,
+    purge_class,
+    purge_running,
+    purge_busy,
+    walk_count,
+    walk_deq,
+    walk_head0,
+    walk_head1,
+    walk_rd_id,
+    link2_rd_id,
+    reply_nack,
     enq_valid,
-    enq_index,
-    enq_nack,
-    purge_nonempty,
-    purge_head,
-    purge_tail,
-    link_rd_data,
-    done_drop,
-    done_replace,
-    done_job,
+    purge_reply_pending,
+    walk_requeue,
+    walk_requeue_index,
+    gone_clear,
+    gone_clear_slot,
+    e1_discard,
+    e1_discard_job,
+    e1_release,
+    e1_release_index,
+    dead_allow,
+    dead_leave,
+    dead_job,
+    dead_reply,
+    dead_index,
+    dead_slot,
+    dead_pending,
     bld_discard_valid,
     bld_discard_job,
-    purge_hold,
-    purge_index,
-    walk_detach,
-    walk_requeue,
-    walk_advance,
-    walk_slot,
-    walk_result_gone,
-    rel_valid,
-    rel_index,
     discard_valid,
-    discard_job
+    discard_job,
+    rel_valid,
+    rel_index
 );
 
   `include "bbk_defs.vh"
 
   localparam SLOT_IDX_W = $clog2(SLOTS);
   localparam JOB_IDX_W = $clog2(JOBS);
+  localparam CLASS_W = $clog2(JOBS + 1);
   localparam ENTRIES = 32;
   localparam INDEX_W = 5;
-  localparam ID_W = SLOT_IDX_W + 1;  // [SLOT_IDX_W] set for a reply entry
+  localparam ID_W = SLOT_IDX_W + 1;
+  localparam LIST_COUNT_W = $clog2(SLOTS + 32 + 1);
+
+  // PURGE PHASES
+  localparam PHASE_W = 3;
+  localparam [PHASE_W-1:0] PHASE_IDLE = 3'd0;
+  localparam [PHASE_W-1:0] PHASE_HOLD1 = 3'd1;  // reply queue and decision held
+  localparam [PHASE_W-1:0] PHASE_HOLD2 = 3'd2;
+  localparam [PHASE_W-1:0] PHASE_DETACH = 3'd3;
+  localparam [PHASE_W-1:0] PHASE_WALK = 3'd4;
 
   input wire clk;
   input wire rst;
   input wire purge_valid;
   input wire [JOB_W-1:0] purge_job;
+  output wire hold;
+  output wire rq_hold;
+  output wire detach;
+  output wire [CLASS_W-1:0] purge_class;
+  output wire purge_running;
+  output wire purge_busy;
+  input wire [LIST_COUNT_W-1:0] walk_count;
+  input wire walk_deq;
+  input wire [ID_W-1:0] walk_head0;
+  input wire [ID_W-1:0] walk_head1;
+  output wire [ID_W-1:0] walk_rd_id;
+  input wire [ID_W-1:0] link2_rd_id;
+  input wire [ENTRIES-1:0] reply_nack;
   input wire enq_valid;
-  input wire [INDEX_W-1:0] enq_index;
-  input wire enq_nack;
-  input wire purge_nonempty;  // list of the purged job
-  input wire [ID_W-1:0] purge_head;
-  input wire [ID_W-1:0] purge_tail;
-  input wire [ID_W-1:0] link_rd_data;
-  input wire done_drop;
-  input wire done_replace;
-  input wire [JOB_W-1:0] done_job;
+  input wire purge_reply_pending;
+  output wire walk_requeue;
+  output wire [INDEX_W-1:0] walk_requeue_index;
+  output wire gone_clear;
+  output wire [SLOT_IDX_W-1:0] gone_clear_slot;
+  input wire e1_discard;
+  input wire [JOB_W-1:0] e1_discard_job;
+  input wire e1_release;
+  input wire [INDEX_W-1:0] e1_release_index;
+  output wire dead_allow;
+  input wire dead_leave;
+  input wire [JOB_W-1:0] dead_job;
+  input wire dead_reply;
+  input wire [INDEX_W-1:0] dead_index;
+  input wire [SLOT_IDX_W-1:0] dead_slot;
+  input wire dead_pending;
   input wire bld_discard_valid;
   input wire [JOB_W-1:0] bld_discard_job;
-  output wire purge_hold;
-  output wire [JOB_IDX_W-1:0] purge_index;  // job of the purge in progress
-  output wire walk_detach;
-  output reg walk_requeue;
-  output reg walk_advance;
-  output wire [SLOT_IDX_W-1:0] walk_slot;  // slot or pool index of the walked descriptor
-  output wire walk_result_gone;
-  output wire rel_valid;
-  output wire [INDEX_W-1:0] rel_index;
   output wire discard_valid;
   output wire [JOB_W-1:0] discard_job;
+  output reg rel_valid;
+  output reg [INDEX_W-1:0] rel_index;
 
-  reg purge_pending_reg;
-  reg [JOB_IDX_W-1:0] purge_job_reg;
-  reg [ID_W-1:0] walk_id_reg;
-  reg walking_reg;
-  reg [ID_W-1:0] walk_end_reg;
-  reg [ENTRIES-1:0] nack_reg;
+  reg [PHASE_W-1:0] phase_reg;
+  reg [JOB_W-1:0] purge_job_reg;
 
-  wire [JOB_W-1:0] purge_job_unused = purge_job;  // jobs above JOBS never have lists
+  // WALK REGISTERS
+  // The detached list is walked through the third link RAM copy, one
+  // descriptor a cycle, strands alternating as in a serve set.
+  reg [LIST_COUNT_W-1:0] walk_left_reg;
+  reg walk_deq_reg;
+  reg [ID_W-1:0] walk_head_reg[0:1];
+  reg walk_refill_reg;
+  reg walk_refill_strand_reg;
 
-  assign purge_hold  = purge_pending_reg | walking_reg;
-  assign purge_index = purge_job_reg;
-  assign walk_slot   = walk_id_reg[SLOT_IDX_W-1:0];
+  assign purge_class = {{(CLASS_W - JOB_IDX_W) {1'b0}}, purge_job_reg[JOB_IDX_W-1:0]};
+  assign purge_running = (phase_reg != PHASE_IDLE);
+  assign hold = (phase_reg == PHASE_HOLD1) | (phase_reg == PHASE_HOLD2) | (phase_reg == PHASE_DETACH);
+  assign rq_hold = (phase_reg == PHASE_HOLD1) | (phase_reg == PHASE_HOLD2);
+  assign detach = (phase_reg == PHASE_DETACH);
 
+  wire [ID_W-1:0] visit_id = walk_head_reg[walk_deq_reg];
+  wire visit_reply = visit_id[SLOT_IDX_W];
+  wire visit_nack = visit_reply & reply_nack[visit_id[INDEX_W-1:0]];
+  wire walking = (phase_reg == PHASE_WALK) & (walk_left_reg != {LIST_COUNT_W{1'b0}});
+
+  assign walk_rd_id = visit_id;
+
+  // EVENT ARBITRATION
+  // E1 events cannot wait. A dead entry goes next, then the walk, each only
+  // while the discard queue has two free entries.
+  wire [2:0] discard_count;
+  wire discard_room = (discard_count <= 3'd2);
+  wire e1_event = e1_discard | e1_release;
+  assign dead_allow = ~e1_event & discard_room;
+  wire walk_free = ~e1_event & ~dead_leave;
+  wire visit = walking & (visit_nack ? ~enq_valid : (walk_free & discard_room));
+  wire visit_discard = visit & ~visit_nack;
+
+  assign walk_requeue = visit & visit_nack;
+  assign walk_requeue_index = visit_id[INDEX_W-1:0];
+  assign gone_clear = (visit_discard & ~visit_reply) | (dead_leave & ~dead_reply);
+  assign gone_clear_slot = (visit_discard & ~visit_reply) ? visit_id[SLOT_IDX_W-1:0] : dead_slot;
+
+  // POOL RETURNS
+  // Registered, because the E1 drop decides late in its cycle.
   always @(posedge clk) begin
     if (rst) begin
-      nack_reg <= {ENTRIES{1'b0}};
-    end else if (enq_valid) begin
-      nack_reg[enq_index] <= enq_nack;
-    end
-  end
-
-  // WALK
-  // The job's list is detached whole and walked one descriptor a cycle. NACKs go
-  // back through the reply queue and everything else is discarded.
-  wire [JOB_W-1:0] discard_fifo_job;
-  wire discard_fifo_valid;
-  wire [2:0] discard_fifo_count;
-  wire discard_ready_unused;  // the walk stalls before the queue fills
-  wire walk_is_reply = walk_id_reg[SLOT_IDX_W];
-  wire walk_is_nack = walk_is_reply & nack_reg[walk_id_reg[INDEX_W-1:0]];
-  wire walk_stall = walking_reg & (walk_is_nack ? enq_valid :
-      ((discard_fifo_count >= 3'd2) | (done_drop | done_replace)));
-  wire walk_step = walking_reg & ~walk_stall;
-  wire walk_last = (walk_id_reg == walk_end_reg);
-
-  assign walk_detach = purge_pending_reg & ~walking_reg;
-  assign walk_result_gone = walk_step & ~walk_is_reply;
-
-  always @(*) begin
-    walk_requeue = walk_step & walk_is_nack;
-    walk_advance = walk_step & ~walk_last;
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      purge_pending_reg <= 1'b0;
-      walking_reg <= 1'b0;
+      rel_valid <= 1'b0;
     end else begin
-      if (purge_valid) begin
-        purge_pending_reg <= 1'b1;
-      end else if (walk_detach) begin
-        purge_pending_reg <= 1'b0;
-      end
-      if (walk_detach) begin
-        walking_reg <= purge_nonempty;
-      end else if (walk_step && walk_last) begin
-        walking_reg <= 1'b0;
-      end
+      rel_valid <= e1_release | (dead_leave & dead_reply) | (visit_discard & visit_reply);
+    end
+    rel_index <= e1_release ? e1_release_index : (dead_leave ? dead_index : visit_id[INDEX_W-1:0]);
+  end
+
+  // PHASES
+  wire walk_done = (phase_reg == PHASE_WALK) & ~walking & ~dead_pending & ~purge_reply_pending;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      phase_reg <= PHASE_IDLE;
+    end else if (purge_valid) begin
+      phase_reg <= PHASE_HOLD1;
+    end else begin
+      case (phase_reg)
+        PHASE_HOLD1: phase_reg <= PHASE_HOLD2;
+        PHASE_HOLD2: phase_reg <= PHASE_DETACH;
+        PHASE_DETACH: phase_reg <= PHASE_WALK;
+        PHASE_WALK: if (walk_done) phase_reg <= PHASE_IDLE;
+        default: phase_reg <= PHASE_IDLE;
+      endcase
     end
   end
 
   always @(posedge clk) begin
     if (purge_valid) begin
-      purge_job_reg <= purge_job[JOB_IDX_W-1:0];
-    end
-    if (walk_detach) begin
-      walk_id_reg  <= purge_head;
-      walk_end_reg <= purge_tail;
-    end else if (walk_advance) begin
-      walk_id_reg <= link_rd_data;
+      purge_job_reg <= purge_job;
     end
   end
 
-  assign rel_valid = walk_step & walk_is_reply & ~walk_is_nack;
-  assign rel_index = walk_id_reg[INDEX_W-1:0];
+  assign purge_busy = purge_running & ~walk_done;
+
+  // WALK
+  always @(posedge clk) begin
+    if (rst) begin
+      walk_left_reg   <= {LIST_COUNT_W{1'b0}};
+      walk_refill_reg <= 1'b0;
+    end else if (detach) begin
+      walk_left_reg   <= walk_count;
+      walk_refill_reg <= 1'b0;
+    end else begin
+      walk_left_reg   <= walk_left_reg - {{(LIST_COUNT_W - 1) {1'b0}}, visit};
+      walk_refill_reg <= visit & (walk_left_reg >= 3);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (detach) begin
+      walk_deq_reg <= walk_deq;
+      walk_head_reg[0] <= walk_head0;
+      walk_head_reg[1] <= walk_head1;
+    end else begin
+      if (visit) begin
+        walk_deq_reg <= ~walk_deq_reg;
+      end
+      if (walk_refill_reg) begin
+        walk_head_reg[walk_refill_strand_reg] <= link2_rd_id;
+      end
+    end
+    walk_refill_strand_reg <= walk_deq_reg;
+  end
 
   // DISCARD EVENTS
-  wire discard_push = done_drop | done_replace | (walk_step & ~walk_is_nack);
-  wire [JOB_W-1:0] discard_push_job = (done_drop | done_replace) ? done_job :
-      {{(JOB_W - JOB_IDX_W) {1'b0}}, purge_job_reg};
+  wire discard_push = e1_discard | dead_leave | visit_discard;
+  wire [JOB_W-1:0] discard_push_job = e1_discard ? e1_discard_job : (dead_leave ? dead_job : purge_job_reg);
+  wire discard_fifo_valid;
+  wire [JOB_W-1:0] discard_fifo_job;
+  wire discard_ready_unused;  // the walk and dead entries wait before the queue fills
 
   bbk_fifo #(
       .WIDTH  (JOB_W),
@@ -162,7 +233,7 @@ module bbk_egress_purge #(
       .m_valid(discard_fifo_valid),
       .m_ready(~bld_discard_valid),
       .m_data (discard_fifo_job),
-      .count  (discard_fifo_count)
+      .count  (discard_count)
   );
 
   assign discard_valid = bld_discard_valid | discard_fifo_valid;

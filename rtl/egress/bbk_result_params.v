@@ -15,6 +15,7 @@ module bbk_result_params #(
     take_epoch,
     take_seq,
     take_charge,
+    take_bytes,
     take_reply,
     egr_rd_entry,
     egr_rd_tpl,
@@ -27,8 +28,7 @@ module bbk_result_params #(
     param_lines,
     param_last_bytes,
     param_epoch,
-    cost_valid,
-    cost_bytes,
+    param_mismatch,
     record_valid,
     record_frame,
     record_data,
@@ -69,7 +69,8 @@ module bbk_result_params #(
   input wire [JOB_W-1:0] take_job;
   input wire [EPOCH_W-1:0] take_epoch;
   input wire [SEQ_W-1:0] take_seq;
-  input wire take_charge;  // the scheduler expects this frame's length
+  input wire take_charge;  // the frame's length is compared with take_bytes
+  input wire [FLEN_W-1:0] take_bytes;
   input wire [REPLY_W-1:0] take_reply;
   input wire [JOB_ENTRY_W-1:0] egr_rd_entry;
   input wire [TPL_W-1:0] egr_rd_tpl;
@@ -82,8 +83,7 @@ module bbk_result_params #(
   output wire [NLINE_W-1:0] param_lines;
   output wire [LAST_W-1:0] param_last_bytes;
   output wire [EPOCH_W-1:0] param_epoch;
-  output reg cost_valid;
-  output reg [BYTES_W-1:0] cost_bytes;
+  output wire param_mismatch;
   output wire record_valid;
   output wire [FRAME_W-1:0] record_frame;
   output wire [REC_W-1:0] record_data;
@@ -108,6 +108,8 @@ module bbk_result_params #(
   reg [SEQ_W-1:0] e2_seq_reg;
   reg e1_charge_reg;
   reg e2_charge_reg;
+  reg [FLEN_W-1:0] e1_bytes_reg;
+  reg [FLEN_W-1:0] e2_bytes_reg;
   reg [REPLY_W-1:0] e1_reply_reg;
   reg [REPLY_W-1:0] e2_reply_reg;
 
@@ -128,6 +130,7 @@ module bbk_result_params #(
     e1_epoch_reg  <= take_epoch;
     e1_seq_reg    <= take_seq;
     e1_charge_reg <= take_charge;
+    e1_bytes_reg  <= take_bytes;
     e1_reply_reg  <= take_reply;
     e2_frame_reg  <= e1_frame_reg;
     e2_kind_reg   <= e1_kind_reg;
@@ -135,6 +138,7 @@ module bbk_result_params #(
     e2_epoch_reg  <= e1_epoch_reg;
     e2_seq_reg    <= e1_seq_reg;
     e2_charge_reg <= e1_charge_reg;
+    e2_bytes_reg  <= e1_bytes_reg;
     e2_reply_reg  <= e1_reply_reg;
   end
 
@@ -210,14 +214,10 @@ module bbk_result_params #(
     fields[H_SEQ+:SEQ_W] = e2_seq_reg;
   end
 
-  always @(posedge clk) begin
-    if (rst) begin
-      cost_valid <= 1'b0;
-    end else begin
-      cost_valid <= e2_valid_reg & e2_charge_reg;
-    end
-    cost_bytes <= p_bytes;
-  end
+  // LENGTH CHECK
+  // A commit between the frame's link and this read can change its length, and
+  // the frame then fails as a failed build-start check does.
+  assign param_mismatch = e2_charge_reg & (p_bytes != e2_bytes_reg);
 
   // HEADER SUMS
   // The UDP sum over everything but the payload, the epoch and the ERROR and SAT

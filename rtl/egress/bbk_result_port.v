@@ -59,10 +59,8 @@ module bbk_result_port #(
     offer_epoch,
     offer_seq,
     offer_copy,
-    offer_charge,
     offer_data,
-    cost_valid,
-    cost_bytes,
+    offer_bytes,
     wr_valid,
     wr_frame,
     wr_line,
@@ -161,10 +159,8 @@ module bbk_result_port #(
   input wire [EPOCH_W-1:0] offer_epoch;
   input wire [SEQ_W-1:0] offer_seq;
   input wire offer_copy;
-  input wire offer_charge;
   input wire [REPLY_W-1:0] offer_data;
-  output wire cost_valid;
-  output wire [BYTES_W-1:0] cost_bytes;
+  input wire [FLEN_W-1:0] offer_bytes;
   output wire wr_valid;
   output wire [FRAME_W-1:0] wr_frame;
   output wire [LINE_IDX_W-1:0] wr_line;
@@ -265,7 +261,6 @@ module bbk_result_port #(
       .offer_kind      (offer_kind),
       .offer_epoch     (offer_epoch),
       .offer_seq       (offer_seq),
-      .offer_charge    (offer_charge),
       .dl_ctx          (dl_ctx),
       .dl_frame        (dl_frame),
       .take            (take),
@@ -315,6 +310,7 @@ module bbk_result_port #(
   wire [NLINE_W-1:0] param_lines;
   wire [LAST_W-1:0] param_last_bytes;
   wire [EPOCH_W-1:0] param_epoch;
+  wire param_mismatch;
   wire record_valid;
   wire [FRAME_W-1:0] record_frame;
   wire [REC_W-1:0] record_wr;
@@ -337,6 +333,7 @@ module bbk_result_port #(
       .take_epoch       (take_epoch),
       .take_seq         (take_seq),
       .take_charge      (take_charge),
+      .take_bytes       (offer_bytes),
       .take_reply       (offer_data),
       .egr_rd_entry     (egr_rd_entry),
       .egr_rd_tpl       (egr_rd_tpl),
@@ -349,8 +346,7 @@ module bbk_result_port #(
       .param_lines      (param_lines),
       .param_last_bytes (param_last_bytes),
       .param_epoch      (param_epoch),
-      .cost_valid       (cost_valid),
-      .cost_bytes       (cost_bytes),
+      .param_mismatch   (param_mismatch),
       .record_valid     (record_valid),
       .record_frame     (record_frame),
       .record_data      (record_wr),
@@ -530,6 +526,7 @@ module bbk_result_port #(
       .take_copy       (offer_copy),
       .param_valid     (param_valid),
       .param_frame     (param_frame),
+      .param_mismatch  (param_mismatch),
       .late_read       (late_read),
       .late_frame      (late_frame),
       .late_valid      (late_valid),

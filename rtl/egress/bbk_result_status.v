@@ -14,6 +14,7 @@ module bbk_result_status #(
     take_copy,
     param_valid,
     param_frame,
+    param_mismatch,
     late_read,
     late_frame,
     late_valid,
@@ -67,6 +68,7 @@ module bbk_result_status #(
   input wire take_copy;
   input wire param_valid;
   input wire [FRAME_W-1:0] param_frame;
+  input wire param_mismatch;  // the frame's length differs from its offer
   input wire late_read;
   input wire [FRAME_W-1:0] late_frame;
   input wire late_valid;
@@ -151,6 +153,13 @@ module bbk_result_status #(
 
   assign complete = (lines_done | group_last_now | mark_now) & decided & epoch_ready_reg;
 
+  // LENGTH FAILURES
+  // A frame whose length no longer matches sends no check of its own. Its copy
+  // hint, when one is out, still decides it, so that the answer never lands on
+  // a frame that has been freed and taken again.
+  wire [FRAMES-1:0] length_fail = {{(FRAMES - 1) {1'b0}}, param_valid & param_mismatch} << param_frame;
+  wire [FRAMES-1:0] hint_now = {{(FRAMES - 1) {1'b0}}, hint_pass} << answer_frame;
+
   // STATUS UPDATES
   always @(posedge clk) begin
     if (rst) begin
@@ -214,6 +223,13 @@ module bbk_result_status #(
           end
           if (answer_fail && (answer_frame == status_frame[FRAME_W-1:0])) begin
             failed[status_frame] <= 1'b1;
+          end
+          if (length_fail[status_frame]) begin
+            failed[status_frame] <= 1'b1;
+          end
+          if ((length_fail[status_frame] && (copy_known[status_frame] || hint_now[status_frame])) ||
+              (hint_now[status_frame] && failed[status_frame])) begin
+            decided[status_frame] <= 1'b1;
           end
           if ((check_pass && (answer_frame == status_frame[FRAME_W-1:0]) && chk_flags[0]) ||
               (done_mine && (done_frame == status_frame[FRAME_W-1:0]) && done_error) ||

@@ -20,7 +20,6 @@ module bbk_result_take #(
     offer_kind,
     offer_epoch,
     offer_seq,
-    offer_charge,
     dl_ctx,
     dl_frame,
     take,
@@ -71,7 +70,6 @@ module bbk_result_take #(
   input wire [KIND_W-1:0] offer_kind;
   input wire [EPOCH_W-1:0] offer_epoch;
   input wire [SEQ_W-1:0] offer_seq;
-  input wire offer_charge;
   input wire dl_ctx;
   output wire [FRAME_W-1:0] dl_frame;
   output wire take;
@@ -87,7 +85,7 @@ module bbk_result_take #(
   output wire take_hint;
   output wire take_reread;
   output wire take_partial;
-  output wire take_charge;  // the scheduler expects this frame's length
+  output wire take_charge;  // the frame's length is compared with offer_bytes
   output reg [CONTEXTS-1:0] ctx_busy;
   output wire done_mine;
   output wire [FRAME_W-1:0] done_frame;
@@ -117,7 +115,7 @@ module bbk_result_take #(
   assign take_nack = take_offer & (offer_kind == KIND_NACK);
   assign take_hint = take_offer & ((offer_kind == KIND_REPLAY) | (offer_kind == KIND_RESEND));
   assign take_reread = take_offer & (offer_kind != KIND_NACK);
-  assign take_partial = (take_kind == KIND_PARTIAL) & (take_direct | ~offer_charge);
+  assign take_partial = (take_kind == KIND_PARTIAL) & take_direct;
   assign take_charge = take_offer & (offer_kind != KIND_NACK);
   assign offer_take = take_offer;
 

@@ -1,8 +1,8 @@
 +incdir+rtl/egress
 rtl/egress/bbk_reply_pool.v
-rtl/egress/bbk_egress_pick.v
-rtl/egress/bbk_egress_charge.v
-rtl/egress/bbk_egress_turn.v
+rtl/egress/bbk_egress_enq.v
+rtl/egress/bbk_egress_drr.v
+rtl/egress/bbk_egress_offer.v
 rtl/egress/bbk_egress_purge.v
 rtl/egress/bbk_egress_sched.v
 rtl/egress/bbk_result_header.v

@@ -98,7 +98,7 @@ module tb_egress #(
   reg [PORTS*JOB_ENTRY_W-1:0] egr_rd_entry = '0;
   reg [PORTS*TPL_W-1:0] egr_rd_tpl = '0;
   reg [JOBS-1:0] job_down = '0;
-  reg [JOBS*QUANTUM_W-1:0] job_quantum = '0;
+  reg [JOBS*JOB_FRAME_W-1:0] job_frame = '0;
   reg purge_valid = 1'b0;
   reg [JOB_W-1:0] purge_job = '0;
   wire purge_done;
@@ -165,8 +165,7 @@ module tb_egress #(
       .egr_rd_entry  (egr_rd_entry),
       .egr_rd_tpl    (egr_rd_tpl),
       .job_down      (job_down),
-      .job_quantum   (job_quantum),
-      .job_frame     ('0),
+      .job_frame     (job_frame),
       .purge_valid   (purge_valid),
       .purge_job     (purge_job),
       .purge_done    (purge_done),
@@ -298,6 +297,45 @@ module tb_egress #(
   logic [JOB_ENTRY_W-1:0] table_entry[JOBS];
   logic [TPL_W-1:0] table_tpl[JOBS];
   logic table_partial[JOBS];  // held rounds of the job are partial-sent (copy 0 in table mode)
+
+  // FRAME LENGTHS
+  // The job table's per-job lengths and credit, from the testbench's own reading
+  // of the frame formats. In build mode a job's lengths follow the build that
+  // holds its lock, so that two ports never queue one job with two entries.
+  int quantum[JOBS];
+  logic [JOB_ENTRY_W-1:0] build_entry[JOBS];
+  logic [TPL_W-1:0] build_tpl[JOBS];
+  semaphore job_lock[JOBS];
+
+  function automatic int element_bytes(input int element_type);
+    return (element_type == BBK_TYPE_BF16 || element_type == BBK_TYPE_FP16) ? 2 : 4;
+  endfunction
+
+  function automatic logic [JOB_FRAME_W-1:0] frame_of(input logic [JOB_ENTRY_W-1:0] e, input logic [TPL_W-1:0] t,
+                                                       input int q);
+    logic [JOB_FRAME_W-1:0] f;
+    int header, count, out_type, longest;
+    header = 66 + (t[T_VLAN] ? 4 : 0) + (t[T_IPV6] ? 20 : 0);
+    count = int'(e[J_COUNT+:COUNT_W]);
+    out_type = int'(e[J_OUT_TYPE+:TYPE_W]);
+    longest = 90 + 4 * count;
+    f = '0;
+    f[F_RESULT+:FLEN_W] = FLEN_W'(header + count * element_bytes(out_type));
+    f[F_PARTIAL+:FLEN_W] = FLEN_W'(header + count * ((e[J_OP+:OP_W] == BBK_OP_EXACT) ? 4 : element_bytes(out_type)));
+    f[F_PAYLOAD+:FLEN_W] = FLEN_W'(count * element_bytes(out_type));
+    f[F_CREDIT+:QUANTUM_W] = QUANTUM_W'((q == 0) ? 0 : ((q < longest) ? longest : q));
+    return f;
+  endfunction
+
+  function automatic int credit_of(input int job);
+    return int'(job_frame[JOB_FRAME_W*job+F_CREDIT+:QUANTUM_W]);
+  endfunction
+
+  always @(posedge clk) begin
+    for (int j = 0; j < JOBS; j++)
+      job_frame[JOB_FRAME_W*j+:JOB_FRAME_W] <= table_mode ? frame_of(table_entry[j], table_tpl[j], quantum[j]) :
+          frame_of(build_entry[j], build_tpl[j], quantum[j]);
+  end
 
   always @(posedge clk) begin
     for (int p = 0; p < PORTS; p++) begin
@@ -706,7 +744,15 @@ module tb_egress #(
   // Runs one build and waits until its frame has left or its descriptor was discarded.
   task automatic run_build(input int i);
     int p, start, d0;
+    bit locked;
     p = b_port[i];
+    locked = (b_mode[i] != MODE_DIRECT);
+    if (locked) begin
+      job_lock[b_job[i]].get(1);
+      build_entry[b_job[i]] = b_entry[i];
+      build_tpl[b_job[i]] = b_tpl[i];
+      repeat (2) @(posedge clk);
+    end
     cur_build[p] = i;
     inflight[p].push_back(i);
     d0 = discards_port[p];
@@ -731,6 +777,7 @@ module tb_egress #(
       check(expect_frames[p] == 0, "frame after a failed check");
     end
     inflight[p].delete();
+    if (locked) job_lock[b_job[i]].put(1);
   endtask
 
   // OVERLAPPING BUILDS
@@ -777,6 +824,7 @@ module tb_egress #(
 
   task automatic run_batch(input int b);
     int p, start, d0, discards_wanted;
+    int locked_jobs[$];
     p = batch_port[b];
     d0 = discards_port[p];
     discards_wanted = 0;
@@ -789,6 +837,16 @@ module tb_egress #(
       else discards_wanted++;
     end
     cur_build[p] = batch_members[b][0];
+    // the queued members' jobs are locked in ascending order, so batches never wait on each other in a ring
+    for (int j = 0; j < JOBS; j++)
+      foreach (batch_members[b][k])
+        if (b_job[batch_members[b][k]] == j && b_mode[batch_members[b][k]] != MODE_DIRECT) begin
+          job_lock[j].get(1);
+          locked_jobs.push_back(j);
+          build_entry[j] = b_entry[batch_members[b][k]];
+          build_tpl[j] = b_tpl[batch_members[b][k]];
+        end
+    repeat (2) @(posedge clk);
     start = cycle;
     foreach (batch_members[b][k]) begin
       automatic int i = batch_members[b][k];
@@ -818,6 +876,7 @@ module tb_egress #(
     repeat (30) @(posedge clk);
     check(expect_frames[p] == 0, $sformatf("batch %0d on port %0d: frame after the batch", b, p));
     inflight[p].delete();
+    foreach (locked_jobs[k]) job_lock[locked_jobs[k]].put(1);
   endtask
 
   // Peak number of frames a port holds between take and release.
@@ -952,9 +1011,9 @@ module tb_egress #(
   // under random backpressure. Over the window every job's bytes divided by its
   // quantum must agree within the deficit round robin bound.
   task automatic test_fairness();
-    int quantum[3], count[3], out_type[3], size[3], sent[3], frames_total, max_frame;
+    int quanta[3], credit[3], count[3], out_type[3], size[3], sent[3], frames_total, max_frame;
     real norm[3], spread, bound;
-    quantum = '{1500, 3000, 4500};
+    quanta = '{1500, 3000, 4500};
     count = '{100, 300, 512};
     out_type = '{BBK_TYPE_FP32, BBK_TYPE_BF16, BBK_TYPE_FP32};
     max_frame = 0;
@@ -966,7 +1025,7 @@ module tb_egress #(
     for (int j = 0; j < 3; j++) begin
       table_entry[j] = simple_entry(out_type[j], count[j]);
       table_tpl[j] = '0;
-      job_quantum[QUANTUM_W*j+:QUANTUM_W] = QUANTUM_W'(quantum[j]);
+      quantum[j] = quanta[j];
       size[j] = 66 + count[j] * ((out_type[j] == BBK_TYPE_BF16) ? 2 : 4);
       if (size[j] > max_frame) max_frame = size[j];
       sent[j] = 0;
@@ -987,14 +1046,17 @@ module tb_egress #(
       if (cycle > WATCHDOG - 1000) break;
     end
     // the window ends while every job is still backlogged
-    for (int j = 0; j < 3; j++) norm[j] = real'(fair_bytes[j]) / real'(quantum[j]);
+    for (int j = 0; j < 3; j++) begin
+      credit[j] = credit_of(j);
+      norm[j] = real'(fair_bytes[j]) / real'(credit[j]);
+    end
     spread = 0.0;
     bound = 0.0;
     for (int a = 0; a < 3; a++)
       for (int b = 0; b < 3; b++) begin
         real d, limit;
         d = norm[a] - norm[b];
-        limit = 3.0 + real'(max_frame) / real'(quantum[a]) + real'(max_frame) / real'(quantum[b]);
+        limit = 3.0 + real'(max_frame) / real'(credit[a]) + real'(max_frame) / real'(credit[b]);
         if (d > spread) spread = d;
         if (d > limit) check(0, $sformatf("fairness jobs %0d and %0d: %.2f rounds apart, bound %.2f", a, b, d, limit));
         if (limit > bound) bound = limit;
@@ -1172,16 +1234,22 @@ module tb_egress #(
 
   wire burst_can_take = (u_dut.g_port[BURST_PORT].u_builder.free_count != 0) &
       ~rsv_valid[BURST_PORT] & ~u_dut.g_port[BURST_PORT].u_builder.late_read;
-  wire burst_waiting = (|u_dut.g_port[BURST_PORT].u_sched.nonempty_reg);
+  // A descriptor waits once a class holds it or it is decided and not taken. The
+  // three cycles from a link to its offer are the scheduler's stated latency, so
+  // a wait counts from the fourth cycle on.
+  wire sched_waiting = (|u_dut.g_port[BURST_PORT].u_sched.u_drr.set_valid_reg) |
+      ~u_dut.g_port[BURST_PORT].u_sched.u_drr.fifo_empty | ~u_dut.g_port[BURST_PORT].u_sched.u_offer.offer_idle;
+  logic [2:0] waiting_history = '0;
+  always @(posedge clk) waiting_history <= {waiting_history[1:0], sched_waiting};
+  wire burst_waiting = sched_waiting & (&waiting_history);
 
   always @(posedge clk) begin
     if (u_dut.g_port[BURST_PORT].u_builder.used_reg > burst_peak) burst_peak <= u_dut.g_port[BURST_PORT].u_builder.used_reg;
     if (burst_watch && burst_beats < BURST_RESULTS + BURST_NACKS) begin
       if (burst_can_take && burst_waiting && !u_dut.g_port[BURST_PORT].offer_valid) begin
         burst_missed <= burst_missed + 1;
-        $display("back to back: no offer at cycle %0d, scheduler state %0d, lists %b, frames free %0d", cycle,
-                 u_dut.g_port[BURST_PORT].u_sched.u_turn.state_reg, u_dut.g_port[BURST_PORT].u_sched.nonempty_reg,
-                 u_dut.g_port[BURST_PORT].u_builder.free_count);
+        $display("back to back: no offer at cycle %0d, sets %b, frames free %0d", cycle,
+                 u_dut.g_port[BURST_PORT].u_sched.u_drr.set_valid_reg, u_dut.g_port[BURST_PORT].u_builder.free_count);
       end
       if (m_axis_tvalid[BURST_PORT]) burst_beats <= burst_beats + 1;
       else if (burst_beats > 0) burst_idle <= burst_idle + 1;
@@ -1346,7 +1414,7 @@ module tb_egress #(
     for (int k = 0; k < 2; k++) begin
       table_entry[jobs[k]] = simple_entry(BBK_TYPE_FP32, MIXED_COUNT);
       table_tpl[jobs[k]] = '0;
-      job_quantum[QUANTUM_W*jobs[k]+:QUANTUM_W] = QUANTUM_W'(MIXED_QUANTUM);
+      quantum[jobs[k]] = MIXED_QUANTUM;
       sent_results[k] = 0;
     end
 
@@ -1399,8 +1467,8 @@ module tb_egress #(
           "mixed DRR: every frame has the length of its kind");
 
     // the window ends while both jobs are still backlogged
-    for (int k = 0; k < 2; k++) norm[k] = real'(fair_bytes[jobs[k]] - base_bytes[k]) / real'(MIXED_QUANTUM);
-    limit = 3.0 + 2.0 * real'(max_frame) / real'(MIXED_QUANTUM);
+    for (int k = 0; k < 2; k++) norm[k] = real'(fair_bytes[jobs[k]] - base_bytes[k]) / real'(credit_of(jobs[k]));
+    limit = 3.0 + real'(max_frame) / real'(credit_of(jobs[0])) + real'(max_frame) / real'(credit_of(jobs[1]));
     $display("mixed DRR: job %0d sent %0d NACKs and %0d results, job %0d sent %0d results", jobs[0],
              nack_frames[jobs[0]], fair_frames[jobs[0]] - nack_frames[jobs[0]], jobs[1], fair_frames[jobs[1]]);
     $display("mixed DRR: bytes per quantum %.1f and %.1f, %.2f rounds apart (bound %.2f)", norm[0], norm[1],
@@ -1412,7 +1480,7 @@ module tb_egress #(
     // drain the last descriptors
     repeat (3000) @(posedge clk);
     check(u_dut.occupancy_unused == 0, "pool empty after the mixed DRR run");
-    for (int k = 0; k < 2; k++) job_quantum[QUANTUM_W*jobs[k]+:QUANTUM_W] = 16'd1500;
+    for (int k = 0; k < 2; k++) quantum[jobs[k]] = 1500;
     fair_mode = 1'b0;
   endtask
 
@@ -1439,8 +1507,11 @@ module tb_egress #(
       fair_bytes[j] = 0;
       fair_frames[j] = 0;
       nack_frames[j] = 0;
-      job_quantum[QUANTUM_W*j+:QUANTUM_W] = 16'd1500;
+      quantum[j] = 1500;
       table_partial[j] = 1'b0;
+      job_lock[j] = new(1);
+      build_entry[j] = '0;
+      build_tpl[j] = '0;
     end
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     if (BURST_ONLY != 0) begin

@@ -3,7 +3,9 @@
 // verilator lint_off UNUSEDSIGNAL
 // verilator lint_off BLKSEQ
 // verilator lint_off PROCASSINIT
-module tb_egress_drr;
+module tb_egress_drr #(
+    parameter REUSE_ONLY = 0
+);
 
   `include "bbk_defs.vh"
 
@@ -60,7 +62,10 @@ module tb_egress_drr;
   wire [PORTS*JOB_W-1:0] egr_rd_job;
   reg [PORTS*JOB_ENTRY_W-1:0] egr_rd_entry = '0;
   reg [PORTS*TPL_W-1:0] egr_rd_tpl = '0;
-  reg [JOBS*QUANTUM_W-1:0] job_quantum = '0;
+  reg [JOBS*JOB_FRAME_W-1:0] job_frame = '0;
+  reg [JOBS-1:0] job_down = '0;
+  reg purge_valid = 1'b0;
+  reg [JOB_W-1:0] purge_job = '0;
   wire purge_done;
   wire [PORTS-1:0] res_sent_valid;
   wire [PORTS*JOB_W-1:0] res_sent_job;
@@ -124,11 +129,10 @@ module tb_egress_drr;
       .egr_rd_job    (egr_rd_job),
       .egr_rd_entry  (egr_rd_entry),
       .egr_rd_tpl    (egr_rd_tpl),
-      .job_down      ('0),
-      .job_quantum   (job_quantum),
-      .job_frame     ('0),
-      .purge_valid   (1'b0),
-      .purge_job     ('0),
+      .job_down      (job_down),
+      .job_frame     (job_frame),
+      .purge_valid   (purge_valid),
+      .purge_job     (purge_job),
       .purge_done    (purge_done),
       .res_sent_valid(res_sent_valid),
       .res_sent_job  (res_sent_job),
@@ -190,6 +194,36 @@ module tb_egress_drr;
     e[J_COUNT+:COUNT_W] = COUNT_W'(count);
     e[J_GROUP+:GROUP_W] = 16'h0123;
     return e;
+  endfunction
+
+  // FRAME LENGTHS
+  // The job table's per-job lengths and credit, from the testbench's own reading
+  // of the frame formats: a 66-byte header here, elements of the output type,
+  // FIX32 for a partial of an exact-mode job, and the quantum raised to the
+  // longest frame the job can have.
+  int job_quanta[JOBS];
+
+  function automatic int element_bytes(input int element_type);
+    return (element_type == BBK_TYPE_BF16 || element_type == BBK_TYPE_FP16) ? 2 : 4;
+  endfunction
+
+  function automatic logic [JOB_FRAME_W-1:0] frame_of(input logic [JOB_ENTRY_W-1:0] e, input int q);
+    logic [JOB_FRAME_W-1:0] f;
+    int count, out_type, longest;
+    count = int'(e[J_COUNT+:COUNT_W]);
+    out_type = int'(e[J_OUT_TYPE+:TYPE_W]);
+    longest = 90 + 4 * count;
+    f = '0;
+    f[F_RESULT+:FLEN_W] = FLEN_W'(HEADER_BYTES + count * element_bytes(out_type));
+    f[F_PARTIAL+:FLEN_W] = FLEN_W'(HEADER_BYTES + count * ((e[J_OP+:OP_W] == BBK_OP_EXACT) ? 4 :
+                                                           element_bytes(out_type)));
+    f[F_PAYLOAD+:FLEN_W] = FLEN_W'(count * element_bytes(out_type));
+    f[F_CREDIT+:QUANTUM_W] = QUANTUM_W'((q == 0) ? 0 : ((q < longest) ? longest : q));
+    return f;
+  endfunction
+
+  function automatic int credit_of(input int job);
+    return int'(job_frame[JOB_FRAME_W*job+F_CREDIT+:QUANTUM_W]);
   endfunction
 
   // TRACKER MODEL
@@ -337,15 +371,30 @@ module tb_egress_drr;
     if (!rst && reply_drop) drops++;
   end
 
+  integer nojob_nacks = 0;  // NACKs whose tag names no job
+  int result_tag_log[$];
+  int result_seq_log[$];
+
   task automatic frame_done();
-    int len, tag, expect_len;
+    int len, tag, expect_len, seq;
     bit nack;
     len = rx_bytes.size();
     tag = {rx_bytes[44], rx_bytes[45]};
     nack = rx_bytes[43][FLAG_NACK];
+    seq = {rx_bytes[50], rx_bytes[51], rx_bytes[52], rx_bytes[53]};
+    if (nack && tag >= JOBS) begin
+      check(len == HEADER_BYTES, $sformatf("NACK for tag %0d of %0d bytes", tag, len));
+      nojob_nacks++;
+      port_frames++;
+      return;
+    end
     if (tag >= JOBS) begin
       check(0, $sformatf("frame of %0d bytes with job tag %0d", len, tag));
       return;
+    end
+    if (!nack) begin
+      result_tag_log.push_back(tag);
+      result_seq_log.push_back(seq);
     end
     expect_len = nack ? HEADER_BYTES : HEADER_BYTES + 4 * job_count[tag];
     check(len == expect_len, $sformatf("job %0d %s of %0d bytes, expected %0d", tag, nack ? "NACK" : "result", len,
@@ -366,10 +415,11 @@ module tb_egress_drr;
     end
   endtask
 
-  task automatic setup_job(input int job, input int count, input int quantum);
+  task automatic setup_job(input int job, input int count, input int quantum_bytes);
     job_count[job] = count;
     table_entry[job] = fp32_entry(count);
-    job_quantum[QUANTUM_W*job+:QUANTUM_W] = QUANTUM_W'(quantum);
+    job_quanta[job] = quantum_bytes;
+    job_frame[JOB_FRAME_W*job+:JOB_FRAME_W] = frame_of(table_entry[job], quantum_bytes);
   endtask
 
   // MEASUREMENT WINDOW
@@ -422,11 +472,10 @@ module tb_egress_drr;
           $sformatf("%s: window of %0d frames, expected 300", name, port_frames - window_mark));
     check(window_lapses == 0, $sformatf("%s: a job was not backlogged in %0d cycles of the window", name,
                                         window_lapses));
-    norm_a = real'(sent_bytes[a] - base_bytes[a]) / real'(job_quantum[QUANTUM_W*a+:QUANTUM_W]);
-    norm_b = real'(sent_bytes[b] - base_bytes[b]) / real'(job_quantum[QUANTUM_W*b+:QUANTUM_W]);
-    limit = 3.0 + real'(max_frame) / real'(job_quantum[QUANTUM_W*a+:QUANTUM_W])
-        + real'(max_frame) / real'(job_quantum[QUANTUM_W*b+:QUANTUM_W]);
-    $display("%s: job %0d sent %0d bytes (%.1f quanta), job %0d sent %0d bytes (%.1f quanta), bound %.2f", name, a,
+    norm_a = real'(sent_bytes[a] - base_bytes[a]) / real'(credit_of(a));
+    norm_b = real'(sent_bytes[b] - base_bytes[b]) / real'(credit_of(b));
+    limit = 3.0 + real'(max_frame) / real'(credit_of(a)) + real'(max_frame) / real'(credit_of(b));
+    $display("%s: job %0d sent %0d bytes (%.1f credits), job %0d sent %0d bytes (%.1f credits), bound %.2f", name, a,
              sent_bytes[a] - base_bytes[a], norm_a, b, sent_bytes[b] - base_bytes[b], norm_b, limit);
     check(norm_a - norm_b <= limit && norm_b - norm_a <= limit,
           $sformatf("%s: jobs %0d and %0d are %.2f rounds apart, bound %.2f", name, a, b, norm_a - norm_b, limit));
@@ -546,21 +595,441 @@ module tb_egress_drr;
     drain(name, expect_results, nacks);
   endtask
 
+  // OFFER MONITOR
+  // A descriptor waits once a class of port 0 holds it or it is decided and not
+  // taken. The three cycles from a link to its offer are the scheduler's stated
+  // latency, so a wait counts from the fourth cycle. A cycle in which the builder
+  // could take a waiting descriptor and none is offered is a missed offer.
+  wire sched_waiting = (|u_dut.g_port[PORT].u_sched.u_drr.set_valid_reg) |
+      ~u_dut.g_port[PORT].u_sched.u_drr.fifo_empty | ~u_dut.g_port[PORT].u_sched.u_offer.offer_idle;
+  wire builder_can_take = (u_dut.g_port[PORT].u_builder.free_count != 0) & ~u_dut.g_port[PORT].u_builder.late_read;
+  wire port_offer = u_dut.g_port[PORT].offer_valid;
+  wire port_take = u_dut.g_port[PORT].offer_take;
+  logic [2:0] waiting_history = '0;
+  logic offer_watch = 1'b0;
+  integer missed_offers = 0;
+  integer discards_seen[JOBS];
+  int take_jobs[$];
+  logic take_log = 1'b0;
+
+  always @(posedge clk) begin
+    waiting_history <= {waiting_history[1:0], sched_waiting};
+    if (offer_watch && builder_can_take && sched_waiting && (&waiting_history) && !port_offer) begin
+      missed_offers <= missed_offers + 1;
+      if (missed_offers < 5) $display("  no offer at cycle %0d while descriptors waited", cycle);
+    end
+    if (!rst && discard_valid[PORT]) discards_seen[discard_job[0+:3]]++;
+    if (take_log && port_take && port_offer) take_jobs.push_back(int'(u_dut.g_port[PORT].offer_kind == KIND_NACK &&
+                                                                    u_dut.g_port[PORT].offer_data[Q_TAG+:TAG_W] >= JOBS ?
+                                                                    JOBS : u_dut.g_port[PORT].offer_job));
+  end
+
+  function automatic logic [REPLY_W-1:0] nojob_nack(input int tag);
+    logic [REPLY_W-1:0] q;
+    q = nack_record(0);
+    q[Q_TAG+:TAG_W] = TAG_W'(tag);
+    return q;
+  endfunction
+
+  // Waits until the port has sent the given results of each job and NACKs of no job.
+  task automatic wait_sent(input string name, input int results[JOBS], input int nojob, input int limit);
+    int waited;
+    bit done;
+    waited = 0;
+    done = 1'b0;
+    while (!done && waited < limit) begin
+      @(posedge clk);
+      waited++;
+      done = (nojob_nacks >= nojob);
+      for (int j = 0; j < JOBS; j++) if (sent_results[j] + discards_seen[j] < results[j]) done = 1'b0;
+    end
+    repeat (50) @(posedge clk);
+    for (int j = 0; j < JOBS; j++)
+      check(sent_results[j] + discards_seen[j] == results[j],
+            $sformatf("%s: job %0d sent %0d results and discarded %0d, expected %0d in all", name, j, sent_results[j],
+                      discards_seen[j], results[j]));
+    check(nojob_nacks == nojob, $sformatf("%s: %0d NACKs of no job sent, expected %0d", name, nojob_nacks, nojob));
+  endtask
+
+  task automatic clear_case();
+    clear_counts();
+    nojob_nacks = 0;
+    missed_offers = 0;
+    for (int j = 0; j < JOBS; j++) discards_seen[j] = 0;
+    result_tag_log.delete();
+    result_seq_log.delete();
+    take_jobs.delete();
+  endtask
+
+  // ONE-FRAME TURNS OF TWO CLASSES
+  // Jobs 1 and 2 have credits that cover one of their frames and not two, so
+  // every turn starts one frame. With both backlogged the turns alternate and the
+  // scheduler offers a frame in every cycle in which the builder can take one.
+  task automatic test_one_frame_turns();
+    int issued[JOBS], expect_results[JOBS], repeats;
+    clear_case();
+    setup_job(1, 4, 1);  // 82-byte frames, credit 106
+    setup_job(2, 8, 60);  // 98-byte frames, credit 122
+    for (int j = 0; j < JOBS; j++) begin
+      issued[j] = 0;
+      expect_results[j] = 0;
+    end
+    ready_percent = 100;
+    repeat (50) @(posedge clk);
+    for (int k = 0; k < 28; k++) begin
+      done_queue.push_back(result_record(1, k));
+      done_queue.push_back(result_record(2, 32 + k));
+    end
+    issued[1] = 28;
+    issued[2] = 28;
+    repeat (60) @(posedge clk);
+    offer_watch = 1'b1;
+    take_log = 1'b1;
+    while (sent_results[1] + sent_results[2] < 400 && cycle < WATCHDOG - 30000) begin
+      @(posedge clk);
+      for (int j = 1; j <= 2; j++)
+        while (issued[j] - sent_results[j] < 28) begin
+          done_queue.push_back(result_record(j, (j - 1) * 32 + issued[j] % 29));
+          issued[j]++;
+        end
+    end
+    offer_watch = 1'b0;
+    take_log = 1'b0;
+    repeats = 0;
+    for (int k = 1; k < take_jobs.size(); k++) if (take_jobs[k] == take_jobs[k-1]) repeats++;
+    $display("one-frame turns: %0d takes, %0d of them by the class of the take before, %0d missed offers",
+             take_jobs.size(), repeats, missed_offers);
+    check(repeats == 0, $sformatf("one-frame turns: %0d takes followed a take of the same class", repeats));
+    check(missed_offers == 0, $sformatf("one-frame turns: %0d cycles without an offer while frames waited",
+                                        missed_offers));
+    expect_results[1] = issued[1];
+    expect_results[2] = issued[2];
+    wait_sent("one-frame turns", expect_results, 0, 20000);
+  endtask
+
+  // A LIST'S ONLY ENTRY LINKED AND POPPED TOGETHER
+  // Job 1 has one waiting result when a second arrives, at every offset from one
+  // cycle before to a dozen after, so that its link meets the pop of the first,
+  // the end of job 1's turn and the emptying of its serve set. Job 2 keeps the
+  // port busy with one-frame turns and job 3 becomes backlogged nearby. Every
+  // result must leave.
+  task automatic test_link_pop_race();
+    int expect_results[JOBS];
+    clear_case();
+    setup_job(1, 4, 1);
+    setup_job(2, 4, 1);
+    setup_job(3, 4, 1);
+    ready_percent = 100;
+    for (int j = 0; j < JOBS; j++) expect_results[j] = 0;
+    for (int k = 0; k < 14; k++) begin
+      for (int n = 0; n < 6; n++) done_queue.push_back(result_record(2, 32 + n));
+      repeat (4 + k % 3) @(posedge clk);
+      fork
+        begin
+          done_queue.push_back(result_record(1, 2 * k % 20));
+          repeat (k) @(posedge clk);
+          done_queue.push_back(result_record(1, 2 * k % 20 + 1));
+        end
+        begin
+          repeat ((3 * k) % 7) @(posedge clk);
+          done_queue.push_back(result_record(3, 40 + k % 8));
+        end
+      join
+      expect_results[1] += 2;
+      expect_results[2] += 6;
+      expect_results[3] += 1;
+      repeat (120) @(posedge clk);
+    end
+    wait_sent("link and pop together", expect_results, 0, 5000);
+  endtask
+
+  // NEWER ROUND OF A WAITING SLOT
+  // Result R1 of slot 20 waits behind 18 others on a held port. The port is
+  // released and the newer round R2 of the slot arrives at a sweep of offsets
+  // around R1's take. R2 is always sent; R1 is either sent before it or
+  // discarded and counted once.
+  task automatic test_newer_round();
+    int expect_results[JOBS];
+    for (int k = 0; k < 16; k++) begin
+      logic [DONE_W-1:0] older, newer;
+      int older_sent, newer_sent;
+      clear_case();
+      setup_job(1, 4, 1500);
+      ready_percent = 0;
+      repeat (20) @(posedge clk);
+      for (int n = 0; n < 18; n++) done_queue.push_back(result_record(1, n));
+      older = result_record(1, 20);
+      older[R_SEQ+:SEQ_W] = 32'(1000 + k);
+      newer = older;
+      newer[R_SEQ+:SEQ_W] = 32'(2000 + k);
+      newer[R_EPOCH+:EPOCH_W] = 16'd1;
+      done_queue.push_back(older);
+      repeat (100) @(posedge clk);
+      ready_percent = 100;
+      repeat (k) @(posedge clk);
+      done_queue.push_back(newer);
+      repeat (400) @(posedge clk);
+      older_sent = 0;
+      newer_sent = 0;
+      foreach (result_seq_log[n]) begin
+        if (result_seq_log[n] == 1000 + k) older_sent++;
+        if (result_seq_log[n] == 2000 + k) newer_sent++;
+      end
+      check(newer_sent == 1, $sformatf("newer round at offset %0d: sent %0d times", k, newer_sent));
+      check(older_sent + discards_seen[1] == 1,
+            $sformatf("newer round at offset %0d: older round sent %0d times and %0d discards counted", k, older_sent,
+                      discards_seen[1]));
+      check(sent_results[1] == 18 + older_sent + newer_sent,
+            $sformatf("newer round at offset %0d: %0d results sent", k, sent_results[1]));
+    end
+  endtask
+
+  // PURGE WHILE THE CLASS IS CURRENT
+  // Job 5 has 40 results waiting beside a stream of NACKs of no job, and both
+  // take one-frame turns. Job 5 is torn down in a cycle in which it holds the
+  // current turn. The purge must finish, every result be sent or discarded, and
+  // the NACKs keep leaving with an offer in every cycle the builder can take one.
+  task automatic test_purge_current();
+    int expect_results[JOBS], start, nacks_sent_at_purge, nacks_issued, cur;
+    clear_case();
+    setup_job(5, 16, 1);
+    ready_percent = 100;
+    for (int j = 0; j < JOBS; j++) expect_results[j] = 0;
+    nacks_issued = 0;
+    for (int n = 0; n < 16; n++) begin
+      reply_queue.push_back(nojob_nack(64 + n));
+      nacks_issued++;
+    end
+    repeat (10) @(posedge clk);
+    for (int n = 0; n < 40; n++) done_queue.push_back(result_record(5, n));
+    repeat (30) @(posedge clk);
+    cur = 0;
+    while (!(u_dut.g_port[PORT].u_sched.u_drr.set_valid_reg[u_dut.g_port[PORT].u_sched.u_drr.current_reg] &&
+             u_dut.g_port[PORT].u_sched.u_drr.set_class_reg[u_dut.g_port[PORT].u_sched.u_drr.current_reg] == 5) &&
+           cur < 40) begin
+      @(negedge clk);
+      cur++;
+    end
+    check(cur < 40, "purge while current: job 5 never held the current turn");
+    @(posedge clk);
+    job_down[5] <= 1'b1;
+    purge_job <= 6'd5;
+    purge_valid <= 1'b1;
+    offer_watch = 1'b1;
+    @(posedge clk);
+    purge_valid <= 1'b0;
+    start = cycle;
+    nacks_sent_at_purge = nojob_nacks;
+    while (!purge_done && cycle - start < 4096) begin
+      @(posedge clk);
+      while (nacks_issued - nojob_nacks < 16 && nacks_issued < 200) begin
+        reply_queue.push_back(nojob_nack(64 + nacks_issued % 100));
+        nacks_issued++;
+      end
+    end
+    offer_watch = 1'b0;
+    $display("purge while current: done %0d cycles after the request, %0d NACKs sent meanwhile, %0d missed offers",
+             cycle - start, nojob_nacks - nacks_sent_at_purge, missed_offers);
+    check(purge_done, "purge while current: purge done within 4,096 cycles");
+    check(missed_offers == 0, $sformatf("purge while current: %0d cycles without an offer while frames waited",
+                                        missed_offers));
+    repeat (200) @(posedge clk);
+    job_down[5] <= 1'b0;
+    expect_results[5] = 40;
+    wait_sent("purge while current", expect_results, nacks_issued, 5000);
+    check(discards_seen[5] > 0, "purge while current: no result of job 5 was discarded");
+  endtask
+
+  // NACKS OF NO JOB BESIDE JOB 0
+  // Twenty NACKs for tag 64, whose low bits name job 0, wait beside job 0's
+  // 322-byte results while job 0 has a quantum of 1 byte. They form a class of
+  // their own, so they leave with the results and the port is offered a frame
+  // in every cycle the builder can take one.
+  task automatic test_nojob_beside_job0();
+    int issued, expect_results[JOBS];
+    clear_case();
+    setup_job(0, 64, 1);
+    ready_percent = 100;
+    for (int j = 0; j < JOBS; j++) expect_results[j] = 0;
+    for (int n = 0; n < 24; n++) done_queue.push_back(result_record(0, n));
+    issued = 24;
+    repeat (30) @(posedge clk);
+    offer_watch = 1'b1;
+    for (int n = 0; n < 20; n++) reply_queue.push_back(nojob_nack(64));
+    while (nojob_nacks < 20 && cycle < WATCHDOG - 30000) begin
+      @(posedge clk);
+      while (issued - sent_results[0] < 24) begin
+        done_queue.push_back(result_record(0, issued % 30));
+        issued++;
+      end
+    end
+    offer_watch = 1'b0;
+    $display("NACKs of tag 64 beside job 0: %0d sent while job 0 sent %0d results, %0d missed offers", nojob_nacks,
+             sent_results[0], missed_offers);
+    check(missed_offers == 0, $sformatf("tag 64 beside job 0: %0d cycles without an offer while frames waited",
+                                        missed_offers));
+    check(sent_results[0] < 3 * 20 + 24, $sformatf("tag 64 beside job 0: %0d results of job 0 left first",
+                                                  sent_results[0]));
+    expect_results[0] = issued;
+    wait_sent("tag 64 beside job 0", expect_results, 20, 5000);
+    check(discards_seen[0] == 0, "tag 64 beside job 0: a result was discarded");
+  endtask
+
+  // QUANTUM 1 AGAINST LONG FRAMES
+  // Jobs 6 and 7 have quanta of 1 and 64 bytes and frames of 98 and 322 bytes.
+  // Every turn starts a frame, the scheduler offers one in every cycle the
+  // builder can take one, and the shares follow the credits.
+  task automatic test_small_quantum();
+    int issued[JOBS], expect_results[JOBS];
+    clear_case();
+    setup_job(6, 8, 1);
+    setup_job(7, 64, 64);
+    ready_percent = 100;
+    for (int j = 0; j < JOBS; j++) begin
+      issued[j] = 0;
+      expect_results[j] = 0;
+    end
+    for (int k = 0; k < BACKLOG; k++) begin
+      done_queue.push_back(result_record(6, k));
+      done_queue.push_back(result_record(7, RING + k));
+    end
+    issued[6] = BACKLOG;
+    issued[7] = BACKLOG;
+    window_reset();
+    offer_watch = 1'b1;
+    while ((window_state != WINDOW_OPEN || port_frames - window_mark < 300) && cycle < WATCHDOG - 30000) begin
+      @(posedge clk);
+      while (issued[6] - sent_results[6] < BACKLOG) begin
+        done_queue.push_back(result_record(6, issued[6] % RING));
+        issued[6]++;
+      end
+      while (issued[7] - sent_results[7] < BACKLOG) begin
+        done_queue.push_back(result_record(7, RING + issued[7] % RING));
+        issued[7]++;
+      end
+      window_step(6, 7);
+    end
+    offer_watch = 1'b0;
+    check(missed_offers == 0, $sformatf("quantum 1: %0d cycles without an offer while frames waited", missed_offers));
+    check_shares("quantum 1, 98 and 322 byte frames", 6, 7, HEADER_BYTES + 4 * 64);
+    expect_results[6] = issued[6];
+    expect_results[7] = issued[7];
+    wait_sent("quantum 1", expect_results, 0, 20000);
+  endtask
+
+  // LENGTH MISMATCH AT THE BUILDER
+  // Job 4's lengths say 16 elements while its entry holds 32, as after a commit
+  // between link and build. Its results are discarded at the builder and
+  // counted, and its NACKs still leave.
+  task automatic test_length_mismatch();
+    int expect_results[JOBS], nack_count;
+    clear_case();
+    setup_job(4, 32, 1500);
+    job_frame[JOB_FRAME_W*4+:JOB_FRAME_W] = frame_of(fp32_entry(16), 1500);
+    ready_percent = 100;
+    for (int j = 0; j < JOBS; j++) expect_results[j] = 0;
+    nack_count = sent_nacks[4];
+    for (int n = 0; n < 6; n++) done_queue.push_back(result_record(4, n));
+    reply_queue.push_back(nack_record(4));
+    repeat (400) @(posedge clk);
+    check(discards_seen[4] == 6 && sent_results[4] == 0,
+          $sformatf("length mismatch: %0d results sent and %0d discarded, expected 0 and 6", sent_results[4],
+                    discards_seen[4]));
+    check(sent_nacks[4] == nack_count + 1, "length mismatch: the job's NACK was not sent");
+    setup_job(4, 32, 1500);
+  endtask
+
+  // IDLE BYPASS
+  // A round done record that finds the scheduler empty is offered in its own
+  // cycle and taken there.
+  integer bypass_takes = 0;
+
+  always @(posedge clk) begin
+    if (!rst && s_done_valid && !s_done_data[R_DIRECT] && s_done_data[R_OUT_PORT+:PORT_W] == PORT && port_take &&
+        port_offer && u_dut.g_port[PORT].offer_slot == s_done_data[R_SLOT+:SLOT_W])
+      bypass_takes <= bypass_takes + 1;
+  end
+
+  task automatic test_idle_bypass();
+    int expect_results[JOBS];
+    clear_case();
+    setup_job(3, 4, 1500);
+    ready_percent = 100;
+    for (int j = 0; j < JOBS; j++) expect_results[j] = 0;
+    repeat (300) @(posedge clk);
+    bypass_takes = 0;
+    for (int n = 0; n < 3; n++) begin
+      done_queue.push_back(result_record(3, 10 + n));
+      repeat (100) @(posedge clk);
+    end
+    check(bypass_takes == 3, $sformatf("idle bypass: %0d of 3 records taken in their own cycle", bypass_takes));
+    expect_results[3] = 3;
+    wait_sent("idle bypass", expect_results, 0, 2000);
+  endtask
+
+  // SLOT REUSED BY ANOTHER JOB
+  // Job 1's result for slot 10 waits on a held port when job 2's round in the
+  // same slot completes, as after job 1 moved off the slot and job 2 took it.
+  // Job 1 is then torn down. Job 2's result must still leave, and nothing of
+  // job 2 be discarded.
+  task automatic test_slot_reuse();
+    int expect_results[JOBS], start;
+    clear_case();
+    setup_job(1, 4, 1500);
+    setup_job(2, 4, 1500);
+    ready_percent = 0;
+    repeat (20) @(posedge clk);
+    for (int n = 0; n < 24; n++) done_queue.push_back(result_record(1, 20 + n));
+    done_queue.push_back(result_record(1, 10));
+    repeat (60) @(posedge clk);
+    done_queue.push_back(result_record(2, 10));
+    repeat (20) @(posedge clk);
+    job_down[1] <= 1'b1;
+    purge_job <= 6'd1;
+    purge_valid <= 1'b1;
+    @(posedge clk);
+    purge_valid <= 1'b0;
+    start = cycle;
+    while (!purge_done && cycle - start < 4096) @(posedge clk);
+    check(purge_done, "slot reuse: purge done");
+    ready_percent = 100;
+    repeat (600) @(posedge clk);
+    job_down[1] <= 1'b0;
+    check(sent_results[2] == 1 && discards_seen[2] == 0,
+          $sformatf("slot reuse: job 2 sent %0d results and had %0d discarded, expected 1 and 0", sent_results[2],
+                    discards_seen[2]));
+  endtask
+
   initial begin
     for (int p = 0; p < PORTS; p++) begin
       rd_pipe[p] = '0;
       other_frames[p] = 0;
     end
-    for (int j = 0; j < JOBS; j++) setup_job(j, 16, 1500);
+    for (int j = 0; j < JOBS; j++) begin
+      setup_job(j, 16, 1500);
+      discards_seen[j] = 0;
+    end
     clear_counts();
     repeat (5) @(posedge clk);
     rst <= 1'b0;
     @(posedge clk);
 
-    test_bypass_backlog("bypass, 1,090 and 130 byte frames", 8, 256, 16, 1500);
-    test_bypass_backlog("bypass, 2,114 and 98 byte frames", 512, 512, 8, 3000);
-    test_bypass_backlog("bypass, 578 and 130 byte frames", 1, 128, 16, 600);
-    test_nack_backlog("NACKs, 1,090 and 130 byte frames", 256, 16, 1500);
+    if (REUSE_ONLY != 0) begin
+      test_slot_reuse();
+    end else begin
+      test_bypass_backlog("bypass, 1,090 and 130 byte frames", 8, 256, 16, 1500);
+      test_bypass_backlog("bypass, 2,114 and 98 byte frames", 512, 512, 8, 3000);
+      test_bypass_backlog("bypass, 578 and 130 byte frames", 1, 128, 16, 600);
+      test_nack_backlog("NACKs, 1,090 and 130 byte frames", 256, 16, 1500);
+      test_idle_bypass();
+      test_one_frame_turns();
+      test_link_pop_race();
+      test_newer_round();
+      test_purge_current();
+      test_nojob_beside_job0();
+      test_small_quantum();
+      test_length_mismatch();
+    end
 
     for (int p = 0; p < PORTS; p++)
       check(other_frames[p] == 0, $sformatf("port %0d sent %0d frames, all were for port %0d", p, other_frames[p],

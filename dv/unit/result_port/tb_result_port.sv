@@ -50,8 +50,8 @@ module tb_result_port;
   wire offer_take;
   reg [REPLY_W-1:0] offer_data = '0;
   reg [INDEX_W-1:0] offer_index = '0;
-  wire cost_valid;
-  wire [BYTES_W-1:0] cost_bytes;
+  reg offer_reply = 1'b1;
+  reg [FLEN_W-1:0] offer_bytes = '0;
   wire wr_valid;
   wire [FRAME_W-1:0] wr_frame;
   wire [LINE_IDX_W-1:0] wr_line;
@@ -131,7 +131,7 @@ module tb_result_port;
       .egr_rd_tpl    (egr_rd_tpl),
       .offer_valid   (offer_valid),
       .offer_take    (offer_take),
-      .offer_reply   (1'b1),
+      .offer_reply   (offer_reply),
       .offer_index   (offer_index),
       .offer_slot    (offer_data[Q_SLOT+:SLOT_W]),
       .offer_job     (offer_data[Q_JOB+:JOB_W]),
@@ -139,10 +139,8 @@ module tb_result_port;
       .offer_epoch   (offer_data[Q_EPOCH+:EPOCH_W]),
       .offer_seq     (offer_data[Q_SEQ+:SEQ_W]),
       .offer_copy    (1'b0),
-      .offer_charge  (1'b1),
       .offer_data    (offer_data),
-      .cost_valid    (cost_valid),
-      .cost_bytes    (cost_bytes),
+      .offer_bytes   (offer_bytes),
       .wr_valid      (wr_valid),
       .wr_frame      (wr_frame),
       .wr_line       (wr_line),
@@ -357,6 +355,52 @@ module tb_result_port;
                     take_cycle.size() ? take_cycle[0] - first : -1));
   endtask
 
+  // LENGTH MISMATCH
+  // A result offered with a length that no frame can have never matches the
+  // length computed from the entry, whatever the entry holds. It must read no
+  // line, take no pin, send no check and no frame, and be counted as a discard
+  // of its job once. NACKs are offered with the same impossible length and are
+  // never compared.
+  integer discards = 0;
+  integer discard_last_job = -1;
+  integer builder_activity = 0;
+
+  always @(posedge clk) begin
+    if (!rst && discard_valid) begin
+      discards <= discards + 1;
+      discard_last_job <= discard_job;
+    end
+    if (!rst && (rr_valid || pin_valid || chk_valid)) builder_activity <= builder_activity + 1;
+  end
+
+  task automatic mismatch_case(input int job);
+    logic [REPLY_W-1:0] record;
+    int start_discards, start_frames, start_activity;
+    start_discards = discards;
+    start_frames = frames_rx;
+    start_activity = builder_activity;
+    record = '0;
+    record[Q_KIND+:KIND_W] = KIND_RESULT;
+    record[Q_JOB+:JOB_W] = JOB_W'(job);
+    record[Q_SLOT+:SLOT_W] = SLOT_W'(9);
+    record[Q_EPOCH+:EPOCH_W] = 16'd3;
+    offer_reply <= 1'b0;
+    offer_valid <= 1'b1;
+    offer_data  <= record;
+    @(posedge clk);
+    while (!offer_take) @(posedge clk);
+    offer_valid <= 1'b0;
+    offer_reply <= 1'b1;
+    repeat (40) @(posedge clk);
+    check(discards == start_discards + 1 && discard_last_job == job,
+          $sformatf("length mismatch of job %0d: %0d discards counted (job %0d), expected 1", job,
+                    discards - start_discards, discard_last_job));
+    check(builder_activity == start_activity,
+          $sformatf("length mismatch: %0d cycles of pins, line requests or checks", builder_activity - start_activity));
+    check(frames_rx == start_frames, "length mismatch: a frame was sent");
+    check(u_dut.used_reg == 0, $sformatf("length mismatch: %0d frames still held", u_dut.used_reg));
+  endtask
+
   initial begin
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     load_nacks();
@@ -390,6 +434,11 @@ module tb_result_port;
     for (int k = 0; k < 4; k++) expected.push_back(next_nack + k);
     offer_run(4);
     wait_drained();
+    mismatch_case(5);
+    for (int k = 0; k < 2; k++) expected.push_back(next_nack + k);
+    offer_run(2);
+    wait_drained();
+    mismatch_case(62);
     check(next_nack <= nnacks, "enough vectors");
     $display("result port: %0d NACKs taken, %0d frames received", takes, frames_rx);
     $display("%0d passed, %0d failed", passed, failed);

@@ -1,0 +1,234 @@
+// Bound checks of the egress scheduler: active FIFO, serve sets, list counts, offer queue and purge.
+/* verilator lint_off DECLFILENAME */
+module bbk_egress_drr_sva #(
+    parameter CLASSES = 65,
+    parameter CLASS_W = 7,
+    parameter LIST_COUNT_W = 11,
+    parameter FIFO_W = 7
+) (
+    input logic clk,
+    input logic rst,
+    input logic [1:0] set_valid,
+    input logic [2*CLASS_W-1:0] set_class,
+    input logic [2*LIST_COUNT_W-1:0] set_count,
+    input logic [1:0] set_refill,
+    input logic [CLASSES-1:0] active,
+    input logic [LIST_COUNT_W-1:0] table_count[CLASSES],
+    input logic [FIFO_W-1:0] fifo_count,
+    input logic ended_push,
+    input logic fifo_push_e2,
+    input logic fifo_pop,
+    input logic [CLASS_W-1:0] ended_class,
+    input logic [CLASS_W-1:0] fifo_class,
+    input logic [CLASS_W-1:0] e2_class,
+    input logic e2_valid,
+    input logic take,
+    input logic hold,
+    input logic detach,
+    input logic [CLASS_W-1:0] purge_class,
+    input logic [LIST_COUNT_W-1:0] walk_count
+);
+
+  wire  [CLASS_W-1:0] class0 = set_class[0+:CLASS_W];
+  wire  [CLASS_W-1:0] class1 = set_class[CLASS_W+:CLASS_W];
+
+  // ACTIVE FIFO
+  logic [CLASSES-1:0] in_fifo;
+
+  always @(posedge clk) begin
+    if (rst) in_fifo <= '0;
+    else begin
+      if (fifo_pop) in_fifo[fifo_class] <= 1'b0;
+      if (ended_push) in_fifo[ended_class] <= 1'b1;
+      if (fifo_push_e2) in_fifo[e2_class] <= 1'b1;
+    end
+  end
+
+  a_fifo_bound :
+  assert property (@(posedge clk) disable iff (rst) fifo_count <= FIFO_W'(CLASSES));
+  a_fifo_no_overflow :
+  assert property (@(posedge clk) disable iff (rst)
+      int'(fifo_count) + int'(ended_push) + int'(fifo_push_e2) - int'(fifo_pop) <= CLASSES);
+  a_fifo_no_underflow :
+  assert property (@(posedge clk) disable iff (rst) fifo_pop |-> fifo_count != '0);
+  a_class_once_in_fifo :
+  assert property (@(posedge clk) disable iff (rst)
+      !(ended_push && in_fifo[ended_class]) && !(fifo_push_e2 && in_fifo[e2_class]) &&
+      !(ended_push && fifo_push_e2 && ended_class == e2_class));
+  a_fifo_count_matches :
+  assert property (@(posedge clk) disable iff (rst) int'(fifo_count) == $countones(in_fifo));
+
+  // SERVE SETS
+  a_sets_distinct :
+  assert property (@(posedge clk) disable iff (rst) &set_valid |-> class0 != class1);
+  a_set_class_active :
+  assert property (@(posedge clk) disable iff (rst)
+      (!set_valid[0] || active[class0]) && (!set_valid[1] || active[class1]));
+  a_set_not_in_fifo :
+  assert property (@(posedge clk) disable iff (rst)
+      (!set_valid[0] || !in_fifo[class0]) && (!set_valid[1] || !in_fifo[class1]));
+
+  // LIST COUNTS
+  // A class with waiting descriptors is active, in a set or in the FIFO.
+  genvar c;
+  generate
+    for (c = 0; c < CLASSES; c = c + 1) begin : g_class
+      wire held = (set_valid[0] && class0 == CLASS_W'(c)) || (set_valid[1] && class1 == CLASS_W'(c));
+      a_waiting_class_active :
+      assert property (@(posedge clk) disable iff (rst) !held && table_count[c] != '0 |-> active[c] && in_fifo[c]);
+      a_active_class_placed :
+      assert property (@(posedge clk) disable iff (rst) active[c] |-> held || in_fifo[c]);
+    end
+  endgenerate
+
+  // Every descriptor linked is popped or detached exactly once.
+  int linked;
+  int total;
+
+  always @(posedge clk) begin
+    if (rst) linked <= 0;
+    else linked <= linked + int'(e2_valid) - int'(take) - (detach ? int'(walk_count) : 0);
+  end
+
+  always_comb begin
+    total = 0;
+    for (int k = 0; k < CLASSES; k++)
+    if (!((set_valid[0] && class0 == CLASS_W'(k)) || (set_valid[1] && class1 == CLASS_W'(k))))
+      total += int'(table_count[k]);
+    if (set_valid[0]) total += int'(set_count[0+:LIST_COUNT_W]);
+    if (set_valid[1]) total += int'(set_count[LIST_COUNT_W+:LIST_COUNT_W]);
+  end
+
+  a_list_counts :
+  assert property (@(posedge clk) disable iff (rst) total == linked);
+
+  // DECISION AND PURGE
+  a_no_take_in_hold :
+  assert property (@(posedge clk) disable iff (rst) hold |-> !take);
+  a_detach_quiet :
+  assert property (@(posedge clk) disable iff (rst)
+      detach |-> !(e2_valid && e2_class == purge_class) &&
+          !(set_valid[0] && class0 == purge_class && set_refill[0]) &&
+          !(set_valid[1] && class1 == purge_class && set_refill[1]));
+
+endmodule
+
+bind bbk_egress_drr bbk_egress_drr_sva #(
+    .CLASSES     (CLASSES),
+    .CLASS_W     (CLASS_W),
+    .LIST_COUNT_W(LIST_COUNT_W),
+    .FIFO_W      (FIFO_W)
+) u_drr_sva (
+    .clk         (clk),
+    .rst         (rst),
+    .set_valid   (set_valid_reg),
+    .set_class   ({set_class_reg[1], set_class_reg[0]}),
+    .set_count   ({set_count_reg[1], set_count_reg[0]}),
+    .set_refill  (set_refill_reg),
+    .active      (active_reg),
+    .table_count (table_count_reg),
+    .fifo_count  (fifo_count_reg),
+    .ended_push  (ended_push),
+    .fifo_push_e2(fifo_push_e2),
+    .fifo_pop    (fifo_pop),
+    .ended_class (ended_class),
+    .fifo_class  (fifo_class),
+    .e2_class    (e2_class),
+    .e2_valid    (e2_valid),
+    .take        (take),
+    .hold        (hold),
+    .detach      (detach),
+    .purge_class (purge_class),
+    .walk_count  (walk_count)
+);
+
+// Bound checks of the scheduler's offer queue and of its offers around a purge.
+module bbk_egress_sched_sva #(
+    parameter JOBS   = 64,
+    parameter JOB_W  = 6,
+    parameter KIND_W = 3
+) (
+    input logic clk,
+    input logic rst,
+    input logic [2:0] queue_count,
+    input logic [2:0] outstanding,
+    input logic queue_push,
+    input logic queue_pop,
+    input logic offer_valid,
+    input logic offer_take,
+    input logic [JOB_W-1:0] offer_job,
+    input logic [KIND_W-1:0] offer_kind,
+    input logic [JOBS-1:0] job_down,
+    input logic purge_valid,
+    input logic [JOB_W-1:0] purge_job,
+    input logic purge_busy,
+    input logic discard_fifo_full,
+    input logic discard_push
+);
+
+  localparam [KIND_W-1:0] NACK = 3'd4;
+
+  // OFFER QUEUE
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (rst) queue_count <= 3'd4 && outstanding <= 3'd4);
+  a_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (rst) queue_push && !queue_pop |-> queue_count < 3'd4);
+  a_queue_within_outstanding :
+  assert property (@(posedge clk) disable iff (rst) queue_count <= outstanding);
+  a_take_offered :
+  assert property (@(posedge clk) disable iff (rst) offer_take |-> offer_valid);
+  a_discard_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (rst) discard_push |-> !discard_fifo_full);
+
+  // PURGE
+  // Once a purge has finished in the lists, the job is offered nothing but NACKs
+  // while it stays down.
+  logic purged_valid;
+  logic purge_seen_busy;
+  logic [JOB_W-1:0] purged_job;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      purged_valid <= 1'b0;
+      purge_seen_busy <= 1'b0;
+    end else if (purge_valid) begin
+      purged_valid <= 1'b0;
+      purge_seen_busy <= 1'b0;
+      purged_job <= purge_job;
+    end else if (purge_busy) begin
+      purge_seen_busy <= 1'b1;
+    end else if (purge_seen_busy) begin
+      purged_valid <= 1'b1;
+    end
+  end
+
+  a_no_offer_after_purge :
+  assert property (@(posedge clk) disable iff (rst) purged_valid && job_down[purged_job[$clog2(
+      JOBS
+  )-1:0]] && offer_valid && offer_job == purged_job |-> offer_kind == NACK);
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+bind bbk_egress_sched bbk_egress_sched_sva #(
+    .JOBS  (JOBS),
+    .JOB_W (JOB_W),
+    .KIND_W(KIND_W)
+) u_sched_sva (
+    .clk              (clk),
+    .rst              (rst),
+    .queue_count      (u_offer.queue_count_reg),
+    .outstanding      (u_offer.outstanding_reg),
+    .queue_push       (u_offer.queue_push),
+    .queue_pop        (u_offer.queue_pop),
+    .offer_valid      (offer_valid),
+    .offer_take       (offer_take),
+    .offer_job        (offer_job),
+    .offer_kind       (offer_kind),
+    .job_down         (job_down),
+    .purge_valid      (purge_valid),
+    .purge_job        (purge_job),
+    .purge_busy       (purge_busy),
+    .discard_fifo_full(u_purge.discard_count == 3'd4),
+    .discard_push     (u_purge.discard_push)
+);

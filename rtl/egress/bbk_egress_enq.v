@@ -1,0 +1,365 @@
+// Enqueue side of the egress scheduler: round done register, reply queue, frame lengths, tails and queued slots.
+module bbk_egress_enq #(
+    parameter PORT  = 0,
+    parameter JOBS  = 64,
+    parameter SLOTS = 1024
+) (
+    clk,
+    rst,
+    s_done_valid,
+    s_done_data,
+    bypass_taken,
+    enq_valid,
+    enq_index,
+    enq_data,
+    job_down,
+    job_frame,
+    rq_hold,
+    purge_running,
+    purge_class,
+    purge_enq_strand,
+    purge_reply_pending,
+    walk_requeue,
+    walk_requeue_index,
+    reply_nack,
+    take_clear,
+    take_clear_slot,
+    gone_clear,
+    gone_clear_slot,
+    e1_record_valid,
+    e1_slot,
+    e1_discard,
+    e1_discard_job,
+    e1_release,
+    e1_release_index,
+    e2_valid,
+    e2_class,
+    e2_id,
+    e2_length,
+    e2_strand,
+    e2_tail,
+    e2_credit,
+    e2_record_valid,
+    e2_rewrite,
+    e2_slot,
+    e2_fields,
+    enq_idle
+);
+
+  `include "bbk_defs.vh"
+  `include "common/bbk_frame_len.vh"
+
+  localparam SLOT_IDX_W = $clog2(SLOTS);
+  localparam JOB_IDX_W = $clog2(JOBS);
+  localparam CLASSES = JOBS + 1;
+  localparam CLASS_W = $clog2(CLASSES);
+  localparam [CLASS_W-1:0] NOJOB_CLASS = JOBS[CLASS_W-1:0];
+  localparam ENTRIES = 32;
+  localparam INDEX_W = 5;
+  localparam ID_W = SLOT_IDX_W + 1;  // [SLOT_IDX_W] set for a reply
+  localparam FIELDS_W = JOB_W + KIND_W + EPOCH_W + SEQ_W + 1 + FLEN_W;
+
+  input wire clk;
+  input wire rst;
+  input wire s_done_valid;
+  input wire [DONE_W-1:0] s_done_data;
+  input wire bypass_taken;  // the record on s_done was taken in its own cycle
+  input wire enq_valid;
+  input wire [INDEX_W-1:0] enq_index;
+  input wire [REPLY_W-1:0] enq_data;
+  input wire [JOBS-1:0] job_down;
+  input wire [JOBS*JOB_FRAME_W-1:0] job_frame;
+  input wire rq_hold;
+  input wire purge_running;
+  input wire [CLASS_W-1:0] purge_class;
+  output wire purge_enq_strand;
+  output wire purge_reply_pending;
+  input wire walk_requeue;
+  input wire [INDEX_W-1:0] walk_requeue_index;
+  output wire [ENTRIES-1:0] reply_nack;
+  input wire take_clear;
+  input wire [SLOT_IDX_W-1:0] take_clear_slot;
+  input wire gone_clear;  // a result discarded by the walk or as a dead entry
+  input wire [SLOT_IDX_W-1:0] gone_clear_slot;
+  output wire e1_record_valid;
+  output wire [SLOT_IDX_W-1:0] e1_slot;
+  output wire e1_discard;
+  output wire [JOB_W-1:0] e1_discard_job;
+  output wire e1_release;
+  output wire [INDEX_W-1:0] e1_release_index;
+  output reg e2_valid;
+  output reg [CLASS_W-1:0] e2_class;
+  output reg [ID_W-1:0] e2_id;
+  output reg [FLEN_W-1:0] e2_length;
+  output reg e2_strand;
+  output reg [ID_W-1:0] e2_tail;
+  output reg [QUANTUM_W-1:0] e2_credit;
+  output reg e2_record_valid;  // link or rewrite of a result
+  output reg e2_rewrite;
+  output reg [SLOT_IDX_W-1:0] e2_slot;
+  output reg [FIELDS_W-1:0] e2_fields;
+  output wire enq_idle;
+
+  integer slot_index;
+  integer class_index;
+  integer entry_index;
+
+  // QUEUED SLOT CLEARS
+  // Takes and discards clear a slot's queued bit a cycle late. A record reads
+  // the bit in E0 and again in E1 against the clears of both cycles.
+  reg take_clear_reg;
+  reg [SLOT_IDX_W-1:0] take_clear_slot_reg;
+  reg gone_clear_reg;
+  reg [SLOT_IDX_W-1:0] gone_clear_slot_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      take_clear_reg <= 1'b0;
+      gone_clear_reg <= 1'b0;
+    end else begin
+      take_clear_reg <= take_clear;
+      gone_clear_reg <= gone_clear;
+    end
+    take_clear_slot_reg <= take_clear_slot;
+    gone_clear_slot_reg <= gone_clear_slot;
+  end
+
+  function cleared;
+    input [SLOT_IDX_W-1:0] slot;
+    begin
+      cleared = (take_clear_reg && (take_clear_slot_reg == slot)) || (gone_clear_reg && (gone_clear_slot_reg == slot));
+    end
+  endfunction
+
+  // E0 ROUND DONE REGISTER
+  reg done0_valid_reg;
+  reg done0_taken_reg;
+  reg [DONE_W-1:0] done0_data_reg;
+  reg [SLOTS-1:0] queued_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      done0_valid_reg <= 1'b0;
+      done0_taken_reg <= 1'b0;
+    end else begin
+      done0_valid_reg <= s_done_valid;
+      done0_taken_reg <= bypass_taken;
+    end
+    done0_data_reg <= s_done_data;
+  end
+
+  wire [SLOT_IDX_W-1:0] done0_slot = done0_data_reg[R_SLOT+:SLOT_IDX_W];
+  wire done0_hit = done0_valid_reg & ~done0_taken_reg & ~done0_data_reg[R_DIRECT] &
+      (done0_data_reg[R_OUT_PORT+:PORT_W] == PORT[PORT_W-1:0]);
+  wire done0_queued = queued_reg[done0_slot] & ~cleared(done0_slot);
+
+  // E1 REGISTER
+  reg e1_valid_reg;
+  reg e1_queued_reg;
+  reg [DONE_W-1:0] e1_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      e1_valid_reg <= 1'b0;
+    end else begin
+      e1_valid_reg <= done0_hit;
+    end
+    e1_queued_reg <= done0_queued;
+    e1_data_reg   <= done0_data_reg;
+  end
+
+  // REPLY QUEUE
+  // The queue holds every pool entry at most once, so it never fills.
+  wire rq_valid;
+  wire [INDEX_W-1:0] rq_head;
+  wire rq_ready_unused;
+  wire [INDEX_W+1:0] rq_count_unused;
+  wire rq_pop = rq_valid & ~e1_valid_reg & ~rq_hold;
+  wire rq_push = enq_valid | walk_requeue;
+  wire [INDEX_W-1:0] rq_push_index = enq_valid ? enq_index : walk_requeue_index;
+
+  bbk_fifo #(
+      .WIDTH  (INDEX_W),
+      .DEPTH  (ENTRIES),
+      .COUNT_W(INDEX_W + 2)
+  ) u_reply_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(rq_push),
+      .s_ready(rq_ready_unused),
+      .s_data (rq_push_index),
+      .m_valid(rq_valid),
+      .m_ready(rq_pop),
+      .m_data (rq_head),
+      .count  (rq_count_unused)
+  );
+
+  // REPLY SIDE TABLE
+  reg [CLASS_W-1:0] side_class_reg[0:ENTRIES-1];
+  reg [KIND_W-1:0] side_kind_reg[0:ENTRIES-1];
+  reg [JOB_IDX_W-1:0] side_job_reg[0:ENTRIES-1];
+  reg [ENTRIES-1:0] side_ipv6_reg;
+  reg [ENTRIES-1:0] side_vlan_reg;
+  reg [ENTRIES-1:0] in_queue_reg;
+
+  wire [KIND_W-1:0] enq_kind = enq_data[Q_KIND+:KIND_W];
+  wire enq_nojob = (enq_kind == KIND_NACK) && (enq_data[Q_TAG+:TAG_W] >= JOBS);
+  wire [CLASS_W-1:0] enq_class = enq_nojob ? NOJOB_CLASS : {{(CLASS_W - JOB_IDX_W) {1'b0}}, enq_data[Q_JOB+:JOB_IDX_W]};
+
+  always @(posedge clk) begin
+    if (enq_valid) begin
+      side_class_reg[enq_index] <= enq_class;
+      side_kind_reg[enq_index]  <= enq_kind;
+      side_job_reg[enq_index]   <= enq_data[Q_JOB+:JOB_IDX_W];
+      side_ipv6_reg[enq_index]  <= enq_data[Q_ADDR];
+      side_vlan_reg[enq_index]  <= enq_data[Q_ADDR+D_VLAN-D_IPV6];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      in_queue_reg <= {ENTRIES{1'b0}};
+    end else begin
+      for (entry_index = 0; entry_index < ENTRIES; entry_index = entry_index + 1) begin
+        if (rq_push && (rq_push_index == entry_index[INDEX_W-1:0])) begin
+          in_queue_reg[entry_index] <= 1'b1;
+        end else if (rq_pop && (rq_head == entry_index[INDEX_W-1:0])) begin
+          in_queue_reg[entry_index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  reg [ENTRIES-1:0] purged_entry;  // a reply of the purge class other than a NACK
+  reg [ENTRIES-1:0] nack_bits;
+
+  always @(*) begin
+    for (entry_index = 0; entry_index < ENTRIES; entry_index = entry_index + 1) begin
+      nack_bits[entry_index] = (side_kind_reg[entry_index] == KIND_NACK);
+      purged_entry[entry_index] = ~nack_bits[entry_index] & (side_class_reg[entry_index] == purge_class);
+    end
+  end
+
+  assign reply_nack = nack_bits;
+  assign purge_reply_pending = |(purged_entry & in_queue_reg);
+
+  // E1 SELECT
+  wire [JOB_IDX_W-1:0] e1_job_index = e1_data_reg[R_JOB+:JOB_IDX_W];
+  wire [SLOT_IDX_W-1:0] e1_record_slot = e1_data_reg[R_SLOT+:SLOT_IDX_W];
+  wire e1_drop = e1_valid_reg & job_down[e1_job_index];
+  wire e1_queued = (e1_queued_reg & ~cleared(
+      e1_record_slot
+  )) | (e2_valid & e2_record_valid & ~e2_rewrite & (e2_slot == e1_record_slot));
+  wire e1_rewrite = e1_valid_reg & ~e1_drop & e1_queued;
+  wire e1_link_record = e1_valid_reg & ~e1_drop & ~e1_queued;
+
+  wire [CLASS_W-1:0] rq_class = side_class_reg[rq_head];
+  wire [KIND_W-1:0] rq_kind = side_kind_reg[rq_head];
+  wire [JOB_IDX_W-1:0] rq_job_index = side_job_reg[rq_head];
+  wire rq_purged = purge_running & purged_entry[rq_head];
+  wire rq_link = rq_pop & ~rq_purged;
+
+  assign e1_record_valid = e1_valid_reg;
+  assign e1_slot = e1_record_slot;
+  assign e1_discard = e1_drop | e1_rewrite | (rq_pop & rq_purged);
+  assign e1_discard_job = e1_valid_reg ? e1_data_reg[R_JOB+:JOB_W] : {{(JOB_W - JOB_IDX_W) {1'b0}}, rq_job_index};
+  assign e1_release = rq_pop & rq_purged;
+  assign e1_release_index = rq_head;
+
+  // FRAME LENGTH AND CREDIT
+  wire [JOB_IDX_W-1:0] length_job = e1_valid_reg ? e1_job_index : rq_job_index;
+  wire [JOB_FRAME_W-1:0] frame = job_frame[JOB_FRAME_W*length_job+:JOB_FRAME_W];
+  wire [FLEN_W-1:0] reply_header = header_length(side_ipv6_reg[rq_head], side_vlan_reg[rq_head]);
+  wire [KIND_W-1:0] link_kind = e1_valid_reg ? e1_data_reg[R_KIND+:KIND_W] : rq_kind;
+  wire [CLASS_W-1:0] link_class = e1_valid_reg ? {{(CLASS_W - JOB_IDX_W) {1'b0}}, e1_job_index} : rq_class;
+  reg [FLEN_W-1:0] link_length;
+
+  always @(*) begin
+    case (link_kind)
+      KIND_RESULT: link_length = frame[F_RESULT+:FLEN_W];
+      KIND_PARTIAL, KIND_RESEND: link_length = frame[F_PARTIAL+:FLEN_W];
+      KIND_REPLAY: link_length = reply_header + frame[F_PAYLOAD+:FLEN_W];
+      default: link_length = reply_header;
+    endcase
+  end
+
+  wire [QUANTUM_W-1:0] link_credit = (link_class == NOJOB_CLASS) ? NOJOB_CREDIT : frame[F_CREDIT+:QUANTUM_W];
+
+  // TAILS
+  reg [ID_W-1:0] tail_reg[0:2*CLASSES-1];  // [2 * class + strand]
+  reg [CLASSES-1:0] enq_strand_reg;
+  wire link_go = e1_link_record | rq_link;
+  wire link_strand = enq_strand_reg[link_class];
+  wire [ID_W-1:0] link_id = e1_valid_reg ? {1'b0, e1_record_slot} : {1'b1, {(SLOT_IDX_W - INDEX_W) {1'b0}}, rq_head};
+
+  always @(posedge clk) begin
+    if (link_go) begin
+      tail_reg[{link_class, link_strand}] <= link_id;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      enq_strand_reg <= {CLASSES{1'b0}};
+    end else begin
+      for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin
+        if (link_go && (link_class == class_index[CLASS_W-1:0])) begin
+          enq_strand_reg[class_index] <= ~enq_strand_reg[class_index];
+        end
+      end
+    end
+  end
+
+  assign purge_enq_strand = enq_strand_reg[purge_class];
+
+  // QUEUED SLOTS
+  // A linked result marks its slot as it enters E2, so that E0 sees the mark
+  // from that cycle on.
+  always @(posedge clk) begin
+    if (rst) begin
+      queued_reg <= {SLOTS{1'b0}};
+    end else begin
+      for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
+        if (e1_link_record && (e1_record_slot == slot_index[SLOT_IDX_W-1:0])) begin
+          queued_reg[slot_index] <= 1'b1;
+        end else if ((take_clear_reg && (take_clear_slot_reg == slot_index[SLOT_IDX_W-1:0])) ||
+                     (gone_clear_reg && (gone_clear_slot_reg == slot_index[SLOT_IDX_W-1:0]))) begin
+          queued_reg[slot_index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // E2 REGISTER
+  always @(posedge clk) begin
+    if (rst) begin
+      e2_valid <= 1'b0;
+      e2_record_valid <= 1'b0;
+      e2_rewrite <= 1'b0;
+    end else begin
+      e2_valid <= link_go;
+      e2_record_valid <= e1_link_record | e1_rewrite;
+      e2_rewrite <= e1_rewrite;
+    end
+    e2_class <= link_class;
+    e2_id <= link_id;
+    e2_length <= link_length;
+    e2_strand <= link_strand;
+    e2_tail <= tail_reg[{link_class, link_strand}];
+    e2_credit <= link_credit;
+    e2_slot <= e1_record_slot;
+    e2_fields <= {
+      link_length,
+      e1_data_reg[R_COPY],
+      e1_data_reg[R_SEQ+:SEQ_W],
+      e1_data_reg[R_EPOCH+:EPOCH_W],
+      e1_data_reg[R_KIND+:KIND_W],
+      e1_data_reg[R_JOB+:JOB_W]
+    };
+  end
+
+  assign enq_idle = ~done0_hit & ~e1_valid_reg & ~e2_valid & ~e2_record_valid & ~rq_valid;
+
+  wire [DONE_W-1:0] done_unused = e1_data_reg;  // contexts and flags are the builder's
+
+endmodule

@@ -1,0 +1,316 @@
+// Offer side of the egress scheduler: descriptor reads, the offer queue, rewrites and the idle bypass.
+module bbk_egress_offer #(
+    parameter PORT  = 0,
+    parameter JOBS  = 64,
+    parameter SLOTS = 1024
+) (
+    clk,
+    rst,
+    take,
+    take_id,
+    take_length,
+    take_class,
+    rd_en,
+    rd_id,
+    result_rd_data,
+    reply_rd_data,
+    e1_record_valid,
+    e1_slot,
+    e2_record_valid,
+    e2_rewrite,
+    e2_slot,
+    e2_fields,
+    s_done_valid,
+    s_done_data,
+    job_down,
+    job_frame,
+    bypass_allow,
+    bypass_taken,
+    purge_running,
+    purge_class,
+    dead_allow,
+    dead_leave,
+    dead_job,
+    dead_reply,
+    dead_index,
+    dead_slot,
+    dead_pending,
+    take_clear,
+    take_clear_slot,
+    room,
+    offer_idle,
+    offer_valid,
+    offer_take,
+    offer_reply,
+    offer_index,
+    offer_slot,
+    offer_job,
+    offer_kind,
+    offer_epoch,
+    offer_seq,
+    offer_copy,
+    offer_data,
+    offer_bytes
+);
+
+  `include "bbk_defs.vh"
+
+  localparam SLOT_IDX_W = $clog2(SLOTS);
+  localparam JOB_IDX_W = $clog2(JOBS);
+  localparam CLASS_W = $clog2(JOBS + 1);
+  localparam INDEX_W = 5;
+  localparam ID_W = SLOT_IDX_W + 1;
+  localparam FIELDS_W = JOB_W + KIND_W + EPOCH_W + SEQ_W + 1 + FLEN_W;
+  localparam DEPTH = 4;
+  localparam ENTRY_W = ID_W + CLASS_W + FIELDS_W + REPLY_W;
+
+  // DESCRIPTOR FIELDS
+  localparam L_JOB = 0;
+  localparam L_KIND = L_JOB + JOB_W;
+  localparam L_EPOCH = L_KIND + KIND_W;
+  localparam L_SEQ = L_EPOCH + EPOCH_W;
+  localparam L_COPY = L_SEQ + SEQ_W;
+  localparam L_BYTES = L_COPY + 1;
+
+  // ENTRY FIELDS
+  localparam N_DATA = 0;
+  localparam N_FIELDS = N_DATA + REPLY_W;
+  localparam N_CLASS = N_FIELDS + FIELDS_W;
+  localparam N_ID = N_CLASS + CLASS_W;
+
+  input wire clk;
+  input wire rst;
+  input wire take;
+  input wire [ID_W-1:0] take_id;
+  input wire [FLEN_W-1:0] take_length;
+  input wire [CLASS_W-1:0] take_class;
+  output wire rd_en;
+  output wire [ID_W-1:0] rd_id;
+  input wire [FIELDS_W-1:0] result_rd_data;
+  input wire [REPLY_W-1:0] reply_rd_data;
+  input wire e1_record_valid;
+  input wire [SLOT_IDX_W-1:0] e1_slot;
+  input wire e2_record_valid;
+  input wire e2_rewrite;
+  input wire [SLOT_IDX_W-1:0] e2_slot;
+  input wire [FIELDS_W-1:0] e2_fields;
+  input wire s_done_valid;
+  input wire [DONE_W-1:0] s_done_data;
+  input wire [JOBS-1:0] job_down;
+  input wire [JOBS*JOB_FRAME_W-1:0] job_frame;
+  input wire bypass_allow;  // nothing waits anywhere in the scheduler
+  output wire bypass_taken;
+  input wire purge_running;
+  input wire [CLASS_W-1:0] purge_class;
+  input wire dead_allow;
+  output wire dead_leave;
+  output wire [JOB_W-1:0] dead_job;
+  output wire dead_reply;
+  output wire [INDEX_W-1:0] dead_index;
+  output wire [SLOT_IDX_W-1:0] dead_slot;
+  output wire dead_pending;
+  output wire take_clear;
+  output wire [SLOT_IDX_W-1:0] take_clear_slot;
+  output wire room;
+  output wire offer_idle;
+  output wire offer_valid;
+  input wire offer_take;
+  output wire offer_reply;
+  output wire [INDEX_W-1:0] offer_index;
+  output wire [SLOT_W-1:0] offer_slot;
+  output wire [JOB_W-1:0] offer_job;
+  output wire [KIND_W-1:0] offer_kind;
+  output wire [EPOCH_W-1:0] offer_epoch;
+  output wire [SEQ_W-1:0] offer_seq;
+  output wire offer_copy;
+  output wire [REPLY_W-1:0] offer_data;
+  output wire [FLEN_W-1:0] offer_bytes;
+
+  integer entry;
+
+  // D1 READ
+  reg d1_valid_reg;
+  reg [ID_W-1:0] d1_id_reg;
+  reg [FLEN_W-1:0] d1_length_reg;
+  reg [CLASS_W-1:0] d1_class_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      d1_valid_reg <= 1'b0;
+    end else begin
+      d1_valid_reg <= take;
+    end
+    d1_id_reg <= take_id;
+    d1_length_reg <= take_length;
+    d1_class_reg <= take_class;
+  end
+
+  assign rd_en = d1_valid_reg;
+  assign rd_id = d1_id_reg;
+
+  // A rewrite in the cycle of the read returns the old word, so its fields are
+  // kept for D2.
+  wire d1_rewritten = e2_rewrite & d1_valid_reg & ~d1_id_reg[SLOT_IDX_W] & (d1_id_reg[SLOT_IDX_W-1:0] == e2_slot);
+
+  // D2 CAPTURE
+  reg d2_valid_reg;
+  reg [ID_W-1:0] d2_id_reg;
+  reg [FLEN_W-1:0] d2_length_reg;
+  reg [CLASS_W-1:0] d2_class_reg;
+  reg d2_marked_reg;
+  reg [FIELDS_W-1:0] d2_rewrite_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      d2_valid_reg <= 1'b0;
+    end else begin
+      d2_valid_reg <= d1_valid_reg;
+    end
+    d2_id_reg <= d1_id_reg;
+    d2_length_reg <= d1_length_reg;
+    d2_class_reg <= d1_class_reg;
+    d2_marked_reg <= d1_rewritten;
+    d2_rewrite_reg <= e2_fields;
+  end
+
+  wire d2_reply = d2_id_reg[SLOT_IDX_W];
+  wire d2_rewrite_now = e2_rewrite & ~d2_reply & (d2_id_reg[SLOT_IDX_W-1:0] == e2_slot);
+  wire [FIELDS_W-1:0] d2_reply_fields = {
+    d2_length_reg,
+    1'b0,
+    reply_rd_data[Q_SEQ+:SEQ_W],
+    reply_rd_data[Q_EPOCH+:EPOCH_W],
+    reply_rd_data[Q_KIND+:KIND_W],
+    reply_rd_data[Q_JOB+:JOB_W]
+  };
+  wire [FIELDS_W-1:0] d2_fields = d2_reply ? d2_reply_fields :
+      (d2_rewrite_now ? e2_fields : (d2_marked_reg ? d2_rewrite_reg : result_rd_data));
+  wire [ENTRY_W-1:0] d2_entry = {d2_id_reg, d2_class_reg, d2_fields, reply_rd_data};
+
+  // OFFER QUEUE
+  reg [ENTRY_W-1:0] queue_reg[0:DEPTH-1];
+  reg [1:0] queue_head_reg;
+  reg [1:0] queue_tail_reg;
+  reg [2:0] queue_count_reg;
+  reg [2:0] outstanding_reg;  // decided, not yet taken or discarded
+
+  wire queue_has = (queue_count_reg != 3'd0);
+  wire [ENTRY_W-1:0] head_entry = queue_reg[queue_head_reg];
+
+  // BYPASS
+  // A record that finds the scheduler empty is the first frame of its class's
+  // turn, so it is offered in its own cycle and linked only if not taken.
+  wire [JOB_IDX_W-1:0] bypass_job = s_done_data[R_JOB+:JOB_IDX_W];
+  wire bypass_valid = bypass_allow & s_done_valid & ~s_done_data[R_DIRECT] &
+      (s_done_data[R_OUT_PORT+:PORT_W] == PORT[PORT_W-1:0]) & ~job_down[bypass_job];
+  wire [FLEN_W-1:0] bypass_bytes = (s_done_data[R_KIND+:KIND_W] == KIND_PARTIAL) ?
+      job_frame[JOB_FRAME_W*bypass_job+F_PARTIAL+:FLEN_W] : job_frame[JOB_FRAME_W*bypass_job+F_RESULT+:FLEN_W];
+  wire [FIELDS_W-1:0] bypass_fields = {
+    bypass_bytes,
+    s_done_data[R_COPY],
+    s_done_data[R_SEQ+:SEQ_W],
+    s_done_data[R_EPOCH+:EPOCH_W],
+    s_done_data[R_KIND+:KIND_W],
+    s_done_data[R_JOB+:JOB_W]
+  };
+  wire [ENTRY_W-1:0] bypass_entry = {
+    1'b0, s_done_data[R_SLOT+:SLOT_IDX_W], {(CLASS_W - JOB_IDX_W) {1'b0}}, bypass_job, bypass_fields, reply_rd_data
+  };
+
+  // OFFER SELECT
+  wire from_queue = queue_has;
+  wire from_d2 = ~queue_has & d2_valid_reg;
+  wire from_bypass = ~queue_has & ~d2_valid_reg;
+  wire select_valid = queue_has | d2_valid_reg | bypass_valid;
+  wire [ENTRY_W-1:0] select = from_queue ? head_entry : (from_d2 ? d2_entry : bypass_entry);
+  wire [ID_W-1:0] select_id = select[N_ID+:ID_W];
+  wire select_reply = select_id[SLOT_IDX_W];
+  wire [SLOT_IDX_W-1:0] select_slot = select_id[SLOT_IDX_W-1:0];
+  wire [FIELDS_W-1:0] select_fields = select[N_FIELDS+:FIELDS_W];
+  wire select_nack = (select_fields[L_KIND+:KIND_W] == KIND_NACK);
+  wire select_dead = purge_running & (select[N_CLASS+:CLASS_W] == purge_class) & ~select_nack;
+  wire select_held = ~select_reply & ((e1_record_valid & (e1_slot == select_slot)) |
+      (e2_record_valid & (e2_slot == select_slot)));
+
+  assign offer_valid = select_valid & ~select_dead & ~select_held & ~rst;
+  assign offer_reply = select_reply;
+  assign offer_index = select_id[INDEX_W-1:0];
+  assign offer_slot  = select_reply ? select[N_DATA+Q_SLOT+:SLOT_W] : {{(SLOT_W - SLOT_IDX_W) {1'b0}}, select_slot};
+  assign offer_job   = select_fields[L_JOB+:JOB_W];
+  assign offer_kind  = select_fields[L_KIND+:KIND_W];
+  assign offer_epoch = select_fields[L_EPOCH+:EPOCH_W];
+  assign offer_seq   = select_fields[L_SEQ+:SEQ_W];
+  assign offer_copy  = select_fields[L_COPY];
+  assign offer_data  = select[N_DATA+:REPLY_W];
+  assign offer_bytes = select_fields[L_BYTES+:FLEN_W];
+
+  wire taken = offer_valid & offer_take;
+  wire taken_listed = taken & ~from_bypass;
+  assign bypass_taken = taken & from_bypass;
+  assign take_clear = taken_listed & ~select_reply;
+  assign take_clear_slot = select_slot;
+
+  // DEAD ENTRIES
+  // An entry of a purged job leaves the queue head without an offer.
+  wire head_dead = purge_running & (head_entry[N_CLASS+:CLASS_W] == purge_class) &
+      (head_entry[N_FIELDS+L_KIND+:KIND_W] != KIND_NACK);
+  assign dead_leave = queue_has & head_dead & dead_allow;
+  assign dead_job   = head_entry[N_FIELDS+L_JOB+:JOB_W];
+  assign dead_reply = head_entry[N_ID+SLOT_IDX_W];
+  assign dead_index = head_entry[N_ID+:INDEX_W];
+  assign dead_slot  = head_entry[N_ID+:SLOT_IDX_W];
+
+  reg [DEPTH-1:0] entry_dead;
+  reg [DEPTH-1:0] entry_valid;
+  reg [1:0] entry_age;
+
+  always @(*) begin
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      entry_age = entry[1:0] - queue_head_reg;
+      entry_valid[entry] = ({1'b0, entry_age} < queue_count_reg);
+      entry_dead[entry] = (queue_reg[entry][N_CLASS+:CLASS_W] == purge_class) &
+          (queue_reg[entry][N_FIELDS+L_KIND+:KIND_W] != KIND_NACK);
+    end
+  end
+  assign dead_pending = purge_running & ((d1_valid_reg & (d1_class_reg == purge_class)) |
+      (d2_valid_reg & (d2_class_reg == purge_class)) | (|(entry_dead & entry_valid)));
+
+  // QUEUE UPDATE
+  wire queue_pop = queue_has & (taken | dead_leave);
+  wire queue_push = d2_valid_reg & ~(from_d2 & taken);
+
+  always @(posedge clk) begin
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      if (queue_push && (queue_tail_reg == entry[1:0])) begin
+        queue_reg[entry] <= d2_entry;
+      end else if (e2_rewrite && !queue_reg[entry][N_ID+SLOT_IDX_W] &&
+                   (queue_reg[entry][N_ID+:SLOT_IDX_W] == e2_slot)) begin
+        queue_reg[entry][N_FIELDS+:FIELDS_W] <= e2_fields;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      queue_head_reg  <= 2'd0;
+      queue_tail_reg  <= 2'd0;
+      queue_count_reg <= 3'd0;
+      outstanding_reg <= 3'd0;
+    end else begin
+      if (queue_pop) begin
+        queue_head_reg <= queue_head_reg + 1'b1;
+      end
+      if (queue_push) begin
+        queue_tail_reg <= queue_tail_reg + 1'b1;
+      end
+      queue_count_reg <= queue_count_reg + {2'd0, queue_push} - {2'd0, queue_pop};
+      outstanding_reg <= outstanding_reg + {2'd0, take} - {2'd0, taken_listed} - {2'd0, dead_leave};
+    end
+  end
+
+  // A decision is made while fewer than four are decided and not taken, counted
+  // without this cycle's take, so the decision never waits for offer_take.
+  assign room = (outstanding_reg < 3'd4);
+  assign offer_idle = ~d1_valid_reg & ~d2_valid_reg & ~queue_has;
+
+endmodule
