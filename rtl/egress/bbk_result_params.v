@@ -108,8 +108,6 @@ module bbk_result_params #(
   reg [SEQ_W-1:0] e2_seq_reg;
   reg e1_charge_reg;
   reg e2_charge_reg;
-  reg [FLEN_W-1:0] e1_bytes_reg;
-  reg [FLEN_W-1:0] e2_bytes_reg;
   reg [REPLY_W-1:0] e1_reply_reg;
   reg [REPLY_W-1:0] e2_reply_reg;
 
@@ -130,7 +128,6 @@ module bbk_result_params #(
     e1_epoch_reg  <= take_epoch;
     e1_seq_reg    <= take_seq;
     e1_charge_reg <= take_charge;
-    e1_bytes_reg  <= take_bytes;
     e1_reply_reg  <= take_reply;
     e2_frame_reg  <= e1_frame_reg;
     e2_kind_reg   <= e1_kind_reg;
@@ -138,7 +135,6 @@ module bbk_result_params #(
     e2_epoch_reg  <= e1_epoch_reg;
     e2_seq_reg    <= e1_seq_reg;
     e2_charge_reg <= e1_charge_reg;
-    e2_bytes_reg  <= e1_bytes_reg;
     e2_reply_reg  <= e1_reply_reg;
   end
 
@@ -217,6 +213,14 @@ module bbk_result_params #(
   // LENGTH CHECK
   // A commit between the frame's link and this read can change its length, and
   // the frame then fails as a failed build-start check does.
+  reg [FLEN_W-1:0] e1_bytes_reg;
+  reg [FLEN_W-1:0] e2_bytes_reg;
+
+  always @(posedge clk) begin
+    e1_bytes_reg <= take_bytes;
+    e2_bytes_reg <= e1_bytes_reg;
+  end
+
   assign param_mismatch = e2_charge_reg & (p_bytes != e2_bytes_reg);
 
   // HEADER SUMS
