@@ -713,11 +713,12 @@ as a charge of 1 and has a credit of 1 in this bound. Where ``QUANTUM`` is below
 of a job with that quantum and not a smaller one. A frame's charge is its length
 except for a frame that took the place of an older one.
 
-Because a port holds at most 16 started frames, a job with more than 16 frames
-on the port whose round done record or reply has arrived and which are not yet
-wholly sent is backlogged there. The same bound holds for the bytes that each
-class sends, counted from the time both classes are backlogged and the port has
-since sent 16 frames, for as long as both stay backlogged.
+Because a port holds at most 16 started frames and the scheduler picks at most
+four more ahead of their start, a job with more than 20 frames on the port whose
+round done record or reply arrived at least four cycles ago and which are not
+yet wholly sent is backlogged there. The same bound holds for the bytes that
+each class sends, counted from the time both classes are backlogged and the port
+has since sent 20 frames, for as long as both stay backlogged.
 
 Reconfiguration
 ---------------

@@ -987,9 +987,9 @@ Signal                         Dir    Width                        Meaning
 ``rr_*``, ``pin_*``
 ``chk_*``                      in/out                              with the tracker
 ``egr_rd_*``                   in/out                              with the job table
-``job_down``, ``job_quantum``  in
+``job_down``                   in     ``JOBS``                     the job is tearing down
 ``job_frame``                  in     ``JOBS*JOB_FRAME_W``         frame lengths and turn credit of each job (``F_*``
-                                                                   layout), not used yet
+                                                                   layout)
 ``purge_valid``                in     1                            pulse: discard the job's waiting results, partials,
 ``purge_job``                  in     ``JOB_W``                    replays and resend-ups (NACKs stay), returning pool
                                                                    entries

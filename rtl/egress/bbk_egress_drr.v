@@ -243,7 +243,7 @@ module bbk_egress_drr #(
   // A turn that ends leaves its class in its set as the next set when the FIFO
   // is empty, and otherwise writes it back and queues it, or clears it when it
   // has nothing left. An E2 link of the class in this cycle keeps it backlogged.
-  wire ended = take_next;
+  wire ended = take_next & set_valid_reg[current];
   wire ended_backlogged = (count_next[current] != {LIST_COUNT_W{1'b0}});
   wire ended_stays = ended & ended_backlogged & fifo_empty;
   reg [1:0] write_back;  // to the table and the FIFO, still active

@@ -19,10 +19,10 @@ module tb_egress_drr #(
   localparam WATCHDOG = 300000;
   localparam PORT = 0;
   localparam HEADER_BYTES = 66;  // Ethernet, IPv4, UDP and aggregation header
-  localparam RING = 21;  // slots a backlogged job cycles through
-  localparam BACKLOG = 20;  // rounds a job keeps waiting or in flight
+  localparam RING = 25;  // slots a backlogged job cycles through
+  localparam BACKLOG = 24;  // rounds a job keeps waiting or in flight
   localparam SMALL_BACKLOG = 12;  // results, and NACKs, of the NACK test's small-frame job
-  localparam PORT_FRAMES = 16;  // started frames a port can hold
+  localparam PORT_FRAMES = 20;  // frames a port can hold started, or picked and not started
 
   // DUT SIGNALS
   reg clk = 1'b0;
@@ -524,7 +524,7 @@ module tb_egress_drr #(
     ready_percent = 100;
     repeat (50) @(posedge clk);
 
-    done_queue.push_back(result_record(0, 3 * RING));
+    done_queue.push_back(result_record(0, 2 * RING));
     expect_results[0] = 1;
     for (int k = 0; k < BACKLOG; k++) begin
       done_queue.push_back(result_record(large_job, k));
@@ -609,19 +609,22 @@ module tb_egress_drr #(
   logic offer_watch = 1'b0;
   integer missed_offers = 0;
   integer discards_seen[JOBS];
-  int take_jobs[$];
+  int take_jobs[$];  // class of each decision
+  bit take_both[$];  // both serve sets had a waiting descriptor at the decision
   logic take_log = 1'b0;
 
   always @(posedge clk) begin
     waiting_history <= {waiting_history[1:0], sched_waiting};
-    if (offer_watch && builder_can_take && sched_waiting && (&waiting_history) && !port_offer) begin
+    if (offer_watch && builder_can_take && sched_waiting && (&waiting_history) && !port_offer &&
+        !u_dut.g_port[PORT].u_sched.dead_pending) begin
       missed_offers <= missed_offers + 1;
       if (missed_offers < 5) $display("  no offer at cycle %0d while descriptors waited", cycle);
     end
     if (!rst && discard_valid[PORT]) discards_seen[discard_job[0+:3]]++;
-    if (take_log && port_take && port_offer) take_jobs.push_back(int'(u_dut.g_port[PORT].offer_kind == KIND_NACK &&
-                                                                    u_dut.g_port[PORT].offer_data[Q_TAG+:TAG_W] >= JOBS ?
-                                                                    JOBS : u_dut.g_port[PORT].offer_job));
+    if (take_log && u_dut.g_port[PORT].u_sched.take) begin
+      take_jobs.push_back(int'(u_dut.g_port[PORT].u_sched.take_class));
+      take_both.push_back(&u_dut.g_port[PORT].u_sched.u_drr.ready);
+    end
   end
 
   function automatic logic [REPLY_W-1:0] nojob_nack(input int tag);
@@ -659,6 +662,7 @@ module tb_egress_drr #(
     result_tag_log.delete();
     result_seq_log.delete();
     take_jobs.delete();
+    take_both.delete();
   endtask
 
   // ONE-FRAME TURNS OF TWO CLASSES
@@ -666,7 +670,7 @@ module tb_egress_drr #(
   // every turn starts one frame. With both backlogged the turns alternate and the
   // scheduler offers a frame in every cycle in which the builder can take one.
   task automatic test_one_frame_turns();
-    int issued[JOBS], expect_results[JOBS], repeats;
+    int issued[JOBS], expect_results[JOBS], repeats, both;
     clear_case();
     setup_job(1, 4, 1);  // 82-byte frames, credit 106
     setup_job(2, 8, 60);  // 98-byte frames, credit 122
@@ -676,29 +680,35 @@ module tb_egress_drr #(
     end
     ready_percent = 100;
     repeat (50) @(posedge clk);
-    for (int k = 0; k < 28; k++) begin
+    for (int k = 0; k < 30; k++) begin
       done_queue.push_back(result_record(1, k));
       done_queue.push_back(result_record(2, 32 + k));
     end
-    issued[1] = 28;
-    issued[2] = 28;
+    issued[1] = 30;
+    issued[2] = 30;
     repeat (60) @(posedge clk);
     offer_watch = 1'b1;
     take_log = 1'b1;
     while (sent_results[1] + sent_results[2] < 400 && cycle < WATCHDOG - 30000) begin
       @(posedge clk);
       for (int j = 1; j <= 2; j++)
-        while (issued[j] - sent_results[j] < 28) begin
-          done_queue.push_back(result_record(j, (j - 1) * 32 + issued[j] % 29));
+        while (issued[j] - sent_results[j] < 30) begin
+          done_queue.push_back(result_record(j, (j - 1) * 32 + issued[j] % 31));
           issued[j]++;
         end
     end
     offer_watch = 1'b0;
     take_log = 1'b0;
     repeats = 0;
-    for (int k = 1; k < take_jobs.size(); k++) if (take_jobs[k] == take_jobs[k-1]) repeats++;
-    $display("one-frame turns: %0d takes, %0d of them by the class of the take before, %0d missed offers",
-             take_jobs.size(), repeats, missed_offers);
+    both = 0;
+    for (int k = 1; k < take_jobs.size(); k++)
+      if (take_both[k] && take_both[k-1]) begin
+        both++;
+        if (take_jobs[k] == take_jobs[k-1]) repeats++;
+      end
+    $display("one-frame turns: %0d decisions, %0d with both classes waiting, %0d of those by the class before, %0d missed offers",
+             take_jobs.size(), both, repeats, missed_offers);
+    check(both > 200, $sformatf("one-frame turns: only %0d decisions with both classes waiting", both));
     check(repeats == 0, $sformatf("one-frame turns: %0d takes followed a take of the same class", repeats));
     check(missed_offers == 0, $sformatf("one-frame turns: %0d cycles without an offer while frames waited",
                                         missed_offers));
@@ -791,48 +801,54 @@ module tb_egress_drr #(
   // the NACKs keep leaving with an offer in every cycle the builder can take one.
   task automatic test_purge_current();
     int expect_results[JOBS], start, nacks_sent_at_purge, nacks_issued, cur;
+    bit feeding;
     clear_case();
     setup_job(5, 16, 1);
     ready_percent = 100;
     for (int j = 0; j < JOBS; j++) expect_results[j] = 0;
     nacks_issued = 0;
-    for (int n = 0; n < 16; n++) begin
-      reply_queue.push_back(nojob_nack(64 + n));
-      nacks_issued++;
-    end
-    repeat (10) @(posedge clk);
-    for (int n = 0; n < 40; n++) done_queue.push_back(result_record(5, n));
-    repeat (30) @(posedge clk);
-    cur = 0;
-    while (!(u_dut.g_port[PORT].u_sched.u_drr.set_valid_reg[u_dut.g_port[PORT].u_sched.u_drr.current_reg] &&
-             u_dut.g_port[PORT].u_sched.u_drr.set_class_reg[u_dut.g_port[PORT].u_sched.u_drr.current_reg] == 5) &&
-           cur < 40) begin
-      @(negedge clk);
-      cur++;
-    end
-    check(cur < 40, "purge while current: job 5 never held the current turn");
-    @(posedge clk);
-    job_down[5] <= 1'b1;
-    purge_job <= 6'd5;
-    purge_valid <= 1'b1;
-    offer_watch = 1'b1;
-    @(posedge clk);
-    purge_valid <= 1'b0;
-    start = cycle;
-    nacks_sent_at_purge = nojob_nacks;
-    while (!purge_done && cycle - start < 4096) begin
-      @(posedge clk);
-      while (nacks_issued - nojob_nacks < 16 && nacks_issued < 200) begin
-        reply_queue.push_back(nojob_nack(64 + nacks_issued % 100));
-        nacks_issued++;
+    feeding = 1'b1;
+    fork
+      while (feeding) begin
+        while (nacks_issued - nojob_nacks < 16) begin
+          reply_queue.push_back(nojob_nack(64 + nacks_issued % 100));
+          nacks_issued++;
+        end
+        @(posedge clk);
       end
-    end
-    offer_watch = 1'b0;
-    $display("purge while current: done %0d cycles after the request, %0d NACKs sent meanwhile, %0d missed offers",
-             cycle - start, nojob_nacks - nacks_sent_at_purge, missed_offers);
-    check(purge_done, "purge while current: purge done within 4,096 cycles");
-    check(missed_offers == 0, $sformatf("purge while current: %0d cycles without an offer while frames waited",
-                                        missed_offers));
+      begin
+        repeat (20) @(posedge clk);
+        for (int n = 0; n < 40; n++) done_queue.push_back(result_record(5, n));
+        repeat (30) @(posedge clk);
+        cur = 0;
+        while (!(u_dut.g_port[PORT].u_sched.u_drr.set_valid_reg[u_dut.g_port[PORT].u_sched.u_drr.current_reg] &&
+                 u_dut.g_port[PORT].u_sched.u_drr.set_class_reg[u_dut.g_port[PORT].u_sched.u_drr.current_reg] == 5) &&
+               cur < 40) begin
+          @(negedge clk);
+          cur++;
+        end
+        check(cur < 40, "purge while current: job 5 never held the current turn");
+        @(posedge clk);
+        job_down[5] <= 1'b1;
+        purge_job <= 6'd5;
+        purge_valid <= 1'b1;
+        offer_watch = 1'b1;
+        @(posedge clk);
+        purge_valid <= 1'b0;
+        start = cycle;
+        nacks_sent_at_purge = nojob_nacks;
+        while (!purge_done && cycle - start < 4096) @(posedge clk);
+        offer_watch = 1'b0;
+        $display("purge while current: done %0d cycles after the request, %0d NACKs sent meanwhile, %0d missed offers",
+                 cycle - start, nojob_nacks - nacks_sent_at_purge, missed_offers);
+        check(purge_done, "purge while current: purge done within 4,096 cycles");
+        check(missed_offers == 0, $sformatf("purge while current: %0d cycles without an offer while frames waited",
+                                            missed_offers));
+        check(nojob_nacks - nacks_sent_at_purge > 10, "purge while current: NACKs stopped during the purge");
+        repeat (100) @(posedge clk);
+        feeding = 1'b0;
+      end
+    join
     repeat (200) @(posedge clk);
     job_down[5] <= 1'b0;
     expect_results[5] = 40;
