@@ -1406,8 +1406,8 @@ Departures from the specification
 Cost and timing
 """""""""""""""
 
-The decision compares a 17-bit deficit with a 12-bit charge from flops, selects
-one of two parallel subtractions with the result and writes about 250 flops of
+The decision compares an 18-bit deficit with a 12-bit charge from flops, selects
+one of three parallel subtractions with the result and writes about 250 flops of
 the two sets, which needs a buffer tree. The compare, clamp and select take
 about 1.1 ns of the 1.739 ns cycle at the slow corner. The load path (a 65:1
 multiplexer of the class table and of ``F_CREDIT`` at the FIFO head, then one
@@ -1415,9 +1415,14 @@ multiplexer of the class table and of ``F_CREDIT`` at the FIFO head, then one
 each about the same. No RAM address comes from logic other than a multiplexer of
 flops by flops.
 
-We expect about 10,000 flops a port, mostly the class table (65 x 100 bits with
-the tails) and the queued bits, and about 30,000 cells in all. These are
-estimates, not synthesis results.
+``make synth-unit UNIT=bbk_egress_sched`` synthesizes one port's scheduler at
+full size and times it at the slow corner. It meets 575 MHz with a worst slack
+of 45 ps and no failing endpoint, in 116,100 cells and 27,171 um2, of which the
+class table, serve sets and FIFO (``bbk_egress_drr``) are 71,300 cells. The
+worst path runs from the reply queue head through the side table and the purge
+compare of E1 into the discard queue. The decision itself is not among the ten
+worst paths. The estimate of 30,000 cells was low, because every class table
+entry has four writers and three 65:1 read ports.
 
 Result pipeline
 ^^^^^^^^^^^^^^^

@@ -193,6 +193,7 @@ module bbk_egress_offer #(
   reg [1:0] queue_tail_reg;
   reg [2:0] queue_count_reg;
   reg [2:0] outstanding_reg;  // decided, not yet taken or discarded
+  reg [DEPTH-1:0] spent_reg;  // discarded in place, leaves at the head
 
   wire queue_has = (queue_count_reg != 3'd0);
   wire [ENTRY_W-1:0] head_entry = queue_reg[queue_head_reg];
@@ -228,7 +229,8 @@ module bbk_egress_offer #(
   wire [SLOT_IDX_W-1:0] select_slot = select_id[SLOT_IDX_W-1:0];
   wire [FIELDS_W-1:0] select_fields = select[N_FIELDS+:FIELDS_W];
   wire select_nack = (select_fields[L_KIND+:KIND_W] == KIND_NACK);
-  wire select_dead = purge_running & (select[N_CLASS+:CLASS_W] == purge_class) & ~select_nack;
+  wire select_dead = (purge_running & (select[N_CLASS+:CLASS_W] == purge_class) & ~select_nack) |
+      (from_queue & spent_reg[queue_head_reg]);
   wire select_held = ~select_reply & ((e1_record_valid & (e1_slot == select_slot)) |
       (e2_record_valid & (e2_slot == select_slot)));
 
@@ -250,34 +252,65 @@ module bbk_egress_offer #(
   assign take_clear = taken_listed & ~select_reply;
   assign take_clear_slot = select_slot;
 
-  // DEAD ENTRIES
-  // An entry of a purged job leaves the queue head without an offer.
-  wire head_dead = purge_running & (head_entry[N_CLASS+:CLASS_W] == purge_class) &
-      (head_entry[N_FIELDS+L_KIND+:KIND_W] != KIND_NACK);
-  assign dead_leave = queue_has & head_dead & dead_allow;
-  assign dead_job   = head_entry[N_FIELDS+L_JOB+:JOB_W];
-  assign dead_reply = head_entry[N_ID+SLOT_IDX_W];
-  assign dead_index = head_entry[N_ID+:INDEX_W];
-  assign dead_slot  = head_entry[N_ID+:SLOT_IDX_W];
+  wire queue_push = d2_valid_reg & ~(from_d2 & taken);
 
+  // DEAD ENTRIES
+  // An entry of a purged job is discarded where it stands, oldest first, so
+  // that a purge finishes while a held port keeps the queue head waiting. It is
+  // marked spent and leaves without an offer once it reaches the head.
   reg [DEPTH-1:0] entry_dead;
   reg [DEPTH-1:0] entry_valid;
   reg [1:0] entry_age;
+  reg dead_found;
+  reg [1:0] dead_entry;
+  reg [1:0] age_entry;
 
   always @(*) begin
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
       entry_age = entry[1:0] - queue_head_reg;
       entry_valid[entry] = ({1'b0, entry_age} < queue_count_reg);
-      entry_dead[entry] = (queue_reg[entry][N_CLASS+:CLASS_W] == purge_class) &
+      entry_dead[entry] = purge_running & entry_valid[entry] & ~spent_reg[entry] &
+          (queue_reg[entry][N_CLASS+:CLASS_W] == purge_class) &
           (queue_reg[entry][N_FIELDS+L_KIND+:KIND_W] != KIND_NACK);
     end
+    dead_found = 1'b0;
+    dead_entry = queue_head_reg;
+    for (entry = DEPTH - 1; entry >= 0; entry = entry - 1) begin
+      age_entry = queue_head_reg + entry[1:0];
+      if (entry_dead[age_entry]) begin
+        dead_found = 1'b1;
+        dead_entry = age_entry;
+      end
+    end
   end
+
+  wire [ENTRY_W-1:0] dead_word = queue_reg[dead_entry];
+  assign dead_leave = dead_found & dead_allow;
+  assign dead_job = dead_word[N_FIELDS+L_JOB+:JOB_W];
+  assign dead_reply = dead_word[N_ID+SLOT_IDX_W];
+  assign dead_index = dead_word[N_ID+:INDEX_W];
+  assign dead_slot = dead_word[N_ID+:SLOT_IDX_W];
   assign dead_pending = purge_running & ((d1_valid_reg & (d1_class_reg == purge_class)) |
-      (d2_valid_reg & (d2_class_reg == purge_class)) | (|(entry_dead & entry_valid)));
+      (d2_valid_reg & (d2_class_reg == purge_class)) | (|entry_dead));
+
+  wire head_gone = spent_reg[queue_head_reg] | (dead_leave & (dead_entry == queue_head_reg));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      spent_reg <= {DEPTH{1'b0}};
+    end else begin
+      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+        if (queue_push && (queue_tail_reg == entry[1:0])) begin
+          spent_reg[entry] <= 1'b0;
+        end else if (dead_leave && (dead_entry == entry[1:0])) begin
+          spent_reg[entry] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // QUEUE UPDATE
-  wire queue_pop = queue_has & (taken | dead_leave);
-  wire queue_push = d2_valid_reg & ~(from_d2 & taken);
+  wire queue_pop = queue_has & (taken | head_gone);
 
   always @(posedge clk) begin
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
@@ -304,7 +337,7 @@ module bbk_egress_offer #(
         queue_tail_reg <= queue_tail_reg + 1'b1;
       end
       queue_count_reg <= queue_count_reg + {2'd0, queue_push} - {2'd0, queue_pop};
-      outstanding_reg <= outstanding_reg + {2'd0, take} - {2'd0, taken_listed} - {2'd0, dead_leave};
+      outstanding_reg <= outstanding_reg + {2'd0, take} - {2'd0, taken_listed} - {2'd0, queue_pop & ~taken};
     end
   end
 

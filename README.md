@@ -299,7 +299,7 @@ module of its own, which changes no logic.
 | `bbk_acc_plan` (merged, part of `bbk_acc_sched`) | 1 | 52,624 | 6,296 | 27.3 min | 0.56 GB | +72.3 ps | 0 |
 | `bbk_ingress_port` (merged, part of `bbk_ingress`) | 4 | 37,080 | | | | +207.0 ps | 0 |
 | `bbk_acc_free` (earlier release) | 1 | 5,796 | 850 | 0.6 min | 0.29 GB | +925.7 ps | 0 |
-| `bbk_egress_sched` (merged) | 4 | 95,814 | 16,981 | 10.8 min | 0.50 GB | -617.9 ps | -333,111.4 ps (2,092 endpoints) |
+| `bbk_egress_sched` | 4 | 116,100 | 27,171 | 6.0 min | 0.55 GB | +45.2 ps | 0 |
 | `bbk_result_port` (merged) | 4 | 229,253 | 32,821 | 7.7 min | 0.82 GB | +176.1 ps | 0 |
 | `bbk_egress_buffer` | 4 | 45,431 | 15,874 | 2.6 min | 0.39 GB | +50.7 ps | 0 |
 | `bbk_reply_pool` (earlier release) | 1 | 1,087 | 205 | 0.3 min | 0.28 GB | +595.3 ps | 0 |
@@ -307,7 +307,7 @@ module of its own, which changes no logic.
 | `bbk_job_table` | 1 | 32,537 | 20,214 | 2.4 min | 0.36 GB | +949.6 ps | 0 |
 | `bbk_reconfig` | 1 | 41,893 | 5,551 | 4.0 min | 0.37 GB | +637.1 ps | 0 |
 | `bbk_timebase` | 1 | 270 | 41 | 0.7 min | 0.28 GB | +1,283.7 ps | 0 |
-| Sum over the units | | 4,527,436 | 2,017,348 | | | -617.9 ps | |
+| Sum over the units | | 4,608,580 | 2,058,108 | | | +45.2 ps | |
 
 The sum multiplies each row by its instances. It leaves out the two parts
 (`bbk_acc_plan` and `bbk_ingress_port`), which are inside units of the table,
@@ -326,28 +326,14 @@ and the glue of `bbk_accumulator`, `bbk_egress` and `bbk_top`.
 - `bbk_ingress_port` keeps its 32 x 352 descriptor queue in eight register
   file macros (82,836 cells and 16,036 um2 with the queue in flops).
 
-The one failing unit is the egress scheduler, at -617.9 ps (95,814 cells).
-Its turn logic picks the job after the current one a cycle ahead and registers
-it, keeps each job's deficit plus quantum in a register, and compares the
-current job's deficit with registered copies of its frame lengths, so a take
-only selects among compares that are already made. Round done records that do
-not bypass to the builder are linked a cycle later from a register. The worst
-path, 40 cells deep, runs from the head of the reply queue through the job of
-that entry, the test whether a descriptor of the current job is being linked
-and the turn decision to the read address of the link RAM's macro rows, where
-two small cells drive 17 and 9 macro pins (664 ps, which placement would
-buffer). The turn logic has 1,674 failing endpoints (worst -289.9 ps at
-`deficit_reg`). The 64 per-job deficit sums account for most of the added
-cells. An idle scheduler's first turn, a turn end without a usable registered
-pick and a record linked from the register each take one cycle more than
-before.
-
-Before this rework the scheduler had 61,216 cells and -2,248.9 ps, on a path
-63 cells deep from `s_done_data` through the turn logic, and an earlier release
-had 37,830 cells and -381.2 ps. Two other restructured schedulers were tried on
-that earlier release and not merged: one timed worse (-613.8 ps), and the other
-reached -131.2 ps but failed the egress unit test's mixed deficit round robin
-check (jobs 4.75 rounds apart against a bound of 4.07).
+Every unit meets 575 MHz alone. The egress scheduler was rebuilt as a classic
+deficit round robin over class lists, with two serve sets and an active FIFO,
+and meets 575 MHz with +45.2 ps in 116,100 cells. Its worst path runs from the
+reply queue's head through the purge compare of the enqueue stage into the
+discard queue, and the decision is not among its ten worst paths. Every link
+RAM address comes from a flop. The scheduler it replaces missed by -617.9 ps in
+95,814 cells after three restructurings, from the reply queue's head through
+its turn logic to the link RAM's read address.
 
 The other three units that missed before now meet 575 MHz:
 
@@ -402,7 +388,7 @@ A whole `make ci` from a fresh clone with an empty home directory, through
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, 325 rounds, no ingress stall cycle with or without the commits, teardowns finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
 | Mutants | 35 deliberate one-line bugs, every row's test passing first on an unchanged copy: 30 killed, M006, M025 and M034 proved equivalent with eqy, M012 and M017 waived with reasons, done 21 minutes into `make ci`, beside its other targets | `make mutants` |
 | Proofs, twelve tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps), the queue's RAM form equal to its flop form at depths 1 to 5 and 8 (unbounded, six tasks); 1 s to 1,174 s a task at low priority beside the tests | `make formal` |
-| Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | worst slack -617.9 ps in the egress scheduler, and every other unit meets 575 MHz (see Units alone) | `make synth-unit` |
+| Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | every unit meets 575 MHz, the closest the egress scheduler at +45.2 ps (see Units alone) | `make synth-unit` |
 | Whole block at full size, ASAP7 slow corner, 575 MHz, before placement, RTL of the previous landing | 4,433,716 cells, 2,005,556 um2, worst slack -2,932.5 ps, 23,780 failing endpoints, 2 h 26 min, 14.1 GB | `make synth` |
 | Units laid out alone at two ports, 64 slots and eight lanes | `bbk_timebase`, `bbk_reply_pool`, `bbk_acc_free`, `bbk_cvt_in_line` and `bbk_acc_done` pass with every net routed, no DRC violation and positive setup and hold slack at both corners; `bbk_job_table` fails hold repair in clock tree synthesis; the rest not run (see Known issues) | `make pnr-unit` |
 | Gate level, synthesized netlist of the layout config | Icarus from X: every control output known in the 400 cycles after reset, 4,070 checks; Verilator `fp32_single_port`: not built (see Known issues) | `make gate` |
@@ -459,15 +445,11 @@ cycles after reset, 4,070 checks in 11 minutes at 10.9 GB. Its Verilator run of
 This is release 1.0. The block has every feature of the specification and no
 known data corruption or hang. It does not pass every sign-off check of the
 requirement. The layout of the whole block and the gate-level Verilator run
-are missed after two attempts each. The block misses 575 MHz in the egress
-scheduler, which this release restructures, and on the job table's read ports
-from the result port. The latency and idle-cycle targets are missed in the cases
+are missed after two attempts each. The last full-size synthesis, of an earlier
+release, missed 575 MHz in the egress scheduler, which this release rebuilds,
+and on the job table's read ports from the result port. The latency and idle-cycle targets are missed in the cases
 below. Each item gives its best figure and reason.
 
-- The egress scheduler misses 575 MHz by -617.9 ps in `make synth-unit`
-  (see Units alone), from the reply queue's head through the turn decision to
-  the link RAM's read address. It was -2,248.9 ps before this release's
-  rework. Every other unit meets 575 MHz alone.
 - `make synth` at full size misses 575 MHz by -2,932.5 ps, with 23,780
   failing endpoints: 19,596 in the egress schedulers, 3,340 in the job table
   (-334.8 ps) and 844 in the accumulator's group plan (-222.9 ps), the last two
