@@ -1324,9 +1324,11 @@ A purge (``purge_busy``) holds the decision only for the two cycles in which
 the reply queue is held and the cycle of the detach. It proceeds as follows:
 
 - Entries of the purged job in D1, D2 and the offer queue, other than NACKs,
-  are marked dead. A dead entry leaves the queue head without an offer, one a
-  cycle and only in a cycle without a pool return from E1, with a discard event
-  and, for a reply, a pool return.
+  are dead and never offered. The oldest dead entry in the queue is discarded
+  where it stands, one a cycle and only in a cycle without an event from E1,
+  with a discard event and, for a reply, a pool return. It is then marked spent
+  and leaves without an offer once it reaches the head, so a purge finishes
+  while a held port keeps a live entry at the head.
 - The reply queue is held for two cycles, so that E1 and E2 hold no descriptor
   of the class (its records are dropped at E1), and the class is detached in
   the third cycle. NACKs that keep arriving for a torn-down job's tag therefore

@@ -606,6 +606,7 @@ module tb_egress_drr #(
   wire port_offer = u_dut.g_port[PORT].offer_valid;
   wire port_take = u_dut.g_port[PORT].offer_take;
   logic [2:0] waiting_history = '0;
+  logic [3:0] hold_history = '0;
   logic offer_watch = 1'b0;
   integer missed_offers = 0;
   integer discards_seen[JOBS];
@@ -615,8 +616,9 @@ module tb_egress_drr #(
 
   always @(posedge clk) begin
     waiting_history <= {waiting_history[1:0], sched_waiting};
+    hold_history <= {hold_history[2:0], u_dut.g_port[PORT].u_sched.hold};
     if (offer_watch && builder_can_take && sched_waiting && (&waiting_history) && !port_offer &&
-        !u_dut.g_port[PORT].u_sched.dead_pending) begin
+        !u_dut.g_port[PORT].u_sched.dead_pending && !u_dut.g_port[PORT].u_sched.hold && !(|hold_history)) begin
       missed_offers <= missed_offers + 1;
       if (missed_offers < 5) $display("  no offer at cycle %0d while descriptors waited", cycle);
     end
@@ -666,14 +668,14 @@ module tb_egress_drr #(
   endtask
 
   // ONE-FRAME TURNS OF TWO CLASSES
-  // Jobs 1 and 2 have credits that cover one of their frames and not two, so
-  // every turn starts one frame. With both backlogged the turns alternate and the
-  // scheduler offers a frame in every cycle in which the builder can take one.
+  // Jobs 1 and 2 have a quantum of zero, so every turn starts exactly one frame.
+  // With both backlogged the turns alternate and the scheduler offers a frame in
+  // every cycle in which the builder can take one.
   task automatic test_one_frame_turns();
     int issued[JOBS], expect_results[JOBS], repeats, both;
     clear_case();
-    setup_job(1, 4, 1);  // 82-byte frames, credit 106
-    setup_job(2, 8, 60);  // 98-byte frames, credit 122
+    setup_job(1, 4, 0);  // 82-byte frames
+    setup_job(2, 8, 0);  // 98-byte frames
     for (int j = 0; j < JOBS; j++) begin
       issued[j] = 0;
       expect_results[j] = 0;
@@ -797,8 +799,16 @@ module tb_egress_drr #(
   // PURGE WHILE THE CLASS IS CURRENT
   // Job 5 has 40 results waiting beside a stream of NACKs of no job, and both
   // take one-frame turns. Job 5 is torn down in a cycle in which it holds the
-  // current turn. The purge must finish, every result be sent or discarded, and
-  // the NACKs keep leaving with an offer in every cycle the builder can take one.
+  // current turn. The purge must finish and every result be sent or discarded.
+  // Apart from the three cycles in which a purge holds the decision, and the
+  // four that the offer pipeline then takes to refill, the NACKs keep being
+  // decided with an offer in every cycle the builder can take one.
+  integer nojob_decisions = 0;
+
+  always @(posedge clk)
+    if (u_dut.g_port[PORT].u_sched.take && u_dut.g_port[PORT].u_sched.take_class == JOBS)
+      nojob_decisions <= nojob_decisions + 1;
+
   task automatic test_purge_current();
     int expect_results[JOBS], start, nacks_sent_at_purge, nacks_issued, cur;
     bit feeding;
@@ -836,15 +846,17 @@ module tb_egress_drr #(
         @(posedge clk);
         purge_valid <= 1'b0;
         start = cycle;
-        nacks_sent_at_purge = nojob_nacks;
+        nacks_sent_at_purge = nojob_decisions;
         while (!purge_done && cycle - start < 4096) @(posedge clk);
         offer_watch = 1'b0;
-        $display("purge while current: done %0d cycles after the request, %0d NACKs sent meanwhile, %0d missed offers",
-                 cycle - start, nojob_nacks - nacks_sent_at_purge, missed_offers);
+        $display("purge while current: done %0d cycles after the request, %0d NACKs decided meanwhile, %0d missed offers",
+                 cycle - start, nojob_decisions - nacks_sent_at_purge, missed_offers);
         check(purge_done, "purge while current: purge done within 4,096 cycles");
         check(missed_offers == 0, $sformatf("purge while current: %0d cycles without an offer while frames waited",
                                             missed_offers));
-        check(nojob_nacks - nacks_sent_at_purge > 10, "purge while current: NACKs stopped during the purge");
+        check(nojob_decisions - nacks_sent_at_purge >= (cycle - start) / 4,
+              $sformatf("purge while current: %0d NACKs decided in the %0d cycles of the purge",
+                        nojob_decisions - nacks_sent_at_purge, cycle - start));
         repeat (100) @(posedge clk);
         feeding = 1'b0;
       end
