@@ -76,8 +76,13 @@ module bbk_egress_drr #(
   output wire [CLASS_W-1:0] take_class;
   output wire drr_idle;
 
-  integer class_index;
-  integer set_index;
+  integer next_set;
+  integer fate_set;
+  integer valid_set;
+  integer state_set;
+  integer table_class;
+  integer head_class;
+  integer active_class;
 
   // CLASS TABLE
   reg [LIST_COUNT_W-1:0] table_count_reg[0:CLASSES-1];
@@ -200,40 +205,39 @@ module bbk_egress_drr #(
   assign link_rd_data[1] = link1_rd_data;
 
   always @(*) begin
-    for (set_index = 0; set_index < 2; set_index = set_index + 1) begin
-      count_next[set_index] = set_count_reg[set_index] - {{(LIST_COUNT_W - 1) {1'b0}}, pop[set_index]} +
-          {{(LIST_COUNT_W - 1) {1'b0}}, e2_hit[set_index]};
-      deq_next[set_index] = set_deq_reg[set_index] ^ pop[set_index];
-      head_id_next[2*set_index] = set_head_id_reg[2*set_index];
-      head_id_next[2*set_index+1] = set_head_id_reg[2*set_index+1];
-      head_length_next[2*set_index] = set_head_length_reg[2*set_index];
-      head_length_next[2*set_index+1] = set_head_length_reg[2*set_index+1];
-      if (set_refill_reg[set_index]) begin
-        head_id_next[2*set_index+set_refill_strand_reg[set_index]] = link_rd_data[set_index][FLEN_W+:ID_W];
-        head_length_next[2*set_index+set_refill_strand_reg[set_index]] = link_rd_data[set_index][0+:FLEN_W];
+    for (next_set = 0; next_set < 2; next_set = next_set + 1) begin
+      count_next[next_set] = set_count_reg[next_set] - {{(LIST_COUNT_W - 1) {1'b0}}, pop[next_set]} +
+          {{(LIST_COUNT_W - 1) {1'b0}}, e2_hit[next_set]};
+      deq_next[next_set] = set_deq_reg[next_set] ^ pop[next_set];
+      head_id_next[2*next_set] = set_head_id_reg[2*next_set];
+      head_id_next[2*next_set+1] = set_head_id_reg[2*next_set+1];
+      head_length_next[2*next_set] = set_head_length_reg[2*next_set];
+      head_length_next[2*next_set+1] = set_head_length_reg[2*next_set+1];
+      if (set_refill_reg[next_set]) begin
+        head_id_next[2*next_set+set_refill_strand_reg[next_set]] = link_rd_data[next_set][FLEN_W+:ID_W];
+        head_length_next[2*next_set+set_refill_strand_reg[next_set]] = link_rd_data[next_set][0+:FLEN_W];
       end
       // a link into an empty strand, or behind the head popped now
-      if (e2_hit[set_index] && ((set_count_reg[set_index] <= 1) || (pop[set_index] && (set_count_reg[set_index] == 2))))
+      if (e2_hit[next_set] && ((set_count_reg[next_set] <= 1) || (pop[next_set] && (set_count_reg[next_set] == 2))))
           begin
-        head_id_next[2*set_index+e2_strand] = e2_id;
-        head_length_next[2*set_index+e2_strand] = e2_length;
+        head_id_next[2*next_set+e2_strand] = e2_id;
+        head_length_next[2*next_set+e2_strand] = e2_length;
       end
-      refill_next[set_index] = pop[set_index] & (set_count_reg[set_index] >= 3);
-      refill_strand_next[set_index] = set_deq_reg[set_index];
-      deficit_next[set_index] = set_deficit_reg[set_index];
-      renew_next[set_index] = set_renew_reg[set_index];
-      if (pop[set_index]) begin
-        if ((set_index[0] == current) && renew) begin
-          deficit_next[set_index] = minus_renew[set_index][DEF_W] ? {DEF_W{1'b0}} : minus_renew[set_index][DEF_W-1:0];
-          renew_next[set_index] = minus_renew[set_index][DEF_W] ? {{(DEF_W - QUANTUM_W) {1'b0}},
-                                                                   set_credit_reg[set_index]} :
-              minus_next[set_index][DEF_W-1:0];
+      refill_next[next_set] = pop[next_set] & (set_count_reg[next_set] >= 3);
+      refill_strand_next[next_set] = set_deq_reg[next_set];
+      deficit_next[next_set] = set_deficit_reg[next_set];
+      renew_next[next_set] = set_renew_reg[next_set];
+      if (pop[next_set]) begin
+        if ((next_set[0] == current) && renew) begin
+          deficit_next[next_set] = minus_renew[next_set][DEF_W] ? {DEF_W{1'b0}} : minus_renew[next_set][DEF_W-1:0];
+          renew_next[next_set] = minus_renew[next_set][DEF_W] ? {{(DEF_W - QUANTUM_W) {1'b0}},
+                                                                   set_credit_reg[next_set]} :
+              minus_next[next_set][DEF_W-1:0];
         end else begin
-          deficit_next[set_index] = minus_deficit[set_index][DEF_W] ? {DEF_W{1'b0}} :
-              minus_deficit[set_index][DEF_W-1:0];
-          renew_next[set_index] = minus_deficit[set_index][DEF_W] ? {{(DEF_W - QUANTUM_W) {1'b0}},
-                                                                     set_credit_reg[set_index]} :
-              minus_renew[set_index][DEF_W-1:0];
+          deficit_next[next_set] = minus_deficit[next_set][DEF_W] ? {DEF_W{1'b0}} : minus_deficit[next_set][DEF_W-1:0];
+          renew_next[next_set] = minus_deficit[next_set][DEF_W] ? {{(DEF_W - QUANTUM_W) {1'b0}},
+                                                                     set_credit_reg[next_set]} :
+              minus_renew[next_set][DEF_W-1:0];
         end
       end
     end
@@ -252,19 +256,19 @@ module bbk_egress_drr #(
   reg [1:0] vacate;
 
   always @(*) begin
-    for (set_index = 0; set_index < 2; set_index = set_index + 1) begin
-      write_back[set_index] = 1'b0;
-      clear[set_index] = 1'b0;
-      detached[set_index] = detach & set_valid_reg[set_index] & (set_class_reg[set_index] == purge_class);
-      if (detached[set_index]) begin
-        clear[set_index] = 1'b0;
-      end else if (ended && (set_index[0] == current)) begin
-        write_back[set_index] = ended_backlogged & ~fifo_empty;
-        clear[set_index] = ~ended_backlogged;
-      end else if (set_valid_reg[set_index] && !pop[set_index] && (count_next[set_index] == {LIST_COUNT_W{1'b0}})) begin
-        clear[set_index] = 1'b1;
+    for (fate_set = 0; fate_set < 2; fate_set = fate_set + 1) begin
+      write_back[fate_set] = 1'b0;
+      clear[fate_set] = 1'b0;
+      detached[fate_set] = detach & set_valid_reg[fate_set] & (set_class_reg[fate_set] == purge_class);
+      if (detached[fate_set]) begin
+        clear[fate_set] = 1'b0;
+      end else if (ended && (fate_set[0] == current)) begin
+        write_back[fate_set] = ended_backlogged & ~fifo_empty;
+        clear[fate_set] = ~ended_backlogged;
+      end else if (set_valid_reg[fate_set] && !pop[fate_set] && (count_next[fate_set] == {LIST_COUNT_W{1'b0}})) begin
+        clear[fate_set] = 1'b1;
       end
-      vacate[set_index] = write_back[set_index] | clear[set_index] | detached[set_index];
+      vacate[fate_set] = write_back[fate_set] | clear[fate_set] | detached[fate_set];
     end
   end
 
@@ -345,55 +349,55 @@ module bbk_egress_drr #(
       current_reg <= 1'b0;
     end else begin
       current_reg <= current_next;
-      for (set_index = 0; set_index < 2; set_index = set_index + 1) begin
-        if (load && (load_set == set_index[0])) begin
-          set_valid_reg[set_index]  <= 1'b1;
-          set_refill_reg[set_index] <= 1'b0;
-        end else if (vacate[set_index]) begin
-          set_valid_reg[set_index]  <= 1'b0;
-          set_refill_reg[set_index] <= 1'b0;
+      for (valid_set = 0; valid_set < 2; valid_set = valid_set + 1) begin
+        if (load && (load_set == valid_set[0])) begin
+          set_valid_reg[valid_set]  <= 1'b1;
+          set_refill_reg[valid_set] <= 1'b0;
+        end else if (vacate[valid_set]) begin
+          set_valid_reg[valid_set]  <= 1'b0;
+          set_refill_reg[valid_set] <= 1'b0;
         end else begin
-          set_refill_reg[set_index] <= refill_next[set_index];
+          set_refill_reg[valid_set] <= refill_next[valid_set];
         end
       end
     end
   end
 
   always @(posedge clk) begin
-    for (set_index = 0; set_index < 2; set_index = set_index + 1) begin
-      if (load && (load_set == set_index[0])) begin
-        set_class_reg[set_index] <= load_class;
-        set_count_reg[set_index] <= load_count;
-        set_deq_reg[set_index] <= load_deq;
-        set_deficit_reg[set_index] <= load_plus_one;
-        set_renew_reg[set_index] <= load_plus_two;
-        set_credit_reg[set_index] <= load_credit[QUANTUM_W-1:0];
-        set_fresh_reg[set_index] <= 1'b1;
-        set_head_id_reg[2*set_index] <= load_head_id[0];
-        set_head_id_reg[2*set_index+1] <= load_head_id[1];
-        set_head_length_reg[2*set_index] <= load_head_length[0];
-        set_head_length_reg[2*set_index+1] <= load_head_length[1];
-        set_pop_id_reg[set_index] <= load_head_id[load_deq];
-        set_pop_length_reg[set_index] <= load_head_length[load_deq];
+    for (state_set = 0; state_set < 2; state_set = state_set + 1) begin
+      if (load && (load_set == state_set[0])) begin
+        set_class_reg[state_set] <= load_class;
+        set_count_reg[state_set] <= load_count;
+        set_deq_reg[state_set] <= load_deq;
+        set_deficit_reg[state_set] <= load_plus_one;
+        set_renew_reg[state_set] <= load_plus_two;
+        set_credit_reg[state_set] <= load_credit[QUANTUM_W-1:0];
+        set_fresh_reg[state_set] <= 1'b1;
+        set_head_id_reg[2*state_set] <= load_head_id[0];
+        set_head_id_reg[2*state_set+1] <= load_head_id[1];
+        set_head_length_reg[2*state_set] <= load_head_length[0];
+        set_head_length_reg[2*state_set+1] <= load_head_length[1];
+        set_pop_id_reg[state_set] <= load_head_id[load_deq];
+        set_pop_length_reg[state_set] <= load_head_length[load_deq];
       end else begin
-        set_count_reg[set_index] <= count_next[set_index];
-        set_deq_reg[set_index] <= deq_next[set_index];
-        set_head_id_reg[2*set_index] <= head_id_next[2*set_index];
-        set_head_id_reg[2*set_index+1] <= head_id_next[2*set_index+1];
-        set_head_length_reg[2*set_index] <= head_length_next[2*set_index];
-        set_head_length_reg[2*set_index+1] <= head_length_next[2*set_index+1];
-        set_pop_id_reg[set_index] <= head_id_next[2*set_index+deq_next[set_index]];
-        set_pop_length_reg[set_index] <= head_length_next[2*set_index+deq_next[set_index]];
-        set_refill_strand_reg[set_index] <= refill_strand_next[set_index];
-        if (ended_stays && (set_index[0] == current)) begin
-          set_deficit_reg[set_index] <= set_renew_reg[set_index];
-          set_renew_reg[set_index]   <= renew_plus[set_index];
-          set_fresh_reg[set_index]   <= 1'b1;
+        set_count_reg[state_set] <= count_next[state_set];
+        set_deq_reg[state_set] <= deq_next[state_set];
+        set_head_id_reg[2*state_set] <= head_id_next[2*state_set];
+        set_head_id_reg[2*state_set+1] <= head_id_next[2*state_set+1];
+        set_head_length_reg[2*state_set] <= head_length_next[2*state_set];
+        set_head_length_reg[2*state_set+1] <= head_length_next[2*state_set+1];
+        set_pop_id_reg[state_set] <= head_id_next[2*state_set+deq_next[state_set]];
+        set_pop_length_reg[state_set] <= head_length_next[2*state_set+deq_next[state_set]];
+        set_refill_strand_reg[state_set] <= refill_strand_next[state_set];
+        if (ended_stays && (state_set[0] == current)) begin
+          set_deficit_reg[state_set] <= set_renew_reg[state_set];
+          set_renew_reg[state_set]   <= renew_plus[state_set];
+          set_fresh_reg[state_set]   <= 1'b1;
         end else begin
-          set_deficit_reg[set_index] <= deficit_next[set_index];
-          set_renew_reg[set_index]   <= renew_next[set_index];
-          if (pop[set_index]) begin
-            set_fresh_reg[set_index] <= 1'b0;
+          set_deficit_reg[state_set] <= deficit_next[state_set];
+          set_renew_reg[state_set]   <= renew_next[state_set];
+          if (pop[state_set]) begin
+            set_fresh_reg[state_set] <= 1'b0;
           end
         end
       end
@@ -403,27 +407,27 @@ module bbk_egress_drr #(
   // TABLE WRITES
   always @(posedge clk) begin
     if (rst) begin
-      for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin
-        table_count_reg[class_index]   <= {LIST_COUNT_W{1'b0}};
-        table_deficit_reg[class_index] <= {DEF_W{1'b0}};
+      for (table_class = 0; table_class < CLASSES; table_class = table_class + 1) begin
+        table_count_reg[table_class]   <= {LIST_COUNT_W{1'b0}};
+        table_deficit_reg[table_class] <= {DEF_W{1'b0}};
       end
       table_deq_reg <= {CLASSES{1'b0}};
     end else begin
-      for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin
-        if ((write_back[0] || clear[0] || detached[0]) && (set_class_reg[0] == class_index[CLASS_W-1:0])) begin
-          table_count_reg[class_index] <= write_back[0] ? count_next[0] : {LIST_COUNT_W{1'b0}};
-          table_deficit_reg[class_index] <= write_back[0] ? set_deficit_reg[0] : {DEF_W{1'b0}};
-          table_deq_reg[class_index] <= detached[0] ? purge_enq_strand : deq_next[0];
-        end else if ((write_back[1] || clear[1] || detached[1]) && (set_class_reg[1] == class_index[CLASS_W-1:0])) begin
-          table_count_reg[class_index] <= write_back[1] ? count_next[1] : {LIST_COUNT_W{1'b0}};
-          table_deficit_reg[class_index] <= write_back[1] ? set_deficit_reg[1] : {DEF_W{1'b0}};
-          table_deq_reg[class_index] <= detached[1] ? purge_enq_strand : deq_next[1];
-        end else if (detach && (purge_class == class_index[CLASS_W-1:0])) begin
-          table_count_reg[class_index] <= {LIST_COUNT_W{1'b0}};
-          table_deficit_reg[class_index] <= {DEF_W{1'b0}};
-          table_deq_reg[class_index] <= purge_enq_strand;
-        end else if (e2_in_table && (e2_class == class_index[CLASS_W-1:0])) begin
-          table_count_reg[class_index] <= e2_count_plus;
+      for (table_class = 0; table_class < CLASSES; table_class = table_class + 1) begin
+        if ((write_back[0] || clear[0] || detached[0]) && (set_class_reg[0] == table_class[CLASS_W-1:0])) begin
+          table_count_reg[table_class] <= write_back[0] ? count_next[0] : {LIST_COUNT_W{1'b0}};
+          table_deficit_reg[table_class] <= write_back[0] ? set_deficit_reg[0] : {DEF_W{1'b0}};
+          table_deq_reg[table_class] <= detached[0] ? purge_enq_strand : deq_next[0];
+        end else if ((write_back[1] || clear[1] || detached[1]) && (set_class_reg[1] == table_class[CLASS_W-1:0])) begin
+          table_count_reg[table_class] <= write_back[1] ? count_next[1] : {LIST_COUNT_W{1'b0}};
+          table_deficit_reg[table_class] <= write_back[1] ? set_deficit_reg[1] : {DEF_W{1'b0}};
+          table_deq_reg[table_class] <= detached[1] ? purge_enq_strand : deq_next[1];
+        end else if (detach && (purge_class == table_class[CLASS_W-1:0])) begin
+          table_count_reg[table_class] <= {LIST_COUNT_W{1'b0}};
+          table_deficit_reg[table_class] <= {DEF_W{1'b0}};
+          table_deq_reg[table_class] <= purge_enq_strand;
+        end else if (e2_in_table && (e2_class == table_class[CLASS_W-1:0])) begin
+          table_count_reg[table_class] <= e2_count_plus;
         end
       end
     end
@@ -431,20 +435,20 @@ module bbk_egress_drr #(
 
   // Head words are written only where a count says so, and need no reset.
   always @(posedge clk) begin
-    for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin
-      if (write_back[0] && (set_class_reg[0] == class_index[CLASS_W-1:0])) begin
-        table_head_id_reg[2*class_index] <= head_id_next[0];
-        table_head_id_reg[2*class_index+1] <= head_id_next[1];
-        table_head_length_reg[2*class_index] <= head_length_next[0];
-        table_head_length_reg[2*class_index+1] <= head_length_next[1];
-      end else if (write_back[1] && (set_class_reg[1] == class_index[CLASS_W-1:0])) begin
-        table_head_id_reg[2*class_index] <= head_id_next[2];
-        table_head_id_reg[2*class_index+1] <= head_id_next[3];
-        table_head_length_reg[2*class_index] <= head_length_next[2];
-        table_head_length_reg[2*class_index+1] <= head_length_next[3];
-      end else if (e2_in_table && (e2_class == class_index[CLASS_W-1:0]) && (table_count_reg[class_index] <= 1)) begin
-        table_head_id_reg[2*class_index+e2_strand] <= e2_id;
-        table_head_length_reg[2*class_index+e2_strand] <= e2_length;
+    for (head_class = 0; head_class < CLASSES; head_class = head_class + 1) begin
+      if (write_back[0] && (set_class_reg[0] == head_class[CLASS_W-1:0])) begin
+        table_head_id_reg[2*head_class] <= head_id_next[0];
+        table_head_id_reg[2*head_class+1] <= head_id_next[1];
+        table_head_length_reg[2*head_class] <= head_length_next[0];
+        table_head_length_reg[2*head_class+1] <= head_length_next[1];
+      end else if (write_back[1] && (set_class_reg[1] == head_class[CLASS_W-1:0])) begin
+        table_head_id_reg[2*head_class] <= head_id_next[2];
+        table_head_id_reg[2*head_class+1] <= head_id_next[3];
+        table_head_length_reg[2*head_class] <= head_length_next[2];
+        table_head_length_reg[2*head_class+1] <= head_length_next[3];
+      end else if (e2_in_table && (e2_class == head_class[CLASS_W-1:0]) && (table_count_reg[head_class] <= 1)) begin
+        table_head_id_reg[2*head_class+e2_strand] <= e2_id;
+        table_head_length_reg[2*head_class+e2_strand] <= e2_length;
       end
     end
   end
@@ -454,15 +458,15 @@ module bbk_egress_drr #(
     if (rst) begin
       active_reg <= {CLASSES{1'b0}};
     end else begin
-      for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin
-        if (e2_activate && (e2_class == class_index[CLASS_W-1:0])) begin
-          active_reg[class_index] <= 1'b1;
-        end else if ((clear[0] || detached[0]) && (set_class_reg[0] == class_index[CLASS_W-1:0])) begin
-          active_reg[class_index] <= 1'b0;
-        end else if ((clear[1] || detached[1]) && (set_class_reg[1] == class_index[CLASS_W-1:0])) begin
-          active_reg[class_index] <= 1'b0;
-        end else if (fifo_drop && (fifo_class == class_index[CLASS_W-1:0])) begin
-          active_reg[class_index] <= 1'b0;
+      for (active_class = 0; active_class < CLASSES; active_class = active_class + 1) begin
+        if (e2_activate && (e2_class == active_class[CLASS_W-1:0])) begin
+          active_reg[active_class] <= 1'b1;
+        end else if ((clear[0] || detached[0]) && (set_class_reg[0] == active_class[CLASS_W-1:0])) begin
+          active_reg[active_class] <= 1'b0;
+        end else if ((clear[1] || detached[1]) && (set_class_reg[1] == active_class[CLASS_W-1:0])) begin
+          active_reg[active_class] <= 1'b0;
+        end else if (fifo_drop && (fifo_class == active_class[CLASS_W-1:0])) begin
+          active_reg[active_class] <= 1'b0;
         end
       end
     end

@@ -100,9 +100,10 @@ module bbk_egress_enq #(
   output reg [FIELDS_W-1:0] e2_fields;
   output wire enq_idle;
 
-  integer slot_index;
-  integer class_index;
-  integer entry_index;
+  integer queue_entry;
+  integer side_entry;
+  integer strand_class;
+  integer queued_slot;
 
   // QUEUED SLOT CLEARS
   // Takes and discards clear a slot's queued bit a cycle late. A record reads
@@ -220,11 +221,11 @@ module bbk_egress_enq #(
     if (rst) begin
       in_queue_reg <= {ENTRIES{1'b0}};
     end else begin
-      for (entry_index = 0; entry_index < ENTRIES; entry_index = entry_index + 1) begin
-        if (rq_push && (rq_push_index == entry_index[INDEX_W-1:0])) begin
-          in_queue_reg[entry_index] <= 1'b1;
-        end else if (rq_pop && (rq_head == entry_index[INDEX_W-1:0])) begin
-          in_queue_reg[entry_index] <= 1'b0;
+      for (queue_entry = 0; queue_entry < ENTRIES; queue_entry = queue_entry + 1) begin
+        if (rq_push && (rq_push_index == queue_entry[INDEX_W-1:0])) begin
+          in_queue_reg[queue_entry] <= 1'b1;
+        end else if (rq_pop && (rq_head == queue_entry[INDEX_W-1:0])) begin
+          in_queue_reg[queue_entry] <= 1'b0;
         end
       end
     end
@@ -234,9 +235,9 @@ module bbk_egress_enq #(
   reg [ENTRIES-1:0] nack_bits;
 
   always @(*) begin
-    for (entry_index = 0; entry_index < ENTRIES; entry_index = entry_index + 1) begin
-      nack_bits[entry_index] = (side_kind_reg[entry_index] == KIND_NACK);
-      purged_entry[entry_index] = ~nack_bits[entry_index] & (side_class_reg[entry_index] == purge_class);
+    for (side_entry = 0; side_entry < ENTRIES; side_entry = side_entry + 1) begin
+      nack_bits[side_entry] = (side_kind_reg[side_entry] == KIND_NACK);
+      purged_entry[side_entry] = ~nack_bits[side_entry] & (side_class_reg[side_entry] == purge_class);
     end
   end
 
@@ -302,9 +303,9 @@ module bbk_egress_enq #(
     if (rst) begin
       enq_strand_reg <= {CLASSES{1'b0}};
     end else begin
-      for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin
-        if (link_go && (link_class == class_index[CLASS_W-1:0])) begin
-          enq_strand_reg[class_index] <= ~enq_strand_reg[class_index];
+      for (strand_class = 0; strand_class < CLASSES; strand_class = strand_class + 1) begin
+        if (link_go && (link_class == strand_class[CLASS_W-1:0])) begin
+          enq_strand_reg[strand_class] <= ~enq_strand_reg[strand_class];
         end
       end
     end
@@ -319,12 +320,12 @@ module bbk_egress_enq #(
     if (rst) begin
       queued_reg <= {SLOTS{1'b0}};
     end else begin
-      for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
-        if (e1_link_record && (e1_record_slot == slot_index[SLOT_IDX_W-1:0])) begin
-          queued_reg[slot_index] <= 1'b1;
-        end else if ((take_clear_reg && (take_clear_slot_reg == slot_index[SLOT_IDX_W-1:0])) ||
-                     (gone_clear_reg && (gone_clear_slot_reg == slot_index[SLOT_IDX_W-1:0]))) begin
-          queued_reg[slot_index] <= 1'b0;
+      for (queued_slot = 0; queued_slot < SLOTS; queued_slot = queued_slot + 1) begin
+        if (e1_link_record && (e1_record_slot == queued_slot[SLOT_IDX_W-1:0])) begin
+          queued_reg[queued_slot] <= 1'b1;
+        end else if ((take_clear_reg && (take_clear_slot_reg == queued_slot[SLOT_IDX_W-1:0])) ||
+                     (gone_clear_reg && (gone_clear_slot_reg == queued_slot[SLOT_IDX_W-1:0]))) begin
+          queued_reg[queued_slot] <= 1'b0;
         end
       end
     end

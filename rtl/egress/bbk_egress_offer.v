@@ -126,7 +126,9 @@ module bbk_egress_offer #(
   output wire [REPLY_W-1:0] offer_data;
   output wire [FLEN_W-1:0] offer_bytes;
 
-  integer entry;
+  integer dead_scan;
+  integer spent_entry;
+  integer store_entry;
 
   // D1 READ
   reg d1_valid_reg;
@@ -266,17 +268,17 @@ module bbk_egress_offer #(
   reg [1:0] age_entry;
 
   always @(*) begin
-    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      entry_age = entry[1:0] - queue_head_reg;
-      entry_valid[entry] = ({1'b0, entry_age} < queue_count_reg);
-      entry_dead[entry] = purge_running & entry_valid[entry] & ~spent_reg[entry] &
-          (queue_reg[entry][N_CLASS+:CLASS_W] == purge_class) &
-          (queue_reg[entry][N_FIELDS+L_KIND+:KIND_W] != KIND_NACK);
+    for (dead_scan = 0; dead_scan < DEPTH; dead_scan = dead_scan + 1) begin
+      entry_age = dead_scan[1:0] - queue_head_reg;
+      entry_valid[dead_scan] = ({1'b0, entry_age} < queue_count_reg);
+      entry_dead[dead_scan] = purge_running & entry_valid[dead_scan] & ~spent_reg[dead_scan] &
+          (queue_reg[dead_scan][N_CLASS+:CLASS_W] == purge_class) &
+          (queue_reg[dead_scan][N_FIELDS+L_KIND+:KIND_W] != KIND_NACK);
     end
     dead_found = 1'b0;
     dead_entry = queue_head_reg;
-    for (entry = DEPTH - 1; entry >= 0; entry = entry - 1) begin
-      age_entry = queue_head_reg + entry[1:0];
+    for (dead_scan = DEPTH - 1; dead_scan >= 0; dead_scan = dead_scan - 1) begin
+      age_entry = queue_head_reg + dead_scan[1:0];
       if (entry_dead[age_entry]) begin
         dead_found = 1'b1;
         dead_entry = age_entry;
@@ -299,11 +301,11 @@ module bbk_egress_offer #(
     if (rst) begin
       spent_reg <= {DEPTH{1'b0}};
     end else begin
-      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-        if (queue_push && (queue_tail_reg == entry[1:0])) begin
-          spent_reg[entry] <= 1'b0;
-        end else if (dead_leave && (dead_entry == entry[1:0])) begin
-          spent_reg[entry] <= 1'b1;
+      for (spent_entry = 0; spent_entry < DEPTH; spent_entry = spent_entry + 1) begin
+        if (queue_push && (queue_tail_reg == spent_entry[1:0])) begin
+          spent_reg[spent_entry] <= 1'b0;
+        end else if (dead_leave && (dead_entry == spent_entry[1:0])) begin
+          spent_reg[spent_entry] <= 1'b1;
         end
       end
     end
@@ -313,12 +315,12 @@ module bbk_egress_offer #(
   wire queue_pop = queue_has & (taken | head_gone);
 
   always @(posedge clk) begin
-    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      if (queue_push && (queue_tail_reg == entry[1:0])) begin
-        queue_reg[entry] <= d2_entry;
-      end else if (e2_rewrite && !queue_reg[entry][N_ID+SLOT_IDX_W] &&
-                   (queue_reg[entry][N_ID+:SLOT_IDX_W] == e2_slot)) begin
-        queue_reg[entry][N_FIELDS+:FIELDS_W] <= e2_fields;
+    for (store_entry = 0; store_entry < DEPTH; store_entry = store_entry + 1) begin
+      if (queue_push && (queue_tail_reg == store_entry[1:0])) begin
+        queue_reg[store_entry] <= d2_entry;
+      end else if (e2_rewrite && !queue_reg[store_entry][N_ID+SLOT_IDX_W] &&
+                   (queue_reg[store_entry][N_ID+:SLOT_IDX_W] == e2_slot)) begin
+        queue_reg[store_entry][N_FIELDS+:FIELDS_W] <= e2_fields;
       end
     end
   end
