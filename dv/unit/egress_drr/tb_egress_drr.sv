@@ -618,7 +618,8 @@ module tb_egress_drr #(
     waiting_history <= {waiting_history[1:0], sched_waiting};
     hold_history <= {hold_history[2:0], u_dut.g_port[PORT].u_sched.hold};
     if (offer_watch && builder_can_take && sched_waiting && (&waiting_history) && !port_offer &&
-        !u_dut.g_port[PORT].u_sched.dead_pending && !u_dut.g_port[PORT].u_sched.hold && !(|hold_history)) begin
+        !u_dut.g_port[PORT].u_sched.dead_pending && !u_dut.g_port[PORT].u_sched.hold && !(|hold_history) &&
+        !u_dut.g_port[PORT].u_sched.u_offer.spent_reg[u_dut.g_port[PORT].u_sched.u_offer.queue_head_reg]) begin
       missed_offers <= missed_offers + 1;
       if (missed_offers < 5) $display("  no offer at cycle %0d while descriptors waited", cycle);
     end
@@ -800,9 +801,10 @@ module tb_egress_drr #(
   // Job 5 has 40 results waiting beside a stream of NACKs of no job, and both
   // take one-frame turns. Job 5 is torn down in a cycle in which it holds the
   // current turn. The purge must finish and every result be sent or discarded.
-  // Apart from the three cycles in which a purge holds the decision, and the
-  // four that the offer pipeline then takes to refill, the NACKs keep being
-  // decided with an offer in every cycle the builder can take one.
+  // Apart from the three cycles in which a purge holds the decision, the four
+  // that the offer pipeline then takes to refill, and a cycle for each discarded
+  // entry of job 5 that leaves the offer queue head, the NACKs keep being decided
+  // with an offer in every cycle the builder can take one.
   integer nojob_decisions = 0;
 
   always @(posedge clk)
