@@ -5,7 +5,7 @@ from run import ENGINE, LATENCY_TARGET, admitted, fp32_job, pair_egress
 from tests_burst import random_value
 
 DRR_PORT = 0
-STARTED_LIMIT = 16  # frames a port may have started and not wholly sent
+STARTED_LIMIT = 20  # frames a port may have started, or picked and not started, and not wholly sent
 HEADER_BYTES = {(0, 0): 66, (0, 1): 70, (1, 0): 86, (1, 1): 90}
 
 
@@ -24,6 +24,13 @@ def drr_job(tag, base, span, quantum, elem_type, count, ipv6=0, vlan=0):
 
 def result_bytes(job):
     return HEADER_BYTES[(job["ipv6"], job["vlan"])] + job["count"] * fr.ELEMENT_BYTES[job["out_type"]]
+
+
+def credit(job):
+    """A job's turn credit: its quantum raised to the longest frame it can have, 90 + 4 * COUNT,
+    or zero for a zero quantum."""
+    longest = 90 + 4 * job["count"]
+    return job["quantum"] if job["quantum"] == 0 or job["quantum"] >= longest else longest
 
 
 def setup_jobs(stim, specs, ports):
@@ -53,7 +60,7 @@ def send_rounds(stim, tag, job, workers, first, rounds, not_before=0, gap=0):
 
 
 def describe_jobs(jobs):
-    return "; ".join(f"job {tag} quantum {job['quantum']} {result_bytes(job)} B x {job['range']}"
+    return "; ".join(f"job {tag} quantum {job['quantum']} credit {credit(job)} {result_bytes(job)} B x {job['range']}"
                      for tag, job in jobs.items())
 
 
@@ -103,21 +110,21 @@ def backlog_runs(frames, tags):
     return runs
 
 
-def share(frame, quantum):
-    """A frame's bytes in units of its job's quantum. A job with quantum zero starts one frame a
+def share(frame, unit):
+    """A frame's bytes in units of its job's credit. A job with credit zero starts one frame a
     turn, so each of its frames counts as one unit."""
-    return frame["bytes"] / quantum if quantum else 1.0
+    return frame["bytes"] / unit if unit else 1.0
 
 
 def check_pair(checks, frames, jobs, a, b, label):
-    """The bytes that jobs a and b send, each divided by its quantum, differ by at most
-    3 + M / QA + M / QB over every interval that both spend backlogged, counted once the port
-    has sent 16 frames since both became backlogged. Sent bytes are exact at frame ends, so
+    """The bytes that jobs a and b send, each divided by its credit, differ by at most
+    3 + M / CA + M / CB over every interval that both spend backlogged, counted once the port
+    has sent 20 frames since both became backlogged. Sent bytes are exact at frame ends, so
     every pair of frame ends in the run is compared. Returns the frames measured.
 
-    The bound is stated for non-zero quanta only. A zero quantum starts one frame a turn, so
-    its frames count one unit each and its term of the bound is one frame."""
-    quantum = {a: jobs[a]["quantum"], b: jobs[b]["quantum"]}
+    A zero credit starts one frame a turn, so its frames count one unit each and its term of
+    the bound is one frame."""
+    quantum = {a: credit(jobs[a]), b: credit(jobs[b])}
     longest = max(frame["bytes"] for frame in frames if frame["job"] in (a, b))
     bound = 3 + sum(longest / quantum[tag] if quantum[tag] else 1.0 for tag in (a, b))
     measured = 0
@@ -140,12 +147,12 @@ def check_pair(checks, frames, jobs, a, b, label):
                 high = max(high, (difference, frame["last"]))
         spread = high[0] - low[0]
         print(f"{label}: jobs {a} and {b} backlogged in cycles {start} to {end}, counted from {origin}: "
-              f"{sent[a]} and {sent[b]} frames, widest difference {spread:.2f} quanta, bound {bound:.2f}")
+              f"{sent[a]} and {sent[b]} frames, widest difference {spread:.2f} credits, bound {bound:.2f}")
         first, last = sorted((low, high), key=lambda point: point[1])
         checks.check(spread <= bound,
-                     f"{label}: jobs {a} (quantum {quantum[a]}) and {b} (quantum {quantum[b]}) both backlogged "
+                     f"{label}: jobs {a} (credit {quantum[a]}) and {b} (credit {quantum[b]}) both backlogged "
                      f"from cycle {start} to {end} on port {DRR_PORT}.\n"
-                     f"  expected: sent bytes over quantum differ by at most 3 + M/QA + M/QB = {bound:.2f} "
+                     f"  expected: sent bytes over credit differ by at most 3 + M/CA + M/CB = {bound:.2f} "
                      f"(M = {longest} bytes) between frame ends after cycle {origin}\n"
                      f"  seen: difference {first[0]:.2f} after cycle {first[1]} and {last[0]:.2f} after cycle "
                      f"{last[1]}, {spread:.2f} apart")
@@ -321,8 +328,8 @@ def test_drr_deficit_reset(stim):
 
 def check_return(checks, frames, jobs, back, other, label):
     """Once job back is backlogged again, the other job gets at most the rest of its turn and
-    then one turn (quantum plus a frame) before job back starts, plus the 16 frames that the port
-    may have started before and the 16 that may overtake a started frame."""
+    then one turn (credit plus a frame) before job back starts, plus the 20 frames that the port
+    may have started or picked before and the 20 that may overtake a started frame."""
     old = [frame for frame in frames if frame["job"] == back and frame["seq"] == 0]
     new = [frame for frame in frames if frame["job"] == back and frame["seq"] > 0]
     if not checks.check(len(old) == 1 and new, f"{label}: job {back} frames not all seen"):
@@ -333,7 +340,7 @@ def check_return(checks, frames, jobs, back, other, label):
                  f"before its next round arrived in cycle {earliest}, so the job never stopped being backlogged")
     first = min(frame["first"] for frame in new)
     longest = max(frame["bytes"] for frame in frames)
-    allowance = 2 * STARTED_LIMIT * longest + jobs[other]["quantum"] + longest
+    allowance = 2 * STARTED_LIMIT * longest + credit(jobs[other]) + longest
     ahead = [frame for frame in frames if frame["job"] == other and came_back < frame["first"] < first]
     left = sum(1 for frame in frames if frame["job"] == other and frame["last"] > first)
     sent = sum(frame["bytes"] for frame in ahead)
@@ -373,9 +380,9 @@ def test_drr_turns_idle(stim):
 
 
 def test_drr_small_quantum(stim):
-    """Quanta of 1 and 64 bytes on frames of 98 and 322 bytes, so most turns start nothing.
-    They wait behind a job with a large quantum and are then left alone on the port, where
-    their frames must still leave back to back."""
+    """Quanta of 1 and 64 bytes on frames of 98 and 322 bytes, raised to credits of 154 and 346
+    bytes, so every turn starts a frame. They wait behind a job with a large quantum and are then
+    left alone on the port, where their frames must still leave back to back."""
     stim.own_timing = True
     stim.configure_engine()
     specs = {14: (1, fr.TYPE_FP16, 16, 0, 0, 20), 15: (64, fr.TYPE_FP32, 64, 0, 0, 20),
@@ -420,8 +427,8 @@ def test_drr_nack_tags(stim):
 
 def test_drr_nack_quantum(stim):
     """Job 0 is live with a quantum of 1 byte, and NO_JOB NACKs for tag 64 wait alone for port 0.
-    Which quantum such a NACK is charged to is not specified, but the NACKs must leave back to
-    back whatever it is."""
+    The NACKs form the class of no job with a credit of 90 bytes, so they never spend job 0's
+    deficit, and they must leave back to back."""
     stim.configure_engine()
     stim.create(0, drr_job(0, 0, 1, 1, fr.TYPE_FP32, 4))
     stim.start()
