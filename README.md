@@ -299,7 +299,7 @@ module of its own, which changes no logic.
 | `bbk_acc_plan` (merged, part of `bbk_acc_sched`) | 1 | 52,624 | 6,296 | 27.3 min | 0.56 GB | +72.3 ps | 0 |
 | `bbk_ingress_port` (merged, part of `bbk_ingress`) | 4 | 37,080 | | | | +207.0 ps | 0 |
 | `bbk_acc_free` (earlier release) | 1 | 5,796 | 850 | 0.6 min | 0.29 GB | +925.7 ps | 0 |
-| `bbk_egress_sched` | 4 | 116,100 | 27,171 | 6.0 min | 0.55 GB | +45.2 ps | 0 |
+| `bbk_egress_sched` | 4 | 115,493 | 27,100 | 6.2 min | 0.55 GB | +175.4 ps | 0 |
 | `bbk_result_port` (merged) | 4 | 229,253 | 32,821 | 7.7 min | 0.82 GB | +176.1 ps | 0 |
 | `bbk_egress_buffer` | 4 | 45,431 | 15,874 | 2.6 min | 0.39 GB | +50.7 ps | 0 |
 | `bbk_reply_pool` (earlier release) | 1 | 1,087 | 205 | 0.3 min | 0.28 GB | +595.3 ps | 0 |
@@ -307,7 +307,7 @@ module of its own, which changes no logic.
 | `bbk_job_table` | 1 | 32,537 | 20,214 | 2.4 min | 0.36 GB | +949.6 ps | 0 |
 | `bbk_reconfig` | 1 | 41,893 | 5,551 | 4.0 min | 0.37 GB | +637.1 ps | 0 |
 | `bbk_timebase` | 1 | 270 | 41 | 0.7 min | 0.28 GB | +1,283.7 ps | 0 |
-| Sum over the units | | 4,608,580 | 2,058,108 | | | +45.2 ps | |
+| Sum over the units | | 4,606,152 | 2,057,824 | | | +50.7 ps | |
 
 The sum multiplies each row by its instances. It leaves out the two parts
 (`bbk_acc_plan` and `bbk_ingress_port`), which are inside units of the table,
@@ -328,7 +328,7 @@ and the glue of `bbk_accumulator`, `bbk_egress` and `bbk_top`.
 
 Every unit meets 575 MHz alone. The egress scheduler was rebuilt as a classic
 deficit round robin over class lists, with two serve sets and an active FIFO,
-and meets 575 MHz with +45.2 ps in 116,100 cells. Its worst path runs from the
+and meets 575 MHz with +175.4 ps in 115,493 cells. Its worst path runs from the
 reply queue's head through the purge compare of the enqueue stage into the
 discard queue, and the decision is not among its ten worst paths. Every link
 RAM address comes from a flop. The scheduler it replaces missed by -617.9 ps in
@@ -388,7 +388,7 @@ A whole `make ci` from a fresh clone with an empty home directory, through
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, 325 rounds, no ingress stall cycle with or without the commits, teardowns finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
 | Mutants | 35 deliberate one-line bugs, every row's test passing first on an unchanged copy: 30 killed, M006, M025 and M034 proved equivalent with eqy, M012 and M017 waived with reasons, done 21 minutes into `make ci`, beside its other targets | `make mutants` |
 | Proofs, twelve tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps), the queue's RAM form equal to its flop form at depths 1 to 5 and 8 (unbounded, six tasks); 1 s to 1,174 s a task at low priority beside the tests | `make formal` |
-| Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | every unit meets 575 MHz, the closest the egress scheduler at +45.2 ps (see Units alone) | `make synth-unit` |
+| Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | every unit meets 575 MHz, the closest the egress buffer at +50.7 ps (see Units alone) | `make synth-unit` |
 | Whole block at full size, ASAP7 slow corner, 575 MHz, before placement, RTL of the previous landing | 4,433,716 cells, 2,005,556 um2, worst slack -2,932.5 ps, 23,780 failing endpoints, 2 h 26 min, 14.1 GB | `make synth` |
 | Units laid out alone at two ports, 64 slots and eight lanes | `bbk_timebase`, `bbk_reply_pool`, `bbk_acc_free`, `bbk_cvt_in_line` and `bbk_acc_done` pass with every net routed, no DRC violation and positive setup and hold slack at both corners; `bbk_job_table` fails hold repair in clock tree synthesis; the rest not run (see Known issues) | `make pnr-unit` |
 | Gate level, synthesized netlist of the layout config | Icarus from X: every control output known in the 400 cycles after reset, 4,070 checks; Verilator `fp32_single_port`: not built (see Known issues) | `make gate` |
