@@ -1140,7 +1140,7 @@ E1    The round done register goes ahead. Its queued bit is masked again with th
       record is dropped if its job is tearing down, and it rewrites in place if its slot
       is queued (see Rewrites). Otherwise the tail of strand ``enq`` of the class is read, replaced by the
       descriptor's id, and ``enq`` flips, all in this stage.
-E2    The descriptor is written. With ``n`` at least 2, both link RAM copies are written
+E2    The descriptor is written. With ``n`` at least 2, the three link RAM copies are written
       at the old tail (a flop from E1) with the id and charge. With ``n`` at most 1 the
       descriptor becomes the head of its strand. ``n`` grows by one, in the class table
       or in the serve set that holds the class. A class whose ``n`` was 0 and that is
@@ -1167,7 +1167,7 @@ pop next (its id is the set's link read address and its charge is ``L``). A
 class is loaded with ``d`` raised by its credit and ``dc`` by twice its credit,
 through the one load adder, from the class table at the FIFO head or from E2.
 
-Each cycle in which the offer queue has room and no purge holds the lists, the
+Each cycle in which the offer queue has room and no purge holds the decision, the
 decision is made from registers:
 
 - ``take_S`` when ``S`` has a ready head and one of these holds: ``fresh`` is
