@@ -1140,8 +1140,8 @@ E1    The round done register goes ahead. Its queued bit is masked again with th
       record is dropped if its job is tearing down, and it rewrites in place if its slot
       is queued (see Rewrites). Otherwise the tail of strand ``enq`` of the class is read, replaced by the
       descriptor's id, and ``enq`` flips, all in this stage.
-E2    The descriptor is written. With ``n`` at least 2, the three link RAM copies are written
-      at the old tail (a flop from E1) with the id and charge. With ``n`` at most 1 the
+E2    The descriptor is written. With ``n`` at least 2, the three link RAM copies are
+      written at the old tail (a flop from E1) with the id and charge. With ``n`` at most 1 the
       descriptor becomes the head of its strand. ``n`` grows by one, in the class table
       or in the serve set that holds the class. A class whose ``n`` was 0 and that is
       not active is made active: it is loaded straight into a free serve set when the
