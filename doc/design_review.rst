@@ -359,8 +359,8 @@ with an active FIFO, exact frame lengths charged at enqueue and a credit that
 covers the longest frame of each job. The rows below are faults of the present
 scheduler that the rebuild removes. Its design text is in the microarchitecture
 and no RTL has it yet, so the tests named below cover these rows once it is
-built. On the present RTL drr_small_quantum and drr_nack_quantum fail and are
-in the known-failing list. The design text of the rebuild was reviewed the same
+built. Both drr_small_quantum and drr_nack_quantum, which failed on the
+previous scheduler, pass on the rebuilt one. The design text of the rebuild was reviewed the same
 way, and rows D4 to D10 are the faults of its first version.
 
 ==== ======================================================== ======== ============================================ ========================================

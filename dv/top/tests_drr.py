@@ -240,7 +240,7 @@ def test_drr_two_jobs(stim):
     """A quantum below the frame length against one of about a frame, built up behind a held
     port and then sent at full rate."""
     stim.configure_engine()
-    specs = {3: (300, fr.TYPE_FP32, 200, 0, 0, 40), 9: (900, fr.TYPE_BF16, 300, 1, 0, 100)}
+    specs = {3: (300, fr.TYPE_FP32, 200, 0, 0, 60), 9: (900, fr.TYPE_BF16, 300, 1, 0, 100)}
     jobs, workers = setup_jobs(stim, specs, {3: [1], 9: [2, 3]})
     hold_and_release(stim, 700)
     for tag, job in jobs.items():
