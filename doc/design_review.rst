@@ -356,12 +356,13 @@ Egress scheduler rebuild
 
 The egress scheduler is rebuilt in the classic form of deficit round robin,
 with an active FIFO, exact frame lengths charged at enqueue and a credit that
-covers the longest frame of each job. The rows below are faults of the present
-scheduler that the rebuild removes. Its design text is in the microarchitecture
-and no RTL has it yet, so the tests named below cover these rows once it is
-built. Both drr_small_quantum and drr_nack_quantum, which failed on the
-previous scheduler, pass on the rebuilt one. The design text of the rebuild was reviewed the same
-way, and rows D4 to D10 are the faults of its first version.
+covers the longest frame of each job. Rows D1 to D3 are faults of the previous
+scheduler that the rebuild removes. Both drr_small_quantum and drr_nack_quantum,
+which failed on the previous scheduler, pass on the rebuilt one. The design
+text of the rebuild was reviewed the same way before its RTL was written, and
+rows D4 to D10 are the faults of its first version. Each test named for them
+was written against the fixed design and run on its RTL, not on RTL of the
+first version, which was never built.
 
 ==== ======================================================== ======== ============================================ ========================================
 ID   Failing case                                             Severity Fix                                          Covered by
