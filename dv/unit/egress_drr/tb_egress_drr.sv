@@ -596,11 +596,14 @@ module tb_egress_drr #(
   endtask
 
   // OFFER MONITOR
-  // A descriptor waits once a serve set of port 0 holds it or it is decided and
-  // not taken. The three cycles from a decision to its offer are the scheduler's
-  // stated latency, so a wait counts from the fourth cycle. A cycle in which the
-  // builder could take a waiting descriptor and none is offered is a missed offer.
-  wire sched_waiting = (|u_dut.g_port[PORT].u_sched.u_drr.ready) | ~u_dut.g_port[PORT].u_sched.u_offer.offer_idle;
+  // A descriptor waits once a serve set of port 0 holds it or it is decided, not
+  // taken and not discarded by a purge. The three cycles from a decision to its
+  // offer are the scheduler's stated latency, so a wait counts from the fourth
+  // cycle. A cycle in which the builder could take a waiting descriptor and none
+  // is offered is a missed offer.
+  wire sched_waiting = (|u_dut.g_port[PORT].u_sched.u_drr.ready) | u_dut.g_port[PORT].u_sched.u_offer.d1_valid_reg |
+      u_dut.g_port[PORT].u_sched.u_offer.d2_valid_reg |
+      ((u_dut.g_port[PORT].u_sched.u_offer.queue_count_reg != 0) & ~u_dut.g_port[PORT].u_sched.u_offer.select_dead);
   wire builder_can_take = (u_dut.g_port[PORT].u_builder.free_count != 0) & ~u_dut.g_port[PORT].u_builder.late_read;
   wire port_offer = u_dut.g_port[PORT].offer_valid;
   wire port_take = u_dut.g_port[PORT].offer_take;
