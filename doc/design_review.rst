@@ -361,8 +361,12 @@ scheduler that the rebuild removes. Both drr_small_quantum and drr_nack_quantum,
 which failed on the previous scheduler, pass on the rebuilt one. The design
 text of the rebuild was reviewed the same way before its RTL was written, and
 rows D4 to D10 are the faults of its first version. Each test named for them
-was written against the fixed design and run on its RTL, not on RTL of the
-first version, which was never built.
+was written against the fixed design and passes on its RTL. The first version
+was not built whole, but copies of the RTL with one fix taken back each were
+run on the DRR unit test: without D4's fix the list count checker fails in the
+first case, without D5's the newer round is lost at offset 3, without D8's only
+3 NACKs are decided in the 23 cycles of the purge, and without D9's no record
+is taken in its own cycle. D6, D7 and D10 were not run that way.
 
 ==== ======================================================== ======== ============================================ ========================================
 ID   Failing case                                             Severity Fix                                          Covered by
