@@ -347,6 +347,16 @@ module tb_egress_drr #(
   integer sent_results[JOBS];
   integer sent_nacks[JOBS];
   integer base_bytes[JOBS];  // bytes sent before the window opened
+  integer started_bytes[JOBS];  // charges of the frames that the builder took
+  integer base_started[JOBS];
+
+  always @(posedge clk) begin
+    if (rst) for (int j = 0; j < JOBS; j++) started_bytes[j] <= 0;
+    else if (u_dut.g_port[PORT].offer_valid && u_dut.g_port[PORT].offer_take &&
+        !(u_dut.g_port[PORT].offer_kind == KIND_NACK && u_dut.g_port[PORT].offer_data[Q_TAG+:TAG_W] >= JOBS))
+      started_bytes[u_dut.g_port[PORT].offer_job[2:0]] <= started_bytes[u_dut.g_port[PORT].offer_job[2:0]] +
+          int'(u_dut.g_port[PORT].offer_bytes);
+  end
   integer port_frames = 0;
   integer other_frames[PORTS];
   integer drops = 0;
@@ -458,7 +468,10 @@ module tb_egress_drr #(
       if (port_frames >= window_mark + PORT_FRAMES) begin
         window_state = WINDOW_OPEN;
         window_mark  = port_frames;
-        for (int j = 0; j < JOBS; j++) base_bytes[j] = sent_bytes[j];
+        for (int j = 0; j < JOBS; j++) begin
+          base_bytes[j] = sent_bytes[j];
+          base_started[j] = started_bytes[j];
+        end
       end
       default: if (!backlogged(a) || !backlogged(b)) window_lapses++;
     endcase
@@ -467,7 +480,7 @@ module tb_egress_drr #(
   // Bytes per quantum of two backlogged jobs must agree within the deficit round
   // robin bound of three rounds plus one largest frame per quantum of each job.
   task automatic check_shares(input string name, input int a, input int b, input int max_frame);
-    real norm_a, norm_b, limit;
+    real norm_a, norm_b, limit, start_a, start_b;
     check(window_state == WINDOW_OPEN && port_frames - window_mark >= 300,
           $sformatf("%s: window of %0d frames, expected 300", name, port_frames - window_mark));
     check(window_lapses == 0, $sformatf("%s: a job was not backlogged in %0d cycles of the window", name,
@@ -477,6 +490,14 @@ module tb_egress_drr #(
     limit = 3.0 + real'(max_frame) / real'(credit_of(a)) + real'(max_frame) / real'(credit_of(b));
     $display("%s: job %0d sent %0d bytes (%.1f credits), job %0d sent %0d bytes (%.1f credits), bound %.2f", name, a,
              sent_bytes[a] - base_bytes[a], norm_a, b, sent_bytes[b] - base_bytes[b], norm_b, limit);
+    // the bound on the charges of the frames started in the window, which the
+    // bound on sent bytes follows
+    start_a = real'(started_bytes[a] - base_started[a]) / real'(credit_of(a));
+    start_b = real'(started_bytes[b] - base_started[b]) / real'(credit_of(b));
+    $display("%s: started %.1f and %.1f credits", name, start_a, start_b);
+    check(start_a - start_b <= limit && start_b - start_a <= limit,
+          $sformatf("%s: frames started by jobs %0d and %0d are %.2f credits apart, bound %.2f", name, a, b,
+                    start_a - start_b, limit));
     check(norm_a - norm_b <= limit && norm_b - norm_a <= limit,
           $sformatf("%s: jobs %0d and %0d are %.2f rounds apart, bound %.2f", name, a, b, norm_a - norm_b, limit));
   endtask
