@@ -349,4 +349,20 @@ F6   With the release of F5, a port held by the switch takes  low      A bypasse
      result taken from a list found no length for its job and
      kind and held the turn until its length returned, so the
      port was offered nothing while results waited.
+F7   A BF16 round of eight lines completes one and two cycles medium   Every buffer frame is a build context. A     top-level result_queued_round; the
+     after two one-line rounds of its port. Both contexts              completing group asks for a frame 19 cycles  accumulator and egress unit tests
+     are busy, so it is queued until its round done record             after its first issue and is direct whenever (request refused with 16 frames held)
+     and leaves 69 cycles after its admission.                         the port has a free frame then.
+F8   A queued round's re-read lines wait on the line path     medium   Queued rounds arise only when 16 frames are  top-level egress_burst,
+     behind the eight direct lines of a newer round, and the           held, and each direct line that goes ahead   reset_mid_traffic,
+     port idles while the frame waits (egress_burst 8,                 belongs to a frame of at least as many beats reconfig_commit_in_flight and
+     reset_mid_traffic 10, reconfig_commit_in_flight 4,                that is sent first. Direct lines keep        result_reset (no idle cycle while a
+     result_reset 19 idle cycles).                                     priority, and no queue is added.             frame waits)
+F9   A single-member job completes a round with every one-   medium   The frame is taken 19 cycles after issue,    top-level stress_round_rate
+     beat frame on one port. A direct frame held from issue            so a one-beat result holds it 14 cycles and
+     needs 32 frames at one result a cycle, and two contexts           16 frames carry one a cycle.
+     give 0.46 results a cycle.
+F10  The result port's late-read pick drives the job table's  medium   The job entry read is registered at the take make synth-unit of the result port and
+     egress read ports through about eight levels into 19              stage. Direct frames absorb the cycle, and   the job table
+     64:1 read multiplexers and the RAM address (-309.8 ps).           NACKs and re-read frames gain one.
 ==== ======================================================== ======== ============================================ ========================================

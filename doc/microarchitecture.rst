@@ -346,14 +346,14 @@ Signal                       Dir   Width                        Meaning
                                                                 payload freed
 ``m_done_valid``             out   1                            pulse: round done (``R_*`` layout), to the tracker and to
 ``m_done_data``              out   ``DONE_W``                   the egress of ``R_OUT_PORT``
-``rsv_ready``                in    ``2*PORTS``                  build context ``c`` of port ``p`` (bit ``2p + c``) can
-                                                                take a direct result now
-``rsv_valid``                out   ``PORTS``                    pulse: a context of port ``p`` reserved at issue of a
-                                                                completing group
-``rsv_data``                 out   ``PORTS*DONE_W``             the round (``R_DIRECT`` set, ``R_CTX`` names the context,
-                                                                flags not yet final)
+``rsv_valid``                out   ``PORTS``                    pulse: request for a buffer frame of port ``p``,
+                                                                ``RSV_AT`` cycles after the issue of a completing group
+``rsv_data``                 out   ``PORTS*DONE_W``             the round (flags not yet final)
+``rsv_grant``                in    ``PORTS``                    pulse, one cycle after ``rsv_valid``: the port took a
+                                                                buffer frame for the request
+``rsv_frame``                in    ``PORTS*FRAME_W``            the buffer frame taken, with ``rsv_grant``
 ``dl_valid``                 out   ``PORTS``                    pulse: a completing line as the bank writes it
-``dl_ctx``                   out   ``PORTS``                    the reserved context that takes the line
+``dl_ctx``                   out   ``PORTS*FRAME_W``            the buffer frame that takes the line
 ``dl_line``                  out   ``PORTS*LINE_IDX_W``
 ``dl_data``                  out   ``PORTS*LINE_W``
 ``rr_valid/ready``           in    ``PORTS``                    builder re-read of one line, a request of this cycle
@@ -384,18 +384,49 @@ result-ready), so no older round of the copy is still to start, and on no
 first group of the copy being accepted before the overwrite starts, which the
 members' rules of the Decision table ensure.
 
-``m_done`` of a reserved round follows its last ``dl_valid`` and carries the
-same ``R_CTX``. A round that reserved no context is queued by the egress of its
-result port on ``m_done``.
+Every buffer frame of an egress port is a build context. A completing group
+asks its result port for a buffer frame ``RSV_AT`` (19) cycles after it issues
+its first line, and the port answers in the next cycle with the frame it took
+or with no grant. A granted round is direct. Its completion record keeps the
+frame, every line of the round leaves on ``dl_*`` with ``dl_ctx`` set to that
+frame, and ``m_done`` follows the round's last ``dl_valid`` with ``R_DIRECT``
+set and ``R_CTX`` naming the frame. A round with no grant is queued by the
+egress of its result port on ``m_done``. The request waits until
+``RSV_AT`` because a buffer frame taken at issue would hold no line for the
+23 cycles to the first write, and one-beat results at one a cycle would then
+need 32 frames a port (see Buffer frame count).
 
-Each egress port has two build contexts, so a second completing round can
-reserve the port while the first is still being built or streamed. The
-scheduler takes context 0 when both are ready and keeps a busy bit for each
-context until the round done of its reservation. Lines of two reserved rounds
-can interleave, because groups of different slots issue together. The
-scheduler therefore issues at most one line a cycle from completing groups that
-use a port's direct channel, where a group that has not started counts when a
-context of its port is free. A group whose completing contribution has arrived
+The accumulator keeps no busy bit for a context. The frame is named by the
+port, the request by the completion record that the group took at its start,
+and at most one group starts a cycle, so at most one request is outstanding
+in the whole accumulator and one register holds its record index and port.
+
+============ ===================================================================
+Cycle        Reservation of a group that issues line 0 in cycle ``I``
+============ ===================================================================
+``I``        registered issue of line 0, completion record ``r`` allocated, and
+             ``(valid, port, r)`` enters the reservation delay line
+``I + 18``   the delay line reaches its end, and record ``r`` is selected
+``I + 19``   ``rsv_valid[p]`` and ``rsv_data`` (registered from record ``r``),
+             and ``r`` and ``p`` in the request register. The port takes a
+             frame in this cycle if one is free.
+``I + 20``   ``rsv_grant[p]`` and ``rsv_frame[p]``. Record ``r`` registers its
+             direct bit and its frame at the end of the cycle.
+``I + 23``   the earliest write of a line of the round, which reads the direct
+             bit and the frame of the record
+``I + 24``   the earliest ``dl_valid`` of the round
+============ ===================================================================
+
+The direct bit is final two cycles before the first write can read it. A
+request whose port is in reset gets no grant, so the round is queued and its
+round done record is dropped by the port in reset. A group of a job that is
+torn down after its start still makes its request, because it issues all its
+lines, and the purge waits for its frame as for any taken frame.
+
+Lines of two direct rounds of one port can interleave, because groups of
+different slots issue together. The scheduler therefore issues at most one line
+a cycle from the completing groups of one result port, whether they will be
+granted or not, because the grant is not known at issue. A group whose completing contribution has arrived
 is closed at once, because no later contribution can join its round. A group is
 also closed when a younger group of its slot and copy is opened, because only the
 newest group of a copy can be joined. Otherwise it stays open until its window
@@ -444,7 +475,7 @@ Registered state
   its result port, whether it is complete and whether its job is tearing
   down.
 - Issue stage: the bank each group issued on in the previous cycle
-  (``last[g]``) and the busy bit of each build context.
+  (``last[g]``).
 - Issue history: for each bank, one entry for each of the last three cycles,
   holding the address written in that cycle. The history shifts every cycle,
   and an entry is empty when the bank took no update in its cycle (an idle bank
@@ -473,16 +504,14 @@ group that the work item forms or completes is judged on its own.
   shares a port with it, no started group with more than one line left shares
   a port with it, and either its job is tearing down, or all of the following
   hold: it is not held by its copy, it is not complete or a record is free, it
-  has a first bank, and it would not take a direct channel that a started group
-  with more than one line left holds. A first write or overwrite is held by its
+  has a first bank, and, when it is complete, no started complete group of its
+  result port has more than one line left. A first write or overwrite is held by its
   copy while an older group of the copy is valid, a record of the copy waits
-  for its round done, or a builder pins the copy. A complete group would take
-  the direct channel of its result port when a context of that port is free
-  and ready. Ports, completion and result port are the registered ones. A
+  for its round done, or a builder pins the copy. Ports, completion and result port are the registered ones. A
   waiting group is a valid unstarted group other than a one-line group that is
   the first or second candidate registered for cycle ``t``. Such a candidate
   issues its only line in the cycle it starts and retires, so it frees its
-  ports for the next cycle. Both candidates count as started here, because the issue stage picks between them too late
+  ports and its result port's direct channel for the next cycle. Both candidates count as started here, because the issue stage picks between them too late
   for the plan. A younger group planned behind a candidate that then does not
   start is held back by the issue stage's own port test.
 - A row is startable when it is ready and closed. Two start choices are made
@@ -527,12 +556,10 @@ Issue stage
 - An active group uses its first bank unless it issued on that bank in cycle
   ``t`` or an owned re-read was refused on the bank, and then its second bank
   under the same two tests.
-- A complete group uses the direct channel of its result port when it started
-  with a reserved context, or, for the candidate, when a context of that port
-  is free and ready now.
+- A complete group uses the direct channel of its result port.
 - Of the groups that want one bank, or one result port's direct channel, the
   oldest wins. A winning candidate starts, takes the lowest free record, and
-  reserves context 0 of its port if it is free, else context 1.
+  puts its record and result port into the reservation delay line.
 
 The issue outputs, the table updates (next line, lines left, preferred bank,
 started, record index, direct flag, retire) and the history are written at the
@@ -620,10 +647,10 @@ Rules
 - Full table. ``s_work_ready`` is low while all 24 entries are valid, and an
   entry freed by a retire in cycle ``t`` can be written from ``t + 1``, as
   before.
-- Direct channel. At most one line a cycle from completing groups that use a
-  port's direct channel. Exact, because the issue stage computes it from the
-  registered direct flags and context busy bits and from ``rsv_ready`` of the
-  cycle.
+- Direct channel. At most one line a cycle from the completing groups of one
+  result port. Exact, because the issue stage computes it from the registered
+  completion and result port of each group, and nothing from the egress enters
+  the plan or the issue stage.
 
 Latency
 """""""
@@ -887,6 +914,8 @@ After issue Event
 2           payload pair (``PAY_RD_LATENCY``)
 5           converted lines enter the pre-add tree (``TREE_AT``)
 13          bank control at the bank input (``READ_AT``)
+19          ``rsv_valid`` of a completing group (``RSV_AT``)
+20          ``rsv_grant``, and the record's direct bit and frame are registered
 14          macro read
 16          tree output and crossbar select (``SELECT_AT``)
 17          value at the bank
@@ -1106,18 +1135,19 @@ and passes these stages:
 =========== ================== ============================================================
 Stage       Cycle              Work
 =========== ================== ============================================================
-take        ``A``              a reservation (``rsv_valid``) or a scheduler descriptor gets
-                               buffer frame ``f``, the job entry read is issued and the
-                               descriptor fields are stored for ``f``
-parameters  ``A + 2``          job entry and template arrive, and the line parameters of
+take        ``A``              a request (``rsv_valid``) or a scheduler descriptor gets
+                               buffer frame ``f``, the descriptor fields are stored for
+                               ``f``, and the job entry read is registered
+entry read  ``A + 1``          ``egr_rd_en`` and ``egr_rd_job`` from flops
+parameters  ``A + 3``          job entry and template arrive, and the line parameters of
                                ``f`` (output type, exact mode, scale, lines, bytes of the
-                               last line), the header fields and the frame length for the
-                               scheduler are registered
-header sums ``A + 3``,         address, field and IPv4 header sums, then the header record
-            ``A + 4``          of ``f`` is written to the frame record RAM
+                               last line), the header fields and the frame length are
+                               registered, and the length is compared with ``offer_bytes``
+header sums ``A + 4``,         address, field and IPv4 header sums, then the header record
+            ``A + 5``          of ``f`` is written to the frame record RAM
 copy hint   from ``A + 1``     replays and resend-ups only: a build-start check whose
                                answer gives the held copy
-re-read     from ``A + 4``     pin, build-start check and one line request a cycle
+re-read     from ``A + 5``     pin, build-start check and one line request a cycle
 lines       per line           input register, conversion (2 cycles), masking, buffer
                                write and word sums, line sum, then the line sum is added
                                into the sum of ``f``
@@ -1162,14 +1192,34 @@ the line path.
 Taking frames
 ^^^^^^^^^^^^^
 
-A port has the two build contexts that the accumulator sees. A context is a
-name for a direct frame whose lines are still to come, not a builder of its own.
-``rsv_ready[2p + c]`` is high while context ``c`` has no open reservation and
-at least two buffer frames are free. A reservation in cycle ``t`` takes a frame
-in ``t``. A scheduler descriptor is taken only in a cycle without
-``rsv_valid``, without a late epoch read (below) and with a free frame. The second free frame of the rule above
-covers a descriptor taken in the same cycle in which ``rsv_ready`` was high, so
-a reservation always finds its frame.
+Every buffer frame is a build context. A request (``rsv_valid``) in cycle
+``A`` takes the lowest free frame in ``A`` if one is free, ahead of a scheduler
+offer and a late epoch read, and the port registers ``rsv_grant`` and
+``rsv_frame`` for the accumulator. A request that finds no free frame gets no
+grant, and its round is queued. The port decides alone and in the cycle of the
+request, so a request never races a scheduler take for the last frame. A
+scheduler descriptor is taken only in a cycle without ``rsv_valid``, without a
+late epoch read and with a free frame.
+
+A request comes ``RSV_AT`` (19) cycles after the round's first issue, so a
+frame taken for it has its line parameters three cycles before the round's
+first line can arrive and its header record one cycle before. The frame of a
+direct round is named by ``dl_ctx`` and by ``R_CTX`` of its round done record,
+so the port keeps no map from contexts to frames.
+
+A queued round cannot be taken before its round done record, because its lines
+are neither on their way to a frame nor final in the copy. Its record enters
+the scheduler, which offers it at once when nothing else waits, and it is
+taken in the first cycle with a free frame. A round is queued only when all 16
+frames of its port were held in its request cycle.
+
+For a scheduler frame other than a NACK, the parameters stage computes the
+frame length from the job entry and compares it with ``offer_bytes``, the
+length that the scheduler charged. A frame whose lengths differ has failed. It
+takes no pin, sends no check and reads no lines, and it is freed at the commit
+stage without a commit and counted in ``DISCARDS``, like a frame that fails
+its build-start check. A NACK's length follows from its descriptor and is not
+compared.
 
 A replay, resend-up or NACK returns its pool entry one cycle after its take,
 because the descriptor leaves the pool when its frame starts to be built. The
@@ -1192,7 +1242,7 @@ transfers their beats.
 A row 1 NACK that finds a partial-sent round not yet result-ready stores a new
 parent epoch in the job entry, and the partial still to be sent must carry it.
 A partial taken at its reservation, or straight from its round done record, may
-have read the entry before that. Such a partial reads the job entry again two
+have read the entry before that. Such a partial reads the job entry again three
 cycles after its round done record (the NACK's epoch is in the entry by then)
 and takes the parent epoch from that read. The epoch is kept out of the header
 sums and added at the commit stage. The late read uses the port's job entry read
@@ -1229,6 +1279,17 @@ at least one cycle, and marks the frame complete. The last line's sum is then
 one cycle short of the payload sum, and the commit stage adds it from the line
 sum register (see Commit and buffer). The input register therefore adds no
 cycle to a frame's latency.
+
+We keep the direct line first and add no queue for direct lines. A re-read line
+waits only in a cycle in which a direct line arrives, and the accumulator sends
+a port at most one direct line a cycle. Every direct line that goes ahead
+belongs to a frame of at least as many beats as lines (a line of 2-byte
+elements fills at least one beat), and that frame completes before the waiting
+re-read frame and is sent ahead of it. Each cycle that a re-read frame loses
+on the line path is therefore a beat of another frame, which the latency rule
+of the specification does not count. A queue of direct lines would cost a
+2,048-bit line a place, and a second line path a second converter and buffer
+write port, for no gain in that count.
 
 Re-reads, pins and checks
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1374,10 +1435,10 @@ The four pins are enough for each of these. When the banks have free slots, a
 pin can take the next frame ``L + 1`` cycles after its frame left the re-read
 order, so a 512-element round keeps a pin for nine cycles and a run of one-line
 frames needs two pins. A direct result holds its frame from its reservation at issue,
-about 25 cycles before its round done record, but a port has two contexts, so
-direct results add at most two frames to any of these mixes. Two frames are
-kept free for the reservations, which only matters while the port is nearly
-full.
+``RSV_AT`` cycles after the round's first issue, which is six cycles before
+its round done record for a one-line round. A one-beat direct result holds its
+frame for 14 cycles (from ``I + 19`` to its beat in ``I + 32``), a two-beat one
+for 15, and a 512-element BF16 result for 30.
 
 We keep ``FRAMES`` = 16. It covers every mix whose frames average two beats or
 more, and runs of NACKs. A frame has one beat only when its payload is at most
@@ -1513,14 +1574,23 @@ Latency
 ============================================ ==========================================
 Frame                                        Cycles from take to the first beat
 ============================================ ==========================================
-NACK                                         8
-re-read frame of ``L`` lines                 18 + ``L`` (26 for a 512-element result),
+NACK                                         9
+re-read frame of ``L`` lines                 19 + ``L`` (27 for a 512-element result),
                                              when the check answer is back by the last
                                              line, the frame is the oldest pinned one
                                              and every request is granted
 replay or resend-up                          the above plus the copy hint, 3
-direct result                                7 after its round done record
+direct result                                ``13 - RSV_AT`` before its first line, and
+                                             7 after its round done record
 ============================================ ==========================================
+
+The job entry read is registered at the take stage, because the pick of the
+frame to read drove the 19 read multiplexers of the job table and its RAM
+address through about eight levels of logic. This adds one cycle to every
+frame from take to parameters. A direct frame has three cycles to spare, and
+NACKs (9) and re-read frames (``19 + L``) pay it. No figure of a top-level
+test then passes 64 cycles, because the worst of them on the re-read path
+(``sequence_wrap``, 56) gains one cycle.
 
 A frame is picked for commit in the cycle in which its last line is in the word
 sum stage, four cycles after that line's select (input register, two cycles of
@@ -1560,46 +1630,43 @@ cycles, 46 cycles from the first start to the last (make
 top-result_replay_rate). Carrying the held copy in the reply descriptor would
 leave one check for each replay, which needs a change in the tracker.
 
-A port has two build contexts. A round that completes while both hold rounds
-of its port is queued and re-read after its round done record. A queued round
-of ``L`` lines then needs ``55 + 2 * L`` cycles from the admission of its last
-contribution to its first beat, 71 for eight lines, against the target of 64,
-unless its port sends other frames meanwhile. A context for every buffer frame
-would make such a round direct, which needs a wider ``R_CTX`` and a busy bit
-for each frame in the accumulator.
+The buffer frame contexts, the request at ``RSV_AT`` and the registered job
+entry read are specified here ahead of their RTL. Until they are built, the
+two-context design stays in the RTL, with the failing tests and figures of the
+known issues list.
 
-While rounds of one port complete faster than two contexts turn over, most of
-them are queued, and the backlog grows for as long as the rate lasts. A
-single-member job that completes a round with every one-beat frame on one port
-gets its results at 0.46 a cycle, in runs of four, and the 240th result leaves
-241 cycles after its admission (make top-stress_round_rate).
+A round is queued only when all 16 frames of its port are held in its request
+cycle. It is then taken after its round done record and needs ``56 + 2 * L``
+cycles from the admission of its last contribution to its first beat, 72 for
+eight lines, but the 16 frames held ahead of it send at least 16 beats before
+it, which the latency rule does not count, so it leaves within 56 counted
+cycles.
 
-Four top-level tests still leave a port idle while a frame triggered 64 or
-more cycles earlier waits:
+At 400 Gb/s a port's share of results is limited by the admission rate of one
+frame a cycle over all ports and by its own bus. With four ingress ports each
+offered 400 Gb/s (20 bytes of preamble and gap a frame), single-member jobs
+and no egress backpressure, the budget is:
 
-========================== ====================== ============================
-Test                       Worst result latency   Idle cycles while a frame
-                                                  waited 64 cycles or more
-========================== ====================== ============================
-egress_burst               53                     8
-reset_mid_traffic          55                     10
-reconfig_commit_in_flight  52                     4
-result_reset               52                     19
-========================== ====================== ============================
+================================ ========== ========== ======== ============ ==============
+Frames                           Offered a  Admitted   Egress   Frames held  Result
+                                 port       in total   port max a port
+================================ ========== ========== ======== ============ ==============
+one beat, 70 bytes               0.966      1          0.966    13.5 of 16   met
+one beat, 128 bytes              0.588      1          0.588    8.2 of 16    met
+one line of two beats, 129 bytes 0.584      1          0.5      7.5 of 16    not met at one
+                                                       (bus)                 port
+one line of two beats, 256 bytes 0.315      1          0.315    4.7 of 16    met
+================================ ========== ========== ======== ============ ==============
 
-In each of them the waiting frame belongs to a round that found both build
-contexts of its port busy (an eight-line result, or a four-line partial on port
-3 of reconfig_commit_in_flight), so it is queued and re-read after its round
-done record, 41 to 46 cycles after its trigger. In egress_burst its re-read
-then takes the 26 cycles of the latency table, and its first beat leaves 72
-cycles after the trigger. In reset_mid_traffic, result_reset and on port 2 of
-reconfig_commit_in_flight its returned lines also wait on the line path while
-the eight direct lines of a newer round go first, because a direct line cannot
-wait. In result_reset and on port 3 of reconfig_commit_in_flight the
-accumulator refuses some of its line requests (seven and three cycles) while
-the banks have no free slot. A context for every buffer frame (see above) would
-remove the queued round. A queue for direct lines, so that the lines of an
-older re-read frame could go first, would remove the wait on the line path.
+Rates are frames a cycle. Four ports of short frames offer up to 3.86 frames a
+cycle, and the specification admits one, so the ingress buffers fill and
+``s_axis_tready`` holds the rest. Every admitted frame is a direct result, so
+no bank read slot is used. A port that gets every result of 129-byte two-beat
+frames at 400 Gb/s would need 1.17 beats a cycle, more than its bus carries.
+Its frames queue in the scheduler while the port sends a beat in every cycle,
+so it is never idle, but results wait without a bound for as long as the rate
+lasts. Two-beat frames of 154 bytes or more fit one port at 400 Gb/s. These
+figures are worked from the design and have not been run.
 
 Reconfiguration and CSR
 ~~~~~~~~~~~~~~~~~~~~~~~
