@@ -453,7 +453,7 @@ Module              Contents
                     updates
 ``bbk_acc_plan``    plan stage and the plan registers
 ``bbk_acc_issue``   issue stage: start choice, bank and result port
-                    arbitration, context busy bits
+                    arbitration, the reservation delay line
 ``bbk_acc_route``   the winners' lines to the payload ports, tree and banks,
                     the issue history and the registered issue outputs
 ``bbk_acc_fields``  inside ``bbk_acc_route``: each group's line on the bank
@@ -1564,7 +1564,7 @@ Purge, reset and backpressure
   Frames in flight are lost. RAM contents are never cleared, and no frame is
   marked complete until it has been taken again and rebuilt.
 - Backpressure stops the buffer reader. Frames stay committed, every frame fills,
-  ``rsv_ready`` falls and no descriptor is taken, so results wait in the
+  no request is granted and no descriptor is taken, so results wait in the
   scheduler. Frames already taken finish their lines, because each owns its
   buffer frame. A frame stopped in mid-stream continues where it stopped.
 
