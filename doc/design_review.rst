@@ -302,7 +302,9 @@ oldest complete frame was reviewed in the same way, from the requirements, the
 specification and its design text, and added the cases marked F. Of that
 design, the accumulator's side (pins, owned slots and the re-read path) was
 built first, and the result port's side (four frames of a port re-reading at
-once) followed with the release of a buffer frame at its last beat (F5, F6).
+once) followed with the release of a buffer frame at its last beat (F5, F6). The
+design that makes every buffer frame a build context (F7 to F10) was reviewed
+in the same way before its RTL and added F11 to F16.
 
 ==== ======================================================== ======== ============================================ ========================================
 ID   Failing case                                             Severity Fix                                          Covered by
@@ -358,11 +360,42 @@ F8   A queued round's re-read lines wait on the line path     medium   Queued ro
      port idles while the frame waits (egress_burst 8,                 belongs to a frame of at least as many beats reconfig_commit_in_flight and
      reset_mid_traffic 10, reconfig_commit_in_flight 4,                that is sent first. Direct lines keep        result_reset (no idle cycle while a
      result_reset 19 idle cycles).                                     priority, and no queue is added.             frame waits)
-F9   A single-member job completes a round with every one-   medium   The frame is taken 19 cycles after issue,    top-level stress_round_rate
+F9   A single-member job completes a round with every one-    medium   The frame is taken 19 cycles after issue,    top-level stress_round_rate
      beat frame on one port. A direct frame held from issue            so a one-beat result holds it 14 cycles and
      needs 32 frames at one result a cycle, and two contexts           16 frames carry one a cycle.
      give 0.46 results a cycle.
 F10  The result port's late-read pick drives the job table's  medium   The job entry read is registered at the take make synth-unit of the result port and
      egress read ports through about eight levels into 19              stage. Direct frames absorb the cycle, and   the job table
      64:1 read multiplexers and the RAM address (-309.8 ps).           NACKs and re-read frames gain one.
+F11  An inner node's single-member job sends one-beat         high     The late parent epoch read has a read port   egress unit test (a direct partial's
+     frames back to back on one port, so every cycle carries           of its own on the job table's parent epoch   round done while its port gets a request
+     a frame request. The late parent epoch read ran only in           flops, so no request or take holds it off,   every cycle); result port checkers
+     a cycle without a request, so partials 0 to 15 held all           and a partial is complete once its answer    a_epoch_read_job and a_epoch_answer
+     16 frames without committing, later rounds were refused,          is back.
+     and the port stayed idle until the stream ended.
+F12  A queued result is charged 1,090 bytes, and a MODIFY     high     No compare and no discard. The frame is      egress unit test (four results of a held
+     that adds an 802.1Q tag lands before its entry read.              built from the entry as read, and its        port taken after the job's template gains
+     The frame was built 1,094 bytes long, failed the                  returned length corrects the deficit.        an 802.1Q tag: all sent, none discarded)
+     compare with offer_bytes and was discarded, although
+     its round was result-ready and had to be sent.
+F13  Jobs A and B each have a replay waiting on port 0, and   medium   None in this change. A granted request is    not covered yet; the change needs the
+     A also completes a one-line round every cycle there.              to be charged to its job's deficit, and a    scheduler rework (Known limits of the
+     Every request wins over the scheduler offer, so B                 request refused while its job has used its   microarchitecture)
+     starts nothing while A starts 12.5 quanta in 100                  deficit and another job waits, in the
+     cycles, against the bound of 3.25.                                scheduler, and the queued round's latency
+                                                                       must then be worked again.
+F14  The buffer frame count kept 18 + L and 8 cycles from     medium   The table and Known limits are recomputed    none; the figures follow from the latency
+     take to the first beat after the entry read gained a              from 19 + L and 9 (one-beat re-read results  table, whose NACK and re-read figures the
+     cycle, so every hold was one cycle short (one-beat re-            idle 5 cycles in 21), and a direct 512-      egress unit test and top-level
+     read results idle 5 cycles in 21, not 4 in 20).                   element BF16 result holds its frame 29       result_replay_rate measure
+                                                                       cycles.
+F15  A direct frame taken between two scheduler takes         low      Only offered frames return a length, and a   result port checker a_cost_of_offer;
+     returned its length into the scheduler's length queue,            record with R_DIRECT set is never linked     egress unit test (direct and queued
+     and a direct record for a slot with a queued result               and never rewrites a waiting result.         rounds of one port in the overlap
+     could have rewritten it, as the text read.                                                                     batches)
+F16  The text kept a context map that freed a direct frame    low      The map and direct_release are deleted, and  result port checkers a_request_free_frame
+     the cycle after its round done record, while it was               the stage cycles (A + 3, A + 5), the three-  and a_no_take_of_committed
+     still in commit or streaming, and stale stage cycles              cycle late read and the spare cycle of a
+     (A + 2, A + 4, a two-cycle late read, three spare                 direct frame are aligned.
+     cycles for a direct frame).
 ==== ======================================================== ======== ============================================ ========================================

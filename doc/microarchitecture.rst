@@ -168,6 +168,8 @@ Signal                     Dir   Width                        Meaning
 ``egr_rd_en``, ``_job``    in    ``PORTS``, ``PORTS*JOB_W``   one read port a builder
 ``egr_rd_entry``           out   ``PORTS*JOB_ENTRY_W``        ``JT_RD_LATENCY`` cycles later
 ``egr_rd_tpl``             out   ``PORTS*TPL_W``
+``egr_pe_job``             in    ``PORTS*JOB_W``              one parent epoch read port a builder, read every cycle
+``egr_pe_epoch``           out   ``PORTS*EPOCH_W``            the job's parent epoch ``JT_RD_LATENCY`` cycles later
 ``cfg_rd_en``, ``_job``    in    1, ``JOB_W``                 reconfiguration read (LOAD)
 ``cfg_rd_entry``, ``_tpl`` out                                ``JT_RD_LATENCY`` cycles later
 ``commit_valid``           in    1                            pulse: write a whole entry and template in one cycle
@@ -202,8 +204,10 @@ after ``bbk_reconfig`` issues them. The controller's job register fans out to
 its own tables, and the table's write decode would otherwise follow it in the
 same cycle. A command still takes effect before its ``CMD_DONE``. Parent epoch
 writes come straight from a register in the tracker and land in the cycle they
-are issued, because a partial reads its parent epoch again two cycles after its
-round done record (see Egress). ``job_live`` and ``job_down`` are flops written
+are issued, because a partial reads its parent epoch again three cycles after
+its round done record (see Egress). That read has its own port on the parent
+epoch flops, a 64:1 multiplexer of 16 bits for each builder, so that it never
+competes with the entry reads of the builder's takes. ``job_live`` and ``job_down`` are flops written
 beside the state field, not decodes of it, because each bit fans out to the
 plan of every accumulator group.
 
@@ -351,9 +355,9 @@ Signal                       Dir   Width                        Meaning
 ``rsv_data``                 out   ``PORTS*DONE_W``             the round (flags not yet final)
 ``rsv_grant``                in    ``PORTS``                    pulse, one cycle after ``rsv_valid``: the port took a
                                                                 buffer frame for the request
-``rsv_frame``                in    ``PORTS*FRAME_W``            the buffer frame taken, with ``rsv_grant``
+``rsv_frame``                in    ``PORTS*CTX_W``              the buffer frame taken, with ``rsv_grant``
 ``dl_valid``                 out   ``PORTS``                    pulse: a completing line as the bank writes it
-``dl_ctx``                   out   ``PORTS*FRAME_W``            the buffer frame that takes the line
+``dl_ctx``                   out   ``PORTS*CTX_W``              the buffer frame that takes the line
 ``dl_line``                  out   ``PORTS*LINE_IDX_W``
 ``dl_data``                  out   ``PORTS*LINE_W``
 ``rr_valid/ready``           in    ``PORTS``                    builder re-read of one line, a request of this cycle
@@ -399,19 +403,24 @@ need 32 frames a port (see Buffer frame count).
 The accumulator keeps no busy bit for a context. The frame is named by the
 port, the request by the completion record that the group took at its start,
 and at most one group starts a cycle, so at most one request is outstanding
-in the whole accumulator and one register holds its record index and port.
+in the whole accumulator. The request register holds its record index and
+port for the cycle of the request, and the grant register for the cycle of
+the answer. ``bbk_acc_done`` holds the delay line, both registers and, beside
+each completion record, its direct bit and frame (``CTX_W`` = 4 bits).
 
 ============ ===================================================================
 Cycle        Reservation of a group that issues line 0 in cycle ``I``
 ============ ===================================================================
 ``I``        registered issue of line 0, completion record ``r`` allocated, and
-             ``(valid, port, r)`` enters the reservation delay line
-``I + 18``   the delay line reaches its end, and record ``r`` is selected
+             ``(valid, r)`` enters the reservation delay line
+``I + 18``   the delay line reaches its end, and record ``r`` and its result
+             port ``p`` are selected
 ``I + 19``   ``rsv_valid[p]`` and ``rsv_data`` (registered from record ``r``),
              and ``r`` and ``p`` in the request register. The port takes a
              frame in this cycle if one is free.
-``I + 20``   ``rsv_grant[p]`` and ``rsv_frame[p]``. Record ``r`` registers its
-             direct bit and its frame at the end of the cycle.
+``I + 20``   ``rsv_grant[p]`` and ``rsv_frame[p]``, and ``r`` and ``p`` in the
+             grant register. Record ``r`` registers its direct bit and its
+             frame at the end of the cycle.
 ``I + 23``   the earliest write of a line of the round, which reads the direct
              bit and the frame of the record
 ``I + 24``   the earliest ``dl_valid`` of the round
@@ -453,7 +462,7 @@ Module              Contents
                     updates
 ``bbk_acc_plan``    plan stage and the plan registers
 ``bbk_acc_issue``   issue stage: start choice, bank and result port
-                    arbitration, the reservation delay line
+                    arbitration
 ``bbk_acc_route``   the winners' lines to the payload ports, tree and banks,
                     the issue history and the registered issue outputs
 ``bbk_acc_fields``  inside ``bbk_acc_route``: each group's line on the bank
@@ -559,7 +568,7 @@ Issue stage
 - A complete group uses the direct channel of its result port.
 - Of the groups that want one bank, or one result port's direct channel, the
   oldest wins. A winning candidate starts, takes the lowest free record, and
-  puts its record and result port into the reservation delay line.
+  puts its record into the reservation delay line.
 
 The issue outputs, the table updates (next line, lines left, preferred bank,
 started, record index, direct flag, retire) and the history are written at the
@@ -600,8 +609,8 @@ saw none of this, and the plan of ``t + 1`` sees all of it.
   plan, and the ports it held are free in the issue stage's port check at
   ``t + 1``.
 - A group that starts in cycle ``t`` is taken out of the start choice by the
-  consumed test above. Its ports are held at ``t + 1``, and its record and
-  context are seen as taken at ``t + 1``.
+  consumed test above. Its ports are held at ``t + 1``, and its record is seen
+  as taken at ``t + 1``.
 
 Rules
 """""
@@ -697,7 +706,10 @@ Storage                                  Bits                                  F
 ======================================== ===================================== =========
 round flags (``error_reg``, ``sat_reg``) ``4 * SLOTS``                         4,096
 frame flags (``frame_*_reg``)            ``4 * SLOTS``                         4,096
-completion records                       ``32 * (DONE_W + NLINE_W + 1)``       2,528
+completion records                       ``32 * (DONE_W + NLINE_W + 1)``       2,624
+direct bits and frames of the records    ``32 * (1 + CTX_W)``                  160
+frame request delay line and registers   ``18 * (REC_W + 1) + DONE_W +         204
+                                         2 * (REC_W + PORT_W) + PORTS + 1``
 emit registers                           ``38 + SC_W``                         49
 direct line registers                    ``PORTS * (LINE_W + LINE_IDX_W + 2)`` 8,212
 ======================================== ===================================== =========
@@ -724,7 +736,7 @@ t     ``wr_valid`` of the round's last line. The flags take the write, and the
       pick registers the record.
 t + 1 The record is freed, and ``m_done_data`` is registered with the record and
       the flags read through ``emit_sc_reg``.
-t + 2 ``m_done_valid`` and ``direct_release``.
+t + 2 ``m_done_valid``.
 ===== ==========================================================================
 
 This is the two cycles from the last write to round done in the latency budget,
@@ -914,11 +926,11 @@ After issue Event
 2           payload pair (``PAY_RD_LATENCY``)
 5           converted lines enter the pre-add tree (``TREE_AT``)
 13          bank control at the bank input (``READ_AT``)
-19          ``rsv_valid`` of a completing group (``RSV_AT``)
-20          ``rsv_grant``, and the record's direct bit and frame are registered
 14          macro read
 16          tree output and crossbar select (``SELECT_AT``)
 17          value at the bank
+19          ``rsv_valid`` of a completing group (``RSV_AT``)
+20          ``rsv_grant``, and the record's direct bit and frame are registered
 22          ALU result
 23          macro write and ``wr_valid``
 24          ``dl_valid`` of a direct line
@@ -980,12 +992,12 @@ earlier frames fetch lines, convert or wait for commit starts at once.
 ===================== ====================================== ==================================================
 Unit                  Takes                                  Gives
 ===================== ====================================== ==================================================
-``bbk_result_take``   reservations (``rsv_*``), scheduler    frame ``f`` and its descriptor fields, the job
-                      offers, round done records             entry read, the context of each direct frame, late
+``bbk_result_take``   frame requests (``rsv_*``), scheduler  frame ``f`` and its descriptor fields, the grant
+                      offers, round done records             of a request, the registered job entry read, late
                                                              parent epoch reads
-``bbk_result_params`` the taken frame, job entry and         line parameters of ``f`` at ``A + 2``, the frame
-                      template                               length to the scheduler, the header record of
-                                                             ``f`` at ``A + 4``
+``bbk_result_params`` the taken frame, job entry and         line parameters of ``f`` at ``A + 3``, the length
+                      template                               of a scheduler frame to the scheduler, the header
+                                                             record of ``f`` at ``A + 5``
 ``bbk_result_reread`` re-read frames in take order, their    up to ``PINS`` pins, line requests (``rr_*``,
                       line parameters and copies, check      ``rr_owned``), build-start checks, a tag (frame,
                       answers                                line, last) for every returned line
@@ -1015,7 +1027,7 @@ Signal                         Dir    Width                        Meaning
 ``rsv_*``, ``dl_*``,           in/out                              with the accumulator
 ``rr_*``, ``pin_*``
 ``chk_*``                      in/out                              with the tracker
-``egr_rd_*``                   in/out                              with the job table
+``egr_rd_*``, ``egr_pe_*``     in/out                              with the job table
 ``job_down``, ``job_quantum``  in
 ``purge_valid``                in     1                            pulse: discard the job's waiting results, partials,
 ``purge_job``                  in     ``JOB_W``                    replays and resend-ups (NACKs stay), returning pool
@@ -1044,7 +1056,9 @@ lists, the descriptor and link RAMs and the offer, and instantiates:
 
 Round done records and reply entries are linked at most one a cycle, round done
 records first, and a record for a slot that already has a queued result
-rewrites that result in place. A round done record is registered for a cycle
+rewrites that result in place. A record with ``R_DIRECT`` set belongs to a
+frame that was taken at its request, so it is never linked and never rewrites
+a waiting result. A round done record is registered for a cycle
 before it is linked, together with its slot's queued bit, so neither the
 builder's take nor the slot lookup reaches the list update.
 
@@ -1090,7 +1104,9 @@ Some cycles pass without an offer:
   registered pick. Its job has its turn one rotation later.
 
 The charge must be known in the cycle of the take, while the builder returns
-the length two cycles later. A NACK's length follows from its descriptor. For
+the length four cycles later. Only frames that the scheduler offered return a
+length, so a direct frame never enters the length queue. A NACK's length
+follows from its descriptor. For
 other frames the scheduler keeps, per job, the last length the builder returned
 for a result, for a partial or resend-up, and the payload of a replay (whose
 header follows from its descriptor). A queue of the taken frames other than
@@ -1194,18 +1210,18 @@ Taking frames
 
 Every buffer frame is a build context. A request (``rsv_valid``) in cycle
 ``A`` takes the lowest free frame in ``A`` if one is free, ahead of a scheduler
-offer and a late epoch read, and the port registers ``rsv_grant`` and
-``rsv_frame`` for the accumulator. A request that finds no free frame gets no
-grant, and its round is queued. The port decides alone and in the cycle of the
-request, so a request never races a scheduler take for the last frame. A
-scheduler descriptor is taken only in a cycle without ``rsv_valid``, without a
-late epoch read and with a free frame.
+offer, and the port registers ``rsv_grant`` and ``rsv_frame`` for the
+accumulator. A request that finds no free frame gets no grant, and its round is
+queued. The port decides alone and in the cycle of the request, so a request
+never races a scheduler take for the last frame. A scheduler descriptor is
+taken only in a cycle without ``rsv_valid`` and with a free frame.
 
 A request comes ``RSV_AT`` (19) cycles after the round's first issue, so a
-frame taken for it has its line parameters three cycles before the round's
-first line can arrive and its header record one cycle before. The frame of a
-direct round is named by ``dl_ctx`` and by ``R_CTX`` of its round done record,
-so the port keeps no map from contexts to frames.
+frame taken for it in ``I + 19`` has its line parameters in ``I + 22``, ready
+for the input register one cycle before the round's first line can arrive in
+``I + 24``, and its header record in ``I + 24``. The frame of a direct round is
+named by ``dl_ctx`` and by ``R_CTX`` of its round done record, so the port
+keeps no map from contexts to frames.
 
 A queued round cannot be taken before its round done record, because its lines
 are neither on their way to a frame nor final in the copy. Its record enters
@@ -1213,13 +1229,13 @@ the scheduler, which offers it at once when nothing else waits, and it is
 taken in the first cycle with a free frame. A round is queued only when all 16
 frames of its port were held in its request cycle.
 
-For a scheduler frame other than a NACK, the parameters stage computes the
-frame length from the job entry and compares it with ``offer_bytes``, the
-length that the scheduler charged. A frame whose lengths differ has failed. It
-takes no pin, sends no check and reads no lines, and it is freed at the commit
-stage without a commit and counted in ``DISCARDS``, like a frame that fails
-its build-start check. A NACK's length follows from its descriptor and is not
-compared.
+A scheduler frame is built from the job entry as it is read after the take,
+whatever length the scheduler charged for it. A commit of the job between the
+charge and the read can change the length, for example by a new
+encapsulation. The frame is still sent, because its round is result-ready and
+passes its check, and the length that the builder returns corrects the job's
+deficit as for any frame whose length the scheduler did not know (see
+Scheduler).
 
 A replay, resend-up or NACK returns its pool entry one cycle after its take,
 because the descriptor leaves the pool when its frame starts to be built. The
@@ -1233,21 +1249,23 @@ never taken while it is still streaming or waiting in the output queue. An age
 matrix (one bit for each ordered pair of frames, set at take) records which of
 two frames in flight was taken first.
 
-A context maps ``dl_ctx`` to its frame until the round done record with its
-``R_CTX`` arrives, and is free again in the next cycle. Direct results do not
-wait for queued ones. The specification leaves the order of frames on a port
+A direct frame is free again like any other frame, when the switch takes its
+last beat, and not at its round done record. Direct results do not wait for
+queued ones. The specification leaves the order of frames on a port
 free, and a queued result that waits behind direct frames waits while its port
 transfers their beats.
 
 A row 1 NACK that finds a partial-sent round not yet result-ready stores a new
 parent epoch in the job entry, and the partial still to be sent must carry it.
-A partial taken at its reservation, or straight from its round done record, may
-have read the entry before that. Such a partial reads the job entry again three
-cycles after its round done record (the NACK's epoch is in the entry by then)
-and takes the parent epoch from that read. The epoch is kept out of the header
-sums and added at the commit stage. The late read uses the port's job entry read
-channel in a cycle without a reservation, and no descriptor is taken in that
-cycle.
+A partial taken at its request, or straight from its round done record, may
+have read the entry before that. Such a partial reads its parent epoch again
+three cycles after its round done record (the NACK's epoch is in the entry by
+then) and takes the epoch from that read. The epoch is kept out of the header
+sums and added at the commit stage. The late read has a port of its own on the
+job table's parent epoch flops (``egr_pe_job``, ``egr_pe_epoch``), answered
+three cycles after the read is picked, so requests and takes never hold it off.
+A partial is complete only once the answer is back, because the parameter
+stage of a partial taken from its round done record comes after its late read.
 
 Line path
 ^^^^^^^^^
@@ -1394,10 +1412,10 @@ those 16 wait in the scheduler, where a teardown can still discard them.
 Buffer frame count
 ^^^^^^^^^^^^^^^^^^
 
-A re-read frame of ``L`` lines needs 18 + ``L`` cycles from take to its first
-beat: four to the first request, ``L - 1`` more requests, seven of re-read
+A re-read frame of ``L`` lines needs 19 + ``L`` cycles from take to its first
+beat: five to the first request, ``L - 1`` more requests, seven of re-read
 latency, five on the line path, and three through commit and the buffer. A
-replay or resend-up adds its copy hint, 3 cycles. A NACK needs 8. A 512-element
+replay or resend-up adds its copy hint, 3 cycles. A NACK needs 9. A 512-element
 round has eight lines whatever its type, and its frame has nine beats in BF16
 and 17 in FP32.
 
@@ -1424,27 +1442,27 @@ every ``B`` cycles:
 ================================================ ======== ======= ================
 Frames                                           Hold     Beats   Frames needed
 ================================================ ======== ======= ================
-NACKs                                            9        1       9
-one-line results of two beats                    21       2       11
-512-element BF16 results                         35       9       4
-512-element BF16 replays                         38       9       5
-one-line results of one beat                     20       1       20
+NACKs                                            10       1       10
+one-line results of two beats                    22       2       11
+512-element BF16 results                         36       9       4
+512-element BF16 replays                         39       9       5
+one-line results of one beat                     21       1       21
 ================================================ ======== ======= ================
 
 The four pins are enough for each of these. When the banks have free slots, a
 pin can take the next frame ``L + 1`` cycles after its frame left the re-read
 order, so a 512-element round keeps a pin for nine cycles and a run of one-line
-frames needs two pins. A direct result holds its frame from its reservation at issue,
+frames needs two pins. A direct result holds its frame from its request,
 ``RSV_AT`` cycles after the round's first issue, which is six cycles before
 its round done record for a one-line round. A one-beat direct result holds its
 frame for 14 cycles (from ``I + 19`` to its beat in ``I + 32``), a two-beat one
-for 15, and a 512-element BF16 result for 30.
+for 15, and a 512-element BF16 result for 29 (to its last beat in ``I + 47``).
 
 We keep ``FRAMES`` = 16. It covers every mix whose frames average two beats or
 more, and runs of NACKs. A frame has one beat only when its payload is at most
 62 bytes (15 FP32 elements behind an IPv4 header). A continuous run of one-beat
-re-read results sends 16 frames in every 20 cycles and leaves the port idle in
-the other four (see Known limits). The buffer RAM per port is 16 x 8 words of
+re-read results sends 16 frames in every 21 cycles and leaves the port idle in
+the other five (see Known limits). The buffer RAM per port is 16 x 8 words of
 2,048 bits.
 
 This count holds only because frames commit out of order. If they committed in
@@ -1580,17 +1598,15 @@ re-read frame of ``L`` lines                 19 + ``L`` (27 for a 512-element re
                                              line, the frame is the oldest pinned one
                                              and every request is granted
 replay or resend-up                          the above plus the copy hint, 3
-direct result                                ``13 - RSV_AT`` before its first line, and
-                                             7 after its round done record
+direct result                                taken 5 cycles before its first line arrives,
+                                             first beat 7 after its round done record
 ============================================ ==========================================
 
 The job entry read is registered at the take stage, because the pick of the
 frame to read drove the 19 read multiplexers of the job table and its RAM
 address through about eight levels of logic. This adds one cycle to every
-frame from take to parameters. A direct frame has three cycles to spare, and
-NACKs (9) and re-read frames (``19 + L``) pay it. No figure of a top-level
-test then passes 64 cycles, because the worst of them on the re-read path
-(``sequence_wrap``, 56) gains one cycle.
+frame from take to parameters. A direct frame has one cycle to spare, and
+NACKs (9) and re-read frames (``19 + L``) pay it.
 
 A frame is picked for commit in the cycle in which its last line is in the word
 sum stage, four cycles after that line's select (input register, two cycles of
@@ -1612,9 +1628,9 @@ done record.
 Known limits
 ^^^^^^^^^^^^
 
-A continuous run of one-beat re-read results holds each buffer frame for 20
+A continuous run of one-beat re-read results holds each buffer frame for 21
 cycles and sends one frame a cycle, so 16 buffer frames leave the port idle in
-four cycles of 20 (see Buffer frame count). Such frames carry at most 62
+five cycles of 21 (see Buffer frame count). Such frames carry at most 62
 payload bytes. Covering them needs 32 frames a port, which doubles the buffer RAM
 and changes the specification's limit of 16 started frames. Line 0 of every
 copy is in bank 0, so a run of one-line frames is also held to the cycles in
@@ -1630,10 +1646,15 @@ cycles, 46 cycles from the first start to the last (make
 top-result_replay_rate). Carrying the held copy in the reply descriptor would
 leave one check for each replay, which needs a change in the tracker.
 
-The buffer frame contexts, the request at ``RSV_AT`` and the registered job
-entry read are specified here ahead of their RTL. Until they are built, the
-two-context design stays in the RTL, with the failing tests and figures of the
-known issues list.
+A granted request is not charged to its job's deficit, and a request wins
+over a scheduler offer in its cycle. A job whose rounds complete on a port
+about once a cycle can therefore take every frame of the port while another
+job's frames wait there, which breaks the share bound of the specification
+when the first job also has a frame waiting (design review F13). The fix
+charges a granted frame to its job and refuses a request while its job has
+used its deficit and another job waits, so that the round is queued. It
+belongs to the scheduler and is not built, and the latency of a round queued
+this way is still to be worked.
 
 A round is queued only when all 16 frames of its port are held in its request
 cycle. It is then taken after its round done record and needs ``56 + 2 * L``

@@ -72,6 +72,7 @@ localparam UNIT_SHIFT = 12;
 localparam BEAT_ADDR_W = 6;
 localparam NBEATS_W = 5;
 localparam COPY_W = 1;
+localparam CTX_W = 4;  // buffer frame of an egress port, the build context of a direct round
 
 // FRAME AND LINE SIZES
 localparam BEAT_BITS = 1024;
@@ -281,7 +282,7 @@ localparam R_SEQ = R_EPOCH + EPOCH_W;
 localparam R_OUT_PORT = R_SEQ + SEQ_W;
 localparam R_DIRECT = R_OUT_PORT + PORT_W;
 localparam R_CTX = R_DIRECT + 1;
-localparam DONE_W = R_CTX + 1;
+localparam DONE_W = R_CTX + CTX_W;
 
 // REPLY REQUEST LAYOUT
 localparam Q_KIND = 0;

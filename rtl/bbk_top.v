@@ -125,6 +125,8 @@ module bbk_top #(
   wire [PORTS*JOB_W-1:0] egr_rd_job;
   wire [PORTS*JOB_ENTRY_W-1:0] egr_rd_entry;
   wire [PORTS*TPL_W-1:0] egr_rd_tpl;
+  wire [PORTS*JOB_W-1:0] egr_pe_job;
+  wire [PORTS*EPOCH_W-1:0] egr_pe_epoch;
   wire cfg_rd_en;
   wire [JOB_W-1:0] cfg_rd_job;
   wire [JOB_ENTRY_W-1:0] cfg_rd_entry;
@@ -155,11 +157,12 @@ module bbk_top #(
   // ROUND DONE AND DIRECT RESULTS
   wire done_valid;
   wire [DONE_W-1:0] done_data;
-  wire [2*PORTS-1:0] rsv_ready;
   wire [PORTS-1:0] rsv_valid;
   wire [PORTS*DONE_W-1:0] rsv_data;
+  wire [PORTS-1:0] rsv_grant;
+  wire [PORTS*CTX_W-1:0] rsv_frame;
   wire [PORTS-1:0] dl_valid;
-  wire [PORTS-1:0] dl_ctx;
+  wire [PORTS*CTX_W-1:0] dl_ctx;
   wire [PORTS*LINE_IDX_W-1:0] dl_line;
   wire [PORTS*LINE_W-1:0] dl_data;
 
@@ -288,6 +291,8 @@ module bbk_top #(
       .egr_rd_job  (egr_rd_job),
       .egr_rd_entry(egr_rd_entry),
       .egr_rd_tpl  (egr_rd_tpl),
+      .egr_pe_job  (egr_pe_job),
+      .egr_pe_epoch(egr_pe_epoch),
       .cfg_rd_en   (cfg_rd_en),
       .cfg_rd_job  (cfg_rd_job),
       .cfg_rd_entry(cfg_rd_entry),
@@ -389,9 +394,10 @@ module bbk_top #(
       .job_down         (job_down),
       .m_done_valid     (done_valid),
       .m_done_data      (done_data),
-      .rsv_ready        (rsv_ready),
       .rsv_valid        (rsv_valid),
       .rsv_data         (rsv_data),
+      .rsv_grant        (rsv_grant),
+      .rsv_frame        (rsv_frame),
       .dl_valid         (dl_valid),
       .dl_ctx           (dl_ctx),
       .dl_line          (dl_line),
@@ -436,9 +442,10 @@ module bbk_top #(
       .s_reply_data  (reply_data),
       .s_done_valid  (done_valid),
       .s_done_data   (done_data),
-      .rsv_ready     (rsv_ready),
       .rsv_valid     (rsv_valid),
       .rsv_data      (rsv_data),
+      .rsv_grant     (rsv_grant),
+      .rsv_frame     (rsv_frame),
       .dl_valid      (dl_valid),
       .dl_ctx        (dl_ctx),
       .dl_line       (dl_line),
@@ -470,6 +477,8 @@ module bbk_top #(
       .egr_rd_job    (egr_rd_job),
       .egr_rd_entry  (egr_rd_entry),
       .egr_rd_tpl    (egr_rd_tpl),
+      .egr_pe_job    (egr_pe_job),
+      .egr_pe_epoch  (egr_pe_epoch),
       .job_down      (job_down),
       .job_quantum   (job_quantum),
       .purge_valid   (purge_valid),

@@ -1,4 +1,4 @@
-// Bound checks of one port's result pipeline: free frames, take and commit, pins and checks.
+// Bound checks of one port's result pipeline: free frames, frame requests, take and commit, pins and checks.
 module bbk_result_port_sva #(
     parameter FRAMES = 16,
     parameter FRAME_W = 4,
@@ -16,13 +16,22 @@ module bbk_result_port_sva #(
     input logic take_direct,
     input logic take_offer,
     input logic [FRAME_W-1:0] take_frame,
-    input logic [1:0] rsv_ready,
-    input logic rsv_ctx,
-    input logic [1:0] ctx_busy,
+    input logic rsv_valid,
+    input logic rsv_grant,
+    input logic [FRAME_W-1:0] rsv_frame,
     input logic dl_valid,
-    input logic dl_ctx,
+    input logic [FRAME_W-1:0] dl_ctx,
     input logic done_valid,
-    input logic done_ctx,
+    input logic [FRAME_W-1:0] done_ctx,
+    input logic [JOB_W-1:0] take_job,
+    input logic late_read,
+    input logic [JOB_W-1:0] late_job,
+    input logic egr_rd_en,
+    input logic [JOB_W-1:0] egr_rd_job,
+    input logic [JOB_W-1:0] egr_pe_job,
+    input logic late_valid,
+    input logic take_charge,
+    input logic cost_valid,
     input logic [FRAMES-1:0] params_ready,
     input logic [FRAME_W-1:0] dl_frame,
     input logic c1_valid,
@@ -98,24 +107,67 @@ module bbk_result_port_sva #(
   a_one_take :
   assert property (@(posedge clk) disable iff (rst) !(take_direct && take_offer));
 
-  // RESERVATIONS
-  // The accumulator reserves a context only after rsv_ready showed it free.
-  logic [1:0] rsv_ready_last;
+  // FRAME REQUESTS
+  // A request takes a free frame in its own cycle whenever one is free, and the
+  // grant names that frame in the next cycle. The lines and the round done of a
+  // direct round go only to a frame granted and not yet done, so no two rounds
+  // share a frame.
+  logic [FRAMES-1:0] direct_open;
 
-  always @(posedge clk) rsv_ready_last <= rsv_ready;
+  always @(posedge clk) begin
+    if (rst) begin
+      direct_open <= '0;
+    end else begin
+      if (done_valid) direct_open[done_ctx] <= 1'b0;
+      if (take_direct) direct_open[take_frame] <= 1'b1;
+    end
+  end
 
-  a_reserve_after_ready :
-  assert property (@(posedge clk) disable iff (rst) take_direct |-> rsv_ready_last[rsv_ctx]);
-  a_reserve_free_context :
-  assert property (@(posedge clk) disable iff (rst) take_direct |-> !ctx_busy[rsv_ctx]);
-  a_line_to_open_context :
-  assert property (@(posedge clk) disable iff (rst) dl_valid |-> ctx_busy[dl_ctx]);
+  a_request_taken :
+  assert property (@(posedge clk) disable iff (rst) rsv_valid && used < FRAMES |-> take_direct);
+  a_take_of_request :
+  assert property (@(posedge clk) disable iff (rst) take_direct |-> rsv_valid);
+  a_grant_of_take :
+  assert property (@(posedge clk) disable iff (rst) rsv_grant == $past(take_direct));
+  a_grant_frame :
+  assert property (@(posedge clk) disable iff (rst) rsv_grant |-> rsv_frame == $past(take_frame));
+  a_request_free_frame :
+  assert property (@(posedge clk) disable iff (rst) take_direct |-> !direct_open[take_frame]);
+  a_line_to_granted_frame :
+  assert property (@(posedge clk) disable iff (rst) dl_valid |-> direct_open[dl_ctx]);
+  a_done_of_granted_frame :
+  assert property (@(posedge clk) disable iff (rst) done_valid |-> direct_open[done_ctx]);
   a_line_after_parameters :
   assert property (@(posedge clk) disable iff (rst) dl_valid |-> params_ready[dl_frame]);
   a_done_after_lines :
   assert property (@(posedge clk) disable iff (rst) !(done_valid && dl_valid && dl_ctx == done_ctx));
   a_reread_after_parameters :
   assert property (@(posedge clk) disable iff (rst) line_in |-> params_ready[line_frame]);
+
+  // JOB ENTRY AND PARENT EPOCH READS
+  // The entry read leaves from flops one cycle after the take. The late parent
+  // epoch read has a port of its own and is answered three cycles after it.
+  a_entry_read_registered :
+  assert property (@(posedge clk) disable iff (rst) egr_rd_en == $past(take));
+  a_entry_read_job :
+  assert property (@(posedge clk) disable iff (rst) egr_rd_en |-> egr_rd_job == $past(take_job));
+  a_epoch_read_job :
+  assert property (@(posedge clk) disable iff (rst) $past(late_read) |-> egr_pe_job == $past(late_job));
+  a_epoch_answer :
+  assert property (@(posedge clk) disable iff (rst) late_read |-> ##3 late_valid);
+
+  // FRAME LENGTHS
+  // Only frames that the scheduler offered and charged return a length, four
+  // cycles after their take, so a direct frame never pops the length queue.
+  logic [3:0] charge_seen;
+
+  always @(posedge clk) begin
+    if (rst) charge_seen <= '0;
+    else charge_seen <= {charge_seen[2:0], take_charge};
+  end
+
+  a_cost_of_offer :
+  assert property (@(posedge clk) disable iff (rst) cost_valid == charge_seen[3]);
 
   // COMMIT
   // Frames may commit in any order, each once per take and only complete.
@@ -253,13 +305,22 @@ bind bbk_result_port bbk_result_port_sva #(
     .take_direct    (take_direct),
     .take_offer     (take_offer),
     .take_frame     (take_frame),
-    .rsv_ready      (rsv_ready),
-    .rsv_ctx        (take_ctx_unused),
-    .ctx_busy       (ctx_busy_unused),
+    .rsv_valid      (rsv_valid),
+    .rsv_grant      (rsv_grant),
+    .rsv_frame      (rsv_frame),
     .dl_valid       (dl_valid),
     .dl_ctx         (dl_ctx),
     .done_valid     (done_mine),
-    .done_ctx       (s_done_data[R_CTX]),
+    .done_ctx       (done_frame),
+    .take_job       (take_job),
+    .late_read      (late_read),
+    .late_job       (job_reg[late_frame]),
+    .egr_rd_en      (egr_rd_en),
+    .egr_rd_job     (egr_rd_job),
+    .egr_pe_job     (egr_pe_job),
+    .late_valid     (late_valid),
+    .take_charge    (take_charge),
+    .cost_valid     (cost_valid),
     .params_ready   (params_ready_reg),
     .dl_frame       (in_frame),
     .c1_valid       (c1_valid_unused),

@@ -1,10 +1,11 @@
-// Round flags, completion records, direct lines to the builders and round done.
+// Round flags, completion records, frame requests, direct lines to the builders and round done.
 module bbk_acc_done #(
-    parameter PORTS = 4,
-    parameter JOBS  = 64,
-    parameter SLOTS = 1024,
-    parameter LANES = 64,
-    parameter BANKS = 4
+    parameter PORTS  = 4,
+    parameter JOBS   = 64,
+    parameter SLOTS  = 1024,
+    parameter LANES  = 64,
+    parameter BANKS  = 4,
+    parameter RSV_AT = 19
 ) (
     clk,
     rst,
@@ -28,7 +29,10 @@ module bbk_acc_done #(
     wr_rec,
     rec_free,
     rec_sc,
-    direct_release,
+    rsv_valid,
+    rsv_data,
+    rsv_grant,
+    rsv_frame,
     job_pending,
     m_done_valid,
     m_done_data,
@@ -72,12 +76,15 @@ module bbk_acc_done #(
   input wire [BANKS*REC_W-1:0] wr_rec;
   output wire [RECORDS-1:0] rec_free;
   output reg [RECORDS*SC_W-1:0] rec_sc;
-  output reg [2*PORTS-1:0] direct_release;  // per build context
+  output reg [PORTS-1:0] rsv_valid;
+  output wire [PORTS*DONE_W-1:0] rsv_data;
+  input wire [PORTS-1:0] rsv_grant;
+  input wire [PORTS*CTX_W-1:0] rsv_frame;
   output reg [JOBS-1:0] job_pending;
   output reg m_done_valid;
   output reg [DONE_W-1:0] m_done_data;
   output reg [PORTS-1:0] dl_valid;
-  output reg [PORTS-1:0] dl_ctx;
+  output reg [PORTS*CTX_W-1:0] dl_ctx;
   output reg [PORTS*LINE_IDX_W-1:0] dl_line;
   output reg [PORTS*LINE_W-1:0] dl_data;
 
@@ -126,9 +133,13 @@ module bbk_acc_done #(
   endgenerate
 
   // COMPLETION RECORDS
+  // A record's direct bit and frame are kept beside its data, because the
+  // frame grant writes them long after the allocation.
   reg [RECORDS-1:0] rec_valid_reg;
-  reg [NLINE_W-1:0] rec_left_reg  [0:RECORDS-1];
-  reg [ DONE_W-1:0] rec_data_reg  [0:RECORDS-1];
+  reg [NLINE_W-1:0] rec_left_reg[0:RECORDS-1];
+  reg [DONE_W-1:0] rec_data_reg[0:RECORDS-1];
+  reg [RECORDS-1:0] rec_direct_reg;  // granted a buffer frame
+  reg [CTX_W-1:0] rec_frame_reg[0:RECORDS-1];
 
   assign rec_free = ~rec_valid_reg;
 
@@ -213,17 +224,78 @@ module bbk_acc_done #(
     end
   end
 
-  // ROUND DONE
-  wire [DONE_W-1:0] emit_record = rec_data_reg[emit_index_reg];
+  // FRAME REQUESTS
+  // A completing round asks its result port for a buffer frame RSV_AT cycles
+  // after its first issue, and the port answers in the next cycle. At most one
+  // round starts a cycle, so one register holds the request that waits for
+  // its answer.
+  localparam DELAY = RSV_AT - 1;
+
+  reg [DELAY-1:0] delay_valid_reg;
+  reg [REC_W-1:0] delay_rec_reg[0:DELAY-1];
+  reg [DONE_W-1:0] rsv_record_reg;
+  reg [REC_W-1:0] rsv_rec_reg;
+  reg [PORT_W-1:0] rsv_port_reg;
+  reg wait_valid_reg;
+  reg [REC_W-1:0] wait_rec_reg;
+  reg [PORT_W-1:0] wait_port_reg;
+
+  wire [REC_W-1:0] delay_rec = delay_rec_reg[DELAY-1];
+  wire [DONE_W-1:0] delay_record = rec_data_reg[delay_rec];
+  wire [PORT_W-1:0] delay_port = delay_record[R_OUT_PORT+:PORT_W];
+  wire grant = wait_valid_reg & rsv_grant[wait_port_reg];
+  wire [CTX_W-1:0] grant_frame = rsv_frame[CTX_W*wait_port_reg+:CTX_W];
 
   always @(posedge clk) begin
     if (rst) begin
-      m_done_valid   <= 1'b0;
-      direct_release <= {(2 * PORTS) {1'b0}};
+      delay_valid_reg <= {DELAY{1'b0}};
+      rsv_valid <= {PORTS{1'b0}};
+      wait_valid_reg <= 1'b0;
+      rec_direct_reg <= {RECORDS{1'b0}};
+    end else begin
+      delay_valid_reg <= {delay_valid_reg[DELAY-2:0], alloc_valid};
+      rsv_valid <= {{(PORTS - 1) {1'b0}}, delay_valid_reg[DELAY-1]} << delay_port;
+      wait_valid_reg <= |rsv_valid;
+      if (grant) begin
+        rec_direct_reg[wait_rec_reg] <= 1'b1;
+      end
+      if (alloc_valid) begin
+        rec_direct_reg[alloc_index] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : request_line
+    integer stage;
+    delay_rec_reg[0] <= alloc_index;
+    for (stage = 1; stage < DELAY; stage = stage + 1) begin
+      delay_rec_reg[stage] <= delay_rec_reg[stage-1];
+    end
+    rsv_record_reg <= delay_record;
+    rsv_rec_reg <= delay_rec;
+    rsv_port_reg <= delay_port;
+    wait_rec_reg <= rsv_rec_reg;
+    wait_port_reg <= rsv_port_reg;
+    if (grant) begin
+      rec_frame_reg[wait_rec_reg] <= grant_frame;
+    end
+  end
+
+  assign rsv_data = {PORTS{rsv_record_reg}};
+
+  // ROUND DONE
+  reg [DONE_W-1:0] emit_record;
+  always @(*) begin
+    emit_record = rec_data_reg[emit_index_reg];
+    emit_record[R_DIRECT] = rec_direct_reg[emit_index_reg];
+    emit_record[R_CTX+:CTX_W] = rec_frame_reg[emit_index_reg];
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_done_valid <= 1'b0;
     end else begin
       m_done_valid <= emit_any_reg;
-      direct_release <= {{(2 * PORTS - 1) {1'b0}}, emit_any_reg & emit_record[R_DIRECT]} <<
-          {emit_record[R_OUT_PORT+:PORT_W], emit_record[R_CTX]};
     end
   end
 
@@ -235,27 +307,27 @@ module bbk_acc_done #(
 
   // DIRECT LINES
   reg [PORTS-1:0] dl_valid_next;
-  reg [PORTS-1:0] dl_ctx_next;
+  reg [PORTS*CTX_W-1:0] dl_ctx_next;
   reg [PORTS*LINE_IDX_W-1:0] dl_line_next;
   reg [PORTS*LINE_W-1:0] dl_data_next;
-  reg [DONE_W-1:0] line_record;
   reg [PORT_W-1:0] line_port;
+  reg [REC_W-1:0] line_rec;
   always @(*) begin : direct_next
     integer b;
     integer p;
     dl_valid_next = {PORTS{1'b0}};
-    dl_ctx_next = {PORTS{1'b0}};
+    dl_ctx_next = {PORTS * CTX_W{1'b0}};
     dl_line_next = {PORTS * LINE_IDX_W{1'b0}};
     dl_data_next = {PORTS * LINE_W{1'b0}};
-    line_record = {DONE_W{1'b0}};
     line_port = {PORT_W{1'b0}};
+    line_rec = {REC_W{1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
-      line_record = rec_data_reg[wr_rec[REC_W*b+:REC_W]];
-      line_port   = line_record[R_OUT_PORT+:PORT_W];
+      line_rec  = wr_rec[REC_W*b+:REC_W];
+      line_port = rec_data_reg[line_rec][R_OUT_PORT+:PORT_W];
       for (p = 0; p < PORTS; p = p + 1) begin
-        if (wr_valid[b] && wr_rec_valid[b] && line_record[R_DIRECT] && (line_port == p[PORT_W-1:0])) begin
+        if (wr_valid[b] && wr_rec_valid[b] && rec_direct_reg[line_rec] && (line_port == p[PORT_W-1:0])) begin
           dl_valid_next[p] = 1'b1;
-          dl_ctx_next[p] = line_record[R_CTX];
+          dl_ctx_next[CTX_W*p+:CTX_W] = rec_frame_reg[line_rec];
           dl_line_next[LINE_IDX_W*p+:LINE_IDX_W] = wr_line[LINE_IDX_W*b+:LINE_IDX_W];
           dl_data_next[LINE_W*p+:LINE_W] = wr_value[LINE_W*b+:LINE_W];
         end

@@ -19,7 +19,6 @@ module bbk_acc_groups #(
     issue_bank,
     issue_retire,
     issue_rec,
-    issue_direct,
     form_new,
     form_join,
     form_close,
@@ -36,7 +35,6 @@ module bbk_acc_groups #(
     open,
     started,
     complete,
-    direct,
     kind,
     ports,
     addr,
@@ -95,7 +93,6 @@ module bbk_acc_groups #(
   input wire [GROUPS*BANKS-1:0] issue_bank;  // one-hot bank of each winner
   input wire [GROUPS-1:0] issue_retire;
   input wire [REC_W-1:0] issue_rec;
-  input wire issue_direct;
 
   // This cycle's formation, for the plan stage
   output wire [GROUPS-1:0] form_new;
@@ -116,7 +113,6 @@ module bbk_acc_groups #(
   output wire [GROUPS-1:0] open;
   output wire [GROUPS-1:0] started;
   output wire [GROUPS-1:0] complete;
-  output wire [GROUPS-1:0] direct;
   output wire [GROUPS*WORK_W-1:0] kind;
   output wire [GROUPS*PORTS-1:0] ports;
   output wire [GROUPS*PORT_SLOTS*BEAT_ADDR_W-1:0] addr;
@@ -182,7 +178,6 @@ module bbk_acc_groups #(
   reg [GROUPS-1:0] open_reg;
   reg [GROUPS-1:0] started_reg;
   reg [GROUPS-1:0] complete_reg;
-  reg [GROUPS-1:0] direct_reg;  // started with a reserved builder context
   reg [GROUPS-1:0] newest_reg;
   reg [WORK_W-1:0] kind_reg[0:GROUPS-1];
   reg [PORTS-1:0] ports_reg[0:GROUPS-1];
@@ -325,7 +320,6 @@ module bbk_acc_groups #(
         pref_reg[g] <= win_index[g] + 1'b1;
         if (!started_reg[g]) begin
           rec_reg[g] <= issue_rec;
-          direct_reg[g] <= issue_direct;
         end
       end
       if (open_new) begin
@@ -394,7 +388,6 @@ module bbk_acc_groups #(
   assign open = open_reg;
   assign started = started_reg;
   assign complete = complete_reg;
-  assign direct = direct_reg;
 
   genvar entry;
   genvar port;

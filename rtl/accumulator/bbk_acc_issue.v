@@ -9,7 +9,6 @@ module bbk_acc_issue #(
     valid,
     started,
     complete,
-    direct,
     ports,
     left,
     record,
@@ -32,8 +31,6 @@ module bbk_acc_issue #(
     rr_owned,
     rr_slot_free,
     rec_free,
-    rsv_ready,
-    direct_release,
     alloc_valid,
     alloc_index,
     active,
@@ -43,12 +40,8 @@ module bbk_acc_issue #(
     win_bank,
     retire,
     start_group,
-    start_out,
-    start_ctx,
     start_completes,
-    start_rec,
-    start_direct,
-    context_busy
+    start_rec
 );
 
   `include "bbk_defs.vh"
@@ -67,7 +60,6 @@ module bbk_acc_issue #(
   input wire [GROUPS-1:0] valid;
   input wire [GROUPS-1:0] started;
   input wire [GROUPS-1:0] complete;
-  input wire [GROUPS-1:0] direct;
   input wire [GROUPS*PORTS-1:0] ports;
   input wire [GROUPS*NLINE_W-1:0] left;
   input wire [GROUPS*DONE_W-1:0] record;
@@ -92,8 +84,6 @@ module bbk_acc_issue #(
   input wire [PORTS-1:0] rr_owned;  // on the bank the port owns this cycle
   input wire [BANKS-1:0] rr_slot_free;  // no issued operation reaches the bank input two cycles on
   input wire [RECORDS-1:0] rec_free;
-  input wire [2*PORTS-1:0] rsv_ready;  // per build context
-  input wire [2*PORTS-1:0] direct_release;
   input wire alloc_valid;
   input wire [REC_W-1:0] alloc_index;
 
@@ -104,16 +94,11 @@ module bbk_acc_issue #(
   output reg [GROUPS*BANKS-1:0] win_bank;  // one-hot bank of each winner
   output wire [GROUPS-1:0] retire;
   output wire [GROUPS-1:0] start_group;  // candidate of this cycle, one-hot
-  output wire [PORT_W-1:0] start_out;
-  output wire start_ctx;
   output wire start_completes;
   output reg [REC_W-1:0] start_rec;
-  output wire start_direct;
-  output wire [2*PORTS-1:0] context_busy;
 
   // ISSUE STATE
   reg [GROUPS*BANKS-1:0] last_bank_reg;  // bank each group issued on last cycle
-  reg [2*PORTS-1:0] direct_busy_reg;
 
   // RE-READS
   // A re-read enters its bank two cycles after it is granted, in a slot that no
@@ -195,19 +180,7 @@ module bbk_acc_issue #(
   wire [GROUPS-1:0] discard = start_sel & {GROUPS{cand_down}};
   assign active = (valid & started) | (start_sel & ~discard);
 
-  // Context 0 is taken first when both are free.
-  reg [1:0] start_free;
-  always @(*) begin : start_contexts
-    integer p;
-    start_free = 2'b00;
-    for (p = 0; p < PORTS; p = p + 1) begin
-      start_free = start_free | ({2{cand_out == p[PORT_W-1:0]}} & rsv_ready[2*p+:2] & ~direct_busy_reg[2*p+:2]);
-    end
-  end
-  assign start_ctx = ~start_free[0];
-  assign context_busy = direct_busy_reg;
   assign start_group = cand;
-  assign start_out = cand_out;
 
   // BANK AND RESULT PORT CHOICE
   // A bank is stale for the group that issued on it last cycle, because the
@@ -236,12 +209,12 @@ module bbk_acc_issue #(
       want[g] = active[g] & (|choice[g]);
       choice_bank[BANKS*g+:BANKS] = choice[g];
 
-      // A result port takes one direct line a cycle, because the lines of its
-      // two reserved rounds share one channel.
+      // A result port takes one direct line a cycle. Every completing group
+      // holds the channel, because its frame is granted only after its issue.
       out_port = record[DONE_W*g+R_OUT_PORT+:PORT_W];
       for (p = 0; p < PORTS; p = p + 1) begin
-        result_port[g][p] = (started[g] & complete[g] & direct[g] & (out_port == p[PORT_W-1:0])) |
-            (start_sel[g] & cand_complete & (|start_free) & (cand_out == p[PORT_W-1:0]));
+        result_port[g][p] = (started[g] & complete[g] & (out_port == p[PORT_W-1:0])) |
+            (start_sel[g] & cand_complete & (cand_out == p[PORT_W-1:0]));
       end
     end
   end
@@ -263,7 +236,6 @@ module bbk_acc_issue #(
   // START
   wire start_win = |(start_sel & win);
   assign start_completes = start_win & cand_complete;
-  assign start_direct = start_completes & (|start_free);
 
   always @(*) begin : record_pick
     integer k;
@@ -289,12 +261,9 @@ module bbk_acc_issue #(
   // ISSUE STATE UPDATE
   always @(posedge clk) begin
     if (rst) begin
-      last_bank_reg   <= {(GROUPS * BANKS) {1'b0}};
-      direct_busy_reg <= {(2 * PORTS) {1'b0}};
+      last_bank_reg <= {(GROUPS * BANKS) {1'b0}};
     end else begin
       last_bank_reg <= win_bank;
-      direct_busy_reg <= (direct_busy_reg & ~direct_release) |
-          ({{(2 * PORTS - 1) {1'b0}}, start_direct} << {cand_out, start_ctx});
     end
   end
 

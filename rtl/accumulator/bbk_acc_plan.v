@@ -12,7 +12,6 @@ module bbk_acc_plan #(
     open,
     started,
     complete,
-    direct,
     kind,
     ports,
     sc,
@@ -46,8 +45,6 @@ module bbk_acc_plan #(
     rec_sc,
     alloc_valid,
     alloc_index,
-    rsv_ready,
-    context_busy,
     copy_hold,
     plan_first,
     plan_second,
@@ -89,7 +86,6 @@ module bbk_acc_plan #(
   input wire [GROUPS-1:0] open;
   input wire [GROUPS-1:0] started;
   input wire [GROUPS-1:0] complete;
-  input wire [GROUPS-1:0] direct;
   input wire [GROUPS*WORK_W-1:0] kind;
   input wire [GROUPS*PORTS-1:0] ports;
   input wire [GROUPS*SC_W-1:0] sc;
@@ -125,8 +121,6 @@ module bbk_acc_plan #(
   input wire [RECORDS*SC_W-1:0] rec_sc;
   input wire alloc_valid;
   input wire [REC_W-1:0] alloc_index;
-  input wire [2*PORTS-1:0] rsv_ready;
-  input wire [2*PORTS-1:0] context_busy;
 
   output reg [GROUPS-1:0] copy_hold;
   output reg [GROUPS*BANKS-1:0] plan_first;  // one-hot bank of each group
@@ -322,7 +316,6 @@ module bbk_acc_plan #(
   reg [PORTS-1:0] port_unstarted;
   reg [PORTS-1:0] port_busy;  // held by a started group beyond its last line
   reg [PORTS-1:0] channel_busy;  // direct channel, likewise
-  reg [PORTS-1:0] context_free;
   reg [PORT_W-1:0] out_port[0:GROUPS-1];
   reg [GROUPS-1:0] down;
   reg [GROUPS-1:0] unstarted;
@@ -342,9 +335,6 @@ module bbk_acc_plan #(
     port_unstarted = {PORTS{1'b0}};
     port_busy = {PORTS{1'b0}};
     channel_busy = {PORTS{1'b0}};
-    for (p = 0; p < PORTS; p = p + 1) begin
-      context_free[p] = |(rsv_ready[2*p+:2] & ~context_busy[2*p+:2]);
-    end
     for (g = 0; g < GROUPS; g = g + 1) begin
       out_port[g] = record[DONE_W*g+R_OUT_PORT+:PORT_W];
       down[g] = job_down[job[JOB_W*g+:JOB_W]];
@@ -358,7 +348,7 @@ module bbk_acc_plan #(
       end
       if (valid[g] && started[g] && (left[NLINE_W*g+:NLINE_W] != {{(NLINE_W - 1) {1'b0}}, 1'b1})) begin
         port_busy = port_busy | ports[PORTS*g+:PORTS];
-        if (complete[g] && direct[g]) begin
+        if (complete[g]) begin
           channel_busy = channel_busy | ({{(PORTS - 1) {1'b0}}, 1'b1} << out_port[g]);
         end
       end
@@ -368,7 +358,7 @@ module bbk_acc_plan #(
   // ROW STARTABILITY
   // A started group on its last line does not hold its ports or its direct
   // channel here. The issue stage checks both in the cycle of the start. A group
-  // with no bank now, or that would take a busy direct channel, is passed over,
+  // with no bank now, or that completes on a busy direct channel, is passed over,
   // so it cannot hold back the starts of younger groups.
   reg [GROUPS-1:0] sharing;
   reg [GROUPS-1:0] shares_older;
@@ -394,7 +384,7 @@ module bbk_acc_plan #(
       channel_wait[g] = 1'b0;
       for (p = 0; p < PORTS; p = p + 1) begin
         channel_wait[g] = channel_wait[g] |
-            (complete[g] & channel_busy[p] & context_free[p] & (out_port[g] == p[PORT_W-1:0]));
+            (complete[g] & channel_busy[p] & (out_port[g] == p[PORT_W-1:0]));
       end
       run_ready[g] = ~copy_hold[g] & (~complete[g] | rec_available) & pick_any[g] & ~channel_wait[g];
       ready[g] = unstarted[g] & ~shares_older[g] & ~busy_hit[g] & (down[g] | run_ready[g]);
@@ -493,7 +483,7 @@ module bbk_acc_plan #(
     integer p;
     channel_wait_new = 1'b0;
     for (p = 0; p < PORTS; p = p + 1) begin
-      channel_wait_new = channel_wait_new | (channel_busy[p] & context_free[p] & (form_out_port == p[PORT_W-1:0]));
+      channel_wait_new = channel_wait_new | (channel_busy[p] & (form_out_port == p[PORT_W-1:0]));
     end
   end
 

@@ -31,19 +31,14 @@ module bbk_acc_route #(
     choice_bank,
     retire,
     start_group,
-    start_out,
-    start_ctx,
     start_completes,
     start_rec,
-    start_direct,
     rr_ready,
     rr_slot,
     rr_copy,
     rr_line,
     hist_valid,
     hist_addr,
-    rsv_valid,
-    rsv_data,
     alloc_valid,
     alloc_index,
     alloc_data,
@@ -135,11 +130,8 @@ module bbk_acc_route #(
   input wire [GROUPS*BANKS-1:0] choice_bank;  // bank each group wants, before arbitration
   input wire [GROUPS-1:0] retire;
   input wire [GROUPS-1:0] start_group;
-  input wire [PORT_W-1:0] start_out;
-  input wire start_ctx;
   input wire start_completes;
   input wire [REC_W-1:0] start_rec;
-  input wire start_direct;
 
   input wire [PORTS-1:0] rr_ready;  // re-reads taken this cycle
   input wire [PORTS*SLOT_W-1:0] rr_slot;
@@ -149,8 +141,6 @@ module bbk_acc_route #(
   output wire [BANKS*HISTORY-1:0] hist_valid;
   output wire [BANKS*HISTORY*BANK_ADDR_W-1:0] hist_addr;
 
-  output reg [PORTS-1:0] rsv_valid;
-  output reg [PORTS*DONE_W-1:0] rsv_data;
   output reg alloc_valid;
   output reg [REC_W-1:0] alloc_index;
   output reg [DONE_W-1:0] alloc_data;
@@ -498,17 +488,6 @@ module bbk_acc_route #(
   endgenerate
 
   // REGISTERED OUTPUTS
-  reg [DONE_W-1:0] rsv_record;
-  reg [DONE_W-1:0] alloc_record;
-  always @(*) begin
-    rsv_record = start_record;
-    rsv_record[R_DIRECT] = 1'b1;
-    rsv_record[R_CTX] = start_ctx;
-    alloc_record = start_record;
-    alloc_record[R_DIRECT] = start_direct;
-    alloc_record[R_CTX] = start_direct & start_ctx;
-  end
-
   always @(posedge clk) begin
     if (rst) begin
       port_valid <= {PORTS{1'b0}};
@@ -518,7 +497,6 @@ module bbk_acc_route #(
       bank_valid <= {BANKS{1'b0}};
       bank_rr <= {BANKS{1'b0}};
       port_done <= {PORTS{1'b0}};
-      rsv_valid <= {PORTS{1'b0}};
       alloc_valid <= 1'b0;
       job_issued <= {JOBS{1'b0}};
       job_waiting <= {JOBS{1'b0}};
@@ -530,7 +508,6 @@ module bbk_acc_route #(
       bank_valid <= bank_valid_next;
       bank_rr <= bank_rr_next;
       port_done <= port_done_next;
-      rsv_valid <= {{(PORTS - 1) {1'b0}}, start_direct} << start_out;
       alloc_valid <= start_completes;
       job_issued <= job_issued_next;
       job_waiting <= job_waiting_next;
@@ -538,7 +515,6 @@ module bbk_acc_route #(
   end
 
   always @(posedge clk) begin : issue_regs
-    integer p;
     port_addr <= port_addr_next;
     port_slice <= port_slice_next;
     port_type <= port_type_next;
@@ -566,10 +542,7 @@ module bbk_acc_route #(
     bank_rr_line <= bank_rr_line_next;
     alloc_index <= start_rec;
     port_done_index <= port_done_index_next;
-    alloc_data <= alloc_record;
+    alloc_data <= start_record;
     alloc_lines <= start_lines;
-    for (p = 0; p < PORTS; p = p + 1) begin
-      rsv_data[DONE_W*p+:DONE_W] <= rsv_record;
-    end
   end
 endmodule

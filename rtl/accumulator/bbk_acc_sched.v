@@ -29,10 +29,6 @@ module bbk_acc_sched #(
     rr_slot_free,
     rec_free,
     rec_sc,
-    rsv_ready,
-    direct_release,
-    rsv_valid,
-    rsv_data,
     alloc_valid,
     alloc_index,
     alloc_data,
@@ -125,10 +121,6 @@ module bbk_acc_sched #(
 
   input wire [RECORDS-1:0] rec_free;
   input wire [RECORDS*SC_W-1:0] rec_sc;
-  input wire [2*PORTS-1:0] rsv_ready;  // per build context
-  input wire [2*PORTS-1:0] direct_release;
-  output wire [PORTS-1:0] rsv_valid;
-  output wire [PORTS*DONE_W-1:0] rsv_data;
   output wire alloc_valid;
   output wire [REC_W-1:0] alloc_index;
   output wire [DONE_W-1:0] alloc_data;
@@ -178,7 +170,6 @@ module bbk_acc_sched #(
   wire [GROUPS-1:0] open;
   wire [GROUPS-1:0] started;
   wire [GROUPS-1:0] complete;
-  wire [GROUPS-1:0] direct;
   wire [GROUPS*WORK_W-1:0] kind;
   wire [GROUPS*PORTS-1:0] ports;
   wire [GROUPS*PORT_SLOTS*BEAT_ADDR_W-1:0] addr;
@@ -242,12 +233,8 @@ module bbk_acc_sched #(
   wire [GROUPS*BANKS-1:0] win_bank;
   wire [GROUPS-1:0] retire;
   wire [GROUPS-1:0] start_group;
-  wire [PORT_W-1:0] start_out;
-  wire start_ctx;
   wire start_completes;
   wire [REC_W-1:0] start_rec;
-  wire start_direct;
-  wire [2*PORTS-1:0] context_busy;
   wire [BANKS*HISTORY-1:0] hist_valid;
   wire [BANKS*HISTORY*BANK_ADDR_W-1:0] hist_addr;
 
@@ -271,7 +258,6 @@ module bbk_acc_sched #(
       .issue_bank    (win_bank),
       .issue_retire  (retire),
       .issue_rec     (start_rec),
-      .issue_direct  (start_direct),
       .form_new      (form_new),
       .form_join     (form_join),
       .form_close    (form_close),
@@ -288,7 +274,6 @@ module bbk_acc_sched #(
       .open          (open),
       .started       (started),
       .complete      (complete),
-      .direct        (direct),
       .kind          (kind),
       .ports         (ports),
       .addr          (addr),
@@ -323,7 +308,6 @@ module bbk_acc_sched #(
       .open                (open),
       .started             (started),
       .complete            (complete),
-      .direct              (direct),
       .kind                (kind),
       .ports               (ports),
       .sc                  (sc),
@@ -357,8 +341,6 @@ module bbk_acc_sched #(
       .rec_sc              (rec_sc),
       .alloc_valid         (alloc_valid),
       .alloc_index         (alloc_index),
-      .rsv_ready           (rsv_ready),
-      .context_busy        (context_busy),
       .copy_hold           (pin_block),
       .plan_first          (plan_first),
       .plan_second         (plan_second),
@@ -384,7 +366,6 @@ module bbk_acc_sched #(
       .valid               (valid),
       .started             (started),
       .complete            (complete),
-      .direct              (direct),
       .ports               (ports),
       .left                (left),
       .record              (record),
@@ -407,8 +388,6 @@ module bbk_acc_sched #(
       .rr_owned            (rr_owned),
       .rr_slot_free        (rr_slot_free),
       .rec_free            (rec_free),
-      .rsv_ready           (rsv_ready),
-      .direct_release      (direct_release),
       .alloc_valid         (alloc_valid),
       .alloc_index         (alloc_index),
       .active              (active),
@@ -418,12 +397,8 @@ module bbk_acc_sched #(
       .win_bank            (win_bank),
       .retire              (retire),
       .start_group         (start_group),
-      .start_out           (start_out),
-      .start_ctx           (start_ctx),
       .start_completes     (start_completes),
-      .start_rec           (start_rec),
-      .start_direct        (start_direct),
-      .context_busy        (context_busy)
+      .start_rec           (start_rec)
   );
 
   bbk_acc_route #(
@@ -458,19 +433,14 @@ module bbk_acc_sched #(
       .choice_bank    (choice_bank),
       .retire         (retire),
       .start_group    (start_group),
-      .start_out      (start_out),
-      .start_ctx      (start_ctx),
       .start_completes(start_completes),
       .start_rec      (start_rec),
-      .start_direct   (start_direct),
       .rr_ready       (rr_ready),
       .rr_slot        (rr_slot),
       .rr_copy        (rr_copy),
       .rr_line        (rr_line),
       .hist_valid     (hist_valid),
       .hist_addr      (hist_addr),
-      .rsv_valid      (rsv_valid),
-      .rsv_data       (rsv_data),
       .alloc_valid    (alloc_valid),
       .alloc_index    (alloc_index),
       .alloc_data     (alloc_data),

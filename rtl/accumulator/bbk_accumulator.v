@@ -24,9 +24,10 @@ module bbk_accumulator #(
     job_down,
     m_done_valid,
     m_done_data,
-    rsv_ready,
     rsv_valid,
     rsv_data,
+    rsv_grant,
+    rsv_frame,
     dl_valid,
     dl_ctx,
     dl_line,
@@ -77,6 +78,7 @@ module bbk_accumulator #(
   localparam READ_AT = SELECT_AT - 3;  // bank control, four cycles ahead of the value
   localparam BANK_LATENCY = 4 + ALU_LATENCY + 1;
   localparam FLIGHT = READ_AT + BANK_LATENCY + 2;
+  localparam RSV_AT = READ_AT + BANK_LATENCY - 4;  // frame request, four cycles ahead of the first write
 
   // SIDEBAND CARRIED THROUGH A BANK
   localparam S_LINE = 0;
@@ -110,11 +112,12 @@ module bbk_accumulator #(
 
   output wire m_done_valid;
   output wire [DONE_W-1:0] m_done_data;
-  input wire [2*PORTS-1:0] rsv_ready;
   output wire [PORTS-1:0] rsv_valid;
   output wire [PORTS*DONE_W-1:0] rsv_data;
+  input wire [PORTS-1:0] rsv_grant;
+  input wire [PORTS*CTX_W-1:0] rsv_frame;
   output wire [PORTS-1:0] dl_valid;
-  output wire [PORTS-1:0] dl_ctx;
+  output wire [PORTS*CTX_W-1:0] dl_ctx;
   output wire [PORTS*LINE_IDX_W-1:0] dl_line;
   output wire [PORTS*LINE_W-1:0] dl_data;
 
@@ -144,7 +147,6 @@ module bbk_accumulator #(
   wire free_ready;
   wire [RECORDS-1:0] rec_free;
   wire [RECORDS*SC_W-1:0] rec_sc;
-  wire [2*PORTS-1:0] direct_release;
   wire alloc_valid;
   wire [REC_W-1:0] alloc_index;
   wire [DONE_W-1:0] alloc_data;
@@ -218,10 +220,6 @@ module bbk_accumulator #(
       .rr_slot_free   (rr_slot_free),
       .rec_free       (rec_free),
       .rec_sc         (rec_sc),
-      .rsv_ready      (rsv_ready),
-      .direct_release (direct_release),
-      .rsv_valid      (rsv_valid),
-      .rsv_data       (rsv_data),
       .alloc_valid    (alloc_valid),
       .alloc_index    (alloc_index),
       .alloc_data     (alloc_data),
@@ -565,42 +563,46 @@ module bbk_accumulator #(
 
   // ROUND DONE
   bbk_acc_done #(
-      .PORTS(PORTS),
-      .JOBS (JOBS),
-      .SLOTS(SLOTS),
-      .LANES(LANES),
-      .BANKS(BANKS)
+      .PORTS (PORTS),
+      .JOBS  (JOBS),
+      .SLOTS (SLOTS),
+      .LANES (LANES),
+      .BANKS (BANKS),
+      .RSV_AT(RSV_AT)
   ) u_done (
-      .clk           (clk),
-      .rst           (rst),
-      .alloc_valid   (alloc_valid),
-      .alloc_index   (alloc_index),
-      .alloc_data    (alloc_data),
-      .alloc_lines   (alloc_lines),
-      .work_valid    (s_work_valid & s_work_ready),
-      .work_kind     (s_work_data[W_KIND+:WORK_W]),
-      .work_sc       ({s_work_data[W_SLOT+:SLOT_IDX_W], s_work_data[W_COPY]}),
-      .work_error    (s_work_data[W_ERROR]),
-      .work_sat      (s_work_data[W_SAT]),
-      .wr_valid      (wr_valid),
-      .wr_line       (wr_line),
-      .wr_value      (wr_value),
-      .wr_sat        (wr_sat),
-      .wr_err        (wr_err),
-      .wr_sc         (wr_sc),
-      .wr_start      (wr_start),
-      .wr_rec_valid  (wr_rec_valid),
-      .wr_rec        (wr_rec),
-      .rec_free      (rec_free),
-      .rec_sc        (rec_sc),
-      .direct_release(direct_release),
-      .job_pending   (job_pending),
-      .m_done_valid  (m_done_valid),
-      .m_done_data   (m_done_data),
-      .dl_valid      (dl_valid),
-      .dl_ctx        (dl_ctx),
-      .dl_line       (dl_line),
-      .dl_data       (dl_data)
+      .clk         (clk),
+      .rst         (rst),
+      .alloc_valid (alloc_valid),
+      .alloc_index (alloc_index),
+      .alloc_data  (alloc_data),
+      .alloc_lines (alloc_lines),
+      .work_valid  (s_work_valid & s_work_ready),
+      .work_kind   (s_work_data[W_KIND+:WORK_W]),
+      .work_sc     ({s_work_data[W_SLOT+:SLOT_IDX_W], s_work_data[W_COPY]}),
+      .work_error  (s_work_data[W_ERROR]),
+      .work_sat    (s_work_data[W_SAT]),
+      .wr_valid    (wr_valid),
+      .wr_line     (wr_line),
+      .wr_value    (wr_value),
+      .wr_sat      (wr_sat),
+      .wr_err      (wr_err),
+      .wr_sc       (wr_sc),
+      .wr_start    (wr_start),
+      .wr_rec_valid(wr_rec_valid),
+      .wr_rec      (wr_rec),
+      .rec_free    (rec_free),
+      .rec_sc      (rec_sc),
+      .rsv_valid   (rsv_valid),
+      .rsv_data    (rsv_data),
+      .rsv_grant   (rsv_grant),
+      .rsv_frame   (rsv_frame),
+      .job_pending (job_pending),
+      .m_done_valid(m_done_valid),
+      .m_done_data (m_done_data),
+      .dl_valid    (dl_valid),
+      .dl_ctx      (dl_ctx),
+      .dl_line     (dl_line),
+      .dl_data     (dl_data)
   );
 
   // BUSY JOBS

@@ -12,6 +12,8 @@ module bbk_job_table #(
     egr_rd_job,
     egr_rd_entry,
     egr_rd_tpl,
+    egr_pe_job,
+    egr_pe_epoch,
     cfg_rd_en,
     cfg_rd_job,
     cfg_rd_entry,
@@ -57,6 +59,8 @@ module bbk_job_table #(
   input wire [PORTS*JOB_W-1:0] egr_rd_job;
   output wire [PORTS*JOB_ENTRY_W-1:0] egr_rd_entry;
   output wire [PORTS*TPL_W-1:0] egr_rd_tpl;
+  input wire [PORTS*JOB_W-1:0] egr_pe_job;
+  output wire [PORTS*EPOCH_W-1:0] egr_pe_epoch;
   input wire cfg_rd_en;
   input wire [JOB_W-1:0] cfg_rd_job;
   output wire [JOB_ENTRY_W-1:0] cfg_rd_entry;
@@ -80,7 +84,7 @@ module bbk_job_table #(
   // Commits and state writes land one cycle after they are issued, because
   // the controller's job register also fans out across its own tables. Parent
   // epoch writes are not delayed, so that a partial that reads its parent epoch
-  // again two cycles after round done still sees a row 1 NACK's write.
+  // again three cycles after round done still sees a row 1 NACK's write.
   reg commit_valid_reg;
   reg [JOB_W-1:0] commit_job_reg;
   reg [JOB_ENTRY_W-1:0] commit_entry_reg;
@@ -247,5 +251,27 @@ module bbk_job_table #(
   assign cfg_rd_tpl   = rd_tpl[CFG*TPL_W+:TPL_W];
   assign egr_rd_entry = rd_entry[EGR*JOB_ENTRY_W+:PORTS*JOB_ENTRY_W];
   assign egr_rd_tpl   = rd_tpl[EGR*TPL_W+:PORTS*TPL_W];
+
+  // PARENT EPOCH READ PORTS
+  // Each result port reads a job's parent epoch again late in a partial's
+  // build, on a port of its own so that it never waits for the entry reads.
+  generate
+    for (g = 0; g < PORTS; g = g + 1) begin : g_epoch_reader
+      reg [EPOCH_W-1:0] pe_s1_reg;
+      reg [EPOCH_W-1:0] pe_s2_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          pe_s1_reg <= {EPOCH_W{1'b0}};
+          pe_s2_reg <= {EPOCH_W{1'b0}};
+        end else begin
+          pe_s1_reg <= parent_epoch_reg[egr_pe_job[g*JOB_W+:JOB_W]];
+          pe_s2_reg <= pe_s1_reg;
+        end
+      end
+
+      assign egr_pe_epoch[g*EPOCH_W+:EPOCH_W] = pe_s2_reg;
+    end
+  endgenerate
 
 endmodule

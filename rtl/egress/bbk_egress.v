@@ -22,9 +22,10 @@ module bbk_egress #(
     s_reply_data,
     s_done_valid,
     s_done_data,
-    rsv_ready,
     rsv_valid,
     rsv_data,
+    rsv_grant,
+    rsv_frame,
     dl_valid,
     dl_ctx,
     dl_line,
@@ -56,6 +57,8 @@ module bbk_egress #(
     egr_rd_job,
     egr_rd_entry,
     egr_rd_tpl,
+    egr_pe_job,
+    egr_pe_epoch,
     job_down,
     job_quantum,
     purge_valid,
@@ -77,8 +80,8 @@ module bbk_egress #(
   localparam HDR_W = 90 * 8;
   localparam HLEN_W = 7;
   localparam BYTES_W = 12;
-  localparam FRAMES = 16;
-  localparam FRAME_W = 4;
+  localparam FRAME_W = CTX_W;
+  localparam FRAMES = 1 << FRAME_W;
   localparam BANK_W = $clog2(BANKS);
 
   input wire clk;
@@ -105,11 +108,12 @@ module bbk_egress #(
   input wire [DONE_W-1:0] s_done_data;
 
   // DIRECT RESULTS
-  output wire [2*PORTS-1:0] rsv_ready;  // per build context
   input wire [PORTS-1:0] rsv_valid;
   input wire [PORTS*DONE_W-1:0] rsv_data;
+  output wire [PORTS-1:0] rsv_grant;
+  output wire [PORTS*CTX_W-1:0] rsv_frame;
   input wire [PORTS-1:0] dl_valid;
-  input wire [PORTS-1:0] dl_ctx;
+  input wire [PORTS*CTX_W-1:0] dl_ctx;
   input wire [PORTS*LINE_IDX_W-1:0] dl_line;
   input wire [PORTS*LINE_W-1:0] dl_data;
 
@@ -145,6 +149,8 @@ module bbk_egress #(
   output wire [PORTS*JOB_W-1:0] egr_rd_job;
   input wire [PORTS*JOB_ENTRY_W-1:0] egr_rd_entry;
   input wire [PORTS*TPL_W-1:0] egr_rd_tpl;
+  output wire [PORTS*JOB_W-1:0] egr_pe_job;
+  input wire [PORTS*EPOCH_W-1:0] egr_pe_epoch;
   input wire [JOBS-1:0] job_down;
   input wire [JOBS*QUANTUM_W-1:0] job_quantum;
 
@@ -309,11 +315,12 @@ module bbk_egress #(
           .cfg_ipv4      (cfg_ipv4),
           .cfg_ipv6      (cfg_ipv6),
           .cfg_udp_port  (cfg_udp_port),
-          .rsv_ready     (rsv_ready[2*p+:2]),
           .rsv_valid     (rsv_valid[p]),
           .rsv_data      (rsv_data[DONE_W*p+:DONE_W]),
+          .rsv_grant     (rsv_grant[p]),
+          .rsv_frame     (rsv_frame[CTX_W*p+:CTX_W]),
           .dl_valid      (dl_valid[p]),
-          .dl_ctx        (dl_ctx[p]),
+          .dl_ctx        (dl_ctx[CTX_W*p+:CTX_W]),
           .dl_line       (dl_line[LINE_IDX_W*p+:LINE_IDX_W]),
           .dl_data       (dl_data[LINE_W*p+:LINE_W]),
           .s_done_valid  (s_done_valid),
@@ -345,6 +352,8 @@ module bbk_egress #(
           .egr_rd_job    (egr_rd_job[JOB_W*p+:JOB_W]),
           .egr_rd_entry  (egr_rd_entry[JOB_ENTRY_W*p+:JOB_ENTRY_W]),
           .egr_rd_tpl    (egr_rd_tpl[TPL_W*p+:TPL_W]),
+          .egr_pe_job    (egr_pe_job[JOB_W*p+:JOB_W]),
+          .egr_pe_epoch  (egr_pe_epoch[EPOCH_W*p+:EPOCH_W]),
           .offer_valid   (offer_valid),
           .offer_take    (offer_take),
           .offer_reply   (offer_reply),

@@ -13,9 +13,10 @@ module bbk_result_port #(
     cfg_ipv4,
     cfg_ipv6,
     cfg_udp_port,
-    rsv_ready,
     rsv_valid,
     rsv_data,
+    rsv_grant,
+    rsv_frame,
     dl_valid,
     dl_ctx,
     dl_line,
@@ -49,6 +50,8 @@ module bbk_result_port #(
     egr_rd_job,
     egr_rd_entry,
     egr_rd_tpl,
+    egr_pe_job,
+    egr_pe_epoch,
     offer_valid,
     offer_take,
     offer_reply,
@@ -101,7 +104,6 @@ module bbk_result_port #(
 
   `include "bbk_result_record.vh"
   localparam INDEX_W = 5;
-  localparam CONTEXTS = 2;
   localparam COUNT_F_W = FRAME_W + 1;
   localparam RR_COUNT_W = 4;
   localparam ANSWER_COUNT_W = FRAME_W + 2;
@@ -115,11 +117,12 @@ module bbk_result_port #(
   input wire [31:0] cfg_ipv4;
   input wire [IP_W-1:0] cfg_ipv6;
   input wire [UDP_W-1:0] cfg_udp_port;
-  output wire [CONTEXTS-1:0] rsv_ready;
   input wire rsv_valid;
   input wire [DONE_W-1:0] rsv_data;
+  output wire rsv_grant;
+  output wire [FRAME_W-1:0] rsv_frame;
   input wire dl_valid;
-  input wire dl_ctx;
+  input wire [FRAME_W-1:0] dl_ctx;
   input wire [LINE_IDX_W-1:0] dl_line;
   input wire [LINE_W-1:0] dl_data;
   input wire s_done_valid;
@@ -151,6 +154,8 @@ module bbk_result_port #(
   output wire [JOB_W-1:0] egr_rd_job;
   input wire [JOB_ENTRY_W-1:0] egr_rd_entry;
   input wire [TPL_W-1:0] egr_rd_tpl;
+  output wire [JOB_W-1:0] egr_pe_job;
+  input wire [EPOCH_W-1:0] egr_pe_epoch;
   input wire offer_valid;
   output wire offer_take;
   input wire offer_reply;
@@ -187,11 +192,10 @@ module bbk_result_port #(
   input wire [JOB_W-1:0] purge_job;
   output wire purge_open;
 
-  // TAKE AND CONTEXTS
+  // TAKE
   wire take;
   wire take_direct;
   wire take_offer;
-  wire take_ctx_unused;
   wire [KIND_W-1:0] take_kind;
   wire [SLOT_W-1:0] take_slot;
   wire [JOB_W-1:0] take_job;
@@ -207,8 +211,6 @@ module bbk_result_port #(
   wire [COUNT_F_W-1:0] free_count = FRAMES[COUNT_F_W-1:0] - used_reg;
   wire [FRAMES-1:0] open_reg;  // taken and not yet picked for commit
   wire [FRAMES-1:0] open_unused = open_reg;  // for the checker and the testbench
-  wire [CONTEXTS-1:0] ctx_busy_unused;
-  wire [FRAME_W-1:0] dl_frame;
   wire done_mine;
   wire [FRAME_W-1:0] done_frame;
   wire [FRAMES-1:0] late_eligible;
@@ -253,9 +255,10 @@ module bbk_result_port #(
       .rst             (rst),
       .free_count      (free_count),
       .take_frame      (take_frame),
-      .rsv_ready       (rsv_ready),
       .rsv_valid       (rsv_valid),
       .rsv_data        (rsv_data),
+      .rsv_grant       (rsv_grant),
+      .rsv_frame       (rsv_frame),
       .s_done_valid    (s_done_valid),
       .s_done_data     (s_done_data),
       .offer_valid     (offer_valid),
@@ -266,12 +269,9 @@ module bbk_result_port #(
       .offer_epoch     (offer_epoch),
       .offer_seq       (offer_seq),
       .offer_charge    (offer_charge),
-      .dl_ctx          (dl_ctx),
-      .dl_frame        (dl_frame),
       .take            (take),
       .take_direct     (take_direct),
       .take_offer      (take_offer),
-      .take_ctx        (take_ctx_unused),
       .take_kind       (take_kind),
       .take_slot       (take_slot),
       .take_job        (take_job),
@@ -282,7 +282,6 @@ module bbk_result_port #(
       .take_reread     (take_reread),
       .take_partial    (take_partial),
       .take_charge     (take_charge),
-      .ctx_busy        (ctx_busy_unused),
       .done_mine       (done_mine),
       .done_frame      (done_frame),
       .late_eligible   (late_eligible),
@@ -292,7 +291,8 @@ module bbk_result_port #(
       .late_valid      (late_valid),
       .late_valid_frame(late_valid_frame),
       .egr_rd_en       (egr_rd_en),
-      .egr_rd_job      (egr_rd_job)
+      .egr_rd_job      (egr_rd_job),
+      .egr_pe_job      (egr_pe_job)
   );
 
   always @(posedge clk) begin
@@ -306,6 +306,35 @@ module bbk_result_port #(
   end
 
   // ENTRY, PARAMETERS AND HEADER SUMS
+  // The job entry read leaves a cycle after the take, so the entry stages see
+  // the take a cycle later too.
+  reg entry_take_reg;
+  reg [FRAME_W-1:0] entry_frame_reg;
+  reg [KIND_W-1:0] entry_kind_reg;
+  reg [JOB_W-1:0] entry_job_reg;
+  reg [EPOCH_W-1:0] entry_epoch_reg;
+  reg [SEQ_W-1:0] entry_seq_reg;
+  reg entry_charge_reg;
+  reg [REPLY_W-1:0] entry_reply_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      entry_take_reg <= 1'b0;
+    end else begin
+      entry_take_reg <= take;
+    end
+  end
+
+  always @(posedge clk) begin
+    entry_frame_reg  <= take_frame;
+    entry_kind_reg   <= take_kind;
+    entry_job_reg    <= take_job;
+    entry_epoch_reg  <= take_epoch;
+    entry_seq_reg    <= take_seq;
+    entry_charge_reg <= take_charge;
+    entry_reply_reg  <= offer_data;
+  end
+
   wire param_valid;
   wire [FRAME_W-1:0] param_frame;
   wire [TYPE_W-1:0] param_type;
@@ -330,14 +359,14 @@ module bbk_result_port #(
       .cfg_ipv4         (cfg_ipv4),
       .cfg_ipv6         (cfg_ipv6),
       .cfg_udp_port     (cfg_udp_port),
-      .take             (take),
-      .take_frame       (take_frame),
-      .take_kind        (take_kind),
-      .take_job         (take_job),
-      .take_epoch       (take_epoch),
-      .take_seq         (take_seq),
-      .take_charge      (take_charge),
-      .take_reply       (offer_data),
+      .take             (entry_take_reg),
+      .take_frame       (entry_frame_reg),
+      .take_kind        (entry_kind_reg),
+      .take_job         (entry_job_reg),
+      .take_epoch       (entry_epoch_reg),
+      .take_seq         (entry_seq_reg),
+      .take_charge      (entry_charge_reg),
+      .take_reply       (entry_reply_reg),
       .egr_rd_entry     (egr_rd_entry),
       .egr_rd_tpl       (egr_rd_tpl),
       .param_valid      (param_valid),
@@ -369,11 +398,15 @@ module bbk_result_port #(
     end
   end
 
-  always @(posedge clk) begin
-    if (late_valid) begin
-      hdr_epoch_reg[late_valid_frame] <= egr_rd_entry[J_PARENT_EPOCH+:EPOCH_W];
-    end else if (param_valid) begin
-      hdr_epoch_reg[param_frame] <= param_epoch;
+  // A late epoch and the parameters of another frame can land together.
+  always @(posedge clk) begin : header_epochs
+    integer frame;
+    for (frame = 0; frame < FRAMES; frame = frame + 1) begin
+      if (late_valid && (late_valid_frame == frame[FRAME_W-1:0])) begin
+        hdr_epoch_reg[frame] <= egr_pe_epoch;
+      end else if (param_valid && (param_frame == frame[FRAME_W-1:0])) begin
+        hdr_epoch_reg[frame] <= param_epoch;
+      end
     end
   end
 
@@ -463,7 +496,7 @@ module bbk_result_port #(
   // LINE MERGE
   // A direct line cannot wait, so re-read data waits in a queue when it meets
   // one, and passes straight through otherwise.
-  wire [FRAME_W-1:0] in_frame = dl_valid ? dl_frame : rr_tag[LINE_IDX_W+1+:FRAME_W];
+  wire [FRAME_W-1:0] in_frame = dl_valid ? dl_ctx : rr_tag[LINE_IDX_W+1+:FRAME_W];
   wire [LINE_IDX_W-1:0] in_line = dl_valid ? dl_line : rr_tag[1+:LINE_IDX_W];
   wire [LINE_W-1:0] in_data = dl_valid ? dl_data : (data_q_valid ? data_q_head[LINE_W-1:0] : rr_data);
   wire in_err = ~dl_valid & (data_q_valid ? data_q_head[LINE_W] : rr_err);

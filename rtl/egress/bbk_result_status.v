@@ -112,9 +112,13 @@ module bbk_result_status #(
   reg [FRAMES-1:0] epoch_ready_reg;
   reg [FRAMES-1:0] epoch_wait_reg;  // a partial that reads its parent epoch again
   reg [FRAMES-1:0] epoch_armed_reg;
+  reg [FRAMES-1:0] epoch_asked_reg;  // its late read is on the way
   reg [31:0] payload_sum_reg[0:FRAMES-1];
 
-  assign late_eligible = epoch_wait_reg & epoch_armed_reg;
+  // The parameter stage comes after the late read of a partial taken from its
+  // round done record, so a partial waits for the late read's answer and not
+  // only for the read.
+  assign late_eligible = epoch_wait_reg & epoch_armed_reg & ~epoch_asked_reg;
 
   // ROUND DONE MARKER
   // The round done of a context marks its frame complete once every line the
@@ -166,6 +170,7 @@ module bbk_result_status #(
       epoch_ready_reg <= {FRAMES{1'b0}};
       epoch_wait_reg <= {FRAMES{1'b0}};
       epoch_armed_reg <= {FRAMES{1'b0}};
+      epoch_asked_reg <= {FRAMES{1'b0}};
     end else begin
       for (status_frame = 0; status_frame < FRAMES; status_frame = status_frame + 1) begin
         if (take && (take_frame == status_frame[FRAME_W-1:0])) begin
@@ -181,15 +186,17 @@ module bbk_result_status #(
           epoch_ready_reg[status_frame] <= 1'b0;
           epoch_wait_reg[status_frame] <= take_partial;
           epoch_armed_reg[status_frame] <= 1'b0;
+          epoch_asked_reg[status_frame] <= 1'b0;
         end else begin
           if (param_valid && (param_frame == status_frame[FRAME_W-1:0]) && !epoch_wait_reg[status_frame]) begin
             epoch_ready_reg[status_frame] <= 1'b1;
           end
           if (late_valid && (late_valid_frame == status_frame[FRAME_W-1:0])) begin
             epoch_ready_reg[status_frame] <= 1'b1;
+            epoch_wait_reg[status_frame]  <= 1'b0;
           end
           if (late_read && (late_frame == status_frame[FRAME_W-1:0])) begin
-            epoch_wait_reg[status_frame] <= 1'b0;
+            epoch_asked_reg[status_frame] <= 1'b1;
           end
           if (epoch_wait_reg[status_frame] && (decided[status_frame] || !direct_reg[status_frame])) begin
             epoch_armed_reg[status_frame] <= 1'b1;

@@ -29,6 +29,7 @@ module job_table_atomic (
   wire [JOB_ENTRY_W-1:0] trk_rd_entry;
   wire [JOB_ENTRY_W-1:0] egr_rd_entry;
   wire [TPL_W-1:0] egr_rd_tpl;
+  wire [EPOCH_W-1:0] egr_pe_epoch;
   wire [JOB_ENTRY_W-1:0] cfg_rd_entry;
   wire [TPL_W-1:0] cfg_rd_tpl;
   wire [JOBS-1:0] job_live;
@@ -49,6 +50,8 @@ module job_table_atomic (
       .egr_rd_job  (egr_rd_job),
       .egr_rd_entry(egr_rd_entry),
       .egr_rd_tpl  (egr_rd_tpl),
+      .egr_pe_job  ({JOB_W{1'b0}}),
+      .egr_pe_epoch(egr_pe_epoch),
       .cfg_rd_en   (cfg_rd_en),
       .cfg_rd_job  (cfg_rd_job),
       .cfg_rd_entry(cfg_rd_entry),

@@ -57,11 +57,12 @@ module tb_acc_pace #(
   logic [PORTS*NBEATS_W-1:0] pay_free_beats;
   logic m_done_valid;
   logic [DONE_W-1:0] m_done_data;
-  logic [2*PORTS-1:0] rsv_ready;
   logic [PORTS-1:0] rsv_valid;
   logic [PORTS*DONE_W-1:0] rsv_data;
+  logic [PORTS-1:0] rsv_grant;
+  logic [PORTS*CTX_W-1:0] rsv_frame;
   logic [PORTS-1:0] dl_valid;
-  logic [PORTS-1:0] dl_ctx;
+  logic [PORTS*CTX_W-1:0] dl_ctx;
   logic [PORTS*LINE_IDX_W-1:0] dl_line;
   logic [PORTS*LINE_W-1:0] dl_data;
   logic [PORTS-1:0] rr_valid;
@@ -105,9 +106,10 @@ module tb_acc_pace #(
       .job_down         ('0),
       .m_done_valid     (m_done_valid),
       .m_done_data      (m_done_data),
-      .rsv_ready        (rsv_ready),
       .rsv_valid        (rsv_valid),
       .rsv_data         (rsv_data),
+      .rsv_grant        (rsv_grant),
+      .rsv_frame        (rsv_frame),
       .dl_valid         (dl_valid),
       .dl_ctx           (dl_ctx),
       .dl_line          (dl_line),
@@ -297,7 +299,6 @@ module tb_acc_pace #(
   endfunction
 
   // BUILDER CONTEXTS AND RE-READ
-  bit direct_busy[PORTS][2];
   bit reread_wait;
   bit reread_sent;
 
@@ -314,7 +315,8 @@ module tb_acc_pace #(
       s_work_valid <= 0;
       rr_valid <= 0;
       pin_valid <= 0;
-      rsv_ready <= 0;
+      rsv_grant <= 0;
+      rsv_frame <= 0;
     end else begin
       cyc <= cyc + 1;
 
@@ -354,13 +356,15 @@ module tb_acc_pace #(
         end
       end
 
-      // Reservations, direct lines and the round done
+      // Frame requests, direct lines and the round done. The port grants every
+      // request, with the frame named by the low bits of the round's sequence.
       for (int p = 0; p < PORTS; p++) begin
+        rsv_grant[p] <= rsv_valid[p];
         if (rsv_valid[p]) begin
           automatic logic [DONE_W-1:0] r = rsv_data[DONE_W*p+:DONE_W];
           check(p == round_out && r[R_SLOT+:SLOT_W] == round_slot && r[R_SEQ+:SEQ_W] == round_seq,
-                "reservation of the round on its result port");
-          direct_busy[p][r[R_CTX]] = 1;
+                "frame request of the round on its result port");
+          rsv_frame[CTX_W*p+:CTX_W] <= r[R_SEQ+:CTX_W];
         end
         if (dl_valid[p]) begin
           check(round_last_accept >= 0 && dl_line[LINE_IDX_W*p+:LINE_IDX_W] == 0, "direct line 0 after the last item");
@@ -376,8 +380,9 @@ module tb_acc_pace #(
         check(!m_done_data[R_SAT] && !m_done_data[R_ERROR], "round done flags clear");
         round_done_cycle = cyc;
         round_direct = m_done_data[R_DIRECT];
-        if (m_done_data[R_DIRECT]) direct_busy[port][m_done_data[R_CTX]] = 0;
-        else reread_wait = 1;
+        check(m_done_data[R_DIRECT] && m_done_data[R_CTX+:CTX_W] == m_done_data[R_SEQ+:CTX_W],
+              "round done direct on the granted frame");
+        if (!m_done_data[R_DIRECT]) reread_wait = 1;
       end
 
       // A round that reserved no context is read back
@@ -397,7 +402,6 @@ module tb_acc_pace #(
       pin_valid[0] <= reread_wait;
       pin_slot <= {PORTS * PINS{SLOT_W'(round_slot)}};
       pin_copy <= {PORTS * PINS{1'(round_copy)}};
-      for (int p = 0; p < PORTS; p++) rsv_ready[2*p+:2] <= {~direct_busy[p][1], ~direct_busy[p][0]};
 
       // Offered frames, in port order within the cycle
       for (int p = 0; p < PORTS; p++) begin
@@ -499,8 +503,6 @@ module tb_acc_pace #(
     for (int p = 0; p < PORTS; p++) begin
       pwp[p] = 0;
       pused[p] = 0;
-      direct_busy[p][0] = 0;
-      direct_busy[p][1] = 0;
       share[p] = 0;
       next_offer[p] = 0;
     end

@@ -60,11 +60,12 @@ module tb_accumulator #(
   logic [JOBS-1:0] job_down;
   logic m_done_valid;
   logic [DONE_W-1:0] m_done_data;
-  logic [2*PORTS-1:0] rsv_ready;
   logic [PORTS-1:0] rsv_valid;
   logic [PORTS*DONE_W-1:0] rsv_data;
+  logic [PORTS-1:0] rsv_grant;
+  logic [PORTS*CTX_W-1:0] rsv_frame;
   logic [PORTS-1:0] dl_valid;
-  logic [PORTS-1:0] dl_ctx;
+  logic [PORTS*CTX_W-1:0] dl_ctx;
   logic [PORTS*LINE_IDX_W-1:0] dl_line;
   logic [PORTS*LINE_W-1:0] dl_data;
   logic [PORTS-1:0] rr_valid;
@@ -108,9 +109,10 @@ module tb_accumulator #(
       .job_down         (job_down),
       .m_done_valid     (m_done_valid),
       .m_done_data      (m_done_data),
-      .rsv_ready        (rsv_ready),
       .rsv_valid        (rsv_valid),
       .rsv_data         (rsv_data),
+      .rsv_grant        (rsv_grant),
+      .rsv_frame        (rsv_frame),
       .dl_valid         (dl_valid),
       .dl_ctx           (dl_ctx),
       .dl_line          (dl_line),
@@ -650,12 +652,20 @@ module tb_accumulator #(
 
   build_t build_q[PORTS][$];
   bit builder_busy[PORTS];  // a re-read build
-  bit ready_ctx[PORTS];
-  bit both_contexts = 0;  // offer every free context, not one at a time
-  bit direct_busy[PORTS][2];
-  build_t direct_job[PORTS][2];
-  bit direct_got[PORTS][2][LINES];
-  logic [2*PORTS-1:0] rsv_ready_last;  // as the scheduler saw it a cycle before rsv_valid
+  localparam FRAMES = 1 << CTX_W;
+  bit grant_all = 0;  // grant every request while a frame is free
+  bit refuse_all = 0;  // as a port whose frames are all held
+  bit direct_busy[PORTS][FRAMES];
+  build_t direct_job[PORTS][FRAMES];
+  bit direct_got[PORTS][FRAMES][LINES];
+  int requests_granted = 0;
+  int requests_refused = 0;
+
+  function automatic int frames_held(int p);
+    int n = 0;
+    for (int f = 0; f < FRAMES; f++) n += direct_busy[p][f];
+    return n;
+  endfunction
   build_t builder_job[PORTS];
   int builder_next[PORTS];
   int builder_expect[PORTS][$];
@@ -767,7 +777,7 @@ module tb_accumulator #(
   int p4_held_cycles = 0;
   int p4_candidate_while_held = 0;
   bit p4_held_before = 0;
-  int p4_contexts[2];
+  int p4_grants;
 
   // Replaced group case: first port 0 read and last item of the window
   bit replaced_on = 0;
@@ -825,10 +835,9 @@ module tb_accumulator #(
       pin_valid <= 0;
       pin_slot <= 0;
       pin_copy <= 0;
-      rsv_ready <= 0;
+      rsv_grant <= 0;
     end else begin
       cyc <= cyc + 1;
-      rsv_ready_last <= rsv_ready;
 
       // Work and close handshakes of the cycle just ended
       if (s_work_valid && s_work_ready) begin
@@ -915,33 +924,49 @@ module tb_accumulator #(
       seen_corrected += ecc_corrected;
       seen_uncorrectable += ecc_uncorrectable;
 
-      // Reservations and direct lines
+      // Frame requests and direct lines. A port grants a request in the next
+      // cycle with a free frame, drawn at random, or refuses it as a port
+      // whose frames are all held.
       for (int p = 0; p < PORTS; p++) begin
+        rsv_grant[p] <= 1'b0;
         if (rsv_valid[p]) begin
           automatic logic [DONE_W-1:0] r = rsv_data[DONE_W*p+:DONE_W];
           automatic int i = find_expect(r[R_SLOT+:SLOT_W], r[R_COPY], r[R_SEQ+:SEQ_W]);
-          automatic int c = r[R_CTX];
-          check(!builder_busy[p] && !direct_busy[p][c], $sformatf("reservation of busy context %0d of port %0d", c, p));
-          check(i >= 0 && r[R_DIRECT], "reservation matches a completing round");
-          check(r[R_OUT_PORT+:PORT_W] == p, "reservation on the result port");
-          check(rsv_ready_last[2*p+c], "reservation of a ready context");
-          direct_busy[p][c] = 1;
-          if (i >= 0) begin
-            direct_job[p][c].slot = expect_q[i].slot;
-            direct_job[p][c].copy = expect_q[i].copy;
-            direct_job[p][c].lines = expect_q[i].lines;
-            direct_job[p][c].final_base = expect_q[i].final_base;
-            direct_job[p][c].seq = expect_q[i].seq;
-            direct_job[p][c].err = expect_q[i].err;
-            expect_q[i].direct = 1;
+          automatic int free_frames[$];
+          automatic int c = -1;
+          check(i >= 0 && !r[R_DIRECT], "frame request matches a completing round");
+          check(r[R_OUT_PORT+:PORT_W] == p, "frame request on the result port");
+          check($onehot(rsv_valid), "one frame request a cycle");
+          for (int f = 0; f < FRAMES; f++) if (!direct_busy[p][f]) free_frames.push_back(f);
+          if (free_frames.size() && !refuse_all && (grant_all || $urandom_range(0, 3) != 0)) begin
+            free_frames.shuffle();
+            c = free_frames[0];
           end
-          for (int l = 0; l < LINES; l++) direct_got[p][c][l] = 0;
-          if (p4_on && p == p4_port) p4_contexts[c]++;
+          if (c >= 0) begin
+            rsv_grant[p] <= 1'b1;
+            rsv_frame[CTX_W*p+:CTX_W] <= CTX_W'(c);
+            direct_busy[p][c] = 1;
+            requests_granted++;
+            if (i >= 0) begin
+              direct_job[p][c].slot = expect_q[i].slot;
+              direct_job[p][c].copy = expect_q[i].copy;
+              direct_job[p][c].lines = expect_q[i].lines;
+              direct_job[p][c].final_base = expect_q[i].final_base;
+              direct_job[p][c].seq = expect_q[i].seq;
+              direct_job[p][c].err = expect_q[i].err;
+              expect_q[i].direct = 1;
+            end
+            for (int l = 0; l < LINES; l++) direct_got[p][c][l] = 0;
+            if (p4_on && p == p4_port) p4_grants++;
+          end else begin
+            rsv_frame[CTX_W*p+:CTX_W] <= CTX_W'($urandom);
+            requests_refused++;
+          end
         end
         if (dl_valid[p]) begin
           automatic int l = dl_line[LINE_IDX_W*p+:LINE_IDX_W];
-          automatic int c = dl_ctx[p];
-          check(direct_busy[p][c], "direct line to a reserved context");
+          automatic int c = dl_ctx[CTX_W*p+:CTX_W];
+          check(direct_busy[p][c], "direct line to a granted frame");
           check(!direct_got[p][c][l], $sformatf("direct line %0d once", l));
           direct_got[p][c][l] = 1;
           if (!direct_job[p][c].err)
@@ -981,11 +1006,11 @@ module tb_accumulator #(
           end
           if (d.direct) begin
             automatic bit all = 1;
-            automatic int c = m_done_data[R_CTX];
+            automatic int c = m_done_data[R_CTX+:CTX_W];
             for (int l = 0; l < d.lines; l++) all &= direct_got[port][c][l];
             check(all && direct_busy[port][c], "every direct line before round done");
             check(direct_job[port][c].slot == d.slot && direct_job[port][c].seq == d.seq,
-                  "round done tagged with the reserved context");
+                  "round done tagged with the granted frame");
             direct_busy[port][c] = 0;
             builder_gap[port] = $urandom_range(0, 6);
           end else if (copy_gen[d.slot][d.copy] == d.gen) begin
@@ -1029,8 +1054,7 @@ module tb_accumulator #(
       // Start a queued build when the builder is idle
       for (int p = 0; p < PORTS; p++) begin
         if (!builder_busy[p] && builder_gap[p] > 0) builder_gap[p]--;
-        else if (!builder_busy[p] && !direct_busy[p][0] && !direct_busy[p][1] && rsv_ready[2*p+:2] == 2'b00 &&
-                 build_q[p].size() && !hold_builders) begin
+        else if (!builder_busy[p] && build_q[p].size() && !hold_builders) begin
           automatic build_t b = build_q[p].pop_front();
           if (copy_gen[b.slot][b.copy] == b.gen) begin
             builder_busy[p] = 1;
@@ -1059,7 +1083,6 @@ module tb_accumulator #(
 
       // Drive re-read requests and pins
       for (int p = 0; p < PORTS; p++) begin
-        automatic bit idle = !builder_busy[p] && builder_gap[p] == 0 && build_q[p].size() == 0 && !hold_builders;
         automatic bit req = builder_busy[p] && builder_next[p] < builder_job[p].lines &&
             ($urandom_range(0, 3) != 0);
         if (rr_valid[p] && !rr_ready[p]) req = 1;
@@ -1071,14 +1094,6 @@ module tb_accumulator #(
         pin_valid[PINS*p] <= builder_busy[p];
         pin_slot[SLOT_W*PINS*p+:SLOT_W] <= builder_job[p].slot;
         pin_copy[PINS*p] <= builder_job[p].copy;
-        // One free context at a time, drawn at random, so both tags are exercised.
-        // The direct channel case offers every free context.
-        if (builder_busy[p] || direct_busy[p][0] || direct_busy[p][1]) ready_ctx[p] = 1'($urandom_range(0, 1));
-        if (both_contexts)
-          rsv_ready[2*p+:2] <= idle ? {~direct_busy[p][1], ~direct_busy[p][0]} : 2'b00;
-        else
-          rsv_ready[2*p+:2] <= (idle && !direct_busy[p][0] && !direct_busy[p][1] && ($urandom_range(0, 2) != 0)) ?
-              2'(1 << ready_ctx[p]) : 2'b00;
       end
 
       // New frames with tlast in this cycle, in port order
@@ -1133,8 +1148,8 @@ module tb_accumulator #(
                    dut.u_sched.sc_reg[g], dut.u_sched.ports_reg[g], dut.u_sched.left_reg[g], dut.u_sched.complete_reg[g],
                    dut.u_sched.older_reg[g], dut.u_sched.dep_reg[g]);
         for (int p = 0; p < PORTS; p++)
-          $display("  builder %0d busy %0d contexts %0d%0d slot %0d copy %0d next %0d of %0d", p, builder_busy[p],
-                   direct_busy[p][1], direct_busy[p][0], builder_job[p].slot, builder_job[p].copy, builder_next[p],
+          $display("  builder %0d busy %0d frames held %0d slot %0d copy %0d next %0d of %0d", p, builder_busy[p],
+                   frames_held(p), builder_job[p].slot, builder_job[p].copy, builder_next[p],
                    builder_job[p].lines);
         failed++;
         $display("%0d passed, %0d failed", passed, failed);
@@ -1476,7 +1491,7 @@ module tb_accumulator #(
       end
     end
     for (int p = 0; p < PORTS; p++) begin
-      while (builder_busy[p] || direct_busy[p][0] || direct_busy[p][1] || build_q[p].size()) begin
+      while (builder_busy[p] || frames_held(p) != 0 || build_q[p].size()) begin
         @(posedge clk);
         if (cyc - start > 20 * WATCHDOG) begin
           $display("FAIL: %s: builder %0d never finished its round", phase, p);
@@ -1537,8 +1552,7 @@ module tb_accumulator #(
       pwp[p] = 0;
       pused[p] = 0;
       builder_busy[p] = 0;
-      direct_busy[p][0] = 0;
-      direct_busy[p][1] = 0;
+      for (int f = 0; f < FRAMES; f++) direct_busy[p][f] = 0;
       builder_gap[p] = 0;
       for (int a = 0; a < BUFFER_BEATS; a++) powned[p][a] = 0;
     end
@@ -1552,20 +1566,43 @@ module tb_accumulator #(
     bank_cases();
     hot_line_case();
 
-    // design review R4: {0,2} and {1,3} in one window must use both first-level adders together
+    // design review R4: {0,2} and {1,3} in one window must use both first-level
+    // adders together. The two rounds complete on two result ports (slots 0
+    // and 6), because completing groups of one result port share its direct
+    // channel.
+    t0 = next_window_start(cyc + 2);
+    all_ports_cycles = 0;
+    plan(t0, 0, 0, 2);
+    plan(t0, 1, 6, 2);
+    plan(t0, 2, 0, 2);
+    plan(t0, 3, 6, 2);
+    drain("tree conflict case");
+    overlap_dr4 = all_ports_cycles;
+    $display("design review R4: groups {0,2} and {1,3}: %0d of %0d line cycles with all four ports reading, done at +%0d and +%0d",
+             overlap_dr4, lines_of(slot_job[6]), done_cycle_of_slot[0] - t0, done_cycle_of_slot[6] - t0);
+    check(job_out[slot_job[0]] != job_out[slot_job[6]] && lines_of(slot_job[0]) == lines_of(slot_job[6]),
+          "tree conflict case on two result ports with rounds of one length");
+    check(overlap_dr4 >= lines_of(slot_job[6]) - 1, "groups {0,2} and {1,3} issue together");
+    check(done_cycle_of_slot[6] - done_cycle_of_slot[0] <= 2 && done_cycle_of_slot[0] - done_cycle_of_slot[6] <= 2,
+          "groups {0,2} and {1,3} finish together");
+
+    // The same two groups completing on one result port (slots 1 and 8) take
+    // its direct channel one after the other, whether the port grants them
+    // frames or not.
     t0 = next_window_start(cyc + 2);
     all_ports_cycles = 0;
     plan(t0, 0, 1, 2);
     plan(t0, 1, 8, 2);
     plan(t0, 2, 1, 2);
     plan(t0, 3, 8, 2);
-    drain("tree conflict case");
-    overlap_dr4 = all_ports_cycles;
-    $display("design review R4: groups {0,2} and {1,3}: %0d of %0d line cycles with all four ports reading, done at +%0d and +%0d",
-             overlap_dr4, lines_of(slot_job[8]), done_cycle_of_slot[1] - t0, done_cycle_of_slot[8] - t0);
-    check(overlap_dr4 >= lines_of(slot_job[8]) - 1, "groups {0,2} and {1,3} issue together");
-    check(done_cycle_of_slot[8] - done_cycle_of_slot[1] <= 2 && done_cycle_of_slot[1] - done_cycle_of_slot[8] <= 2,
-          "groups {0,2} and {1,3} finish together");
+    drain("tree conflict case on one result port");
+    $display("design review R4 on one result port: %0d line cycles with all four ports reading, done at +%0d and +%0d",
+             all_ports_cycles, done_cycle_of_slot[1] - t0, done_cycle_of_slot[8] - t0);
+    check(job_out[slot_job[1]] == job_out[slot_job[8]], "tree conflict case on one result port");
+    check(all_ports_cycles <= 1, "completing groups of one result port do not issue together");
+    check(done_cycle_of_slot[8] - done_cycle_of_slot[1] >= lines_of(slot_job[1]) - 1 ||
+          done_cycle_of_slot[1] - done_cycle_of_slot[8] >= lines_of(slot_job[8]) - 1,
+          "completing groups of one result port finish one after the other");
 
     // design review R10: four single frames one cycle apart, across a window edge and inside one window
     t0 = next_window_start(cyc + 2) + 3;
@@ -1600,6 +1637,8 @@ module tb_accumulator #(
     $display("random: %0d cycles with a first write waiting on a pin or an older round, %0d lost bank arbitrations, %0d group-cycles held by the same-line rule",
              pin_waits, bank_losses, line_waits);
     check(pin_waits > 0 && bank_losses > 0 && line_waits > 0, "pin, bank and same-line hazards were exercised");
+    $display("random: %0d frame requests granted, %0d refused", requests_granted, requests_refused);
+    check(requests_granted > 0 && requests_refused > 0, "frame requests granted and refused");
 
     // Uncorrectable and correctable errors under an accumulating round
     inject_enable = 0;
@@ -1712,32 +1751,45 @@ module tb_accumulator #(
              replaced_last - t0);
     check(replaced_read >= 0 && replaced_read < replaced_last, "a replaced group starts before its window's last item");
 
-    // design review P4: two rounds complete on one result port with both of its
-    // contexts free. The younger is no start candidate while the older holds the
-    // direct channel with more than one line left, and starts in the cycle after
-    // the older's last line.
-    both_contexts = 1;
-    p4_port = job_out[slot_job[2]];
-    p4_holder_slot = 2;
-    p4_young_slot = 9;
-    p4_contexts[0] = 0;
-    p4_contexts[1] = 0;
-    p4_held_before = 0;
-    wait_cycles(8);
-    p4_on = 1;
-    t0 = next_window_start(cyc + 2);
-    plan(t0, 0, p4_holder_slot, 1);
-    plan(t0 + 1, 1, p4_young_slot, 1);
-    drain("two direct rounds on one result port");
-    p4_on = 0;
-    both_contexts = 0;
-    $display("design review P4: %0d lines, holder's last line at +%0d, younger started at +%0d, %0d cycles held, %0d candidate cycles while held",
-             lines_of(slot_job[2]), p4_holder_last - t0, p4_young_start - t0, p4_held_cycles, p4_candidate_while_held);
-    check(p4_contexts[0] == 1 && p4_contexts[1] == 1, "both rounds reserve a context of the result port");
-    check(p4_held_cycles >= lines_of(slot_job[2]) - 4, "the younger round waits while the channel is held");
-    check(p4_candidate_while_held == 0, "no start candidate behind a held direct channel");
-    check(p4_holder_last >= 0 && p4_young_start == p4_holder_last + 1,
-          "the younger round starts in the cycle after the holder's last line");
+    // design review P4: two rounds complete on one result port. The younger is
+    // no start candidate while the older holds the direct channel with more
+    // than one line left, and starts in the cycle after the older's last line.
+    // The channel is held whether the port grants the rounds frames or not,
+    // because the grant comes after the issue. In the second run the port
+    // refuses both requests, as with all its frames held, so both rounds leave
+    // queued and are read back (design review F7).
+    for (int refused = 0; refused < 2; refused++) begin
+      automatic int queued_before = requests_refused;
+      grant_all = (refused == 0);
+      refuse_all = (refused == 1);
+      p4_port = job_out[slot_job[2]];
+      p4_holder_slot = 2;
+      p4_young_slot = 9;
+      p4_grants = 0;
+      p4_held_cycles = 0;
+      p4_candidate_while_held = 0;
+      p4_holder_last = -1;
+      p4_young_start = -1;
+      p4_held_before = 0;
+      wait_cycles(8);
+      p4_on = 1;
+      t0 = next_window_start(cyc + 2);
+      plan(t0, 0, p4_holder_slot, 1);
+      plan(t0 + 1, 1, p4_young_slot, 1);
+      drain(refused ? "two queued rounds on one result port" : "two direct rounds on one result port");
+      p4_on = 0;
+      grant_all = 0;
+      refuse_all = 0;
+      $display("design review P4 (%s): %0d lines, holder's last line at +%0d, younger started at +%0d, %0d cycles held, %0d candidate cycles while held",
+               refused ? "frames refused" : "frames granted", lines_of(slot_job[2]), p4_holder_last - t0,
+               p4_young_start - t0, p4_held_cycles, p4_candidate_while_held);
+      if (refused) check(requests_refused - queued_before == 2 && p4_grants == 0, "both requests refused");
+      else check(p4_grants == 2, "both rounds granted a frame of the result port");
+      check(p4_held_cycles >= lines_of(slot_job[2]) - 4, "the younger round waits while the channel is held");
+      check(p4_candidate_while_held == 0, "no start candidate behind a held direct channel");
+      check(p4_holder_last >= 0 && p4_young_start == p4_holder_last + 1,
+            "the younger round starts in the cycle after the holder's last line");
+    end
 
     // Exact rounds whose last line is partly filled, with saturating values past
     // the count, for every input type: a round in one group, then a round with

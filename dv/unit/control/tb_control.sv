@@ -86,6 +86,9 @@ module tb_control;
   wire [JOB_ENTRY_W-1:0] trk_rd_entry;
   wire [PORTS*JOB_ENTRY_W-1:0] egr_rd_entry;
   wire [PORTS*TPL_W-1:0] egr_rd_tpl;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PORTS*EPOCH_W-1:0] egr_pe_epoch;  // the result ports' parent epoch reads are checked at the top level
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // MODEL-DRIVEN INPUTS
   logic clr_done = 1'b0;
@@ -242,6 +245,8 @@ module tb_control;
       .egr_rd_job  (egr_rd_job),
       .egr_rd_entry(egr_rd_entry),
       .egr_rd_tpl  (egr_rd_tpl),
+      .egr_pe_job  ({PORTS * JOB_W{1'b0}}),
+      .egr_pe_epoch(egr_pe_epoch),
       .cfg_rd_en   (cfg_rd_en),
       .cfg_rd_job  (cfg_rd_job),
       .cfg_rd_entry(cfg_rd_entry),

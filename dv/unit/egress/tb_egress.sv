@@ -42,11 +42,12 @@ module tb_egress #(
   reg [REPLY_W-1:0] s_reply_data = '0;
   reg s_done_valid = 1'b0;
   reg [DONE_W-1:0] s_done_data = '0;
-  wire [2*PORTS-1:0] rsv_ready;
   reg [PORTS-1:0] rsv_valid;
   reg [PORTS*DONE_W-1:0] rsv_data;
+  wire [PORTS-1:0] rsv_grant;
+  wire [PORTS*CTX_W-1:0] rsv_frame;
   reg [PORTS-1:0] dl_valid;
-  reg [PORTS-1:0] dl_ctx;
+  reg [PORTS*CTX_W-1:0] dl_ctx;
   reg [PORTS*LINE_IDX_W-1:0] dl_line;
   reg [PORTS*LINE_W-1:0] dl_data;
 
@@ -55,7 +56,7 @@ module tb_egress #(
   logic port_rsv_valid[PORTS];
   logic [DONE_W-1:0] port_rsv_data[PORTS];
   logic port_dl_valid[PORTS];
-  logic port_dl_ctx[PORTS];
+  logic [CTX_W-1:0] port_dl_ctx[PORTS];
   logic [LINE_IDX_W-1:0] port_dl_line[PORTS];
   logic [LINE_W-1:0] port_dl_data[PORTS];
 
@@ -64,7 +65,7 @@ module tb_egress #(
       rsv_valid[p] = port_rsv_valid[p];
       rsv_data[DONE_W*p+:DONE_W] = port_rsv_data[p];
       dl_valid[p] = port_dl_valid[p];
-      dl_ctx[p] = port_dl_ctx[p];
+      dl_ctx[CTX_W*p+:CTX_W] = port_dl_ctx[p];
       dl_line[LINE_IDX_W*p+:LINE_IDX_W] = port_dl_line[p];
       dl_data[LINE_W*p+:LINE_W] = port_dl_data[p];
     end
@@ -97,6 +98,8 @@ module tb_egress #(
   wire [PORTS*JOB_W-1:0] egr_rd_job;
   reg [PORTS*JOB_ENTRY_W-1:0] egr_rd_entry = '0;
   reg [PORTS*TPL_W-1:0] egr_rd_tpl = '0;
+  wire [PORTS*JOB_W-1:0] egr_pe_job;
+  reg [PORTS*EPOCH_W-1:0] egr_pe_epoch = '0;
   reg [JOBS-1:0] job_down = '0;
   reg [JOBS*QUANTUM_W-1:0] job_quantum = '0;
   reg purge_valid = 1'b0;
@@ -130,9 +133,10 @@ module tb_egress #(
       .s_reply_data  (s_reply_data),
       .s_done_valid  (s_done_valid),
       .s_done_data   (s_done_data),
-      .rsv_ready     (rsv_ready),
       .rsv_valid     (rsv_valid),
       .rsv_data      (rsv_data),
+      .rsv_grant     (rsv_grant),
+      .rsv_frame     (rsv_frame),
       .dl_valid      (dl_valid),
       .dl_ctx        (dl_ctx),
       .dl_line       (dl_line),
@@ -164,6 +168,8 @@ module tb_egress #(
       .egr_rd_job    (egr_rd_job),
       .egr_rd_entry  (egr_rd_entry),
       .egr_rd_tpl    (egr_rd_tpl),
+      .egr_pe_job    (egr_pe_job),
+      .egr_pe_epoch  (egr_pe_epoch),
       .job_down      (job_down),
       .job_quantum   (job_quantum),
       .purge_valid   (purge_valid),
@@ -319,6 +325,24 @@ module tb_egress #(
       end else begin
         egr_rd_entry[JOB_ENTRY_W*p+:JOB_ENTRY_W] <= {JOB_ENTRY_W{$urandom}};
         egr_rd_tpl[TPL_W*p+:TPL_W] <= {TPL_W{$urandom}};
+      end
+    end
+  end
+
+  // PARENT EPOCH READS
+  // Each port's parent epoch read is answered two cycles later from the same
+  // entries as its job entry reads.
+  logic [JOB_W-1:0] pe_job_pipe[PORTS];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      int i;
+      pe_job_pipe[p] <= egr_pe_job[JOB_W*p+:JOB_W];
+      if (table_mode) begin
+        egr_pe_epoch[EPOCH_W*p+:EPOCH_W] <= table_entry[pe_job_pipe[p][2:0]][J_PARENT_EPOCH+:EPOCH_W];
+      end else begin
+        i = find_by_job(p, int'(pe_job_pipe[p]));
+        egr_pe_epoch[EPOCH_W*p+:EPOCH_W] <= (i < 0) ? EPOCH_W'($urandom) : b_entry[i][J_PARENT_EPOCH+:EPOCH_W];
       end
     end
   end
@@ -495,14 +519,18 @@ module tb_egress #(
     frames_rx[p]++;
     pcap_add(p);
     if (fair_mode) begin
-      int tag;
-      tag = {rx_bytes[p][44], rx_bytes[p][45]};
+      int tag, at;
+      // the aggregation header follows an 802.1Q tag and an IPv6 header when present
+      at = 42;
+      if ({rx_bytes[p][12], rx_bytes[p][13]} == 16'h8100) at += 4;
+      if ({rx_bytes[p][at-30], rx_bytes[p][at-29]} == 16'h86DD) at += 20;
+      tag = {rx_bytes[p][at+2], rx_bytes[p][at+3]};
       if (tag < JOBS) begin
         fair_bytes[tag] += len;
         fair_frames[tag]++;
-        if (rx_bytes[p][43][FLAG_NACK]) nack_frames[tag]++;
+        if (rx_bytes[p][at+1][FLAG_NACK]) nack_frames[tag]++;
         fair_trace.push_back(tag);
-        fair_epoch[tag] = {rx_bytes[p][46], rx_bytes[p][47]};
+        fair_epoch[tag] = {rx_bytes[p][at+4], rx_bytes[p][at+5]};
       end
       return;
     end
@@ -634,7 +662,7 @@ module tb_egress #(
     return r;
   endfunction
 
-  // Plays a direct round: reservation, lines in any order, then round done.
+  // Plays a direct round: frame request, lines in any order, then round done.
   integer last_line_cycle[PORTS];
 
   always @(posedge clk) begin
@@ -643,9 +671,12 @@ module tb_egress #(
 
   // DIRECT LINE CHANNEL
   // The rounds of a port queue their lines, and the channel carries one a cycle,
-  // so the lines of two reserved rounds interleave.
-  int line_queue[PORTS][$];  // build * 64 + line, context in bit 16
+  // so the lines of two granted rounds interleave.
+  int line_queue[PORTS][$];  // build * 64 + line, frame from bit 16
   int lines_left[MAX_BUILDS];
+  localparam NO_BUILD = MAX_BUILDS - 1;  // lines of rounds played in table mode
+  int table_lines_pushed[PORTS];
+  int table_lines_sent[PORTS];
   semaphore reserve_lock[PORTS];
 
   always @(posedge clk) begin
@@ -657,48 +688,59 @@ module tb_egress #(
         i = (item & 16'hFFFF) / 64;
         l = item % 64;
         port_dl_valid[p] <= 1'b1;
-        port_dl_ctx[p] <= item[16];
+        port_dl_ctx[p] <= CTX_W'(item >> 16);
         port_dl_line[p] <= LINE_IDX_W'(l);
         port_dl_data[p] <= b_lines[i][l];
         lines_left[i]--;
+        if (i == NO_BUILD) table_lines_sent[p]++;
       end
     end
   end
 
+  // The port answers a request in the next cycle. A round that gets no frame
+  // leaves queued on its round done record and is read back like any queued
+  // result. The first line follows the grant by at least four cycles, as the
+  // accumulator sends it.
+  integer requests_refused = 0;
+
   task automatic direct_round(input int i, input bit together);
     int p, n, order[$];
-    bit ctx;
+    bit granted;
+    logic [CTX_W-1:0] frame;
     logic [DONE_W-1:0] r, done;
     p = b_port[i];
-    r = done_record(i, 1'b1);
+    r = done_record(i, 1'b0);
     r[R_ERROR] = 1'b0;
     r[R_SAT] = 1'b0;
-    // rsv_valid follows a cycle in which rsv_ready was high, as the accumulator registers it,
-    // and takes context 0 first when both are ready
     reserve_lock[p].get(1);
-    @(negedge clk);
-    while (rsv_ready[2*p+:2] == 2'b00) @(negedge clk);
-    ctx = !rsv_ready[2*p];
-    r[R_CTX] = ctx;
     @(posedge clk);
     port_rsv_valid[p] <= 1'b1;
     port_rsv_data[p] <= r;
     @(posedge clk);
     port_rsv_valid[p] <= 1'b0;
     reserve_lock[p].put(1);
-    repeat (together ? 16 : 8 + $urandom % 10) @(posedge clk);
+    @(negedge clk);
+    granted = rsv_grant[p];
+    frame = rsv_frame[CTX_W*p+:CTX_W];
+    repeat (together ? 16 : 4 + $urandom % 10) @(posedge clk);
+    if (!granted) begin
+      requests_refused++;
+      b_mode[i] = MODE_QUEUED;
+      send_done(done_record(i, 1'b0));
+      return;
+    end
     n = lines_of(i);
     lines_left[i] = n;
     for (int l = 0; l < n; l++) order.push_back(l);
     if (!together) order.shuffle();
     foreach (order[k]) begin
-      line_queue[p].push_back(i * 64 + order[k] + (int'(ctx) << 16));
+      line_queue[p].push_back(i * 64 + order[k] + (int'(frame) << 16));
       if (!together) repeat ($urandom % 2) @(posedge clk);
     end
     while (lines_left[i] != 0) @(posedge clk);
     if (!together) repeat ($urandom % 3) @(posedge clk);
     done = done_record(i, 1'b1);
-    done[R_CTX] = ctx;
+    done[R_CTX+:CTX_W] = frame;
     send_done(done);
   endtask
 
@@ -1221,6 +1263,197 @@ module tb_egress #(
     fair_mode = 1'b0;
   endtask
 
+  // FRAME REQUEST WITH EVERY FRAME HELD
+  // The switch holds port 2 while 16 queued results take all its frames. A
+  // request then gets no grant, and its round leaves queued once the port is
+  // released. A request on the released port is granted, and the round's line
+  // and round done name the frame of the grant (design review F7).
+  task automatic request_frame(input int p, input logic [DONE_W-1:0] r, output bit granted,
+                               output logic [CTX_W-1:0] frame);
+    reserve_lock[p].get(1);
+    @(posedge clk);
+    port_rsv_valid[p] <= 1'b1;
+    port_rsv_data[p] <= r;
+    @(posedge clk);
+    port_rsv_valid[p] <= 1'b0;
+    reserve_lock[p].put(1);
+    @(negedge clk);
+    granted = rsv_grant[p];
+    frame = rsv_frame[CTX_W*p+:CTX_W];
+  endtask
+
+  // Plays the line and round done of a granted round in table mode.
+  task automatic table_direct_lines(input int p, input logic [DONE_W-1:0] r, input logic [CTX_W-1:0] frame);
+    int position;
+    position = table_lines_pushed[p]++;
+    line_queue[p].push_back(NO_BUILD * 64 + (int'(frame) << 16));
+    while (table_lines_sent[p] <= position) @(posedge clk);
+    r[R_DIRECT] = 1'b1;
+    r[R_CTX+:CTX_W] = frame;
+    send_done(r);
+  endtask
+
+  task automatic test_refused();
+    localparam int HELD_PORT = 2;
+    int job, start;
+    bit granted;
+    logic [CTX_W-1:0] frame;
+    logic [DONE_W-1:0] r;
+    job = 6;
+    table_mode = 1'b1;
+    fair_mode = 1'b1;
+    clear_counts();
+    table_entry[job] = simple_entry(BBK_TYPE_FP32, LANES);
+    table_tpl[job] = '0;
+    table_partial[job] = 1'b0;
+    ready_percent[HELD_PORT] = 0;
+    repeat (20) @(posedge clk);
+    for (int k = 0; k < 16; k++) send_done(queued_record(job, 20 + k, HELD_PORT));
+    start = cycle;
+    while (u_dut.g_port[HELD_PORT].u_builder.used_reg != 16 && cycle - start < 400) @(posedge clk);
+    check(u_dut.g_port[HELD_PORT].u_builder.used_reg == 16, "refused request: every frame of the port held");
+    r = queued_record(job, 40, HELD_PORT);
+    request_frame(HELD_PORT, r, granted, frame);
+    check(!granted, "refused request: no grant with every frame held");
+    repeat (10) @(posedge clk);
+    send_done(r);
+    ready_percent[HELD_PORT] = 100;
+    repeat (400) @(posedge clk);
+    check(fair_frames[job] == 17, $sformatf("refused request: %0d of 17 results sent", fair_frames[job]));
+
+    r = queued_record(job, 41, HELD_PORT);
+    request_frame(HELD_PORT, r, granted, frame);
+    check(granted, "refused request: a request on the released port is granted");
+    repeat (4) @(posedge clk);
+    table_direct_lines(HELD_PORT, r, frame);
+    repeat (200) @(posedge clk);
+    check(fair_frames[job] == 18, $sformatf("refused request: %0d of 18 results sent", fair_frames[job]));
+    $display("refused request: no grant with 16 frames held, the round sent queued, the next request granted frame %0d",
+             frame);
+    fair_mode = 1'b0;
+  endtask
+
+  // Requests one frame in every cycle for n cycles. A granted round sends its
+  // line and round done, and a refused one its queued round done.
+  task automatic request_stream(input int p, input int job, input int first_slot, input int n);
+    reserve_lock[p].get(1);
+    for (int k = 0; k < n; k++) begin
+      automatic logic [DONE_W-1:0] r = queued_record(job, first_slot + k, p);
+      @(posedge clk);
+      port_rsv_valid[p] <= 1'b1;
+      port_rsv_data[p] <= r;
+      fork
+        begin
+          bit granted;
+          logic [CTX_W-1:0] frame;
+          @(posedge clk);
+          @(negedge clk);
+          granted = rsv_grant[p];
+          frame = rsv_frame[CTX_W*p+:CTX_W];
+          repeat (4) @(posedge clk);
+          if (granted) table_direct_lines(p, r, frame);
+          else send_done(r);
+        end
+      join_none
+    end
+    @(posedge clk);
+    port_rsv_valid[p] <= 1'b0;
+    reserve_lock[p].put(1);
+  endtask
+
+  // PARENT EPOCH UNDER A REQUEST EVERY CYCLE
+  // A direct partial's round done arrives while its port gets a frame request
+  // in every cycle from another job. Its late parent epoch read must not wait
+  // for a cycle without a request, so the partial leaves, with the epoch stored
+  // after its take, before the requests end (design review F11).
+  task automatic test_late_epoch_stream();
+    localparam int STREAM = 60;
+    int i, job, other, first_epoch, second_epoch, p;
+    i = -1;
+    for (int k = 0; k < together_base; k++) if (b_kind[k] == KIND_PARTIAL && b_mode[k] == MODE_DIRECT && i < 0) i = k;
+    if (i < 0) begin
+      check(0, "late epoch stream: no direct partial among the builds");
+      return;
+    end
+    job = b_job[i];
+    p = b_port[i];
+    other = (job + 1) % JOBS;
+    table_mode = 1'b1;
+    fair_mode = 1'b1;
+    clear_counts();
+    ready_percent[p] = 100;
+    first_epoch = 16'h3333;
+    second_epoch = 16'h4444;
+    table_entry[job] = b_entry[i];
+    table_entry[job][J_PARENT_EPOCH+:EPOCH_W] = EPOCH_W'(first_epoch);
+    table_entry[job][J_PARENT_TAG+:TAG_W] = TAG_W'(job);
+    table_tpl[job] = '0;
+    table_entry[other] = simple_entry(BBK_TYPE_FP32, LANES);
+    table_tpl[other] = '0;
+    table_partial[other] = 1'b0;
+    fork
+      direct_round(i, 1'b0);
+      begin
+        repeat (2) @(posedge clk);
+        request_stream(p, other, 0, STREAM);
+        check(fair_frames[job] == 1 && fair_epoch[job] == second_epoch,
+              $sformatf("late epoch stream: %0d frames of the partial with epoch %04x while requests came every cycle",
+                        fair_frames[job], fair_epoch[job]));
+      end
+      begin
+        repeat (6) @(posedge clk);
+        table_entry[job][J_PARENT_EPOCH+:EPOCH_W] = EPOCH_W'(second_epoch);
+      end
+    join
+    repeat (400) @(posedge clk);
+    check(fair_frames[other] == STREAM, $sformatf("late epoch stream: %0d of %0d results of the stream sent",
+                                                 fair_frames[other], STREAM));
+    $display("late epoch stream: the partial left with epoch %04x during %0d cycles of requests, %0d of them refused",
+             fair_epoch[job], STREAM, requests_refused);
+    fair_mode = 1'b0;
+  endtask
+
+  // LENGTH CHANGE BETWEEN CHARGE AND BUILD
+  // Four results wait in the list of a held port whose 16 frames are taken,
+  // and the job's template gains an 802.1Q tag before they are taken. The
+  // scheduler charges the length it learned from the first 16, and the frames
+  // are built 4 bytes longer. Every result is sent and none is discarded
+  // (design review F12).
+  task automatic test_length_change();
+    localparam int CHANGE_PORT = 3;
+    int job, start;
+    job = 7;
+    table_mode = 1'b1;
+    fair_mode = 1'b1;
+    clear_counts();
+    table_entry[job] = simple_entry(BBK_TYPE_FP32, LANES);
+    table_tpl[job] = '0;
+    table_partial[job] = 1'b0;
+    ready_percent[CHANGE_PORT] = 0;
+    repeat (20) @(posedge clk);
+    for (int k = 0; k < 16; k++) send_done(queued_record(job, k, CHANGE_PORT));
+    start = cycle;
+    while (u_dut.g_port[CHANGE_PORT].u_builder.used_reg != 16 && cycle - start < 400) @(posedge clk);
+    repeat (20) @(posedge clk);
+    table_tpl[job][T_VLAN] = 1'b1;
+    for (int k = 0; k < 4; k++) send_done(queued_record(job, 16 + k, CHANGE_PORT));
+    repeat (20) @(posedge clk);
+    ready_percent[CHANGE_PORT] = 100;
+    repeat (600) @(posedge clk);
+    $display("length change: %0d results sent, %0d bytes, %0d discarded", fair_frames[job], fair_bytes[job],
+             discards[job]);
+    if (fair_frames[job] != 20)
+      $display("length change: port %0d lists %b, state %0d, offer %0d, frames free %0d, open %b",
+               CHANGE_PORT, u_dut.g_port[CHANGE_PORT].u_sched.nonempty_reg,
+               u_dut.g_port[CHANGE_PORT].u_sched.u_turn.state_reg, u_dut.g_port[CHANGE_PORT].offer_valid,
+               u_dut.g_port[CHANGE_PORT].u_builder.free_count, u_dut.g_port[CHANGE_PORT].u_builder.open_reg);
+    check(fair_frames[job] == 20 && discards[job] == 0, "length change: every result sent and none discarded");
+    check(fair_bytes[job] == 16 * (66 + 4 * LANES) + 4 * (70 + 4 * LANES),
+          "length change: the four late results carry the tag");
+    table_tpl[job] = '0;
+    fair_mode = 1'b0;
+  endtask
+
   // TEARDOWN OF TAKEN FRAMES
   // Results of a job are taken and still being built on a held port when the
   // job is purged. Each must be counted as sent or discarded before purge_done,
@@ -1294,7 +1527,7 @@ module tb_egress #(
     repeat (3) begin
       @(negedge clk);
       check(m_axis_tvalid == '0, "no tvalid in reset");
-      check(rsv_ready == '0, "no reservation in reset");
+      check(rsv_grant == '0, "no frame granted in reset");
     end
     for (int p = 0; p < PORTS; p++) begin
       rr_queue_line[p].delete();
@@ -1420,7 +1653,7 @@ module tb_egress #(
       port_rsv_valid[p] = 1'b0;
       port_rsv_data[p] = '0;
       port_dl_valid[p] = 1'b0;
-      port_dl_ctx[p] = 1'b0;
+      port_dl_ctx[p] = '0;
       port_dl_line[p] = '0;
       port_dl_data[p] = '0;
       cur_build[p] = 0;
@@ -1442,6 +1675,10 @@ module tb_egress #(
       table_partial[j] = 1'b0;
     end
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
+    for (int p = 0; p < PORTS; p++) begin
+      table_lines_pushed[p] = 0;
+      table_lines_sent[p] = 0;
+    end
     if (BURST_ONLY != 0) begin
       repeat (5) @(posedge clk);
       rst <= 1'b0;
@@ -1450,6 +1687,7 @@ module tb_egress #(
     end else begin
       load_builds();
       load_batches();
+      check(nbuilds < NO_BUILD, "build vectors leave an index for table-mode lines");
       together_base = nbuilds - PORTS;
       for (int b = 0; b < nbatches; b++) together_base -= batch_members[b].size();
       repeat (5) @(posedge clk);
@@ -1463,6 +1701,9 @@ module tb_egress #(
       test_purge();
       test_pool_full();
       test_back_to_back();
+      test_refused();
+      test_late_epoch_stream();
+      test_length_change();
       test_purge_taken();
       test_reset();
       test_fair_mixed();

@@ -35,7 +35,8 @@ module tb_egress_drr;
   reg [REPLY_W-1:0] s_reply_data = '0;
   reg s_done_valid = 1'b0;
   reg [DONE_W-1:0] s_done_data = '0;
-  wire [2*PORTS-1:0] rsv_ready;
+  wire [PORTS-1:0] rsv_grant;
+  wire [PORTS*CTX_W-1:0] rsv_frame;
   wire [PORTS-1:0] rr_valid;
   wire [PORTS-1:0] rr_ready;
   reg [PORTS-1:0] rr_willing = '0;
@@ -60,6 +61,8 @@ module tb_egress_drr;
   wire [PORTS*JOB_W-1:0] egr_rd_job;
   reg [PORTS*JOB_ENTRY_W-1:0] egr_rd_entry = '0;
   reg [PORTS*TPL_W-1:0] egr_rd_tpl = '0;
+  wire [PORTS*JOB_W-1:0] egr_pe_job;
+  wire [PORTS*EPOCH_W-1:0] egr_pe_epoch = '0;  // no partials here
   reg [JOBS*QUANTUM_W-1:0] job_quantum = '0;
   wire purge_done;
   wire [PORTS-1:0] res_sent_valid;
@@ -90,9 +93,10 @@ module tb_egress_drr;
       .s_reply_data  (s_reply_data),
       .s_done_valid  (s_done_valid),
       .s_done_data   (s_done_data),
-      .rsv_ready     (rsv_ready),
       .rsv_valid     ('0),
       .rsv_data      ('0),
+      .rsv_grant     (rsv_grant),
+      .rsv_frame     (rsv_frame),
       .dl_valid      ('0),
       .dl_ctx        ('0),
       .dl_line       ('0),
@@ -124,6 +128,8 @@ module tb_egress_drr;
       .egr_rd_job    (egr_rd_job),
       .egr_rd_entry  (egr_rd_entry),
       .egr_rd_tpl    (egr_rd_tpl),
+      .egr_pe_job    (egr_pe_job),
+      .egr_pe_epoch  (egr_pe_epoch),
       .job_down      ('0),
       .job_quantum   (job_quantum),
       .purge_valid   (1'b0),

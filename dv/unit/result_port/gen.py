@@ -12,7 +12,7 @@ spec = importlib.util.spec_from_file_location("egress_vectors", os.path.join(ROO
 egress = importlib.util.module_from_spec(spec)
 spec.loader.exec_module(egress)
 
-NACKS = 24
+NACKS = 48
 
 
 def main():

@@ -28,7 +28,10 @@ module tb_result_port;
   reg [31:0] cfg_ipv4 = 32'h0A00_0001;
   reg [IP_W-1:0] cfg_ipv6 = 128'hFD00_0000_0000_0000_0000_0000_0000_0001;
   reg [UDP_W-1:0] cfg_udp_port = 16'h4A55;
-  wire [1:0] rsv_ready;
+  reg rsv_valid = 1'b0;
+  reg [DONE_W-1:0] rsv_data = '0;
+  wire rsv_grant;
+  wire [FRAME_W-1:0] rsv_frame;
   wire rr_valid;
   wire [SLOT_W-1:0] rr_slot;
   wire rr_copy;
@@ -46,6 +49,8 @@ module tb_result_port;
   wire [JOB_W-1:0] egr_rd_job;
   reg [JOB_ENTRY_W-1:0] egr_rd_entry = '0;
   reg [TPL_W-1:0] egr_rd_tpl = '0;
+  wire [JOB_W-1:0] egr_pe_job;
+  reg [EPOCH_W-1:0] egr_pe_epoch = '0;
   reg offer_valid = 1'b0;
   wire offer_take;
   reg [REPLY_W-1:0] offer_data = '0;
@@ -93,11 +98,12 @@ module tb_result_port;
       .cfg_ipv4      (cfg_ipv4),
       .cfg_ipv6      (cfg_ipv6),
       .cfg_udp_port  (cfg_udp_port),
-      .rsv_ready     (rsv_ready),
-      .rsv_valid     (1'b0),
-      .rsv_data      ({DONE_W{1'b0}}),
+      .rsv_valid     (rsv_valid),
+      .rsv_data      (rsv_data),
+      .rsv_grant     (rsv_grant),
+      .rsv_frame     (rsv_frame),
       .dl_valid      (1'b0),
-      .dl_ctx        (1'b0),
+      .dl_ctx        ({FRAME_W{1'b0}}),
       .dl_line       ({LINE_IDX_W{1'b0}}),
       .dl_data       ({LINE_W{1'b0}}),
       .s_done_valid  (1'b0),
@@ -129,6 +135,8 @@ module tb_result_port;
       .egr_rd_job    (egr_rd_job),
       .egr_rd_entry  (egr_rd_entry),
       .egr_rd_tpl    (egr_rd_tpl),
+      .egr_pe_job    (egr_pe_job),
+      .egr_pe_epoch  (egr_pe_epoch),
       .offer_valid   (offer_valid),
       .offer_take    (offer_take),
       .offer_reply   (1'b1),
@@ -252,6 +260,7 @@ module tb_result_port;
   always @(posedge clk) begin
     egr_rd_entry <= {JOB_ENTRY_W / 32 + 1{$urandom}};
     egr_rd_tpl   <= {TPL_W / 32 + 1{$urandom}};
+    egr_pe_epoch <= EPOCH_W'($urandom);
   end
 
   // TAKES
@@ -357,6 +366,59 @@ module tb_result_port;
                     take_cycle.size() ? take_cycle[0] - first : -1));
   endtask
 
+  // FRAME REQUESTS
+  // A request made in the cycle before the edge is answered one cycle later.
+  // Returns whether it was granted, and the frame.
+  task automatic request(output bit granted, output int frame);
+    rsv_data <= '0;
+    rsv_valid <= 1'b1;
+    @(posedge clk);
+    rsv_valid <= 1'b0;
+    @(negedge clk);
+    granted = rsv_grant;
+    frame = int'(rsv_frame);
+  endtask
+
+  task automatic test_requests();
+    bit granted;
+    int frame;
+
+    // a request while the port is in reset gets no grant
+    rst <= 1'b1;
+    offer_valid <= 1'b0;
+    @(posedge clk);
+    request(granted, frame);
+    check(!granted, "request in reset refused");
+    expected.delete();
+
+    // a request in the first cycle after reset takes frame 0
+    @(posedge clk);
+    rst <= 1'b0;
+    request(granted, frame);
+    check(granted && frame == 0, $sformatf("request in the first cycle after reset: grant %0d frame %0d", granted,
+                                           frame));
+    @(posedge clk);
+    check(u_dut.used_reg == 1, "the granted frame is held");
+
+    // with all 16 frames held by NACKs on a held port a request is refused
+    ready_percent = 0;
+    for (int k = 0; k < FRAMES - 1; k++) expected.push_back(next_nack + k);
+    offer_run(FRAMES - 1);
+    @(posedge clk);
+    check(u_dut.used_reg == FRAMES, $sformatf("%0d frames held", u_dut.used_reg));
+    request(granted, frame);
+    check(!granted, "request with every frame held refused");
+    $display("result port: frame requests granted after reset, refused in reset and with every frame held");
+
+    // reset drops the held frames, including the direct frame whose lines never came
+    rst <= 1'b1;
+    repeat (2) @(posedge clk);
+    expected.delete();
+    rst <= 1'b0;
+    ready_percent = 100;
+    repeat (4) @(posedge clk);
+  endtask
+
   initial begin
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     load_nacks();
@@ -385,6 +447,9 @@ module tb_result_port;
     offer_run(2);
     reset_then_offer(6, 1);
     wait_drained();
+
+    // frame requests around reset and with every frame held
+    test_requests();
 
     // normal operation after all that
     for (int k = 0; k < 4; k++) expected.push_back(next_nack + k);
