@@ -1335,6 +1335,8 @@ module tb_egress #(
 
   // Requests one frame in every cycle for n cycles. A granted round sends its
   // line and round done, and a refused one its queued round done.
+  integer stream_refused = 0;
+
   task automatic request_stream(input int p, input int job, input int first_slot, input int n);
     reserve_lock[p].get(1);
     for (int k = 0; k < n; k++) begin
@@ -1352,7 +1354,10 @@ module tb_egress #(
           frame = rsv_frame[CTX_W*p+:CTX_W];
           repeat (4) @(posedge clk);
           if (granted) table_direct_lines(p, r, frame);
-          else send_done(r);
+          else begin
+            stream_refused++;
+            send_done(r);
+          end
         end
       join_none
     end
@@ -1409,7 +1414,7 @@ module tb_egress #(
     check(fair_frames[other] == STREAM, $sformatf("late epoch stream: %0d of %0d results of the stream sent",
                                                  fair_frames[other], STREAM));
     $display("late epoch stream: the partial left with epoch %04x during %0d cycles of requests, %0d of them refused",
-             fair_epoch[job], STREAM, requests_refused);
+             fair_epoch[job], STREAM, stream_refused);
     fair_mode = 1'b0;
   endtask
 
