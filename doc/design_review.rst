@@ -304,7 +304,8 @@ design, the accumulator's side (pins, owned slots and the re-read path) was
 built first, and the result port's side (four frames of a port re-reading at
 once) followed with the release of a buffer frame at its last beat (F5, F6). The
 design that makes every buffer frame a build context (F7 to F10) was reviewed
-in the same way before its RTL and added F11 to F16.
+in the same way before its RTL and added F11 to F16. F17 and F18 were found by
+tests of its RTL.
 
 ==== ======================================================== ======== ============================================ ========================================
 ID   Failing case                                             Severity Fix                                          Covered by
@@ -398,4 +399,15 @@ F16  The text kept a context map that freed a direct frame    low      The map a
      still in commit or streaming, and stale stage cycles              cycle late read and the spare cycle of a
      (A + 2, A + 4, a two-cycle late read, three spare                 direct frame are aligned.
      cycles for a direct frame).
+F17  Found by make unit-egress_burst on the RTL: 24 one-      low      None in this change. A NACK needs no job     egress unit test egress_burst, which
+     beat results held on a port are released with 24 NACKs            entry, but its parameter stage cannot move   fails (2 idle cycles) and is listed as
+     one a cycle, and the port leaves 2 cycles idle between            ahead without meeting the frame taken in     a known failure
+     beats (0 before), because the registered entry read of            the cycle before.
+     F10 adds a cycle to every NACK and re-read frame.
+F18  Found by make top-result_reset on the RTL: each port     medium   None in this change.                         top-level result_reset, which fails (18
+     gets a 17-beat result every 9 cycles, twice its bus                                                            idle cycles, 19 before) and is listed as
+     rate, so most requests find 16 frames held and are                                                             a known failure
+     queued, and the port idles 18 cycles while old frames
+     wait. F8 had named this test as covered. Each idle
+     cycle's cause was not traced.
 ==== ======================================================== ======== ============================================ ========================================

@@ -476,7 +476,7 @@ Registered state
   kind, member ports with their payload addresses and free tokens, slot and
   copy, job, element type, mode, scale, line count, elements in the last
   line, lines left, the next line to issue on each bank, the preferred bank, the round record, the record
-  index, the direct flag, and the matrices ``older[g][h]`` (``h`` was in the
+  index, and the matrices ``older[g][h]`` (``h`` was in the
   table when ``g`` was formed) and ``dep[g][h]`` (``h`` is older and of the same
   slot and copy).
 - Plan registers: for each group a first and a second bank with a valid bit
@@ -571,7 +571,7 @@ Issue stage
   puts its record into the reservation delay line.
 
 The issue outputs, the table updates (next line, lines left, preferred bank,
-started, record index, direct flag, retire) and the history are written at the
+started, record index, retire) and the history are written at the
 end of cycle ``t + 1``, as in the single-cycle scheduler.
 
 Each line read from a payload port carries its element count to that port's
@@ -1477,9 +1477,10 @@ accepts one check a cycle from all ports together, beside its descriptors, so
 this is also the limit for the whole engine.
 
 In the egress testbench, 24 one-beat FP32 results held on a port and then
-released together with 24 NACKs arriving one a cycle leave no idle cycle
+released together with 24 NACKs arriving one a cycle leave two idle cycles
 between beats, with 16 frames of the port in flight at the peak (make
-unit-egress_burst).
+unit-egress_burst). They left none before the job entry read was registered,
+which added a cycle to every NACK and re-read frame (design review F17).
 
 Order
 ^^^^^
@@ -1662,6 +1663,27 @@ cycles from the admission of its last contribution to its first beat, 72 for
 eight lines, but the 16 frames held ahead of it send at least 16 beats before
 it, which the latency rule does not count, so it leaves within 56 counted
 cycles.
+
+These top-level tests measured the buffer frame contexts:
+
+=============================== =============================== ========================
+Test                            Worst result latency            Idle cycles while a frame
+                                                                waited 64 cycles or more
+=============================== =============================== ========================
+``egress_burst``                50                              0
+``reset_mid_traffic``           52                              0
+``reconfig_commit_in_flight``   52                              0
+``result_queued_round``         50 (the eight-line BF16 round)  0
+``stress_round_rate``           45, one result a cycle          0
+``result_reset``                52                              18
+=============================== =============================== ========================
+
+``result_reset`` sends every port a 17-beat result every 9 cycles, twice what
+its bus carries, so most requests find all 16 frames held and their rounds are
+queued and read back while the banks are busy with the rounds still being
+issued. The port still idles 18 cycles while old frames wait (19 with two
+contexts), and the cause of each idle cycle has not been traced (design review
+F18).
 
 At 400 Gb/s a port's share of results is limited by the admission rate of one
 frame a cycle over all ports and by its own bus. With four ingress ports each

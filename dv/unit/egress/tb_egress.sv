@@ -4,7 +4,8 @@
 // verilator lint_off BLKSEQ
 // verilator lint_off PROCASSINIT
 module tb_egress #(
-    parameter BURST_ONLY = 0
+    parameter BURST_ONLY = 0,
+    parameter SHARE_ONLY = 0
 );
 
   `include "bbk_defs.vh"
@@ -1459,6 +1460,64 @@ module tb_egress #(
     fair_mode = 1'b0;
   endtask
 
+  // DIRECT RESULTS AND THE SHARE BOUND
+  // Jobs 1 and 2 keep results waiting on port 0 with equal quanta, and job 1
+  // also completes a one-line round there in every cycle, each of which asks
+  // for a frame. While both jobs are backlogged, the bytes that each sends
+  // divided by its quantum must agree within the deficit round robin bound of
+  // the specification (design review F13).
+  task automatic test_direct_share();
+    localparam int SHARE_PORT = 0;
+    localparam int SHARE_QUANTUM = 1024;
+    localparam int SHARE_CYCLES = 240;
+    int jobs[2], sent[2], base_bytes[2], frame_bytes;
+    real norm[2], limit;
+    jobs = '{1, 2};
+    frame_bytes = 66 + 4 * LANES;
+    table_mode = 1'b1;
+    fair_mode = 1'b1;
+    clear_counts();
+    ready_percent[SHARE_PORT] = 0;
+    for (int k = 0; k < 2; k++) begin
+      table_entry[jobs[k]] = simple_entry(BBK_TYPE_FP32, LANES);
+      table_tpl[jobs[k]] = '0;
+      table_partial[jobs[k]] = 1'b0;
+      job_quantum[QUANTUM_W*jobs[k]+:QUANTUM_W] = QUANTUM_W'(SHARE_QUANTUM);
+      sent[k] = 0;
+    end
+    repeat (20) @(posedge clk);
+    // Each job keeps 20 results waiting or in flight on 24 slots.
+    for (int n = 0; n < 20; n++) for (int k = 0; k < 2; k++) send_done(queued_record(jobs[k], 24 * k + n, SHARE_PORT));
+    repeat (100) @(posedge clk);
+    ready_percent[SHARE_PORT] = 100;
+    wait (fair_frames[jobs[0]] + fair_frames[jobs[1]] >= 16);
+    for (int k = 0; k < 2; k++) base_bytes[k] = fair_bytes[jobs[k]];
+    fork
+      request_stream(SHARE_PORT, jobs[0], 100, SHARE_CYCLES);
+      begin
+        for (int c = 0; c < SHARE_CYCLES; c++) begin
+          @(posedge clk);
+          for (int k = 0; k < 2; k++) begin
+            while (sent[k] < fair_frames[jobs[k]]) begin
+              done_queue.push_back(queued_record(jobs[k], 24 * k + (sent[k] + 20) % 24, SHARE_PORT));
+              sent[k]++;
+            end
+          end
+        end
+      end
+    join
+    for (int k = 0; k < 2; k++) norm[k] = real'(fair_bytes[jobs[k]] - base_bytes[k]) / real'(SHARE_QUANTUM);
+    limit = 3.0 + 2.0 * real'(frame_bytes) / real'(SHARE_QUANTUM);
+    $display("direct share: over %0d cycles job %0d sent %.1f quanta and job %0d %.1f (bound %.2f apart)",
+             SHARE_CYCLES, jobs[0], norm[0], jobs[1], norm[1], limit);
+    check(norm[0] - norm[1] <= limit && norm[1] - norm[0] <= limit,
+          $sformatf("direct share: jobs %0d and %0d are %.2f quanta apart, bound %.2f", jobs[0], jobs[1],
+                    norm[0] - norm[1], limit));
+    repeat (3000) @(posedge clk);
+    for (int k = 0; k < 2; k++) job_quantum[QUANTUM_W*jobs[k]+:QUANTUM_W] = 16'd1500;
+    fair_mode = 1'b0;
+  endtask
+
   // TEARDOWN OF TAKEN FRAMES
   // Results of a job are taken and still being built on a held port when the
   // job is purged. Each must be counted as sent or discarded before purge_done,
@@ -1684,7 +1743,12 @@ module tb_egress #(
       table_lines_pushed[p] = 0;
       table_lines_sent[p] = 0;
     end
-    if (BURST_ONLY != 0) begin
+    if (SHARE_ONLY != 0) begin
+      repeat (5) @(posedge clk);
+      rst <= 1'b0;
+      @(posedge clk);
+      test_direct_share();
+    end else if (BURST_ONLY != 0) begin
       repeat (5) @(posedge clk);
       rst <= 1'b0;
       @(posedge clk);

@@ -1,0 +1,9 @@
++incdir+rtl
+-f rtl/lanes/lanes.f
+rtl/ram/bbk_ram_1r1w.v
+rtl/common/bbk_fifo.v
+-f rtl/egress/egress.f
+dv/sva/bbk_egress_sva.sv
+dv/sva/bbk_result_port_sva.sv
+dv/unit/egress/tb_egress.sv
+dv/unit/egress_share/tb_egress_share.sv
