@@ -14,6 +14,7 @@ module bbk_acc_done_sva #(
     input logic                     clk,
     input logic                     rst,
     input logic                     alloc_valid,
+    input logic                     alloc_request,
     input logic [REC_W-1:0]         alloc_index,
     input logic [BANKS-1:0]         wr_valid,
     input logic [BANKS-1:0]         wr_rec_valid,
@@ -70,8 +71,9 @@ module bbk_acc_done_sva #(
   endgenerate
 
   // FRAME REQUESTS
-  // One request a cycle, exactly RSV_AT cycles after its record was
-  // allocated, and answered in the next cycle. A record is direct only after a
+  // One request a cycle, exactly RSV_AT cycles after a record was allocated
+  // for a round on its result port's direct channel, and answered in the next
+  // cycle. A record is direct only after a
   // grant for it, every grant comes before the record's first line write, and
   // no two held direct records of one port name the same frame.
   localparam AGE_MAX = 63;
@@ -86,7 +88,7 @@ module bbk_acc_done_sva #(
       granted <= '0;
       alloc_seen <= '0;
     end else begin
-      alloc_seen <= {alloc_seen[RSV_AT-2:0], alloc_valid};
+      alloc_seen <= {alloc_seen[RSV_AT-2:0], alloc_valid & alloc_request};
       if (since_reset < AGE_MAX) since_reset <= since_reset + 1;
       for (int r = 0; r < RECORDS; r++) if (age[r] < AGE_MAX) age[r] <= age[r] + 1;
       if (wait_valid_reg && rsv_grant != '0) granted[wait_rec_reg] <= 1'b1;
@@ -147,6 +149,7 @@ bind bbk_acc_done bbk_acc_done_sva #(
     .clk          (clk),
     .rst          (rst),
     .alloc_valid  (alloc_valid),
+    .alloc_request(alloc_request),
     .alloc_index  (alloc_index),
     .wr_valid     (wr_valid),
     .wr_rec_valid (wr_rec_valid),

@@ -9,7 +9,9 @@ module bbk_acc_issue_sva #(
     parameter LINE_IDX_W  = 3,
     parameter LANES       = 8,
     parameter SPACING     = 5,
-    parameter SC_W        = 5
+    parameter SC_W        = 5,
+    parameter DONE_W      = 77,
+    parameter OUT_AT      = 70  // R_OUT_PORT
 ) (
     input logic                                clk,
     input logic                                rst,
@@ -32,7 +34,11 @@ module bbk_acc_issue_sva #(
     input logic [GROUPS*BANKS*CNT_FULL_W-1:0]  cnt,
     input logic [GROUPS*NLINE_W-1:0]           lines,
     input logic [GROUPS*$clog2(LANES+1)-1:0]   tail,
-    input logic [PORTS*$clog2(LANES+1)-1:0]    port_count
+    input logic [PORTS*$clog2(LANES+1)-1:0]    port_count,
+    input logic [GROUPS-1:0]                   complete,
+    input logic [GROUPS-1:0]                   channel,
+    input logic                                start_channel,
+    input logic [GROUPS*DONE_W-1:0]            record
 );
 
   localparam BANK_W = $clog2(BANKS);
@@ -105,6 +111,22 @@ module bbk_acc_issue_sva #(
   end
 
   p_port_order : assert property (@(posedge clk) disable iff (rst) start_passes == '0);
+
+  // ONE DIRECT LINE A RESULT PORT
+  // Groups on a result port's direct channel, and a candidate that starts on
+  // it, issue at most one line a cycle for that port.
+  int direct_lines[PORTS];
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) direct_lines[p] = 0;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (win[g] && complete[g] && ((started_reg[g] && channel[g]) || (!started_reg[g] && start_channel)))
+        direct_lines[record[DONE_W*g+OUT_AT+:2]]++;
+    end
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_direct_port
+    p_one_direct_line : assert property (@(posedge clk) disable iff (rst) direct_lines[p] <= 1);
+  end
 
   // TREE ADDERS
   // A two-member group takes the first-level adder of port 0's half when it has
@@ -244,7 +266,9 @@ bind bbk_acc_sched bbk_acc_issue_sva #(
     .LINE_IDX_W (LINE_IDX_W),
     .LANES      (LANES),
     .SPACING    (SPACING),
-    .SC_W       (SC_W)
+    .SC_W       (SC_W),
+    .DONE_W     (DONE_W),
+    .OUT_AT     (R_OUT_PORT)
 ) u_issue_sva (
     .clk        (clk),
     .rst        (rst),
@@ -267,5 +291,9 @@ bind bbk_acc_sched bbk_acc_issue_sva #(
     .cnt        (cnt),
     .lines      (lines),
     .tail       (tail),
-    .port_count (port_count)
+    .port_count (port_count),
+    .complete   (complete),
+    .channel    (channel),
+    .start_channel(start_channel),
+    .record     (record)
 );

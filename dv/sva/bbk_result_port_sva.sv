@@ -32,6 +32,7 @@ module bbk_result_port_sva #(
     input logic late_valid,
     input logic take_charge,
     input logic cost_valid,
+    input logic backlog,
     input logic [FRAMES-1:0] params_ready,
     input logic [FRAME_W-1:0] dl_frame,
     input logic c1_valid,
@@ -108,7 +109,8 @@ module bbk_result_port_sva #(
   assert property (@(posedge clk) disable iff (rst) !(take_direct && take_offer));
 
   // FRAME REQUESTS
-  // A request takes a free frame in its own cycle whenever one is free, and the
+  // A request takes a free frame in its own cycle, unless it would take the
+  // last one while the scheduler had a charged descriptor on offer, and the
   // grant names that frame in the next cycle. The lines and the round done of a
   // direct round go only to a frame granted and not yet done, so no two rounds
   // share a frame.
@@ -124,7 +126,9 @@ module bbk_result_port_sva #(
   end
 
   a_request_taken :
-  assert property (@(posedge clk) disable iff (rst) rsv_valid && used < FRAMES |-> take_direct);
+  assert property (@(posedge clk) disable iff (rst) rsv_valid && used < FRAMES - 1 |-> take_direct);
+  a_request_last_frame :
+  assert property (@(posedge clk) disable iff (rst) rsv_valid && used == FRAMES - 1 |-> take_direct == !backlog);
   a_take_of_request :
   assert property (@(posedge clk) disable iff (rst) take_direct |-> rsv_valid);
   a_grant_of_take :
@@ -321,6 +325,7 @@ bind bbk_result_port bbk_result_port_sva #(
     .late_valid     (late_valid),
     .take_charge    (take_charge),
     .cost_valid     (cost_valid),
+    .backlog        (u_take.backlog_reg),
     .params_ready   (params_ready_reg),
     .dl_frame       (in_frame),
     .c1_valid       (c1_valid_unused),

@@ -10,6 +10,7 @@ module bbk_acc_done #(
     clk,
     rst,
     alloc_valid,
+    alloc_request,
     alloc_index,
     alloc_data,
     alloc_lines,
@@ -57,6 +58,7 @@ module bbk_acc_done #(
   input wire clk;
   input wire rst;
   input wire alloc_valid;
+  input wire alloc_request;  // the round asks its result port for a frame
   input wire [REC_W-1:0] alloc_index;
   input wire [DONE_W-1:0] alloc_data;
   input wire [NLINE_W-1:0] alloc_lines;
@@ -253,7 +255,7 @@ module bbk_acc_done #(
       wait_valid_reg <= 1'b0;
       rec_direct_reg <= {RECORDS{1'b0}};
     end else begin
-      delay_valid_reg <= {delay_valid_reg[DELAY-2:0], alloc_valid};
+      delay_valid_reg <= {delay_valid_reg[DELAY-2:0], alloc_valid & alloc_request};
       rsv_valid <= {{(PORTS - 1) {1'b0}}, delay_valid_reg[DELAY-1]} << delay_port;
       wait_valid_reg <= |rsv_valid;
       if (grant) begin

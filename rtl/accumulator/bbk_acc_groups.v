@@ -19,6 +19,7 @@ module bbk_acc_groups #(
     issue_bank,
     issue_retire,
     issue_rec,
+    issue_channel,
     form_new,
     form_join,
     form_close,
@@ -35,6 +36,7 @@ module bbk_acc_groups #(
     open,
     started,
     complete,
+    channel,
     kind,
     ports,
     addr,
@@ -93,6 +95,7 @@ module bbk_acc_groups #(
   input wire [GROUPS*BANKS-1:0] issue_bank;  // one-hot bank of each winner
   input wire [GROUPS-1:0] issue_retire;
   input wire [REC_W-1:0] issue_rec;
+  input wire issue_channel;
 
   // This cycle's formation, for the plan stage
   output wire [GROUPS-1:0] form_new;
@@ -113,6 +116,7 @@ module bbk_acc_groups #(
   output wire [GROUPS-1:0] open;
   output wire [GROUPS-1:0] started;
   output wire [GROUPS-1:0] complete;
+  output wire [GROUPS-1:0] channel;
   output wire [GROUPS*WORK_W-1:0] kind;
   output wire [GROUPS*PORTS-1:0] ports;
   output wire [GROUPS*PORT_SLOTS*BEAT_ADDR_W-1:0] addr;
@@ -178,6 +182,7 @@ module bbk_acc_groups #(
   reg [GROUPS-1:0] open_reg;
   reg [GROUPS-1:0] started_reg;
   reg [GROUPS-1:0] complete_reg;
+  reg [GROUPS-1:0] channel_reg;  // started holding its result port's direct channel
   reg [GROUPS-1:0] newest_reg;
   reg [WORK_W-1:0] kind_reg[0:GROUPS-1];
   reg [PORTS-1:0] ports_reg[0:GROUPS-1];
@@ -320,6 +325,7 @@ module bbk_acc_groups #(
         pref_reg[g] <= win_index[g] + 1'b1;
         if (!started_reg[g]) begin
           rec_reg[g] <= issue_rec;
+          channel_reg[g] <= issue_channel;
         end
       end
       if (open_new) begin
@@ -388,6 +394,7 @@ module bbk_acc_groups #(
   assign open = open_reg;
   assign started = started_reg;
   assign complete = complete_reg;
+  assign channel = channel_reg;
 
   genvar entry;
   genvar port;

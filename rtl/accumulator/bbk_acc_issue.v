@@ -9,6 +9,7 @@ module bbk_acc_issue #(
     valid,
     started,
     complete,
+    channel,
     ports,
     left,
     record,
@@ -41,6 +42,7 @@ module bbk_acc_issue #(
     retire,
     start_group,
     start_completes,
+    start_channel,
     start_rec
 );
 
@@ -60,6 +62,7 @@ module bbk_acc_issue #(
   input wire [GROUPS-1:0] valid;
   input wire [GROUPS-1:0] started;
   input wire [GROUPS-1:0] complete;
+  input wire [GROUPS-1:0] channel;
   input wire [GROUPS*PORTS-1:0] ports;
   input wire [GROUPS*NLINE_W-1:0] left;
   input wire [GROUPS*DONE_W-1:0] record;
@@ -95,6 +98,7 @@ module bbk_acc_issue #(
   output wire [GROUPS-1:0] retire;
   output wire [GROUPS-1:0] start_group;  // candidate of this cycle, one-hot
   output wire start_completes;
+  output wire start_channel;  // the starting group takes its result port's direct channel
   output reg [REC_W-1:0] start_rec;
 
   // ISSUE STATE
@@ -182,6 +186,24 @@ module bbk_acc_issue #(
 
   assign start_group = cand;
 
+  // DIRECT CHANNELS
+  // A completing candidate takes its result port's direct channel unless a
+  // started group holds it with more than one line left. It then starts
+  // without the channel and makes no frame request, so its round is queued.
+  localparam [NLINE_W-1:0] LAST_LINE = 1;
+  reg [PORTS-1:0] channel_held;
+  always @(*) begin : held_channels
+    integer g;
+    channel_held = {PORTS{1'b0}};
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      if (valid[g] && started[g] && complete[g] && channel[g] && (left[NLINE_W*g+:NLINE_W] != LAST_LINE)) begin
+        channel_held = channel_held | ({{(PORTS - 1) {1'b0}}, 1'b1} << record[DONE_W*g+R_OUT_PORT+:PORT_W]);
+      end
+    end
+  end
+
+  wire cand_channel = cand_complete & ~channel_held[cand_out];
+
   // BANK AND RESULT PORT CHOICE
   // A bank is stale for the group that issued on it last cycle, because the
   // plan still names the line just issued.
@@ -209,12 +231,13 @@ module bbk_acc_issue #(
       want[g] = active[g] & (|choice[g]);
       choice_bank[BANKS*g+:BANKS] = choice[g];
 
-      // A result port takes one direct line a cycle. Every completing group
-      // holds the channel, because its frame is granted only after its issue.
+      // A result port takes one direct line a cycle. A group on the channel
+      // uses it whether or not the port grants its frame, because the grant
+      // comes after the issue.
       out_port = record[DONE_W*g+R_OUT_PORT+:PORT_W];
       for (p = 0; p < PORTS; p = p + 1) begin
-        result_port[g][p] = (started[g] & complete[g] & (out_port == p[PORT_W-1:0])) |
-            (start_sel[g] & cand_complete & (cand_out == p[PORT_W-1:0]));
+        result_port[g][p] = (started[g] & complete[g] & channel[g] & (out_port == p[PORT_W-1:0])) |
+            (start_sel[g] & cand_channel & (cand_out == p[PORT_W-1:0]));
       end
     end
   end
@@ -236,6 +259,7 @@ module bbk_acc_issue #(
   // START
   wire start_win = |(start_sel & win);
   assign start_completes = start_win & cand_complete;
+  assign start_channel   = start_win & cand_channel;
 
   always @(*) begin : record_pick
     integer k;
@@ -247,7 +271,6 @@ module bbk_acc_issue #(
     end
   end
 
-  localparam [NLINE_W-1:0] LAST_LINE = 1;
   reg [GROUPS-1:0] last_line;
   always @(*) begin : last_lines
     integer g;

@@ -12,6 +12,7 @@ module bbk_acc_plan #(
     open,
     started,
     complete,
+    channel,
     kind,
     ports,
     sc,
@@ -86,6 +87,7 @@ module bbk_acc_plan #(
   input wire [GROUPS-1:0] open;
   input wire [GROUPS-1:0] started;
   input wire [GROUPS-1:0] complete;
+  input wire [GROUPS-1:0] channel;
   input wire [GROUPS*WORK_W-1:0] kind;
   input wire [GROUPS*PORTS-1:0] ports;
   input wire [GROUPS*SC_W-1:0] sc;
@@ -321,6 +323,7 @@ module bbk_acc_plan #(
   reg [GROUPS-1:0] unstarted;
   reg [GROUPS-1:0] waiting;  // unstarted and still holding its ports
   reg [GROUPS-1:0] port_column[0:PORTS-1];  // [p][h]: group h has port p
+  reg [GROUPS-1:0] finisher_column[0:PORTS-1];  // [p][h]: group h completes unstarted on result port p
 
   // A one-line candidate issues its only line in the cycle it starts, so from
   // this plan on it no longer keeps a younger group of its ports waiting. Both
@@ -342,13 +345,14 @@ module bbk_acc_plan #(
       waiting[g] = unstarted[g] & ~(candidate[g] & (left[NLINE_W*g+:NLINE_W] == ONE_LINE));
       for (p = 0; p < PORTS; p = p + 1) begin
         port_column[p][g] = ports[PORTS*g+p];
+        finisher_column[p][g] = unstarted[g] & complete[g] & (out_port[g] == p[PORT_W-1:0]);
       end
       if (waiting[g]) begin
         port_unstarted = port_unstarted | ports[PORTS*g+:PORTS];
       end
       if (valid[g] && started[g] && (left[NLINE_W*g+:NLINE_W] != {{(NLINE_W - 1) {1'b0}}, 1'b1})) begin
         port_busy = port_busy | ports[PORTS*g+:PORTS];
-        if (complete[g]) begin
+        if (complete[g] && channel[g]) begin
           channel_busy = channel_busy | ({{(PORTS - 1) {1'b0}}, 1'b1} << out_port[g]);
         end
       end
@@ -358,8 +362,11 @@ module bbk_acc_plan #(
   // ROW STARTABILITY
   // A started group on its last line does not hold its ports or its direct
   // channel here. The issue stage checks both in the cycle of the start. A group
-  // with no bank now, or that completes on a busy direct channel, is passed over,
-  // so it cannot hold back the starts of younger groups.
+  // with no bank now, or that waits for a busy direct channel, is passed over,
+  // so it cannot hold back the starts of younger groups. Only the oldest
+  // completing group of a result port waits for its channel. A younger one
+  // starts without it and is queued, so that waiting groups never fill the
+  // table while rounds complete faster than one line a cycle on one port.
   reg [GROUPS-1:0] sharing;
   reg [GROUPS-1:0] shares_older;
   reg [GROUPS-1:0] busy_hit;
@@ -383,8 +390,8 @@ module bbk_acc_plan #(
       busy_hit[g] = |(ports[PORTS*g+:PORTS] & port_busy);
       channel_wait[g] = 1'b0;
       for (p = 0; p < PORTS; p = p + 1) begin
-        channel_wait[g] = channel_wait[g] |
-            (complete[g] & channel_busy[p] & (out_port[g] == p[PORT_W-1:0]));
+        channel_wait[g] = channel_wait[g] | (complete[g] & channel_busy[p] & (out_port[g] == p[PORT_W-1:0]) &
+            ~(|(older[GROUPS*g+:GROUPS] & finisher_column[p])));
       end
       run_ready[g] = ~copy_hold[g] & (~complete[g] | rec_available) & pick_any[g] & ~channel_wait[g];
       ready[g] = unstarted[g] & ~shares_older[g] & ~busy_hit[g] & (down[g] | run_ready[g]);
@@ -483,7 +490,8 @@ module bbk_acc_plan #(
     integer p;
     channel_wait_new = 1'b0;
     for (p = 0; p < PORTS; p = p + 1) begin
-      channel_wait_new = channel_wait_new | (channel_busy[p] & (form_out_port == p[PORT_W-1:0]));
+      channel_wait_new = channel_wait_new | (channel_busy[p] & (form_out_port == p[PORT_W-1:0]) &
+          ~(|finisher_column[p]));
     end
   end
 

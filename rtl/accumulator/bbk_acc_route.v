@@ -32,6 +32,7 @@ module bbk_acc_route #(
     retire,
     start_group,
     start_completes,
+    start_channel,
     start_rec,
     rr_ready,
     rr_slot,
@@ -40,6 +41,7 @@ module bbk_acc_route #(
     hist_valid,
     hist_addr,
     alloc_valid,
+    alloc_request,
     alloc_index,
     alloc_data,
     alloc_lines,
@@ -131,6 +133,7 @@ module bbk_acc_route #(
   input wire [GROUPS-1:0] retire;
   input wire [GROUPS-1:0] start_group;
   input wire start_completes;
+  input wire start_channel;
   input wire [REC_W-1:0] start_rec;
 
   input wire [PORTS-1:0] rr_ready;  // re-reads taken this cycle
@@ -142,6 +145,7 @@ module bbk_acc_route #(
   output wire [BANKS*HISTORY*BANK_ADDR_W-1:0] hist_addr;
 
   output reg alloc_valid;
+  output reg alloc_request;  // the round asks its result port for a frame
   output reg [REC_W-1:0] alloc_index;
   output reg [DONE_W-1:0] alloc_data;
   output reg [NLINE_W-1:0] alloc_lines;
@@ -498,6 +502,7 @@ module bbk_acc_route #(
       bank_rr <= {BANKS{1'b0}};
       port_done <= {PORTS{1'b0}};
       alloc_valid <= 1'b0;
+      alloc_request <= 1'b0;
       job_issued <= {JOBS{1'b0}};
       job_waiting <= {JOBS{1'b0}};
     end else begin
@@ -509,6 +514,7 @@ module bbk_acc_route #(
       bank_rr <= bank_rr_next;
       port_done <= port_done_next;
       alloc_valid <= start_completes;
+      alloc_request <= start_channel;
       job_issued <= job_issued_next;
       job_waiting <= job_waiting_next;
     end

@@ -30,6 +30,7 @@ module bbk_acc_sched #(
     rec_free,
     rec_sc,
     alloc_valid,
+    alloc_request,
     alloc_index,
     alloc_data,
     alloc_lines,
@@ -122,6 +123,7 @@ module bbk_acc_sched #(
   input wire [RECORDS-1:0] rec_free;
   input wire [RECORDS*SC_W-1:0] rec_sc;
   output wire alloc_valid;
+  output wire alloc_request;
   output wire [REC_W-1:0] alloc_index;
   output wire [DONE_W-1:0] alloc_data;
   output wire [NLINE_W-1:0] alloc_lines;
@@ -170,6 +172,7 @@ module bbk_acc_sched #(
   wire [GROUPS-1:0] open;
   wire [GROUPS-1:0] started;
   wire [GROUPS-1:0] complete;
+  wire [GROUPS-1:0] channel;
   wire [GROUPS*WORK_W-1:0] kind;
   wire [GROUPS*PORTS-1:0] ports;
   wire [GROUPS*PORT_SLOTS*BEAT_ADDR_W-1:0] addr;
@@ -234,6 +237,7 @@ module bbk_acc_sched #(
   wire [GROUPS-1:0] retire;
   wire [GROUPS-1:0] start_group;
   wire start_completes;
+  wire start_channel;
   wire [REC_W-1:0] start_rec;
   wire [BANKS*HISTORY-1:0] hist_valid;
   wire [BANKS*HISTORY*BANK_ADDR_W-1:0] hist_addr;
@@ -258,6 +262,7 @@ module bbk_acc_sched #(
       .issue_bank    (win_bank),
       .issue_retire  (retire),
       .issue_rec     (start_rec),
+      .issue_channel (start_channel),
       .form_new      (form_new),
       .form_join     (form_join),
       .form_close    (form_close),
@@ -274,6 +279,7 @@ module bbk_acc_sched #(
       .open          (open),
       .started       (started),
       .complete      (complete),
+      .channel       (channel),
       .kind          (kind),
       .ports         (ports),
       .addr          (addr),
@@ -308,6 +314,7 @@ module bbk_acc_sched #(
       .open                (open),
       .started             (started),
       .complete            (complete),
+      .channel             (channel),
       .kind                (kind),
       .ports               (ports),
       .sc                  (sc),
@@ -366,6 +373,7 @@ module bbk_acc_sched #(
       .valid               (valid),
       .started             (started),
       .complete            (complete),
+      .channel             (channel),
       .ports               (ports),
       .left                (left),
       .record              (record),
@@ -398,6 +406,7 @@ module bbk_acc_sched #(
       .retire              (retire),
       .start_group         (start_group),
       .start_completes     (start_completes),
+      .start_channel       (start_channel),
       .start_rec           (start_rec)
   );
 
@@ -434,6 +443,7 @@ module bbk_acc_sched #(
       .retire         (retire),
       .start_group    (start_group),
       .start_completes(start_completes),
+      .start_channel  (start_channel),
       .start_rec      (start_rec),
       .rr_ready       (rr_ready),
       .rr_slot        (rr_slot),
@@ -442,6 +452,7 @@ module bbk_acc_sched #(
       .hist_valid     (hist_valid),
       .hist_addr      (hist_addr),
       .alloc_valid    (alloc_valid),
+      .alloc_request  (alloc_request),
       .alloc_index    (alloc_index),
       .alloc_data     (alloc_data),
       .alloc_lines    (alloc_lines),

@@ -148,6 +148,7 @@ module bbk_accumulator #(
   wire [RECORDS-1:0] rec_free;
   wire [RECORDS*SC_W-1:0] rec_sc;
   wire alloc_valid;
+  wire alloc_request;
   wire [REC_W-1:0] alloc_index;
   wire [DONE_W-1:0] alloc_data;
   wire [NLINE_W-1:0] alloc_lines;
@@ -221,6 +222,7 @@ module bbk_accumulator #(
       .rec_free       (rec_free),
       .rec_sc         (rec_sc),
       .alloc_valid    (alloc_valid),
+      .alloc_request  (alloc_request),
       .alloc_index    (alloc_index),
       .alloc_data     (alloc_data),
       .alloc_lines    (alloc_lines),
@@ -573,6 +575,7 @@ module bbk_accumulator #(
       .clk         (clk),
       .rst         (rst),
       .alloc_valid (alloc_valid),
+      .alloc_request(alloc_request),
       .alloc_index (alloc_index),
       .alloc_data  (alloc_data),
       .alloc_lines (alloc_lines),

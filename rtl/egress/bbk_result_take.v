@@ -98,13 +98,18 @@ module bbk_result_take #(
   integer late_index;
 
   // TAKE
-  // A request takes a frame in its own cycle whenever one is free, ahead of a
-  // scheduler offer. A request that finds every frame held gets no grant, and
-  // its round comes back queued.
+  // A request takes a frame in its own cycle, ahead of a scheduler offer,
+  // unless every frame is held, or the last free frame is left while the
+  // scheduler offers a charged descriptor, so that frames waiting under
+  // deficit round robin are not passed by direct rounds. A refused request's
+  // round comes back queued. The backlog is taken from a register, so the
+  // take selects still start from flops.
+  reg backlog_reg;  // a charged descriptor was offered in the last cycle
   wire frame_free = (free_count != {COUNT_F_W{1'b0}});
+  wire last_frame = (free_count == {{(COUNT_F_W - 1) {1'b0}}, 1'b1});
 
-  assign take_direct = rsv_valid & frame_free & ~rst;
-  assign take_offer = offer_valid & ~rsv_valid & frame_free & ~rst;
+  assign take_direct = rsv_valid & frame_free & ~(last_frame & backlog_reg) & ~rst;
+  assign take_offer = offer_valid & ~take_direct & frame_free & ~rst;
   assign take = take_direct | take_offer;
   assign take_kind = take_direct ? rsv_data[R_KIND+:KIND_W] : offer_kind;
   assign take_slot = take_direct ? rsv_data[R_SLOT+:SLOT_W] : offer_slot;
@@ -121,9 +126,11 @@ module bbk_result_take #(
 
   always @(posedge clk) begin
     if (rst) begin
-      rsv_grant <= 1'b0;
+      rsv_grant   <= 1'b0;
+      backlog_reg <= 1'b0;
     end else begin
-      rsv_grant <= take_direct;
+      rsv_grant   <= take_direct;
+      backlog_reg <= offer_valid & offer_charge;
     end
   end
 
