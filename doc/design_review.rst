@@ -304,7 +304,7 @@ design, the accumulator's side (pins, owned slots and the re-read path) was
 built first, and the result port's side (four frames of a port re-reading at
 once) followed with the release of a buffer frame at its last beat (F5, F6). The
 design that makes every buffer frame a build context (F7 to F10) was reviewed
-in the same way before its RTL and added F11 to F16. F17 and F18 were found by
+in the same way before its RTL and added F11 to F16. F17 to F19 were found by
 tests of its RTL.
 
 ==== ======================================================== ======== ============================================ ========================================
@@ -379,12 +379,13 @@ F12  A queued result is charged 1,090 bytes, and a MODIFY     high     No compar
      The frame was built 1,094 bytes long, failed the                  returned length corrects the deficit.        an 802.1Q tag: all sent, none discarded)
      compare with offer_bytes and was discarded, although
      its round was result-ready and had to be sent.
-F13  Jobs A and B each have a replay waiting on port 0, and   medium   None in this change. A granted request is    not covered yet; the change needs the
-     A also completes a one-line round every cycle there.              to be charged to its job's deficit, and a    scheduler rework (Known limits of the
-     Every request wins over the scheduler offer, so B                 request refused while its job has used its   microarchitecture)
-     starts nothing while A starts 12.5 quanta in 100                  deficit and another job waits, in the
-     cycles, against the bound of 3.25.                                scheduler, and the queued round's latency
-                                                                       must then be worked again.
+F13  Jobs A and B each have a replay waiting on port 0, and   medium   A request that would take the last free      egress unit test egress_share (job 1's
+     A also completes a one-line round every cycle there.              frame while the scheduler offered a charged  rounds ask for a frame every cycle while
+     Every request wins over the scheduler offer, so B                 descriptor in the cycle before gets no       jobs 1 and 2 are backlogged); top-level
+     starts nothing while A starts 12.5 quanta in 100                  grant, and the offer takes the frame. A      drr_four_jobs and stress_backlog_replays,
+     cycles, against the bound of 3.25. The top-level tests            granted frame is still not charged to its    which failed on the design as written
+     drr_four_jobs and stress_backlog_replays failed on the            job (Known limits).
+     design as written.
 F14  The buffer frame count kept 18 + L and 8 cycles from     medium   The table and Known limits are recomputed    none; the figures follow from the latency
      take to the first beat after the entry read gained a              from 19 + L and 9 (one-beat re-read results  table, whose NACK and re-read figures the
      cycle, so every hold was one cycle short (one-beat re-            idle 5 cycles in 21), and a direct 512-      egress unit test and top-level
@@ -410,4 +411,11 @@ F18  Found by make top-result_reset on the RTL: each port     medium   None in t
      queued, and the port idles 18 cycles while old frames
      wait. F8 had named this test as covered. Each idle
      cycle's cause was not traced.
+F19  Found by make top-result_purge on the RTL: 64 eight-     high     Only the oldest unstarted completing group   top-level result_purge; accumulator unit
+     line rounds of two jobs complete on port 3 at four                of a result port waits for its direct        test (two rounds of one result port
+     frames in 9 cycles. Every completing group waited for             channel. A younger one starts without it,    take the channel one after the other);
+     its result port's direct channel, one line a cycle, so            makes no frame request and is queued.        issue checker p_one_direct_line
+     waiting groups filled the group table and admission
+     stalled, against one frame a cycle of the
+     specification.
 ==== ======================================================== ======== ============================================ ========================================

@@ -434,8 +434,16 @@ lines, and the purge waits for its frame as for any taken frame.
 
 Lines of two direct rounds of one port can interleave, because groups of
 different slots issue together. The scheduler therefore issues at most one line
-a cycle from the completing groups of one result port, whether they will be
-granted or not, because the grant is not known at issue. A group whose completing contribution has arrived
+a cycle from the groups on the direct channel of one result port, whether they
+will be granted or not, because the grant is not known at issue. A completing
+group starts on the channel unless a started group on it has more than one
+line left. Then the oldest unstarted completing group of the port waits for
+the channel, and a younger one starts without it, makes no request and is
+queued. At most one group a port waits for a channel, so rounds that complete
+faster than one line a cycle on one port are queued instead of filling the
+group table and holding off admission (design review F19).
+
+A group whose completing contribution has arrived
 is closed at once, because no later contribution can join its round. A group is
 also closed when a younger group of its slot and copy is opened, because only the
 newest group of a copy can be joined. Otherwise it stays open until its window
@@ -476,7 +484,8 @@ Registered state
   kind, member ports with their payload addresses and free tokens, slot and
   copy, job, element type, mode, scale, line count, elements in the last
   line, lines left, the next line to issue on each bank, the preferred bank, the round record, the record
-  index, and the matrices ``older[g][h]`` (``h`` was in the
+  index, the channel flag (started on its result port's direct channel), and
+  the matrices ``older[g][h]`` (``h`` was in the
   table when ``g`` was formed) and ``dep[g][h]`` (``h`` is older and of the same
   slot and copy).
 - Plan registers: for each group a first and a second bank with a valid bit
@@ -513,8 +522,9 @@ group that the work item forms or completes is judged on its own.
   shares a port with it, no started group with more than one line left shares
   a port with it, and either its job is tearing down, or all of the following
   hold: it is not held by its copy, it is not complete or a record is free, it
-  has a first bank, and, when it is complete, no started complete group of its
-  result port has more than one line left. A first write or overwrite is held by its
+  has a first bank, and, when it is complete and no older unstarted complete
+  group has its result port, no started group on that port's direct channel
+  has more than one line left. A first write or overwrite is held by its
   copy while an older group of the copy is valid, a record of the copy waits
   for its round done, or a builder pins the copy. Ports, completion and result port are the registered ones. A
   waiting group is a valid unstarted group other than a one-line group that is
@@ -565,10 +575,13 @@ Issue stage
 - An active group uses its first bank unless it issued on that bank in cycle
   ``t`` or an owned re-read was refused on the bank, and then its second bank
   under the same two tests.
-- A complete group uses the direct channel of its result port.
+- A complete group uses the direct channel of its result port when it
+  started on it. A complete candidate starts on it unless a started group on
+  the channel has more than one line left.
 - Of the groups that want one bank, or one result port's direct channel, the
-  oldest wins. A winning candidate starts, takes the lowest free record, and
-  puts its record into the reservation delay line.
+  oldest wins. A winning candidate starts and takes the lowest free record,
+  and one that starts on the channel puts its record into the reservation
+  delay line.
 
 The issue outputs, the table updates (next line, lines left, preferred bank,
 started, record index, retire) and the history are written at the
@@ -656,10 +669,10 @@ Rules
 - Full table. ``s_work_ready`` is low while all 24 entries are valid, and an
   entry freed by a retire in cycle ``t`` can be written from ``t + 1``, as
   before.
-- Direct channel. At most one line a cycle from the completing groups of one
-  result port. Exact, because the issue stage computes it from the registered
-  completion and result port of each group, and nothing from the egress enters
-  the plan or the issue stage.
+- Direct channel. At most one line a cycle from the groups on the direct
+  channel of one result port. Exact, because the issue stage computes it from
+  the registered completion, channel flag and result port of each group, and
+  nothing from the egress enters the plan or the issue stage.
 
 Latency
 """""""
@@ -1212,9 +1225,15 @@ Every buffer frame is a build context. A request (``rsv_valid``) in cycle
 ``A`` takes the lowest free frame in ``A`` if one is free, ahead of a scheduler
 offer, and the port registers ``rsv_grant`` and ``rsv_frame`` for the
 accumulator. A request that finds no free frame gets no grant, and its round is
-queued. The port decides alone and in the cycle of the request, so a request
-never races a scheduler take for the last frame. A scheduler descriptor is
-taken only in a cycle without ``rsv_valid`` and with a free frame.
+queued. A request that would take the last free frame while the scheduler
+offered a charged descriptor in the cycle before also gets no grant, and the
+offer takes the frame. Under a backlog the frames come free one at a time, so
+frames that wait under deficit round robin are not passed by direct rounds
+(design review F13). The backlog bit is registered so that the take selects
+start from flops. The port decides alone and in the cycle of the request, so a
+request never races a scheduler take for the last frame. A scheduler
+descriptor is taken in a cycle without a granted request and with a free
+frame.
 
 A request comes ``RSV_AT`` (19) cycles after the round's first issue, so a
 frame taken for it in ``I + 19`` has its line parameters in ``I + 22``, ready
@@ -1226,8 +1245,7 @@ keeps no map from contexts to frames.
 A queued round cannot be taken before its round done record, because its lines
 are neither on their way to a frame nor final in the copy. Its record enters
 the scheduler, which offers it at once when nothing else waits, and it is
-taken in the first cycle with a free frame. A round is queued only when all 16
-frames of its port were held in its request cycle.
+taken in the first cycle with a free frame.
 
 A scheduler frame is built from the job entry as it is read after the take,
 whatever length the scheduler charged for it. A commit of the job between the
@@ -1647,22 +1665,21 @@ cycles, 46 cycles from the first start to the last (make
 top-result_replay_rate). Carrying the held copy in the reply descriptor would
 leave one check for each replay, which needs a change in the tracker.
 
-A granted request is not charged to its job's deficit, and a request wins
-over a scheduler offer in its cycle. A job whose rounds complete on a port
-about once a cycle can therefore take every frame of the port while another
-job's frames wait there, which breaks the share bound of the specification
-when the first job also has a frame waiting (design review F13). The fix
-charges a granted frame to its job and refuses a request while its job has
-used its deficit and another job waits, so that the round is queued. It
-belongs to the scheduler and is not built, and the latency of a round queued
-this way is still to be worked.
+A granted request is still not charged to its job's deficit. Frames that
+start on free frames while a backlog forms, before the frames run out, are
+not ordered by deficit round robin, as for a record that bypasses the lists.
 
-A round is queued only when all 16 frames of its port are held in its request
-cycle. It is then taken after its round done record and needs ``56 + 2 * L``
-cycles from the admission of its last contribution to its first beat, 72 for
-eight lines, but the 16 frames held ahead of it send at least 16 beats before
-it, which the latency rule does not count, so it leaves within 56 counted
-cycles.
+A round is queued when all 16 frames of its port are held or taken in its
+request cycle, or when it starts off its result port's direct channel. It is
+taken after its round done record and needs ``56 + 2 * L`` cycles from the
+admission of its last contribution to its first beat, 72 for eight lines. In
+the first case the 16 frames ahead of it send at least 16 beats before it,
+which the latency rule does not count, so it leaves within 56 counted cycles.
+In the second, the group on the channel and the group that waits for it go
+ahead, with at least three beats between them, so an eight-line round queued
+behind a two-line and a one-line round of its port could take 69 counted
+cycles when nothing else is sent. This figure is worked from the design and
+has not been run.
 
 These top-level tests measured the buffer frame contexts:
 
