@@ -379,13 +379,13 @@ F12  A queued result is charged 1,090 bytes, and a MODIFY     high     No compar
      The frame was built 1,094 bytes long, failed the                  returned length corrects the deficit.        an 802.1Q tag: all sent, none discarded)
      compare with offer_bytes and was discarded, although
      its round was result-ready and had to be sent.
-F13  Jobs A and B each have a replay waiting on port 0, and   medium   A request that would take the last free      egress unit test egress_share (job 1's
-     A also completes a one-line round every cycle there.              frame while the scheduler offered a charged  rounds ask for a frame every cycle while
-     Every request wins over the scheduler offer, so B                 descriptor in the cycle before gets no       jobs 1 and 2 are backlogged); top-level
-     starts nothing while A starts 12.5 quanta in 100                  grant, and the offer takes the frame. A      drr_four_jobs and stress_backlog_replays,
-     cycles, against the bound of 3.25. The top-level tests            granted frame is still not charged to its    which failed on the design as written
-     drr_four_jobs and stress_backlog_replays failed on the            job (Known limits).
-     design as written.
+F13  Jobs A and B each have a replay waiting on port 0, and   medium   In part. A request that would take the last  egress unit test egress_share, which
+     A also completes a one-line round every cycle there.              free frame while the scheduler offered a     still fails (5.84 quanta apart against
+     Every request wins over the scheduler offer, so B                 charged descriptor in the cycle before gets  3.25) and is listed as a known failure;
+     starts nothing while A starts 12.5 quanta in 100                  no grant, and the offer takes the frame.     top-level drr_four_jobs and
+     cycles, against the bound of 3.25. The top-level tests            Charging a granted frame to its job's        stress_backlog_replays
+     drr_four_jobs and stress_backlog_replays failed on the            deficit needs the scheduler and is not
+     design as written.                                                built.
 F14  The buffer frame count kept 18 + L and 8 cycles from     medium   The table and Known limits are recomputed    none; the figures follow from the latency
      take to the first beat after the entry read gained a              from 19 + L and 9 (one-beat re-read results  table, whose NACK and re-read figures the
      cycle, so every hold was one cycle short (one-beat re-            idle 5 cycles in 21), and a direct 512-      egress unit test and top-level

@@ -1665,9 +1665,14 @@ cycles, 46 cycles from the first start to the last (make
 top-result_replay_rate). Carrying the held copy in the reply descriptor would
 leave one check for each replay, which needs a change in the tracker.
 
-A granted request is still not charged to its job's deficit. Frames that
-start on free frames while a backlog forms, before the frames run out, are
-not ordered by deficit round robin, as for a record that bypasses the lists.
+A granted request is still not charged to its job's deficit, and a request
+takes any free frame but the last while descriptors wait. A job whose rounds
+ask for a frame in every cycle therefore gets more than its share whenever two
+or more frames are free: with jobs 1 and 2 backlogged on one port at equal
+quanta and job 1 asking every cycle, job 1 sends 10.5 quanta and job 2 4.7 in
+240 cycles, 5.84 apart against the bound of 3.25 (make unit-egress_share,
+design review F13). Charging granted frames needs the scheduler and is not
+built.
 
 A round is queued when all 16 frames of its port are held or taken in its
 request cycle, or when it starts off its result port's direct channel. It is
