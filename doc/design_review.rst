@@ -412,9 +412,9 @@ F18  Found by make top-result_reset on the RTL: each port     medium   None in t
      wait. F8 had named this test as covered. Each idle
      cycle's cause was not traced.
 F19  Found by make top-result_purge on the RTL: 64 eight-     high     Only the oldest unstarted completing group   top-level result_purge; accumulator unit
-     line rounds of two jobs complete on port 3 at four                of a result port waits for its direct        test (two rounds of one result port
-     frames in 9 cycles. Every completing group waited for             channel. A younger one starts without it,    take the channel one after the other);
-     its result port's direct channel, one line a cycle, so            makes no frame request and is queued.        issue checker p_one_direct_line
+     line rounds of two jobs complete on port 3 at four                of a result port waits for its direct        test (of three rounds of one result
+     frames in 9 cycles. Every completing group waited for             channel. A younger one starts without it,    port, the third starts queued without a
+     its result port's direct channel, one line a cycle, so            makes no frame request and is queued.        request); issue checker p_one_direct_line
      waiting groups filled the group table and admission
      stalled, against one frame a cycle of the
      specification.

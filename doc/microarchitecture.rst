@@ -697,7 +697,8 @@ Two completing groups that take the direct channel of one result port issue
 one after the other, because the channel carries one line a cycle. The older
 keeps the channel until its last line, and the younger starts in the next
 cycle. Meanwhile the younger is not startable, so completions on other ports
-start past it.
+start past it. A third completing group of the port starts at once without the
+channel and is queued.
 
 Otherwise a cycle is added only when a group waits on a change made by the
 previous cycle's issue: a first write behind

@@ -1604,6 +1604,28 @@ module tb_accumulator #(
           done_cycle_of_slot[1] - done_cycle_of_slot[8] >= lines_of(slot_job[8]) - 1,
           "completing groups of one result port finish one after the other");
 
+    // design review F19: three rounds complete together on one result port.
+    // The first takes the direct channel, the second waits for it, and the
+    // third starts at once without it, makes no frame request and is queued,
+    // so waiting groups do not pile up in the table.
+    begin
+      automatic int requests_before = requests_granted + requests_refused;
+      grant_all = 1;
+      t0 = next_window_start(cyc + 2);
+      plan(t0, 0, 1, 1);
+      plan(t0, 1, 8, 1);
+      plan(t0, 2, 5, 1);
+      drain("three rounds on one result port");
+      grant_all = 0;
+      $display("design review F19: rounds done at +%0d, +%0d and +%0d, %0d frame requests",
+               done_cycle_of_slot[1] - t0, done_cycle_of_slot[8] - t0, done_cycle_of_slot[5] - t0,
+               requests_granted + requests_refused - requests_before);
+      check(job_out[slot_job[1]] == job_out[slot_job[5]] && job_out[slot_job[8]] == job_out[slot_job[5]],
+            "three rounds on one result port");
+      check(requests_granted + requests_refused - requests_before == 2, "the third round makes no frame request");
+      check(done_cycle_of_slot[5] < done_cycle_of_slot[8], "the third round does not wait for the channel");
+    end
+
     // design review R10: four single frames one cycle apart, across a window edge and inside one window
     t0 = next_window_start(cyc + 2) + 3;
     plan(t0, 0, 10, 4);

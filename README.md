@@ -391,12 +391,12 @@ A whole `make ci` from a fresh clone with an empty home directory, through
 | Latency, four results of four element types completing in one cycle on four ports | 52 cycles worst over 8 batches (target 64) | `make top-result_four_types` |
 | Re-read paths, queued results beside direct ones | `exact_saturation` 46 cycles worst, `sequence_wrap` 56, `inner_parent_lost` 54, each with no idle egress cycle while a frame waited (target 64) | `make top-exact_saturation`, `make top-sequence_wrap`, `make top-inner_parent_lost` |
 | Line and branch coverage, unit and top-level tests merged | 2,193 of 2,208 line points (99.3 %) and 1,198 of 1,206 branch points (99.3 %) of Verilator's coverage over the RTL of `rtl/bbk_sim.f`, with the RAM simulation model excluded; all 141 cover points of the test plan hit | `make coverage` |
-| Egress burst, four bursts of 12 or more rounds with partials, replays, resend-ups and NACKs on one port | 53 cycles worst, not counting other frames' beats (target 64), 8 idle cycles while a frame waited (target 0) | `make top-egress_burst` |
-| Egress unit burst, 24 one-beat results held on one port, then 24 NACKs one a cycle | 0 idle cycles between beats, 16 frames in flight at the peak, no cycle without an offer | `make unit-egress_burst` |
+| Egress burst, four bursts of 12 or more rounds with partials, replays, resend-ups and NACKs on one port | 50 cycles worst, not counting other frames' beats (target 64), 0 idle cycles while a frame waited (target 0) | `make top-egress_burst` |
+| Egress unit burst, 24 one-beat results held on one port, then 24 NACKs one a cycle | 2 idle cycles between beats (0 before the job entry read was registered), 16 frames in flight at the peak, no cycle without an offer | `make unit-egress_burst` |
 | Admission, two-beat frames from four ports to one line | 1.00 frame a cycle decided (target 1); result latency 61 cycles worst from the admission cycle of the last contribution (target 64), 0 idle egress cycles | `make top-frames_admission_rate` |
 | Replays requested one a cycle on one port, 24 one-beat replays of eight held rounds | 46 cycles from the first start to the last, one start every two cycles after the first six, the check channel's limit; every replay bit-exact | `make top-result_replay_rate` |
-| A BF16 round of eight lines completing one and two cycles after two one-line rounds of its port | 69 cycles from its admission to its first beat (target 64), bit-exact | `make top-result_queued_round` |
-| A single-member job completing a round with every one-beat frame, 240 frames back to back on one port | results leave at 0.46 a cycle, 241 cycles worst latency (target 64), bit-exact | `make top-stress_round_rate` |
+| A BF16 round of eight lines completing one and two cycles after two one-line rounds of its port | 50 cycles from its admission to its first beat (target 64), bit-exact | `make top-result_queued_round` |
+| A single-member job completing a round with every one-beat frame, 240 frames back to back on one port | results leave at 1.00 a cycle, 45 cycles worst latency (target 64), bit-exact | `make top-stress_round_rate` |
 | Sixteen ranks on four ports sending one-beat frames back to back to one line | 0.74 frames a cycle admitted (target 1), 338 cycles worst latency (target 64), bit-exact | `make top-stress_line_pace` |
 | Same-line pace, 64 two-beat FP32 contributions to one line in 19 port mixes | every round bit-exact; from the last work item to round done 61 cycles with all four ports at 16 each and 145 cycles with one port alone, against 46 | `make unit-acc_pace` |
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, 325 rounds, no ingress stall cycle with or without the commits, teardowns finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
@@ -473,9 +473,9 @@ below. Each item gives its best figure and reason.
   (-334.8 ps) and 844 in the accumulator's group plan (-222.9 ps), the last two
   on paths from a neighbouring unit (see Synthesis). It gives 4,433,716 cells
   and 2,005,556 um2. That run was of the previous release. Since then the job
-  table's write ports and the tracker's work item are registered and the
-  egress scheduler is reworked; the job table's read ports from the result
-  port (-309.8 ps) are not changed, and this release has no full-size run.
+  table's write ports and the tracker's work item are registered, the egress
+  scheduler is reworked, and the result port drives the job table's read
+  ports (-309.8 ps) from registers; this release has no full-size run.
 - `make pnr` has no layout of the whole block. At two ports, 64 slots and
   eight lanes the flow's synthesis gives 1,115,113 cells and 287,317 um2
   (measured before the ingress descriptor queues moved into RAM macros), and
@@ -503,24 +503,23 @@ below. Each item gives its best figure and reason.
   under a memory cap (`GATE_MEMORY_KB`, 11 GB), so it fails alone. The
   specification gives no reset length, and the gate testbench holds reset for
   eight cycles, as the top-level testbench does.
-- Results of rounds that complete faster than a port builds them queue without
-  a bound. A single-member job that completes a round with every one-beat
-  frame on one port gets its results at 0.46 a cycle, in bursts of four, and
-  latency reaches 241 cycles over 240 frames (`top-stress_round_rate`); the
-  same cause gives 85 cycles to forty aged rounds in `top-stress_timeouts`
-  and 296 and 298 cycles in `top-stress_enable_edge` and
-  `top-stress_udp_port_edge`. A round that finds both build contexts of its
-  port busy is queued until its round done record, 41 to 46 cycles after its
-  trigger (design review F1), and its re-read lines then wait on the port's
-  one line path behind the direct lines of newer rounds. A BF16 round of eight
-  lines behind two one-line rounds leaves 69 cycles after its admission
-  (`top-result_queued_round`). The same cause leaves the port idle while old
-  frames wait in `top-egress_burst` (8 idle cycles, latency 53),
-  `top-reset_mid_traffic` (10, latency 55), `top-reconfig_commit_in_flight`
-  (4) and `top-result_reset` (19). A context for every buffer frame in the
-  accumulator, or a queue for direct lines, would remove it; neither is
-  built. A run of one-beat re-read results needs 20 buffer frames against 16,
-  so the port idles 4 cycles in 20.
+- Every buffer frame is a build context, so a completing round is built
+  direct whenever its port has a free frame 19 cycles after the round's first
+  issue. A single-member job that completes a round with every one-beat frame
+  on one port gets its results at 1.00 a cycle, 45 cycles worst latency
+  (`top-stress_round_rate`), and a BF16 round of eight lines behind two
+  one-line rounds leaves 50 cycles after its admission
+  (`top-result_queued_round`). A port whose results arrive faster than its bus
+  carries them still queues rounds: `top-result_reset`, with a 17-beat result
+  every 9 cycles on every port, leaves 18 idle cycles while old frames wait
+  (design review F18, cause not traced). The registered job entry read adds a
+  cycle to NACKs and re-read frames, so `make unit-egress_burst` leaves 2 idle
+  cycles between beats (F17), and a run of one-beat re-read results needs 21
+  buffer frames against 16, so the port idles 5 cycles in 21. A granted frame
+  is not charged to its job's deficit, so a job whose rounds ask for a frame
+  in every cycle gets more than its share of a backlogged port:
+  `make unit-egress_share` finds 5.84 quanta between two jobs against the
+  bound of 3.25 (F13).
 - One accumulator line takes one add every five cycles (the ALU's latency,
   with its output fed straight back), and a group takes at most one frame a
   port. Four ports at 16 two-beat contributions each, aligned to the windows,
