@@ -401,8 +401,8 @@ F16  The text kept a context map that freed a direct frame    low      The map a
      (A + 2, A + 4, a two-cycle late read, three spare                 direct frame are aligned.
      cycles for a direct frame).
 F17  Found by make unit-egress_burst on the RTL: 24 one-      low      None in this change. A NACK needs no job     egress unit test egress_burst, which
-     beat results held on a port are released with 24 NACKs            entry, but its parameter stage cannot move   fails (2 idle cycles) and is listed as
-     one a cycle, and the port leaves 2 cycles idle between            ahead without meeting the frame taken in     a known failure
+     beat results held on a port are released with 24 NACKs            entry, but its parameter stage cannot move   fails (2 idle cycles)
+     one a cycle, and the port leaves 2 cycles idle between            ahead without meeting the frame taken in
      beats (0 before), because the registered entry read of            the cycle before.
      F10 adds a cycle to every NACK and re-read frame.
 F18  Found by make top-result_reset on the RTL: each port     medium   None in this change.                         top-level result_reset, which fails (18
