@@ -295,21 +295,23 @@ module of its own, which changes no logic.
 | `bbk_cvt_in_line` (earlier release) | 4 | 77,557 | 9,585 | 9.7 min | 0.58 GB | +326.7 ps | 0 |
 | `bbk_acc_tree` (merged) | 1 | 686,407 | 120,253 | 3.8 min | 2.23 GB | +899.3 ps | 0 |
 | `bbk_acc_bank` | 4 | 280,757 | 356,288 | 32.3 min | 1.23 GB | +631.7 ps | 0 |
-| `bbk_acc_done` (merged) | 1 | 192,299 | 24,078 | 7.7 min | 0.76 GB | +288.3 ps | 0 |
-| `bbk_acc_plan` (merged, part of `bbk_acc_sched`) | 1 | 52,624 | 6,296 | 27.3 min | 0.56 GB | +72.3 ps | 0 |
+| `bbk_acc_done` (merged) | 1 | 194,962 | 24,626 | | | +288.3 ps | 0 |
+| `bbk_acc_plan` (merged, part of `bbk_acc_sched`) | 1 | 55,202 | 6,554 | 13.5 min | 0.61 GB | +87.0 ps | 0 |
 | `bbk_ingress_port` (merged, part of `bbk_ingress`) | 4 | 37,080 | | | | +207.0 ps | 0 |
 | `bbk_acc_free` (earlier release) | 1 | 5,796 | 850 | 0.6 min | 0.29 GB | +925.7 ps | 0 |
 | `bbk_egress_sched` (merged) | 4 | 95,814 | 16,981 | 10.8 min | 0.50 GB | -617.9 ps | -333,111.4 ps (2,092 endpoints) |
-| `bbk_result_port` (merged) | 4 | 229,253 | 32,821 | 7.7 min | 0.82 GB | +176.1 ps | 0 |
+| `bbk_result_port` (merged) | 4 | 233,087 | 33,520 | | | +138.9 ps | 0 |
 | `bbk_egress_buffer` | 4 | 45,431 | 15,874 | 2.6 min | 0.39 GB | +50.7 ps | 0 |
 | `bbk_reply_pool` (earlier release) | 1 | 1,087 | 205 | 0.3 min | 0.28 GB | +595.3 ps | 0 |
 | `bbk_csr` | 1 | 141,957 | 21,124 | 19 min | 0.62 GB | +564.4 ps | 0 |
 | `bbk_job_table` | 1 | 32,537 | 20,214 | 2.4 min | 0.36 GB | +949.6 ps | 0 |
 | `bbk_reconfig` | 1 | 41,893 | 5,551 | 4.0 min | 0.37 GB | +637.1 ps | 0 |
 | `bbk_timebase` | 1 | 270 | 41 | 0.7 min | 0.28 GB | +1,283.7 ps | 0 |
-| Sum over the units | | 4,527,436 | 2,017,348 | | | -617.9 ps | |
+| Sum over the units | | 4,545,435 | 2,020,692 | | | -617.9 ps | |
 
-The sum multiplies each row by its instances. It leaves out the two parts
+The rows of `bbk_acc_done`, `bbk_acc_plan` and `bbk_result_port` were run on
+the RTL of the buffer frame contexts, beside simulator builds, and the run
+times and memory of the first and the last were not kept. The sum multiplies each row by its instances. It leaves out the two parts
 (`bbk_acc_plan` and `bbk_ingress_port`), which are inside units of the table,
 and the glue of `bbk_accumulator`, `bbk_egress` and `bbk_top`.
 
@@ -382,19 +384,19 @@ A whole `make ci` from a fresh clone with an empty home directory, through
 
 | Figure | Result | Target |
 |---|---|---|
-| Unit tests | lanes 807,000 checks, ingress 9,609, tracker 497,200, accumulator 95,431, control 432,017, egress 1,420, egress burst 4, deficit round robin 1,484, result port 46, queue 1,227,848, none failed; the same-line pace test fails and is listed in `dv/known_failing.txt` | `make test` |
-| Top-level tests, every unit checker bound | 71 of 84 pass; the other 13 are listed in `dv/known_failing.txt` with their reasons (see Known issues); each compares every result with the reference model bit for bit | `make test` |
+| Unit tests | accumulator 102,858 checks, egress 1,430, deficit round robin 1,484, result port 51, none failed; lanes 807,000, ingress 9,609, tracker 497,200, control 432,017 and queue 1,227,848 as measured before the buffer frame contexts and not run again; the egress burst test fails with 2 idle cycles between beats (see Known issues), and the same-line pace and direct result share tests fail and are listed in `dv/known_failing.txt` | `make test` |
+| Top-level tests, every unit checker bound | 78 of 84 pass; `result_reset`, `stress_group_order`, `stress_line_pace` and `drr_nack_quantum` fail and are listed in `dv/known_failing.txt` with their reasons, and `result_purge` and `stress_backlog_replays` fail and are not (see Known issues); each compares every result with the reference model bit for bit | `make test` |
 | Ingress verdict and tracker | verdict 3 cycles after `tlast`, tracker 8 cycles from descriptor to work item | `make unit-ingress`, `make unit-tracker` |
 | Throughput, four ports of 512-element BF16 to 16-member groups | no drops, ingress buffer peak 24 beats (3,072 bytes, target under 4 KB) on every port, worst latency 52 cycles | `make top-throughput_bf16` |
 | Latency, four rounds completing together on four ports | 52 cycles worst (target 64) | `make top-latency_four_ports` |
 | Latency, one FP32 job on one port | 49 cycles worst (target 64) | `make top-fp32_single_port` |
 | Latency, four results of four element types completing in one cycle on four ports | 52 cycles worst over 8 batches (target 64) | `make top-result_four_types` |
-| Re-read paths, queued results beside direct ones | `exact_saturation` 46 cycles worst, `sequence_wrap` 56, `inner_parent_lost` 54, each with no idle egress cycle while a frame waited (target 64) | `make top-exact_saturation`, `make top-sequence_wrap`, `make top-inner_parent_lost` |
+| Re-read paths, queued results beside direct ones | `exact_saturation` 46 cycles worst, `sequence_wrap` 47, `inner_parent_lost` 48, each with no idle egress cycle while a frame waited (target 64) | `make top-exact_saturation`, `make top-sequence_wrap`, `make top-inner_parent_lost` |
 | Line and branch coverage, unit and top-level tests merged | 2,193 of 2,208 line points (99.3 %) and 1,198 of 1,206 branch points (99.3 %) of Verilator's coverage over the RTL of `rtl/bbk_sim.f`, with the RAM simulation model excluded; all 141 cover points of the test plan hit | `make coverage` |
 | Egress burst, four bursts of 12 or more rounds with partials, replays, resend-ups and NACKs on one port | 50 cycles worst, not counting other frames' beats (target 64), 0 idle cycles while a frame waited (target 0) | `make top-egress_burst` |
 | Egress unit burst, 24 one-beat results held on one port, then 24 NACKs one a cycle | 2 idle cycles between beats (0 before the job entry read was registered), 16 frames in flight at the peak, no cycle without an offer | `make unit-egress_burst` |
 | Admission, two-beat frames from four ports to one line | 1.00 frame a cycle decided (target 1); result latency 61 cycles worst from the admission cycle of the last contribution (target 64), 0 idle egress cycles | `make top-frames_admission_rate` |
-| Replays requested one a cycle on one port, 24 one-beat replays of eight held rounds | 46 cycles from the first start to the last, one start every two cycles after the first six, the check channel's limit; every replay bit-exact | `make top-result_replay_rate` |
+| Replays requested one a cycle on one port, 24 one-beat replays of eight held rounds | 47 cycles from the first start to the last, one start every two cycles after the first six, the check channel's limit; every replay bit-exact | `make top-result_replay_rate` |
 | A BF16 round of eight lines completing one and two cycles after two one-line rounds of its port | 50 cycles from its admission to its first beat (target 64), bit-exact | `make top-result_queued_round` |
 | A single-member job completing a round with every one-beat frame, 240 frames back to back on one port | results leave at 1.00 a cycle, 45 cycles worst latency (target 64), bit-exact | `make top-stress_round_rate` |
 | Sixteen ranks on four ports sending one-beat frames back to back to one line | 0.74 frames a cycle admitted (target 1), 338 cycles worst latency (target 64), bit-exact | `make top-stress_line_pace` |
