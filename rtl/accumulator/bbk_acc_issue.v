@@ -180,12 +180,12 @@ module bbk_acc_issue #(
 
   // DIRECT CHANNELS
   // A completing candidate takes its result port's direct channel unless a
-  // started group holds it with more than one line left. The oldest unstarted
-  // completing group of the port then waits for the channel, and a younger one
-  // starts without it and makes no frame request, so its round is queued.
+  // started group holds it with more than one line left. Otherwise it starts
+  // at once without the channel and makes no frame request, so its round is
+  // queued. A group never waits for a channel, because a waiting group would
+  // hold back the younger groups of its ports.
   localparam [NLINE_W-1:0] LAST_LINE = 1;
-  reg [ PORTS-1:0] channel_held;
-  reg [GROUPS-1:0] finisher;  // unstarted and complete on the candidate's result port
+  reg [PORTS-1:0] channel_held;
   always @(*) begin : held_channels
     integer g;
     channel_held = {PORTS{1'b0}};
@@ -193,25 +193,13 @@ module bbk_acc_issue #(
       if (valid[g] && started[g] && complete[g] && channel[g] && (left[NLINE_W*g+:NLINE_W] != LAST_LINE)) begin
         channel_held = channel_held | ({{(PORTS - 1) {1'b0}}, 1'b1} << record[DONE_W*g+R_OUT_PORT+:PORT_W]);
       end
-      finisher[g] = valid[g] & ~started[g] & complete[g] & (record[DONE_W*g+R_OUT_PORT+:PORT_W] == cand_out);
-    end
-  end
-
-  reg cand_behind;  // an older group of the port waits for the channel
-  always @(*) begin : older_finishers
-    integer g;
-    cand_behind = 1'b0;
-    for (g = 0; g < GROUPS; g = g + 1) begin
-      cand_behind = cand_behind | (cand[g] & (|(older[GROUPS*g+:GROUPS] & finisher)));
     end
   end
 
   wire cand_channel = cand_complete & ~channel_held[cand_out];
-  wire cand_waits = cand_complete & ~cand_down & channel_held[cand_out] & ~cand_behind;
 
   wire cand_fresh = |(cand & valid & ~started & ~port_order_wait);
-  wire start_ok = cand_fresh & ~(|(cand_ports & port_held)) & (cand_down | ~cand_complete | rec_available) &
-      ~cand_waits;
+  wire start_ok = cand_fresh & ~(|(cand_ports & port_held)) & (cand_down | ~cand_complete | rec_available);
   wire [GROUPS-1:0] start_sel = cand & {GROUPS{start_ok}};
   wire [GROUPS-1:0] discard = start_sel & {GROUPS{cand_down}};
   assign active = (valid & started) | (start_sel & ~discard);

@@ -12,7 +12,6 @@ module bbk_acc_plan #(
     open,
     started,
     complete,
-    channel,
     kind,
     ports,
     sc,
@@ -87,7 +86,6 @@ module bbk_acc_plan #(
   input wire [GROUPS-1:0] open;
   input wire [GROUPS-1:0] started;
   input wire [GROUPS-1:0] complete;
-  input wire [GROUPS-1:0] channel;
   input wire [GROUPS*WORK_W-1:0] kind;
   input wire [GROUPS*PORTS-1:0] ports;
   input wire [GROUPS*SC_W-1:0] sc;
@@ -317,13 +315,10 @@ module bbk_acc_plan #(
   localparam [NLINE_W-1:0] ONE_LINE = 1;
   reg [PORTS-1:0] port_unstarted;
   reg [PORTS-1:0] port_busy;  // held by a started group beyond its last line
-  reg [PORTS-1:0] channel_busy;  // direct channel, likewise
-  reg [PORT_W-1:0] out_port[0:GROUPS-1];
   reg [GROUPS-1:0] down;
   reg [GROUPS-1:0] unstarted;
   reg [GROUPS-1:0] waiting;  // unstarted and still holding its ports
   reg [GROUPS-1:0] port_column[0:PORTS-1];  // [p][h]: group h has port p
-  reg [GROUPS-1:0] finisher_column[0:PORTS-1];  // [p][h]: group h completes unstarted on result port p
 
   // A one-line candidate issues its only line in the cycle it starts, so from
   // this plan on it no longer keeps a younger group of its ports waiting. Both
@@ -337,40 +332,32 @@ module bbk_acc_plan #(
     integer p;
     port_unstarted = {PORTS{1'b0}};
     port_busy = {PORTS{1'b0}};
-    channel_busy = {PORTS{1'b0}};
     for (g = 0; g < GROUPS; g = g + 1) begin
-      out_port[g] = record[DONE_W*g+R_OUT_PORT+:PORT_W];
       down[g] = job_down[job[JOB_W*g+:JOB_W]];
       unstarted[g] = valid[g] & ~started[g];
       waiting[g] = unstarted[g] & ~(candidate[g] & (left[NLINE_W*g+:NLINE_W] == ONE_LINE));
       for (p = 0; p < PORTS; p = p + 1) begin
         port_column[p][g] = ports[PORTS*g+p];
-        finisher_column[p][g] = unstarted[g] & complete[g] & (out_port[g] == p[PORT_W-1:0]);
       end
       if (waiting[g]) begin
         port_unstarted = port_unstarted | ports[PORTS*g+:PORTS];
       end
       if (valid[g] && started[g] && (left[NLINE_W*g+:NLINE_W] != {{(NLINE_W - 1) {1'b0}}, 1'b1})) begin
         port_busy = port_busy | ports[PORTS*g+:PORTS];
-        if (complete[g] && channel[g]) begin
-          channel_busy = channel_busy | ({{(PORTS - 1) {1'b0}}, 1'b1} << out_port[g]);
-        end
       end
     end
   end
 
   // ROW STARTABILITY
-  // A started group on its last line does not hold its ports or its direct
-  // channel here. The issue stage checks both in the cycle of the start. A group
-  // with no bank now, or that waits for a busy direct channel, is passed over,
-  // so it cannot hold back the starts of younger groups. Only the oldest
-  // completing group of a result port waits for its channel. A younger one
-  // starts without it and is queued, so that waiting groups never fill the
-  // table while rounds complete faster than one line a cycle on one port.
+  // A started group on its last line does not hold its ports here. The issue
+  // stage checks them in the cycle of the start. A group with no bank now is
+  // passed over, so it cannot hold back the starts of younger groups. A
+  // completing group does not wait for its result port's direct channel,
+  // because the issue stage starts it without the channel when the channel is
+  // held.
   reg [GROUPS-1:0] sharing;
   reg [GROUPS-1:0] shares_older;
   reg [GROUPS-1:0] busy_hit;
-  reg [GROUPS-1:0] channel_wait;
   reg [GROUPS-1:0] ready;  // startable once closed
   reg [GROUPS-1:0] run_ready;  // the same without the port tests, for a job not tearing down
   reg [GROUPS-1:0] older_on_port[0:PORTS-1];  // [p][g]: an older unstarted group has port p
@@ -388,12 +375,7 @@ module bbk_acc_plan #(
         older_on_port[p][g] = |(older[GROUPS*g+:GROUPS] & waiting & port_column[p]);
       end
       busy_hit[g] = |(ports[PORTS*g+:PORTS] & port_busy);
-      channel_wait[g] = 1'b0;
-      for (p = 0; p < PORTS; p = p + 1) begin
-        channel_wait[g] = channel_wait[g] | (complete[g] & channel_busy[p] & (out_port[g] == p[PORT_W-1:0]) &
-            ~(|(older[GROUPS*g+:GROUPS] & finisher_column[p])));
-      end
-      run_ready[g] = ~copy_hold[g] & (~complete[g] | rec_available) & pick_any[g] & ~channel_wait[g];
+      run_ready[g] = ~copy_hold[g] & (~complete[g] | rec_available) & pick_any[g];
       ready[g] = unstarted[g] & ~shares_older[g] & ~busy_hit[g] & (down[g] | run_ready[g]);
     end
   end
@@ -485,18 +467,8 @@ module bbk_acc_plan #(
   // A new group or a group joined by its completing member. It is taken after
   // the rows, as the youngest.
   wire down_new = job_down[form_job];
-  reg channel_wait_new;
-  always @(*) begin : new_channel_wait
-    integer p;
-    channel_wait_new = 1'b0;
-    for (p = 0; p < PORTS; p = p + 1) begin
-      channel_wait_new = channel_wait_new | (channel_busy[p] & (form_out_port == p[PORT_W-1:0]) &
-          ~(|finisher_column[p]));
-    end
-  end
-
   wire startable_new = (|form_new) & form_complete & ~(|(form_port & (port_unstarted | port_busy))) &
-      (down_new | (~hold_new & rec_available & (|pick_new) & ~channel_wait_new));
+      (down_new | (~hold_new & rec_available & (|pick_new)));
 
   reg [GROUPS-1:0] older_on_item_port;
   always @(*) begin : item_port_owners
@@ -508,7 +480,7 @@ module bbk_acc_plan #(
   end
 
   wire [GROUPS-1:0] join_ready = ~shares_older & ~busy_hit & ~older_on_item_port &
-      (down | (~copy_hold & {GROUPS{rec_available & ~channel_wait_new}} & pick_any));
+      (down | (~copy_hold & {GROUPS{rec_available}} & pick_any));
   wire startable_join = form_complete & ~(|(form_port & port_busy)) & (|(form_join & join_ready));
   wire [GROUPS-1:0] formed = (form_new & {GROUPS{startable_new}}) | (form_join & {GROUPS{startable_join}});
   wire formed_ok = startable_new | startable_join;

@@ -314,7 +314,6 @@ module bbk_acc_sched #(
       .open                (open),
       .started             (started),
       .complete            (complete),
-      .channel             (channel),
       .kind                (kind),
       .ports               (ports),
       .sc                  (sc),

@@ -1586,28 +1586,30 @@ module tb_accumulator #(
     check(done_cycle_of_slot[6] - done_cycle_of_slot[0] <= 2 && done_cycle_of_slot[0] - done_cycle_of_slot[6] <= 2,
           "groups {0,2} and {1,3} finish together");
 
-    // The same two groups completing on one result port (slots 1 and 8) take
-    // its direct channel one after the other, whether the port grants them
-    // frames or not.
-    t0 = next_window_start(cyc + 2);
-    all_ports_cycles = 0;
-    plan(t0, 0, 1, 2);
-    plan(t0, 1, 8, 2);
-    plan(t0, 2, 1, 2);
-    plan(t0, 3, 8, 2);
-    drain("tree conflict case on one result port");
-    $display("design review R4 on one result port: %0d line cycles with all four ports reading, done at +%0d and +%0d",
-             all_ports_cycles, done_cycle_of_slot[1] - t0, done_cycle_of_slot[8] - t0);
-    check(job_out[slot_job[1]] == job_out[slot_job[8]], "tree conflict case on one result port");
-    check(all_ports_cycles <= 1, "completing groups of one result port do not issue together");
-    check(done_cycle_of_slot[8] - done_cycle_of_slot[1] >= lines_of(slot_job[1]) - 1 ||
-          done_cycle_of_slot[1] - done_cycle_of_slot[8] >= lines_of(slot_job[8]) - 1,
-          "completing groups of one result port finish one after the other");
+    // The same two groups completing on one result port (slots 1 and 8) still
+    // issue together: the older takes the port's direct channel and asks for a
+    // frame, and the younger starts without the channel and is queued.
+    begin
+      automatic int requests_before = requests_granted + requests_refused;
+      t0 = next_window_start(cyc + 2);
+      all_ports_cycles = 0;
+      plan(t0, 0, 1, 2);
+      plan(t0, 1, 8, 2);
+      plan(t0, 2, 1, 2);
+      plan(t0, 3, 8, 2);
+      drain("tree conflict case on one result port");
+      $display("design review R4 on one result port: %0d line cycles with all four ports reading, done at +%0d and +%0d, %0d frame requests",
+               all_ports_cycles, done_cycle_of_slot[1] - t0, done_cycle_of_slot[8] - t0,
+               requests_granted + requests_refused - requests_before);
+      check(job_out[slot_job[1]] == job_out[slot_job[8]], "tree conflict case on one result port");
+      check(all_ports_cycles >= lines_of(slot_job[8]) - 1, "completing groups of one result port issue together");
+      check(requests_granted + requests_refused - requests_before == 1, "one round of the two asks for a frame");
+    end
 
     // design review F19: three rounds complete together on one result port.
-    // The first takes the direct channel, the second waits for it, and the
-    // third starts at once without it, makes no frame request and is queued,
-    // so waiting groups do not pile up in the table.
+    // The first takes the direct channel, and the others start at once without
+    // it, make no frame request and are queued, so no group waits for the
+    // channel and holds back the younger groups of its ports.
     begin
       automatic int requests_before = requests_granted + requests_refused;
       grant_all = 1;
@@ -1622,8 +1624,9 @@ module tb_accumulator #(
                requests_granted + requests_refused - requests_before);
       check(job_out[slot_job[1]] == job_out[slot_job[5]] && job_out[slot_job[8]] == job_out[slot_job[5]],
             "three rounds on one result port");
-      check(requests_granted + requests_refused - requests_before == 2, "the third round makes no frame request");
-      check(done_cycle_of_slot[5] < done_cycle_of_slot[8], "the third round does not wait for the channel");
+      check(requests_granted + requests_refused - requests_before == 1, "only the first round makes a frame request");
+      check(done_cycle_of_slot[8] - done_cycle_of_slot[1] <= 3 && done_cycle_of_slot[5] < done_cycle_of_slot[1],
+            "no round waits for the channel");
     end
 
     // design review R10: four single frames one cycle apart, across a window edge and inside one window
@@ -1773,13 +1776,12 @@ module tb_accumulator #(
              replaced_last - t0);
     check(replaced_read >= 0 && replaced_read < replaced_last, "a replaced group starts before its window's last item");
 
-    // design review P4: two rounds complete on one result port. The younger is
-    // no start candidate while the older holds the direct channel with more
-    // than one line left, and starts in the cycle after the older's last line.
-    // The channel is held whether the port grants the rounds frames or not,
-    // because the grant comes after the issue. In the second run the port
-    // refuses both requests, as with all its frames held, so both rounds leave
-    // queued and are read back (design review F7).
+    // design review P4: two rounds complete on one result port. The younger
+    // never waits for the direct channel that the older holds with more than
+    // one line left, so it holds back no start: it starts at once without the
+    // channel, makes no frame request and is queued. In the second run the
+    // port refuses the older round's request too, as with all its frames held,
+    // so both rounds leave queued and are read back (design review F7).
     for (int refused = 0; refused < 2; refused++) begin
       automatic int queued_before = requests_refused;
       grant_all = (refused == 0);
@@ -1798,19 +1800,16 @@ module tb_accumulator #(
       t0 = next_window_start(cyc + 2);
       plan(t0, 0, p4_holder_slot, 1);
       plan(t0 + 1, 1, p4_young_slot, 1);
-      drain(refused ? "two queued rounds on one result port" : "two direct rounds on one result port");
+      drain(refused ? "two queued rounds on one result port" : "two rounds on one result port");
       p4_on = 0;
       grant_all = 0;
       refuse_all = 0;
-      $display("design review P4 (%s): %0d lines, holder's last line at +%0d, younger started at +%0d, %0d cycles held, %0d candidate cycles while held",
+      $display("design review P4 (%s): %0d lines, holder's last line at +%0d, younger started at +%0d",
                refused ? "frames refused" : "frames granted", lines_of(slot_job[2]), p4_holder_last - t0,
-               p4_young_start - t0, p4_held_cycles, p4_candidate_while_held);
-      if (refused) check(requests_refused - queued_before == 2 && p4_grants == 0, "both requests refused");
-      else check(p4_grants == 2, "both rounds granted a frame of the result port");
-      check(p4_held_cycles >= lines_of(slot_job[2]) - 4, "the younger round waits while the channel is held");
-      check(p4_candidate_while_held == 0, "no start candidate behind a held direct channel");
-      check(p4_holder_last >= 0 && p4_young_start == p4_holder_last + 1,
-            "the younger round starts in the cycle after the holder's last line");
+               p4_young_start - t0);
+      if (refused) check(requests_refused - queued_before == 1 && p4_grants == 0, "the older round's request refused");
+      else check(p4_grants == 1, "the older round granted a frame, the younger queued without a request");
+      check(p4_young_start >= 0 && p4_young_start < p4_holder_last, "the younger round starts while the channel is held");
     end
 
     // Exact rounds whose last line is partly filled, with saturating values past
