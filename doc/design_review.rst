@@ -411,11 +411,13 @@ F18  Found by make top-result_reset on the RTL: each port     medium   None in t
      queued, and the port idles 18 cycles while old frames
      wait. F8 had named this test as covered. Each idle
      cycle's cause was not traced.
-F19  Found by make top-result_purge on the RTL: 64 eight-     high     Only the oldest unstarted completing group   top-level result_purge; accumulator unit
-     line rounds of two jobs complete on port 3 at four                of a result port waits for its direct        test (of three rounds of one result
-     frames in 9 cycles. Every completing group waited for             channel. A younger one starts without it,    port, the third starts queued without a
-     its result port's direct channel, one line a cycle, so            makes no frame request and is queued.        request); issue checker p_one_direct_line
-     waiting groups filled the group table and admission
-     stalled, against one frame a cycle of the
-     specification.
+F19  Found by make top-result_purge on the RTL: 64 eight-     high     A completing group never waits for its       top-level result_purge; accumulator unit
+     line rounds of two jobs complete on port 3 at four                result port's direct channel. When a         tests (of two and of three rounds of one
+     frames in 9 cycles. A completing group that waited for            started group holds it with more than one    result port, only the first asks for a
+     its result port's direct channel held back the younger            line left, it starts at once without it,     frame and none waits); issue checker
+     groups of its member ports, so the ingress ports were             makes no request and is queued. This         p_one_direct_line
+     held 125 to 133 cycles each and admission fell behind.            replaces the wait of P4. An eight-line
+     Allowing one waiting group a port did not help.                   round queued this way behind a two-line
+                                                                       round can take 70 counted cycles (worked,
+                                                                       not run).
 ==== ======================================================== ======== ============================================ ========================================

@@ -437,11 +437,11 @@ different slots issue together. The scheduler therefore issues at most one line
 a cycle from the groups on the direct channel of one result port, whether they
 will be granted or not, because the grant is not known at issue. A completing
 group starts on the channel unless a started group on it has more than one
-line left. Then the oldest unstarted completing group of the port waits for
-the channel, and a younger one starts without it, makes no request and is
-queued. At most one group a port waits for a channel, so rounds that complete
-faster than one line a cycle on one port are queued instead of filling the
-group table and holding off admission (design review F19).
+line left. Otherwise it starts at once without the channel, makes no request
+and is queued. No group waits for a channel, because a waiting group holds
+back the younger groups of its member ports, and rounds that complete faster
+than one line a cycle on one port then filled the group table and held off
+admission (design review F19).
 
 A group whose completing contribution has arrived
 is closed at once, because no later contribution can join its round. A group is
@@ -522,9 +522,7 @@ group that the work item forms or completes is judged on its own.
   shares a port with it, no started group with more than one line left shares
   a port with it, and either its job is tearing down, or all of the following
   hold: it is not held by its copy, it is not complete or a record is free, it
-  has a first bank, and, when it is complete and no older unstarted complete
-  group has its result port, no started group on that port's direct channel
-  has more than one line left. A first write or overwrite is held by its
+  has a first bank. A first write or overwrite is held by its
   copy while an older group of the copy is valid, a record of the copy waits
   for its round done, or a builder pins the copy. Ports, completion and result port are the registered ones. A
   waiting group is a valid unstarted group other than a one-line group that is
@@ -577,7 +575,7 @@ Issue stage
   under the same two tests.
 - A complete group uses the direct channel of its result port when it
   started on it. A complete candidate starts on it unless a started group on
-  the channel has more than one line left.
+  the channel has more than one line left, and otherwise starts without it.
 - Of the groups that want one bank, or one result port's direct channel, the
   oldest wins. A winning candidate starts and takes the lowest free record,
   and one that starts on the channel puts its record into the reservation
@@ -693,12 +691,10 @@ to its round done. For a one-line group that is 27 cycles in the accumulator
 testbench (payload read, conversion, tree, bank and the record's emit), so we
 keep 32 records, enough for a completing group to start in every cycle.
 
-Two completing groups that take the direct channel of one result port issue
-one after the other, because the channel carries one line a cycle. The older
-keeps the channel until its last line, and the younger starts in the next
-cycle. Meanwhile the younger is not startable, so completions on other ports
-start past it. A third completing group of the port starts at once without the
-channel and is queued.
+Two completing groups of one result port that start one after the other, while
+the older still has more than one line left, both start at once. The older
+keeps the direct channel, and the younger issues beside it without the channel
+and is queued.
 
 Otherwise a cycle is added only when a group waits on a change made by the
 previous cycle's issue: a first write behind
@@ -1681,11 +1677,10 @@ taken after its round done record and needs ``56 + 2 * L`` cycles from the
 admission of its last contribution to its first beat, 72 for eight lines. In
 the first case the 16 frames ahead of it send at least 16 beats before it,
 which the latency rule does not count, so it leaves within 56 counted cycles.
-In the second, the group on the channel and the group that waits for it go
-ahead, with at least three beats between them, so an eight-line round queued
-behind a two-line and a one-line round of its port could take 69 counted
-cycles when nothing else is sent. This figure is worked from the design and
-has not been run.
+In the second, the group on the channel goes ahead with at least two lines
+left, so at least two beats, and an eight-line round queued behind a two-line
+round of its port could take 70 counted cycles when nothing else is sent. This
+figure is worked from the design and has not been run.
 
 These top-level tests measured the buffer frame contexts:
 
