@@ -98,7 +98,7 @@ module bbk_acc_issue #(
   output wire [GROUPS-1:0] retire;
   output wire [GROUPS-1:0] start_group;  // candidate of this cycle, one-hot
   output wire start_completes;
-  output wire start_channel;  // the starting group takes its result port's direct channel
+  output wire start_channel;  // a group starting now takes its result port's direct channel
   output reg [REC_W-1:0] start_rec;
 
   // ISSUE STATE
@@ -261,7 +261,8 @@ module bbk_acc_issue #(
   // START
   wire start_win = |(start_sel & win);
   assign start_completes = start_win & cand_complete;
-  assign start_channel   = start_win & cand_channel;
+  // Read only with a start, so the channel test leaves without the arbitration.
+  assign start_channel   = cand_channel;
 
   always @(*) begin : record_pick
     integer k;
