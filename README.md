@@ -385,7 +385,7 @@ A whole `make ci` from a fresh clone with an empty home directory, through
 | Figure | Result | Target |
 |---|---|---|
 | Unit tests | accumulator 102,858 checks, egress 1,430, deficit round robin 1,484, result port 51, none failed; lanes 807,000, ingress 9,609, tracker 497,200, control 432,017 and queue 1,227,848 as measured before the buffer frame contexts and not run again; the egress burst test fails with 2 idle cycles between beats (see Known issues), and the same-line pace and direct result share tests fail and are listed in `dv/known_failing.txt` | `make test` |
-| Top-level tests, every unit checker bound | 78 of 84 pass; `result_reset`, `stress_group_order`, `stress_line_pace` and `drr_nack_quantum` fail and are listed in `dv/known_failing.txt` with their reasons, and `result_purge` and `stress_backlog_replays` fail and are not (see Known issues); each compares every result with the reference model bit for bit | `make test` |
+| Top-level tests, every unit checker bound | 77 of 84 pass; `result_reset`, `stress_group_order`, `stress_line_pace`, `drr_small_quantum` and `drr_nack_quantum` fail and are listed in `dv/known_failing.txt` with their reasons, and `stress_backlog_replays` and `drr_four_jobs` fail and are not (see Known issues); each compares every result with the reference model bit for bit | `make test` |
 | Ingress verdict and tracker | verdict 3 cycles after `tlast`, tracker 8 cycles from descriptor to work item | `make unit-ingress`, `make unit-tracker` |
 | Throughput, four ports of 512-element BF16 to 16-member groups | no drops, ingress buffer peak 24 beats (3,072 bytes, target under 4 KB) on every port, worst latency 52 cycles | `make top-throughput_bf16` |
 | Latency, four rounds completing together on four ports | 52 cycles worst (target 64) | `make top-latency_four_ports` |
@@ -521,7 +521,10 @@ below. Each item gives its best figure and reason.
   is not charged to its job's deficit, so a job whose rounds ask for a frame
   in every cycle gets more than its share of a backlogged port:
   `make unit-egress_share` finds 5.84 quanta between two jobs against the
-  bound of 3.25 (F13).
+  bound of 3.25 (F13). The same cause makes two top-level tests fail that
+  passed before: in `top-drr_four_jobs` jobs 40 and 43 are 8.31 quanta apart
+  against their bound of 8.16, and in `top-stress_backlog_replays` one replay
+  that the model requires is not sent.
 - One accumulator line takes one add every five cycles (the ALU's latency,
   with its output fed straight back), and a group takes at most one frame a
   port. Four ports at 16 two-beat contributions each, aligned to the windows,
