@@ -521,10 +521,10 @@ below. Each item gives its best figure and reason.
   is not charged to its job's deficit, so a job whose rounds ask for a frame
   in every cycle gets more than its share of a backlogged port:
   `make unit-egress_share` finds 5.84 quanta between two jobs against the
-  bound of 3.25 (F13). The same cause makes two top-level tests fail that
-  passed before: in `top-drr_four_jobs` jobs 40 and 43 are 8.31 quanta apart
-  against their bound of 8.16, and in `top-stress_backlog_replays` one replay
-  that the model requires is not sent.
+  bound of 3.25 (F13). Two top-level tests that passed before now fail: in
+  `top-drr_four_jobs` jobs 40 and 43 are 8.31 quanta apart against their
+  bound of 8.16, from this cause, and in `top-stress_backlog_replays` one
+  replay that the model requires is not sent, which was not traced.
 - One accumulator line takes one add every five cycles (the ALU's latency,
   with its output fed straight back), and a group takes at most one frame a
   port. Four ports at 16 two-beat contributions each, aligned to the windows,
