@@ -302,7 +302,10 @@ oldest complete frame was reviewed in the same way, from the requirements, the
 specification and its design text, and added the cases marked F. Of that
 design, the accumulator's side (pins, owned slots and the re-read path) was
 built first, and the result port's side (four frames of a port re-reading at
-once) followed with the release of a buffer frame at its last beat (F5, F6).
+once) followed with the release of a buffer frame at its last beat (F5, F6). The
+design that makes every buffer frame a build context (F7 to F10) was reviewed
+in the same way before its RTL and added F11 to F16. F17 to F19 were found by
+tests of its RTL.
 
 ==== ======================================================== ======== ============================================ ========================================
 ID   Failing case                                             Severity Fix                                          Covered by
@@ -349,6 +352,74 @@ F6   With the release of F5, a port held by the switch takes  low      A bypasse
      result taken from a list found no length for its job and
      kind and held the turn until its length returned, so the
      port was offered nothing while results waited.
+F7   A BF16 round of eight lines completes one and two cycles medium   Every buffer frame is a build context. A     top-level result_queued_round; the
+     after two one-line rounds of its port. Both contexts              completing group asks for a frame 19 cycles  accumulator and egress unit tests
+     are busy, so it is queued until its round done record             after its first issue and is direct whenever (request refused with 16 frames held)
+     and leaves 69 cycles after its admission.                         the port has a free frame then.
+F8   A queued round's re-read lines wait on the line path     medium   Queued rounds arise only when 16 frames are  top-level egress_burst,
+     behind the eight direct lines of a newer round, and the           held, and each direct line that goes ahead   reset_mid_traffic,
+     port idles while the frame waits (egress_burst 8,                 belongs to a frame of at least as many beats reconfig_commit_in_flight and
+     reset_mid_traffic 10, reconfig_commit_in_flight 4,                that is sent first. Direct lines keep        result_reset (no idle cycle while a
+     result_reset 19 idle cycles).                                     priority, and no queue is added.             frame waits)
+F9   A single-member job completes a round with every one-    medium   The frame is taken 19 cycles after issue,    top-level stress_round_rate
+     beat frame on one port. A direct frame held from issue            so a one-beat result holds it 14 cycles and
+     needs 32 frames at one result a cycle, and two contexts           16 frames carry one a cycle.
+     give 0.46 results a cycle.
+F10  The result port's late-read pick drives the job table's  medium   The job entry read is registered at the take make synth-unit of the result port and
+     egress read ports through about eight levels into 19              stage. Direct frames absorb the cycle, and   the job table
+     64:1 read multiplexers and the RAM address (-309.8 ps).           NACKs and re-read frames gain one.
+F11  An inner node's single-member job sends one-beat         high     The late parent epoch read has a read port   egress unit test (a direct partial's
+     frames back to back on one port, so every cycle carries           of its own on the job table's parent epoch   round done while its port gets a request
+     a frame request. The late parent epoch read ran only in           flops, so no request or take holds it off,   every cycle); result port checkers
+     a cycle without a request, so partials 0 to 15 held all           and a partial is complete once its answer    a_epoch_read_job and a_epoch_answer
+     16 frames without committing, later rounds were refused,          is back.
+     and the port stayed idle until the stream ended.
+F12  A queued result is charged 1,090 bytes, and a MODIFY     high     No compare and no discard. The frame is      egress unit test (four results of a held
+     that adds an 802.1Q tag lands before its entry read.              built from the entry as read, and its        port taken after the job's template gains
+     The frame was built 1,094 bytes long, failed the                  returned length corrects the deficit.        an 802.1Q tag: all sent, none discarded)
+     compare with offer_bytes and was discarded, although
+     its round was result-ready and had to be sent.
+F13  Jobs A and B each have a replay waiting on port 0, and   medium   In part. A request that would take the last  egress unit test egress_share, which
+     A also completes a one-line round every cycle there.              free frame while the scheduler offered a     still fails (5.84 quanta apart against
+     Every request wins over the scheduler offer, so B                 charged descriptor in the cycle before gets  3.25) and is listed as a known failure;
+     starts nothing while A starts 12.5 quanta in 100                  no grant, and the offer takes the frame.     top-level drr_four_jobs and
+     cycles, against the bound of 3.25. The top-level tests            Charging a granted frame to its job's        stress_backlog_replays
+     drr_four_jobs and stress_backlog_replays failed on the            deficit needs the scheduler and is not
+     design as written.                                                built.
+F14  The buffer frame count kept 18 + L and 8 cycles from     medium   The table and Known limits are recomputed    none; the figures follow from the latency
+     take to the first beat after the entry read gained a              from 19 + L and 9 (one-beat re-read results  table, whose NACK and re-read figures the
+     cycle, so every hold was one cycle short (one-beat re-            idle 5 cycles in 21), and a direct 512-      egress unit test and top-level
+     read results idle 5 cycles in 21, not 4 in 20).                   element BF16 result holds its frame 29       result_replay_rate measure
+                                                                       cycles.
+F15  A direct frame taken between two scheduler takes         low      Only offered frames return a length, and a   result port checker a_cost_of_offer;
+     returned its length into the scheduler's length queue,            record with R_DIRECT set is never linked     egress unit test (direct and queued
+     and a direct record for a slot with a queued result               and never rewrites a waiting result.         rounds of one port in the overlap
+     could have rewritten it, as the text read.                                                                     batches)
+F16  The text kept a context map that freed a direct frame    low      The map and direct_release are deleted, and  result port checkers a_request_free_frame
+     the cycle after its round done record, while it was               the stage cycles (A + 3, A + 5), the three-  and a_no_take_of_committed
+     still in commit or streaming, and stale stage cycles              cycle late read and the spare cycle of a
+     (A + 2, A + 4, a two-cycle late read, three spare                 direct frame are aligned.
+     cycles for a direct frame).
+F17  Found by make unit-egress_burst on the RTL: 24 one-      low      None in this change. A NACK needs no job     egress unit test egress_burst, which
+     beat results held on a port are released with 24 NACKs            entry, but its parameter stage cannot move   fails (2 idle cycles)
+     one a cycle, and the port leaves 2 cycles idle between            ahead without meeting the frame taken in
+     beats (0 before), because the registered entry read of            the cycle before.
+     F10 adds a cycle to every NACK and re-read frame.
+F18  Found by make top-result_reset on the RTL: each port     medium   None in this change.                         top-level result_reset, which fails (18
+     gets a 17-beat result every 9 cycles, twice its bus                                                            idle cycles, 19 before) and is listed as
+     rate, so most requests find 16 frames held and are                                                             a known failure
+     queued, and the port idles 18 cycles while old frames
+     wait. F8 had named this test as covered. Each idle
+     cycle's cause was not traced.
+F19  Found by make top-result_purge on the RTL: 64 eight-     high     A completing group never waits for its       top-level result_purge; accumulator unit
+     line rounds of two jobs complete on port 3 at four                result port's direct channel. When a         tests (of two and of three rounds of one
+     frames in 9 cycles. A completing group that waited for            started group holds it with more than one    result port, only the first asks for a
+     its result port's direct channel held back the younger            line left, it starts at once without it,     frame and none waits); issue checker
+     groups of its member ports, so the ingress ports were             makes no request and is queued. This         p_one_direct_line
+     held 125 to 133 cycles each and admission fell behind.            replaces the wait of P4. An eight-line
+     Allowing one waiting group a port did not help.                   round queued this way behind a two-line
+                                                                       round can take 70 counted cycles (worked,
+                                                                       not run).
 ==== ======================================================== ======== ============================================ ========================================
 
 Egress scheduler rebuild

@@ -168,6 +168,8 @@ Signal                     Dir   Width                        Meaning
 ``egr_rd_en``, ``_job``    in    ``PORTS``, ``PORTS*JOB_W``   one read port a builder
 ``egr_rd_entry``           out   ``PORTS*JOB_ENTRY_W``        ``JT_RD_LATENCY`` cycles later
 ``egr_rd_tpl``             out   ``PORTS*TPL_W``
+``egr_pe_job``             in    ``PORTS*JOB_W``              one parent epoch read port a builder, read every cycle
+``egr_pe_epoch``           out   ``PORTS*EPOCH_W``            the job's parent epoch ``JT_RD_LATENCY`` cycles later
 ``cfg_rd_en``, ``_job``    in    1, ``JOB_W``                 reconfiguration read (LOAD)
 ``cfg_rd_entry``, ``_tpl`` out                                ``JT_RD_LATENCY`` cycles later
 ``commit_valid``           in    1                            pulse: write a whole entry and template in one cycle
@@ -202,8 +204,10 @@ after ``bbk_reconfig`` issues them. The controller's job register fans out to
 its own tables, and the table's write decode would otherwise follow it in the
 same cycle. A command still takes effect before its ``CMD_DONE``. Parent epoch
 writes come straight from a register in the tracker and land in the cycle they
-are issued, because a partial reads its parent epoch again two cycles after its
-round done record (see Egress). ``job_live`` and ``job_down`` are flops written
+are issued, because a partial reads its parent epoch again three cycles after
+its round done record (see Egress). That read has its own port on the parent
+epoch flops, a 64:1 multiplexer of 16 bits for each builder, so that it never
+competes with the entry reads of the builder's takes. ``job_live`` and ``job_down`` are flops written
 beside the state field, not decodes of it, because each bit fans out to the
 plan of every accumulator group.
 
@@ -346,14 +350,14 @@ Signal                       Dir   Width                        Meaning
                                                                 payload freed
 ``m_done_valid``             out   1                            pulse: round done (``R_*`` layout), to the tracker and to
 ``m_done_data``              out   ``DONE_W``                   the egress of ``R_OUT_PORT``
-``rsv_ready``                in    ``2*PORTS``                  build context ``c`` of port ``p`` (bit ``2p + c``) can
-                                                                take a direct result now
-``rsv_valid``                out   ``PORTS``                    pulse: a context of port ``p`` reserved at issue of a
-                                                                completing group
-``rsv_data``                 out   ``PORTS*DONE_W``             the round (``R_DIRECT`` set, ``R_CTX`` names the context,
-                                                                flags not yet final)
+``rsv_valid``                out   ``PORTS``                    pulse: request for a buffer frame of port ``p``,
+                                                                ``RSV_AT`` cycles after the issue of a completing group
+``rsv_data``                 out   ``PORTS*DONE_W``             the round (flags not yet final)
+``rsv_grant``                in    ``PORTS``                    pulse, one cycle after ``rsv_valid``: the port took a
+                                                                buffer frame for the request
+``rsv_frame``                in    ``PORTS*CTX_W``              the buffer frame taken, with ``rsv_grant``
 ``dl_valid``                 out   ``PORTS``                    pulse: a completing line as the bank writes it
-``dl_ctx``                   out   ``PORTS``                    the reserved context that takes the line
+``dl_ctx``                   out   ``PORTS*CTX_W``              the buffer frame that takes the line
 ``dl_line``                  out   ``PORTS*LINE_IDX_W``
 ``dl_data``                  out   ``PORTS*LINE_W``
 ``rr_valid/ready``           in    ``PORTS``                    builder re-read of one line, a request of this cycle
@@ -384,18 +388,62 @@ result-ready), so no older round of the copy is still to start, and on no
 first group of the copy being accepted before the overwrite starts, which the
 members' rules of the Decision table ensure.
 
-``m_done`` of a reserved round follows its last ``dl_valid`` and carries the
-same ``R_CTX``. A round that reserved no context is queued by the egress of its
-result port on ``m_done``.
+Every buffer frame of an egress port is a build context. A completing group
+asks its result port for a buffer frame ``RSV_AT`` (19) cycles after it issues
+its first line, and the port answers in the next cycle with the frame it took
+or with no grant. A granted round is direct. Its completion record keeps the
+frame, every line of the round leaves on ``dl_*`` with ``dl_ctx`` set to that
+frame, and ``m_done`` follows the round's last ``dl_valid`` with ``R_DIRECT``
+set and ``R_CTX`` naming the frame. A round with no grant is queued by the
+egress of its result port on ``m_done``. The request waits until
+``RSV_AT`` because a buffer frame taken at issue would hold no line for the
+23 cycles to the first write, and one-beat results at one a cycle would then
+need 32 frames a port (see Buffer frame count).
 
-Each egress port has two build contexts, so a second completing round can
-reserve the port while the first is still being built or streamed. The
-scheduler takes context 0 when both are ready and keeps a busy bit for each
-context until the round done of its reservation. Lines of two reserved rounds
-can interleave, because groups of different slots issue together. The
-scheduler therefore issues at most one line a cycle from completing groups that
-use a port's direct channel, where a group that has not started counts when a
-context of its port is free. A group whose completing contribution has arrived
+The accumulator keeps no busy bit for a context. The frame is named by the
+port, the request by the completion record that the group took at its start,
+and at most one group starts a cycle, so at most one request is outstanding
+in the whole accumulator. The request register holds its record index and
+port for the cycle of the request, and the grant register for the cycle of
+the answer. ``bbk_acc_done`` holds the delay line, both registers and, beside
+each completion record, its direct bit and frame (``CTX_W`` = 4 bits).
+
+============ ===================================================================
+Cycle        Reservation of a group that issues line 0 in cycle ``I``
+============ ===================================================================
+``I``        registered issue of line 0, completion record ``r`` allocated, and
+             ``(valid, r)`` enters the reservation delay line
+``I + 18``   the delay line reaches its end, and record ``r`` and its result
+             port ``p`` are selected
+``I + 19``   ``rsv_valid[p]`` and ``rsv_data`` (registered from record ``r``),
+             and ``r`` and ``p`` in the request register. The port takes a
+             frame in this cycle if one is free.
+``I + 20``   ``rsv_grant[p]`` and ``rsv_frame[p]``, and ``r`` and ``p`` in the
+             grant register. Record ``r`` registers its direct bit and its
+             frame at the end of the cycle.
+``I + 23``   the earliest write of a line of the round, which reads the direct
+             bit and the frame of the record
+``I + 24``   the earliest ``dl_valid`` of the round
+============ ===================================================================
+
+The direct bit is final two cycles before the first write can read it. A
+request whose port is in reset gets no grant, so the round is queued and its
+round done record is dropped by the port in reset. A group of a job that is
+torn down after its start still makes its request, because it issues all its
+lines, and the purge waits for its frame as for any taken frame.
+
+Lines of two direct rounds of one port can interleave, because groups of
+different slots issue together. The scheduler therefore issues at most one line
+a cycle from the groups on the direct channel of one result port, whether they
+will be granted or not, because the grant is not known at issue. A completing
+group starts on the channel unless a started group on it has more than one
+line left. Otherwise it starts at once without the channel, makes no request
+and is queued. No group waits for a channel, because a waiting group holds
+back the younger groups of its member ports, and rounds that complete faster
+than one line a cycle on one port then filled the group table and held off
+admission (design review F19).
+
+A group whose completing contribution has arrived
 is closed at once, because no later contribution can join its round. A group is
 also closed when a younger group of its slot and copy is opened, because only the
 newest group of a copy can be joined. Otherwise it stays open until its window
@@ -422,7 +470,7 @@ Module              Contents
                     updates
 ``bbk_acc_plan``    plan stage and the plan registers
 ``bbk_acc_issue``   issue stage: start choice, bank and result port
-                    arbitration, context busy bits
+                    arbitration
 ``bbk_acc_route``   the winners' lines to the payload ports, tree and banks,
                     the issue history and the registered issue outputs
 ``bbk_acc_fields``  inside ``bbk_acc_route``: each group's line on the bank
@@ -436,7 +484,8 @@ Registered state
   kind, member ports with their payload addresses and free tokens, slot and
   copy, job, element type, mode, scale, line count, elements in the last
   line, lines left, the next line to issue on each bank, the preferred bank, the round record, the record
-  index, the direct flag, and the matrices ``older[g][h]`` (``h`` was in the
+  index, the channel flag (started on its result port's direct channel), and
+  the matrices ``older[g][h]`` (``h`` was in the
   table when ``g`` was formed) and ``dep[g][h]`` (``h`` is older and of the same
   slot and copy).
 - Plan registers: for each group a first and a second bank with a valid bit
@@ -444,7 +493,7 @@ Registered state
   its result port, whether it is complete and whether its job is tearing
   down.
 - Issue stage: the bank each group issued on in the previous cycle
-  (``last[g]``) and the busy bit of each build context.
+  (``last[g]``).
 - Issue history: for each bank, one entry for each of the last three cycles,
   holding the address written in that cycle. The history shifts every cycle,
   and an entry is empty when the bank took no update in its cycle (an idle bank
@@ -473,16 +522,13 @@ group that the work item forms or completes is judged on its own.
   shares a port with it, no started group with more than one line left shares
   a port with it, and either its job is tearing down, or all of the following
   hold: it is not held by its copy, it is not complete or a record is free, it
-  has a first bank, and it would not take a direct channel that a started group
-  with more than one line left holds. A first write or overwrite is held by its
+  has a first bank. A first write or overwrite is held by its
   copy while an older group of the copy is valid, a record of the copy waits
-  for its round done, or a builder pins the copy. A complete group would take
-  the direct channel of its result port when a context of that port is free
-  and ready. Ports, completion and result port are the registered ones. A
+  for its round done, or a builder pins the copy. Ports, completion and result port are the registered ones. A
   waiting group is a valid unstarted group other than a one-line group that is
   the first or second candidate registered for cycle ``t``. Such a candidate
   issues its only line in the cycle it starts and retires, so it frees its
-  ports for the next cycle. Both candidates count as started here, because the issue stage picks between them too late
+  ports and its result port's direct channel for the next cycle. Both candidates count as started here, because the issue stage picks between them too late
   for the plan. A younger group planned behind a candidate that then does not
   start is held back by the issue stage's own port test.
 - A row is startable when it is ready and closed. Two start choices are made
@@ -527,15 +573,16 @@ Issue stage
 - An active group uses its first bank unless it issued on that bank in cycle
   ``t`` or an owned re-read was refused on the bank, and then its second bank
   under the same two tests.
-- A complete group uses the direct channel of its result port when it started
-  with a reserved context, or, for the candidate, when a context of that port
-  is free and ready now.
+- A complete group uses the direct channel of its result port when it
+  started on it. A complete candidate starts on it unless a started group on
+  the channel has more than one line left, and otherwise starts without it.
 - Of the groups that want one bank, or one result port's direct channel, the
-  oldest wins. A winning candidate starts, takes the lowest free record, and
-  reserves context 0 of its port if it is free, else context 1.
+  oldest wins. A winning candidate starts and takes the lowest free record,
+  and one that starts on the channel puts its record into the reservation
+  delay line.
 
 The issue outputs, the table updates (next line, lines left, preferred bank,
-started, record index, direct flag, retire) and the history are written at the
+started, record index, retire) and the history are written at the
 end of cycle ``t + 1``, as in the single-cycle scheduler.
 
 Each line read from a payload port carries its element count to that port's
@@ -573,8 +620,8 @@ saw none of this, and the plan of ``t + 1`` sees all of it.
   plan, and the ports it held are free in the issue stage's port check at
   ``t + 1``.
 - A group that starts in cycle ``t`` is taken out of the start choice by the
-  consumed test above. Its ports are held at ``t + 1``, and its record and
-  context are seen as taken at ``t + 1``.
+  consumed test above. Its ports are held at ``t + 1``, and its record is seen
+  as taken at ``t + 1``.
 
 Rules
 """""
@@ -620,10 +667,10 @@ Rules
 - Full table. ``s_work_ready`` is low while all 24 entries are valid, and an
   entry freed by a retire in cycle ``t`` can be written from ``t + 1``, as
   before.
-- Direct channel. At most one line a cycle from completing groups that use a
-  port's direct channel. Exact, because the issue stage computes it from the
-  registered direct flags and context busy bits and from ``rsv_ready`` of the
-  cycle.
+- Direct channel. At most one line a cycle from the groups on the direct
+  channel of one result port. Exact, because the issue stage computes it from
+  the registered completion, channel flag and result port of each group, and
+  nothing from the egress enters the plan or the issue stage.
 
 Latency
 """""""
@@ -644,11 +691,10 @@ to its round done. For a one-line group that is 27 cycles in the accumulator
 testbench (payload read, conversion, tree, bank and the record's emit), so we
 keep 32 records, enough for a completing group to start in every cycle.
 
-Two completing groups that take the direct channel of one result port issue
-one after the other, because the channel carries one line a cycle. The older
-keeps the channel until its last line, and the younger starts in the next
-cycle. Meanwhile the younger is not startable, so completions on other ports
-start past it.
+Two completing groups of one result port that start one after the other, while
+the older still has more than one line left, both start at once. The older
+keeps the direct channel, and the younger issues beside it without the channel
+and is queued.
 
 Otherwise a cycle is added only when a group waits on a change made by the
 previous cycle's issue: a first write behind
@@ -670,7 +716,10 @@ Storage                                  Bits                                  F
 ======================================== ===================================== =========
 round flags (``error_reg``, ``sat_reg``) ``4 * SLOTS``                         4,096
 frame flags (``frame_*_reg``)            ``4 * SLOTS``                         4,096
-completion records                       ``32 * (DONE_W + NLINE_W + 1)``       2,528
+completion records                       ``32 * (DONE_W + NLINE_W + 1)``       2,624
+direct bits and frames of the records    ``32 * (1 + CTX_W)``                  160
+frame request delay line and registers   ``18 * (REC_W + 1) + DONE_W +         204
+                                         2 * (REC_W + PORT_W) + PORTS + 1``
 emit registers                           ``38 + SC_W``                         49
 direct line registers                    ``PORTS * (LINE_W + LINE_IDX_W + 2)`` 8,212
 ======================================== ===================================== =========
@@ -697,7 +746,7 @@ t     ``wr_valid`` of the round's last line. The flags take the write, and the
       pick registers the record.
 t + 1 The record is freed, and ``m_done_data`` is registered with the record and
       the flags read through ``emit_sc_reg``.
-t + 2 ``m_done_valid`` and ``direct_release``.
+t + 2 ``m_done_valid``.
 ===== ==========================================================================
 
 This is the two cycles from the last write to round done in the latency budget,
@@ -890,6 +939,8 @@ After issue Event
 14          macro read
 16          tree output and crossbar select (``SELECT_AT``)
 17          value at the bank
+19          ``rsv_valid`` of a completing group (``RSV_AT``)
+20          ``rsv_grant``, and the record's direct bit and frame are registered
 22          ALU result
 23          macro write and ``wr_valid``
 24          ``dl_valid`` of a direct line
@@ -951,12 +1002,12 @@ earlier frames fetch lines, convert or wait for commit starts at once.
 ===================== ====================================== ==================================================
 Unit                  Takes                                  Gives
 ===================== ====================================== ==================================================
-``bbk_result_take``   reservations (``rsv_*``), scheduler    frame ``f`` and its descriptor fields, the job
-                      offers, round done records             entry read, the context of each direct frame, late
+``bbk_result_take``   frame requests (``rsv_*``), scheduler  frame ``f`` and its descriptor fields, the grant
+                      offers, round done records             of a request, the registered job entry read, late
                                                              parent epoch reads
-``bbk_result_params`` the taken frame, job entry and         line parameters of ``f`` at ``A + 2``, the length
+``bbk_result_params`` the taken frame, job entry and         line parameters of ``f`` at ``A + 3``, the length
                       template                               check against ``offer_bytes``, the header record
-                                                             of ``f`` at ``A + 4``
+                                                             of ``f`` at ``A + 5``
 ``bbk_result_reread`` re-read frames in take order, their    up to ``PINS`` pins, line requests (``rr_*``,
                       line parameters and copies, check      ``rr_owned``), build-start checks, a tag (frame,
                       answers                                line, last) for every returned line
@@ -986,7 +1037,7 @@ Signal                         Dir    Width                        Meaning
 ``rsv_*``, ``dl_*``,           in/out                              with the accumulator
 ``rr_*``, ``pin_*``
 ``chk_*``                      in/out                              with the tracker
-``egr_rd_*``                   in/out                              with the job table
+``egr_rd_*``, ``egr_pe_*``     in/out                              with the job table
 ``job_down``                   in     ``JOBS``                     the job is tearing down
 ``job_frame``                  in     ``JOBS*JOB_FRAME_W``         frame lengths and turn credit of each job (``F_*``
                                                                    layout)
@@ -1024,6 +1075,10 @@ The module is split as follows:
   decided descriptors and the idle bypass.
 - ``bbk_egress_purge``: the purge walk, which reads a link RAM copy of its own,
   and the discard events.
+
+A round done record with ``R_DIRECT`` set belongs to a frame that the result
+pipeline took at its request, so the scheduler never links it and it never
+rewrites a waiting result.
 
 ``bbk_egress_sched`` itself holds the RAMs.
 
@@ -1435,19 +1490,20 @@ and passes these stages:
 =========== ================== ============================================================
 Stage       Cycle              Work
 =========== ================== ============================================================
-take        ``A``              a reservation (``rsv_valid``) or a scheduler descriptor gets
-                               buffer frame ``f``, the job entry read is issued and the
-                               descriptor fields are stored for ``f``
-parameters  ``A + 2``          job entry and template arrive, and the line parameters of
+take        ``A``              a request (``rsv_valid``) or a scheduler descriptor gets
+                               buffer frame ``f``, the descriptor fields are stored for
+                               ``f``, and the job entry read is registered
+entry read  ``A + 1``          ``egr_rd_en`` and ``egr_rd_job`` from flops
+parameters  ``A + 3``          job entry and template arrive, and the line parameters of
                                ``f`` (output type, exact mode, scale, lines, bytes of the
                                last line), the header fields and the frame length are
                                registered, and a length that differs from ``offer_bytes``
                                fails the frame
-header sums ``A + 3``,         address, field and IPv4 header sums, then the header record
-            ``A + 4``          of ``f`` is written to the frame record RAM
+header sums ``A + 4``,         address, field and IPv4 header sums, then the header record
+            ``A + 5``          of ``f`` is written to the frame record RAM
 copy hint   from ``A + 1``     replays and resend-ups only: a build-start check whose
                                answer gives the held copy
-re-read     from ``A + 4``     pin, build-start check and one line request a cycle
+re-read     from ``A + 5``     pin, build-start check and one line request a cycle
 lines       per line           input register, conversion (2 cycles), masking, buffer
                                write and word sums, line sum, then the line sum is added
                                into the sum of ``f``
@@ -1492,14 +1548,39 @@ the line path.
 Taking frames
 ^^^^^^^^^^^^^
 
-A port has the two build contexts that the accumulator sees. A context is a
-name for a direct frame whose lines are still to come, not a builder of its own.
-``rsv_ready[2p + c]`` is high while context ``c`` has no open reservation and
-at least two buffer frames are free. A reservation in cycle ``t`` takes a frame
-in ``t``. A scheduler descriptor is taken only in a cycle without
-``rsv_valid``, without a late epoch read (below) and with a free frame. The second free frame of the rule above
-covers a descriptor taken in the same cycle in which ``rsv_ready`` was high, so
-a reservation always finds its frame.
+Every buffer frame is a build context. A request (``rsv_valid``) in cycle
+``A`` takes the lowest free frame in ``A`` if one is free, ahead of a scheduler
+offer, and the port registers ``rsv_grant`` and ``rsv_frame`` for the
+accumulator. A request that finds no free frame gets no grant, and its round is
+queued. A request that would take the last free frame while the scheduler
+offered a charged descriptor in the cycle before also gets no grant, and the
+offer takes the frame. Under a backlog the frames come free one at a time, so
+frames that wait under deficit round robin are not passed by direct rounds
+(design review F13). The backlog bit is registered so that the take selects
+start from flops. The port decides alone and in the cycle of the request, so a
+request never races a scheduler take for the last frame. A scheduler
+descriptor is taken in a cycle without a granted request and with a free
+frame.
+
+A request comes ``RSV_AT`` (19) cycles after the round's first issue, so a
+frame taken for it in ``I + 19`` has its line parameters in ``I + 22``, ready
+for the input register one cycle before the round's first line can arrive in
+``I + 24``, and its header record in ``I + 24``. The frame of a direct round is
+named by ``dl_ctx`` and by ``R_CTX`` of its round done record, so the port
+keeps no map from contexts to frames.
+
+A queued round cannot be taken before its round done record, because its lines
+are neither on their way to a frame nor final in the copy. Its record enters
+the scheduler, which offers it at once when nothing else waits, and it is
+taken in the first cycle with a free frame.
+
+A scheduler frame is built from the job entry as it is read after the take,
+whatever length the scheduler charged for it. A commit of the job between the
+charge and the read can change the length, for example by a new
+encapsulation. The frame is still sent, because its round is result-ready and
+passes its check, and the length that the builder returns corrects the job's
+deficit as for any frame whose length the scheduler did not know (see
+Scheduler).
 
 A replay, resend-up or NACK returns its pool entry one cycle after its take,
 because the descriptor leaves the pool when its frame starts to be built. The
@@ -1513,21 +1594,23 @@ never taken while it is still streaming or waiting in the output queue. An age
 matrix (one bit for each ordered pair of frames, set at take) records which of
 two frames in flight was taken first.
 
-A context maps ``dl_ctx`` to its frame until the round done record with its
-``R_CTX`` arrives, and is free again in the next cycle. Direct results do not
-wait for queued ones. The specification leaves the order of frames on a port
+A direct frame is free again like any other frame, when the switch takes its
+last beat, and not at its round done record. Direct results do not wait for
+queued ones. The specification leaves the order of frames on a port
 free, and a queued result that waits behind direct frames waits while its port
 transfers their beats.
 
 A row 1 NACK that finds a partial-sent round not yet result-ready stores a new
 parent epoch in the job entry, and the partial still to be sent must carry it.
-A partial taken at its reservation, or straight from its round done record, may
-have read the entry before that. Such a partial reads the job entry again two
-cycles after its round done record (the NACK's epoch is in the entry by then)
-and takes the parent epoch from that read. The epoch is kept out of the header
-sums and added at the commit stage. The late read uses the port's job entry read
-channel in a cycle without a reservation, and no descriptor is taken in that
-cycle.
+A partial taken at its request, or straight from its round done record, may
+have read the entry before that. Such a partial reads its parent epoch again
+three cycles after its round done record (the NACK's epoch is in the entry by
+then) and takes the epoch from that read. The epoch is kept out of the header
+sums and added at the commit stage. The late read has a port of its own on the
+job table's parent epoch flops (``egr_pe_job``, ``egr_pe_epoch``), answered
+three cycles after the read is picked, so requests and takes never hold it off.
+A partial is complete only once the answer is back, because the parameter
+stage of a partial taken from its round done record comes after its late read.
 
 Line path
 ^^^^^^^^^
@@ -1559,6 +1642,17 @@ at least one cycle, and marks the frame complete. The last line's sum is then
 one cycle short of the payload sum, and the commit stage adds it from the line
 sum register (see Commit and buffer). The input register therefore adds no
 cycle to a frame's latency.
+
+We keep the direct line first and add no queue for direct lines. A re-read line
+waits only in a cycle in which a direct line arrives, and the accumulator sends
+a port at most one direct line a cycle. Every direct line that goes ahead
+belongs to a frame of at least as many beats as lines (a line of 2-byte
+elements fills at least one beat), and that frame completes before the waiting
+re-read frame and is sent ahead of it. Each cycle that a re-read frame loses
+on the line path is therefore a beat of another frame, which the latency rule
+of the specification does not count. A queue of direct lines would cost a
+2,048-bit line a place, and a second line path a second converter and buffer
+write port, for no gain in that count.
 
 Re-reads, pins and checks
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1663,10 +1757,10 @@ those 16 wait in the scheduler, where a teardown can still discard them.
 Buffer frame count
 ^^^^^^^^^^^^^^^^^^
 
-A re-read frame of ``L`` lines needs 18 + ``L`` cycles from take to its first
-beat: four to the first request, ``L - 1`` more requests, seven of re-read
+A re-read frame of ``L`` lines needs 19 + ``L`` cycles from take to its first
+beat: five to the first request, ``L - 1`` more requests, seven of re-read
 latency, five on the line path, and three through commit and the buffer. A
-replay or resend-up adds its copy hint, 3 cycles. A NACK needs 8. A 512-element
+replay or resend-up adds its copy hint, 3 cycles. A NACK needs 9. A 512-element
 round has eight lines whatever its type, and its frame has nine beats in BF16
 and 17 in FP32.
 
@@ -1693,27 +1787,27 @@ every ``B`` cycles:
 ================================================ ======== ======= ================
 Frames                                           Hold     Beats   Frames needed
 ================================================ ======== ======= ================
-NACKs                                            9        1       9
-one-line results of two beats                    21       2       11
-512-element BF16 results                         35       9       4
-512-element BF16 replays                         38       9       5
-one-line results of one beat                     20       1       20
+NACKs                                            10       1       10
+one-line results of two beats                    22       2       11
+512-element BF16 results                         36       9       4
+512-element BF16 replays                         39       9       5
+one-line results of one beat                     21       1       21
 ================================================ ======== ======= ================
 
 The four pins are enough for each of these. When the banks have free slots, a
 pin can take the next frame ``L + 1`` cycles after its frame left the re-read
 order, so a 512-element round keeps a pin for nine cycles and a run of one-line
-frames needs two pins. A direct result holds its frame from its reservation at issue,
-about 25 cycles before its round done record, but a port has two contexts, so
-direct results add at most two frames to any of these mixes. Two frames are
-kept free for the reservations, which only matters while the port is nearly
-full.
+frames needs two pins. A direct result holds its frame from its request,
+``RSV_AT`` cycles after the round's first issue, which is six cycles before
+its round done record for a one-line round. A one-beat direct result holds its
+frame for 14 cycles (from ``I + 19`` to its beat in ``I + 32``), a two-beat one
+for 15, and a 512-element BF16 result for 29 (to its last beat in ``I + 47``).
 
 We keep ``FRAMES`` = 16. It covers every mix whose frames average two beats or
 more, and runs of NACKs. A frame has one beat only when its payload is at most
 62 bytes (15 FP32 elements behind an IPv4 header). A continuous run of one-beat
-re-read results sends 16 frames in every 20 cycles and leaves the port idle in
-the other four (see Known limits). The buffer RAM per port is 16 x 8 words of
+re-read results sends 16 frames in every 21 cycles and leaves the port idle in
+the other five (see Known limits). The buffer RAM per port is 16 x 8 words of
 2,048 bits.
 
 This count holds only because frames commit out of order. If they committed in
@@ -1728,9 +1822,10 @@ accepts one check a cycle from all ports together, beside its descriptors, so
 this is also the limit for the whole engine.
 
 In the egress testbench, 24 one-beat FP32 results held on a port and then
-released together with 24 NACKs arriving one a cycle leave no idle cycle
+released together with 24 NACKs arriving one a cycle leave two idle cycles
 between beats, with 16 frames of the port in flight at the peak (make
-unit-egress_burst).
+unit-egress_burst). They left none before the job entry read was registered,
+which added a cycle to every NACK and re-read frame (design review F17).
 
 Order
 ^^^^^
@@ -1833,7 +1928,7 @@ Purge, reset and backpressure
   Frames in flight are lost. RAM contents are never cleared, and no frame is
   marked complete until it has been taken again and rebuilt.
 - Backpressure stops the buffer reader. Frames stay committed, every frame fills,
-  ``rsv_ready`` falls and no descriptor is taken, so results wait in the
+  no request is granted and no descriptor is taken, so results wait in the
   scheduler. Frames already taken finish their lines, because each owns its
   buffer frame. A frame stopped in mid-stream continues where it stopped.
 
@@ -1843,14 +1938,21 @@ Latency
 ============================================ ==========================================
 Frame                                        Cycles from take to the first beat
 ============================================ ==========================================
-NACK                                         8
-re-read frame of ``L`` lines                 18 + ``L`` (26 for a 512-element result),
+NACK                                         9
+re-read frame of ``L`` lines                 19 + ``L`` (27 for a 512-element result),
                                              when the check answer is back by the last
                                              line, the frame is the oldest pinned one
                                              and every request is granted
 replay or resend-up                          the above plus the copy hint, 3
-direct result                                7 after its round done record
+direct result                                taken 5 cycles before its first line arrives,
+                                             first beat 7 after its round done record
 ============================================ ==========================================
+
+The job entry read is registered at the take stage, because the pick of the
+frame to read drove the 19 read multiplexers of the job table and its RAM
+address through about eight levels of logic. This adds one cycle to every
+frame from take to parameters. A direct frame has one cycle to spare, and
+NACKs (9) and re-read frames (``19 + L``) pay it.
 
 A frame is picked for commit in the cycle in which its last line is in the word
 sum stage, four cycles after that line's select (input register, two cycles of
@@ -1872,9 +1974,9 @@ done record.
 Known limits
 ^^^^^^^^^^^^
 
-A continuous run of one-beat re-read results holds each buffer frame for 20
+A continuous run of one-beat re-read results holds each buffer frame for 21
 cycles and sends one frame a cycle, so 16 buffer frames leave the port idle in
-four cycles of 20 (see Buffer frame count). Such frames carry at most 62
+five cycles of 21 (see Buffer frame count). Such frames carry at most 62
 payload bytes. Covering them needs 32 frames a port, which doubles the buffer RAM
 and changes the specification's limit of 16 started frames. Line 0 of every
 copy is in bank 0, so a run of one-line frames is also held to the cycles in
@@ -1887,46 +1989,72 @@ on one port, the rest start one every two cycles after the first few (make
 top-result_replay_rate). Carrying the held copy in the reply descriptor would
 leave one check for each replay, which needs a change in the tracker.
 
-A port has two build contexts. A round that completes while both hold rounds
-of its port is queued and re-read after its round done record. A queued round
-of ``L`` lines then needs ``55 + 2 * L`` cycles from the admission of its last
-contribution to its first beat, 71 for eight lines, against the target of 64,
-unless its port sends other frames meanwhile. A context for every buffer frame
-would make such a round direct, which needs a wider ``R_CTX`` and a busy bit
-for each frame in the accumulator.
+A granted request is still not charged to its job's deficit, and a request
+takes any free frame but the last while descriptors wait. A job whose rounds
+ask for a frame in every cycle therefore gets more than its share whenever two
+or more frames are free: with jobs 1 and 2 backlogged on one port at equal
+quanta and job 1 asking every cycle, job 1 sends 10.5 quanta and job 2 4.7 in
+240 cycles, 5.84 apart against the bound of 3.25 (make unit-egress_share,
+design review F13). Charging granted frames needs the scheduler and is not
+built.
 
-While rounds of one port complete faster than two contexts turn over, most of
-them are queued, and the backlog grows for as long as the rate lasts. A
-single-member job that completes a round with every one-beat frame on one port
-gets its results at 0.46 a cycle, in runs of four, and the 240th result leaves
-241 cycles after its admission (make top-stress_round_rate).
+A round is queued when all 16 frames of its port are held or taken in its
+request cycle, or when it starts off its result port's direct channel. It is
+taken after its round done record and needs ``56 + 2 * L`` cycles from the
+admission of its last contribution to its first beat, 72 for eight lines. In
+the first case the 16 frames ahead of it send at least 16 beats before it,
+which the latency rule does not count, so it leaves within 56 counted cycles.
+In the second, the group on the channel goes ahead with at least two lines
+left, so at least two beats, and an eight-line round queued behind a two-line
+round of its port could take 70 counted cycles when nothing else is sent. This
+figure is worked from the design and has not been run.
 
-Four top-level tests still leave a port idle while a frame triggered 64 or
-more cycles earlier waits:
+These top-level tests measured the buffer frame contexts:
 
-========================== ====================== ============================
-Test                       Worst result latency   Idle cycles while a frame
-                                                  waited 64 cycles or more
-========================== ====================== ============================
-egress_burst               53                     8
-reset_mid_traffic          55                     10
-reconfig_commit_in_flight  52                     4
-result_reset               52                     19
-========================== ====================== ============================
+=============================== =============================== ========================
+Test                            Worst result latency            Idle cycles while a frame
+                                                                waited 64 cycles or more
+=============================== =============================== ========================
+``egress_burst``                50                              0
+``reset_mid_traffic``           52                              0
+``reconfig_commit_in_flight``   52                              0
+``result_queued_round``         50 (the eight-line BF16 round)  0
+``stress_round_rate``           45, one result a cycle          0
+``result_reset``                52                              18
+=============================== =============================== ========================
 
-In each of them the waiting frame belongs to a round that found both build
-contexts of its port busy (an eight-line result, or a four-line partial on port
-3 of reconfig_commit_in_flight), so it is queued and re-read after its round
-done record, 41 to 46 cycles after its trigger. In egress_burst its re-read
-then takes the 26 cycles of the latency table, and its first beat leaves 72
-cycles after the trigger. In reset_mid_traffic, result_reset and on port 2 of
-reconfig_commit_in_flight its returned lines also wait on the line path while
-the eight direct lines of a newer round go first, because a direct line cannot
-wait. In result_reset and on port 3 of reconfig_commit_in_flight the
-accumulator refuses some of its line requests (seven and three cycles) while
-the banks have no free slot. A context for every buffer frame (see above) would
-remove the queued round. A queue for direct lines, so that the lines of an
-older re-read frame could go first, would remove the wait on the line path.
+``result_reset`` sends every port a 17-beat result every 9 cycles, twice what
+its bus carries, so most requests find all 16 frames held and their rounds are
+queued and read back while the banks are busy with the rounds still being
+issued. The port still idles 18 cycles while old frames wait (19 with two
+contexts), and the cause of each idle cycle has not been traced (design review
+F18).
+
+At 400 Gb/s a port's share of results is limited by the admission rate of one
+frame a cycle over all ports and by its own bus. With four ingress ports each
+offered 400 Gb/s (20 bytes of preamble and gap a frame), single-member jobs
+and no egress backpressure, the budget is:
+
+================================ ========== ========== ======== ============ ==============
+Frames                           Offered a  Admitted   Egress   Frames held  Result
+                                 port       in total   port max a port
+================================ ========== ========== ======== ============ ==============
+one beat, 70 bytes               0.966      1          0.966    13.5 of 16   met
+one beat, 128 bytes              0.588      1          0.588    8.2 of 16    met
+one line of two beats, 129 bytes 0.584      1          0.5      7.5 of 16    not met at one
+                                                       (bus)                 port
+one line of two beats, 256 bytes 0.315      1          0.315    4.7 of 16    met
+================================ ========== ========== ======== ============ ==============
+
+Rates are frames a cycle. Four ports of short frames offer up to 3.86 frames a
+cycle, and the specification admits one, so the ingress buffers fill and
+``s_axis_tready`` holds the rest. Every admitted frame is a direct result, so
+no bank read slot is used. A port that gets every result of 129-byte two-beat
+frames at 400 Gb/s would need 1.17 beats a cycle, more than its bus carries.
+Its frames queue in the scheduler while the port sends a beat in every cycle,
+so it is never idle, but results wait without a bound for as long as the rate
+lasts. Two-beat frames of 154 bytes or more fit one port at 400 Gb/s. These
+figures are worked from the design and have not been run.
 
 Reconfiguration and CSR
 ~~~~~~~~~~~~~~~~~~~~~~~
