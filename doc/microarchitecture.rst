@@ -1311,14 +1311,37 @@ there without a commit. One frame a cycle can commit.
 
 The buffer holds ``FRAMES`` frames of eight two-beat words and a header RAM of
 ``FRAMES`` words, which is a RAM of its own and not the port's frame record RAM.
-A committed frame goes into a queue with its length, header length and
-``tuser``, and the reader sends the queue head beat by beat, so frames leave
-back to back. Beat 0 reads the header RAM in the same cycle as the payload. A
-frame committed while the queue is empty starts in its commit cycle and takes
-its header from the commit port. The reader selects between the queue head and
-the commit port by the queue's own valid, not by ``commit_valid``, because the
-commit arrives late in the cycle and would otherwise drive every select of the
-beat stage.
+The reader sends one frame at a time beat by beat from its current-frame
+registers, which hold the frame's index, length, header length and ``tuser``.
+A frame committed while another is being sent goes into an order queue with
+the same fields, and the reader loads the queue head in the cycle in which it
+reads the last beat of the current frame, so frames leave back to back. Beat 0
+reads the header RAM in the same cycle as the payload. A frame committed while
+the reader is idle starts in its commit cycle from the commit port. The reader
+selects between its registers and the commit port by its own valid, not by
+``commit_valid``, because the commit arrives late in the cycle and would
+otherwise drive every select of the beat stage.
+
+The read side of the buffer drives at most eight macro pins from any net that
+logic drives. Each segment is split into RAMs of at most eight macros (two of
+512 bits at 64 lanes), and each RAM has its own registered copies of the
+current frame, the beat and the read enable, which are formed a cycle ahead.
+The only logic in front of a RAM's read address is the word select from its
+beat copy and one select between its frame copy and ``commit_frame``. The read
+enable is the output credit, which is also formed a cycle ahead from the output
+queue's pop and the reader's read. The write side still forms each segment's
+write enable and the write word from ``wr_half`` and ``wr_line`` in one gate
+level, which drives 16 and 32 macro pins. Registering it would need the reads
+delayed too, because the last line of a frame is written one cycle before the
+frame can commit. That adds a cycle to every frame's hold time, and with it the
+egress testbench's burst (make unit-egress_burst) was measured with one idle
+cycle at 16 frames in flight.
+
+The header RAM has its own registered inputs, so a header is written in the
+cycle after its commit. A frame started in its commit cycle takes its header from a register
+copy of the commit port, and a frame whose first beat is read in the cycle
+after its commit takes it from a second copy, because the RAM returns the old
+word in the cycle of a write. These copies add no cycle to a frame's latency.
 
 The beat stage writes into an output queue of four beats, and a beat is read
 from the buffer only while the queue and the beats in flight to it leave room.

@@ -127,8 +127,10 @@ bind bbk_egress bbk_egress_sva #(
 // Bound checks of an egress buffer: a frame is held from its commit until the switch takes its last beat.
 /* verilator lint_off DECLFILENAME */
 module bbk_egress_buffer_sva #(
-    parameter FRAMES  = 16,
-    parameter FRAME_W = 4
+    parameter FRAMES     = 16,
+    parameter FRAME_W    = 4,
+    parameter BEAT_IDX_W = 5,
+    parameter OUT_DEPTH  = 4
 ) (
     input logic clk,
     input logic rst,
@@ -138,7 +140,13 @@ module bbk_egress_buffer_sva #(
     input logic [FRAME_W-1:0] release_frame,
     input logic m_axis_tvalid,
     input logic m_axis_tready,
-    input logic m_axis_tlast
+    input logic m_axis_tlast,
+    input logic current_valid,
+    input logic queue_valid,
+    input logic [BEAT_IDX_W-1:0] beat,
+    input logic credit,
+    input logic [2:0] out_count,
+    input logic stage1_valid
 );
 
   // FRAMES HELD
@@ -160,12 +168,29 @@ module bbk_egress_buffer_sva #(
   a_commit_free :
   assert property (@(posedge clk) disable iff (rst) commit_valid |-> !held[commit_frame]);
 
+  // READER
+  // Frames wait in the order queue only behind a current frame, and an idle
+  // reader starts the next commit at beat 0.
+  a_queue_behind_current :
+  assert property (@(posedge clk) disable iff (rst) queue_valid |-> current_valid);
+  a_idle_at_beat_zero :
+  assert property (@(posedge clk) disable iff (rst) !current_valid |-> beat == '0);
+
+  // OUTPUT CREDIT
+  // The registered credit equals the room left by the output queue and the beat
+  // in flight to it.
+  a_credit_exact :
+  assert property (@(posedge clk) disable iff (rst)
+      credit == (({1'b0, out_count} + {3'b000, stage1_valid}) < 4'(OUT_DEPTH)));
+
 endmodule
 /* verilator lint_on DECLFILENAME */
 
 bind bbk_egress_buffer bbk_egress_buffer_sva #(
-    .FRAMES (FRAMES),
-    .FRAME_W(FRAME_W)
+    .FRAMES    (FRAMES),
+    .FRAME_W   (FRAME_W),
+    .BEAT_IDX_W(BEAT_IDX_W),
+    .OUT_DEPTH (OUT_DEPTH)
 ) u_buffer_sva (
     .clk          (clk),
     .rst          (rst),
@@ -175,5 +200,11 @@ bind bbk_egress_buffer bbk_egress_buffer_sva #(
     .release_frame(release_frame),
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready),
-    .m_axis_tlast (m_axis_tlast)
+    .m_axis_tlast (m_axis_tlast),
+    .current_valid(current_valid_reg),
+    .queue_valid  (queue_valid),
+    .beat         (beat_reg),
+    .credit       (credit_reg),
+    .out_count    (out_count),
+    .stage1_valid (stage1_valid_reg)
 );

@@ -301,13 +301,13 @@ module of its own, which changes no logic.
 | `bbk_acc_free` (earlier release) | 1 | 5,796 | 850 | 0.6 min | 0.29 GB | +925.7 ps | 0 |
 | `bbk_egress_sched` (merged) | 4 | 95,814 | 16,981 | 10.8 min | 0.50 GB | -617.9 ps | -333,111.4 ps (2,092 endpoints) |
 | `bbk_result_port` (merged) | 4 | 229,253 | 32,821 | 7.7 min | 0.82 GB | +176.1 ps | 0 |
-| `bbk_egress_buffer` | 4 | 45,431 | 15,874 | 2.6 min | 0.39 GB | +50.7 ps | 0 |
+| `bbk_egress_buffer` | 4 | 46,247 | 16,216 | 0.9 min | 0.39 GB | +132.0 ps | 0 |
 | `bbk_reply_pool` (earlier release) | 1 | 1,087 | 205 | 0.3 min | 0.28 GB | +595.3 ps | 0 |
 | `bbk_csr` | 1 | 141,957 | 21,124 | 19 min | 0.62 GB | +564.4 ps | 0 |
 | `bbk_job_table` | 1 | 32,537 | 20,214 | 2.4 min | 0.36 GB | +949.6 ps | 0 |
 | `bbk_reconfig` | 1 | 41,893 | 5,551 | 4.0 min | 0.37 GB | +637.1 ps | 0 |
 | `bbk_timebase` | 1 | 270 | 41 | 0.7 min | 0.28 GB | +1,283.7 ps | 0 |
-| Sum over the units | | 4,527,436 | 2,017,348 | | | -617.9 ps | |
+| Sum over the units | | 4,530,700 | 2,018,716 | | | -617.9 ps | |
 
 The sum multiplies each row by its instances. It leaves out the two parts
 (`bbk_acc_plan` and `bbk_ingress_port`), which are inside units of the table,
