@@ -66,6 +66,9 @@ STARTED_PER_PORT = 16
 ECC_QUIET = 200
 ECC_WORD_BITS = 64
 
+# Header bytes of a frame built from a template, by IPv6 and 802.1Q
+TEMPLATE_HEADER = {(0, 0): 66, (0, 1): 70, (1, 0): 86, (1, 1): 90}
+
 JOB_FREE = 0
 JOB_LIVE = 1
 JOB_DOWN = 2
@@ -372,6 +375,8 @@ class Model:
         self.problems = []
         # first beats of the partials seen at egress, by tag and sequence
         self.partial_starts = {}
+        # first beats of every frame seen at egress, by compare key
+        self.egress_starts = {}
         self.deciding = None
         self.decide_due = 0
         self.deferred = []
@@ -761,6 +766,7 @@ class Model:
                 row["pending"][slot] = due
         entry["prev_epoch"] = old["epoch"]
         row.update(entry=entry, prev=(old["base"], old["range"]))
+        self._discard_resized(job, old, entry, cycle)
         return rm.RES_OK
 
     # DECISIONS
@@ -1197,6 +1203,32 @@ class Model:
             self.notes.append(f"cycle {cycle}: teardown {cycle - item['trigger']} cycles after a {item['kind']} "
                               "was due, the frame is optional")
 
+    def _discard_resized(self, job, old, new, cycle):
+        """A commit that changes the length of a waiting frame of the job makes the frame fail
+        its build-start check. A frame not seen to start by the command cycle may still have
+        started before the commit, up to the 16 started frames of its port, and is then sent
+        as it was. Such a frame becomes optional and DISCARDS a range."""
+        resized = {}
+        for item in self.egress:
+            if item.get("job") != job or item["kind"] not in ("result", "partial", "replay", "resend-up"):
+                continue
+            if item.get("discardable") or item["trigger"] is None or item["trigger"] > cycle:
+                continue
+            if frame_length(item, new) == frame_length(item, old):
+                continue
+            key = compare_key(item["port"], item["tuser"], item["bytes"])
+            if any(first <= cycle for first in self.egress_starts.get(key, [])):
+                continue
+            item["optional"] = True
+            item["discardable"] = True
+            if item["kind"] in ("result", "partial"):
+                self._uncount(job, "RESULTS")
+            resized.setdefault(item["port"], []).append(item)
+        for port, items in sorted(resized.items()):
+            self.count(job, "DISCARDS", max(0, len(items) - STARTED_PER_PORT), len(items))
+            self.notes.append(f"cycle {cycle}: commit changes the length of {len(items)} waiting frames of job "
+                              f"{job} on port {port}, each discarded unless it had started")
+
     def _uncount(self, job, kind):
         """Lowers the certain count of an event that may not happen after all."""
         index = rm.COUNTER_KINDS.index(kind)
@@ -1242,6 +1274,7 @@ class Model:
                                entry["count"])
         frame = self._reply_frame(fields, header + self._payload(entry, held, entry["out_type"]))
         self._emit("replay", fields["port"], fields["tuser"], frame, trigger=fields["cycle"], optional=optional)
+        self.egress[-1]["job"] = state["job"]
         held.setdefault("replies", []).append((fields["cycle"], self.egress[-1]))
 
     def _allow_discard(self, state, item):
@@ -1288,6 +1321,16 @@ class Model:
         header = fr.agg_header(fr.FLAG_NACK, fields["job"], epoch, fields["rank"], fields["type"], fields["op"],
                                fields["seq"], 0, reason)
         self._emit("nack", fields["port"], fields["tuser"], self._reply_frame(fields, header), trigger=fields["cycle"])
+
+
+def frame_length(item, entry):
+    """The byte count of a waiting result, partial, replay or resend-up built under entry. A
+    replay keeps its requester's header, and the others take the template's."""
+    exact = item["kind"] in ("partial", "resend-up") and entry["op"] == fr.OP_EXACT
+    payload = entry["count"] * fr.ELEMENT_BYTES[fr.TYPE_FIX32 if exact else entry["out_type"]]
+    if item["kind"] == "replay":
+        return len(item["bytes"]) - len(fr.parse_agg(item["bytes"])["payload"]) + payload
+    return TEMPLATE_HEADER[(entry["ipv6"], entry["vlan"])] + payload
 
 
 def held_partials(egress, state, cycle):

@@ -1219,6 +1219,8 @@ def run_model(stim, segment, checks, label):
     model = bm.Model(**{name.lower(): value for name, value in SIZES.items()})
     model.egress_held = getattr(stim, "egress_held", False)
     for seen in segment["egress"]:
+        key = bm.compare_key(seen["port"], seen["tuser"], seen["bytes"])
+        model.egress_starts.setdefault(key, []).append(seen["first"])
         fields = fr.parse_agg(seen["bytes"]) or {}
         if fields.get("flags", 0) & fr.FLAG_PARTIAL:
             model.partial_starts.setdefault((fields["job"], fields["seq"]), []).append(seen["first"])

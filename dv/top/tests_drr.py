@@ -1,12 +1,16 @@
 from collections import Counter
 
 import frames as fr
-from run import ENGINE, LATENCY_TARGET, admitted, fp32_job, pair_egress
+import regmap as rm
+from run import ENGINE, LATENCY_TARGET, admitted, fp32_job, pair_egress, reads_of
 from tests_burst import random_value
 
 DRR_PORT = 0
 STARTED_LIMIT = 16  # frames a port may have started and not wholly sent
 HEADER_BYTES = {(0, 0): 66, (0, 1): 70, (1, 0): 86, (1, 1): 90}
+JOBS = 64
+NACK_CLASS = "nacks"  # NACKs whose tag names no job
+NACK_CREDIT = 90
 
 
 # JOBS AND TRAFFIC
@@ -24,6 +28,14 @@ def drr_job(tag, base, span, quantum, elem_type, count, ipv6=0, vlan=0):
 
 def result_bytes(job):
     return HEADER_BYTES[(job["ipv6"], job["vlan"])] + job["count"] * fr.ELEMENT_BYTES[job["out_type"]]
+
+
+def credit(job):
+    """The quantum raised to 90 + 4 * COUNT bytes, so every frame of the job fits in one credit.
+    Zero for a zero quantum, whose job starts one frame a turn."""
+    if not job["quantum"]:
+        return 0
+    return max(job["quantum"], max(HEADER_BYTES.values()) + 4 * job["count"])
 
 
 def setup_jobs(stim, specs, ports):
@@ -53,26 +65,28 @@ def send_rounds(stim, tag, job, workers, first, rounds, not_before=0, gap=0):
 
 
 def describe_jobs(jobs):
-    return "; ".join(f"job {tag} quantum {job['quantum']} {result_bytes(job)} B x {job['range']}"
+    return "; ".join(f"job {tag} quantum {job['quantum']} credit {credit(job)} {result_bytes(job)} B x {job['range']}"
                      for tag, job in jobs.items())
 
 
 # WHAT THE PORT SHOWS
 
 
-def port_results(result, port):
+def port_results(result, port, nacks=False):
     """Result frames seen on the port, per reset segment, each with the cycle from which its
     round's done record has surely arrived. That is LATENCY_TARGET cycles after its admission,
-    the point from which the back-to-back rule counts a frame as waiting."""
+    the point from which the back-to-back rule counts a frame as waiting. With nacks, NACKs
+    whose tag names no job are included as frames of NACK_CLASS."""
     segments = []
     for model, segment in zip(result["models"], result["segments"]):
         matched, _, _ = pair_egress(model, segment)
         seen = []
         for frame, item in matched:
-            if frame["port"] != port or item["kind"] != "result":
-                continue
             fields = fr.parse_agg(frame["bytes"])
-            seen.append({"job": fields["job"], "seq": fields["seq"], "first": frame["first"],
+            nack = nacks and item["kind"] == "nack" and fields["job"] >= JOBS
+            if frame["port"] != port or (item["kind"] != "result" and not nack):
+                continue
+            seen.append({"job": NACK_CLASS if nack else fields["job"], "seq": fields["seq"], "first": frame["first"],
                          "last": frame["last"], "bytes": len(frame["bytes"]), "trigger": item["trigger"],
                          "waits": admitted(item) + LATENCY_TARGET})
         segments.append(sorted(seen, key=lambda frame: frame["first"]))
@@ -103,23 +117,22 @@ def backlog_runs(frames, tags):
     return runs
 
 
-def share(frame, quantum):
-    """A frame's bytes in units of its job's quantum. A job with quantum zero starts one frame a
+def share(frame, turn_credit):
+    """A frame's bytes in units of its job's credit. A job with quantum zero starts one frame a
     turn, so each of its frames counts as one unit."""
-    return frame["bytes"] / quantum if quantum else 1.0
+    return frame["bytes"] / turn_credit if turn_credit else 1.0
 
 
-def check_pair(checks, frames, jobs, a, b, label):
-    """The bytes that jobs a and b send, each divided by its quantum, differ by at most
-    3 + M / QA + M / QB over every interval that both spend backlogged, counted once the port
+def check_pair(checks, frames, credits, a, b, label):
+    """The bytes that jobs a and b send, each divided by its credit, differ by at most
+    3 + M / CA + M / CB over every interval that both spend backlogged, counted once the port
     has sent 16 frames since both became backlogged. Sent bytes are exact at frame ends, so
     every pair of frame ends in the run is compared. Returns the frames measured.
 
-    The bound is stated for non-zero quanta only. A zero quantum starts one frame a turn, so
-    its frames count one unit each and its term of the bound is one frame."""
-    quantum = {a: jobs[a]["quantum"], b: jobs[b]["quantum"]}
+    A zero quantum starts one frame a turn, so its frames count one unit each and its term of
+    the bound is one frame."""
     longest = max(frame["bytes"] for frame in frames if frame["job"] in (a, b))
-    bound = 3 + sum(longest / quantum[tag] if quantum[tag] else 1.0 for tag in (a, b))
+    bound = 3 + sum(longest / credits[tag] if credits[tag] else 1.0 for tag in (a, b))
     measured = 0
     for start, end in backlog_runs(frames, (a, b)):
         ends = sorted((frame for frame in frames if frame["last"] > start), key=lambda frame: frame["last"])
@@ -133,19 +146,19 @@ def check_pair(checks, frames, jobs, a, b, label):
             if frame["last"] > end:
                 break
             if frame["job"] in (a, b):
-                difference += share(frame, quantum[frame["job"]]) * (1 if frame["job"] == a else -1)
+                difference += share(frame, credits[frame["job"]]) * (1 if frame["job"] == a else -1)
                 sent[frame["job"]] += 1
                 measured += 1
                 low = min(low, (difference, frame["last"]))
                 high = max(high, (difference, frame["last"]))
         spread = high[0] - low[0]
         print(f"{label}: jobs {a} and {b} backlogged in cycles {start} to {end}, counted from {origin}: "
-              f"{sent[a]} and {sent[b]} frames, widest difference {spread:.2f} quanta, bound {bound:.2f}")
+              f"{sent[a]} and {sent[b]} frames, widest difference {spread:.2f} credits, bound {bound:.2f}")
         first, last = sorted((low, high), key=lambda point: point[1])
         checks.check(spread <= bound,
-                     f"{label}: jobs {a} (quantum {quantum[a]}) and {b} (quantum {quantum[b]}) both backlogged "
+                     f"{label}: jobs {a} (credit {credits[a]}) and {b} (credit {credits[b]}) both backlogged "
                      f"from cycle {start} to {end} on port {DRR_PORT}.\n"
-                     f"  expected: sent bytes over quantum differ by at most 3 + M/QA + M/QB = {bound:.2f} "
+                     f"  expected: sent bytes over credit differ by at most 3 + M/CA + M/CB = {bound:.2f} "
                      f"(M = {longest} bytes) between frame ends after cycle {origin}\n"
                      f"  seen: difference {first[0]:.2f} after cycle {first[1]} and {last[0]:.2f} after cycle "
                      f"{last[1]}, {spread:.2f} apart")
@@ -156,12 +169,13 @@ def check_all_pairs(checks, result, jobs, label, minimum):
     """Applies the pair bound to every pair of the jobs, and fails a pair that the run kept
     backlogged together for fewer than minimum of their frames."""
     tags = sorted(jobs)
+    credits = {tag: credit(job) for tag, job in jobs.items()}
     for frames in port_results(result, DRR_PORT):
         for index, a in enumerate(tags):
             for b in tags[index + 1:]:
-                if not jobs[a]["quantum"] and not jobs[b]["quantum"]:
+                if not credits[a] and not credits[b]:
                     continue
-                measured = check_pair(checks, frames, jobs, a, b, label)
+                measured = check_pair(checks, frames, credits, a, b, label)
                 checks.check(measured >= minimum, f"{label}: jobs {a} and {b} were backlogged together for "
                              f"{measured} of their frames, the test needs {minimum}")
 
@@ -186,13 +200,14 @@ def turn_changes(frames, since):
     return changes, gaps
 
 
-def idle_checks(checks, result, label, minimum_changes):
+def idle_checks(checks, result, label, minimum_changes, nacks=False):
     """Idle cycles of the port while a frame waits, counted once every round has been admitted
     LATENCY_TARGET cycles ago, so the port is fed by the scheduler from its backlog alone. Idle
     cycles before then are printed but not failed here, because results that complete while
-    others are built take the queued path, whose idle cycles other tests measure."""
-    for model, frames in zip(result["models"], port_results(result, DRR_PORT)):
-        since = max(admitted(item) for item in model.egress) + LATENCY_TARGET
+    others are built take the queued path, whose idle cycles other tests measure. With nacks,
+    NACKs whose tag names no job count as waiting frames too."""
+    for model, frames in zip(result["models"], port_results(result, DRR_PORT, nacks)):
+        since = max(admitted(item) for item in model.egress if item["kind"] == "result") + LATENCY_TARGET
         _, before_drain = turn_changes(frames, 0)
         changes, gaps = turn_changes(frames, since)
         idle = sum(gap[1] for gap in gaps)
@@ -294,8 +309,8 @@ def test_drr_four_jobs(stim):
 
 
 def test_drr_deficit_reset(stim):
-    """Job 50 has a quantum of 16 bytes and 578-byte frames, so each frame leaves its deficit far
-    below zero. Its one frame is sent behind a held port, after which it has nothing to send and
+    """Job 50 has a quantum of 16 bytes, raised to a credit of 602 bytes for its 578-byte
+    frames. Its one frame is sent behind a held port, after which it has nothing to send and
     loses the deficit. Twenty more frames then arrive while job 51 is still backlogged, and the
     first of them must start on job 50's next turn."""
     stim.configure_engine()
@@ -321,7 +336,7 @@ def test_drr_deficit_reset(stim):
 
 def check_return(checks, frames, jobs, back, other, label):
     """Once job back is backlogged again, the other job gets at most the rest of its turn and
-    then one turn (quantum plus a frame) before job back starts, plus the 16 frames that the port
+    then one turn (credit plus a frame) before job back starts, plus the 16 frames that the port
     may have started before and the 16 that may overtake a started frame."""
     old = [frame for frame in frames if frame["job"] == back and frame["seq"] == 0]
     new = [frame for frame in frames if frame["job"] == back and frame["seq"] > 0]
@@ -333,7 +348,7 @@ def check_return(checks, frames, jobs, back, other, label):
                  f"before its next round arrived in cycle {earliest}, so the job never stopped being backlogged")
     first = min(frame["first"] for frame in new)
     longest = max(frame["bytes"] for frame in frames)
-    allowance = 2 * STARTED_LIMIT * longest + jobs[other]["quantum"] + longest
+    allowance = 2 * STARTED_LIMIT * longest + credit(jobs[other]) + longest
     ahead = [frame for frame in frames if frame["job"] == other and came_back < frame["first"] < first]
     left = sum(1 for frame in frames if frame["job"] == other and frame["last"] > first)
     sent = sum(frame["bytes"] for frame in ahead)
@@ -344,15 +359,14 @@ def check_return(checks, frames, jobs, back, other, label):
     checks.check(sent <= allowance,
                  f"{label}: job {back} (quantum {jobs[back]['quantum']}) had an empty backlog after round 0 and "
                  f"was backlogged again from cycle {came_back}.\n"
-                 f"  expected: at most {allowance} bytes of job {other} (quantum {jobs[other]['quantum']}) before "
+                 f"  expected: at most {allowance} bytes of job {other} (credit {credit(jobs[other])}) before "
                  f"its first frame, as it starts with no deficit\n"
                  f"  seen: {sent} bytes in {len(ahead)} frames before it started in cycle {first}")
 
 
 def test_drr_turns_idle(stim):
     """Four jobs on four ingress ports send to one port with tready always high, so turns change
-    while frames wait, including turns of one frame for a zero quantum. Every quantum is zero or
-    at least the job's frame, so every turn starts a frame."""
+    while frames wait, including turns of one frame for a zero quantum."""
     stim.own_timing = True
     stim.configure_engine()
     specs = {60: (2048, fr.TYPE_FP32, 512, 0, 0, 30), 61: (0, fr.TYPE_BF16, 512, 0, 0, 40),
@@ -373,9 +387,9 @@ def test_drr_turns_idle(stim):
 
 
 def test_drr_small_quantum(stim):
-    """Quanta of 1 and 64 bytes on frames of 98 and 322 bytes, so most turns start nothing.
-    They wait behind a job with a large quantum and are then left alone on the port, where
-    their frames must still leave back to back."""
+    """Quanta of 1 and 64 bytes on frames of 98 and 322 bytes, whose credits of 154 and 346 bytes
+    start a frame every turn. They wait behind a job with a large quantum and are then left
+    alone on the port, where their frames must leave back to back."""
     stim.own_timing = True
     stim.configure_engine()
     specs = {14: (1, fr.TYPE_FP16, 16, 0, 0, 20), 15: (64, fr.TYPE_FP32, 64, 0, 0, 20),
@@ -420,13 +434,153 @@ def test_drr_nack_tags(stim):
 
 def test_drr_nack_quantum(stim):
     """Job 0 is live with a quantum of 1 byte, and NO_JOB NACKs for tag 64 wait alone for port 0.
-    Which quantum such a NACK is charged to is not specified, but the NACKs must leave back to
-    back whatever it is."""
+    They take turns in a class of their own with a credit of 90 bytes, never job 0's, so they
+    must leave back to back. The harness applies the idle and latency rules."""
     stim.configure_engine()
     stim.create(0, drr_job(0, 0, 1, 1, fr.TYPE_FP32, 4))
     stim.start()
     nack_requests(stim, [stim.worker(0, port=DRR_PORT)], (64,), 0, 20)
     finish(stim, 20000)
+
+
+def test_drr_tiny_quanta(stim):
+    """Quanta of 1, 64 and 0 bytes on frames of 466, 486 and 670 bytes, all three backlogged on
+    one port with tready always high. The first two start frames by their credits of 890 and
+    490 bytes, and the zero quantum one frame a turn."""
+    stim.own_timing = True
+    stim.configure_engine()
+    specs = {70: (1, fr.TYPE_FP16, 200, 0, 0, 150), 71: (64, fr.TYPE_FP32, 100, 1, 0, 80),
+             72: (0, fr.TYPE_BF16, 300, 0, 1, 80)}
+    jobs, workers = setup_jobs(stim, specs, {70: [0, 1], 71: [2, 3], 72: [3, 2]})
+    stim.start()
+    for tag, job in jobs.items():
+        send_rounds(stim, tag, job, workers[tag], 0, job["range"])
+    finish(stim, 30000)
+    label = "drr tiny quanta"
+    print(f"{label}: {describe_jobs(jobs)}")
+
+    def post(checks, result):
+        idle_checks(checks, result, label, 20)
+        check_all_pairs(checks, result, jobs, label, 40)
+
+    stim.post_checks.append(post)
+
+
+def test_drr_nack_share(stim):
+    """Jobs 0 (quantum 1) and 1 (quantum 1500) are backlogged on port 0 while NO_JOB NACKs for
+    tags 64 and 128 arrive one every seven cycles. Both tags are 0 modulo JOBS. The NACKs take
+    turns with a credit of 90 bytes of their own and spend nothing of job 0, so each pair of
+    the three keeps the share bound and the port never idles while a frame waits. Fifty-six
+    NACKs keep the reply pool below its 32 descriptors at the rate the NACKs get."""
+    stim.own_timing = True
+    stim.configure_engine()
+    specs = {0: (1, fr.TYPE_FP32, 64, 0, 0, 100), 1: (1500, fr.TYPE_BF16, 256, 0, 0, 200)}
+    jobs, workers = setup_jobs(stim, specs, {0: [1], 1: [2, 3]})
+    stim.start()
+    for tag, job in jobs.items():
+        send_rounds(stim, tag, job, workers[tag], 0, job["range"])
+    asker = stim.worker(0, port=DRR_PORT)
+    for index in range(56):
+        tag = (64, 128)[index % 2]
+        data = fr.worker_frame(asker, ENGINE, 0, tag, 1, index, fr.TYPE_FP32, fr.OP_SUM,
+                               [random_value(stim.random, fr.TYPE_FP32) for _ in range(4)])
+        stim.frame(asker, data, not_before=450 + 7 * index, job=tag, seq=index)
+    finish(stim, 30000)
+    label = "drr nack share"
+    print(f"{label}: {describe_jobs(jobs)}; NACKs of {HEADER_BYTES[(0, 0)]} B, credit {NACK_CREDIT}")
+
+    def post(checks, result):
+        idle_checks(checks, result, label, 20, nacks=True)
+        credits = {tag: credit(job) for tag, job in jobs.items()}
+        credits[NACK_CLASS] = NACK_CREDIT
+        for frames in port_results(result, DRR_PORT, nacks=True):
+            nacks = sum(1 for frame in frames if frame["job"] == NACK_CLASS)
+            checks.check(nacks == 56, f"{label}: {nacks} of 56 NACKs seen on port {DRR_PORT}")
+            for a, b, minimum in ((0, 1, 40), (0, NACK_CLASS, 10), (1, NACK_CLASS, 10)):
+                measured = check_pair(checks, frames, credits, a, b, label)
+                checks.check(measured >= minimum, f"{label}: {a} and {b} were backlogged together for "
+                             f"{measured} of their frames, the test needs {minimum}")
+
+    stim.post_checks.append(post)
+
+
+# COMMITS WHILE RESULTS WAIT
+
+
+def commit_while_held(stim, label, changes):
+    """Job 80 fills the held port with 24 results first, and jobs 81 and 82 then complete their
+    rounds behind it. Both are committed with epoch 2 and the fields of changes while the port
+    is still held, and the port is released. Job 80's results waited for the port at least 150
+    cycles before the others completed, so the frames that the port may start while it is held are
+    job 80's, and every result of jobs 81 and 82 is still waiting at the commit. Four rounds of
+    each job in the new epoch follow."""
+    stim.configure_engine()
+    specs = {80: (2048, fr.TYPE_FP32, 64, 0, 0, 24), 81: (2048, fr.TYPE_FP32, 100, 0, 0, 12),
+             82: (2048, fr.TYPE_FP32, 48, 1, 1, 8)}
+    jobs, workers = setup_jobs(stim, specs, {80: [1], 81: [2], 82: [3]})
+    stim.hold(1 << DRR_PORT)
+    stim.start()
+    send_rounds(stim, 80, jobs[80], workers[80], 0, jobs[80]["range"])
+    for tag in (81, 82):
+        send_rounds(stim, tag, jobs[tag], workers[tag], 0, jobs[tag]["range"], not_before=300)
+    stim.delay(700)
+    after = {tag: dict(jobs[tag], epoch=2, **changes.get(tag, {})) for tag in (81, 82)}
+    for tag, job in after.items():
+        for name, value in rm.shadow_values(job).items():
+            stim.write(name, value)
+        stim.command(rm.CMD_MODIFY, tag)
+    stim.delay(100)
+    stim.hold(0)
+    stim.delay(200)
+    stim.drain()
+
+    stim.start()
+    for tag, job in after.items():
+        send_rounds(stim, tag, job, workers[tag], job["range"], 4)
+    finish(stim, 20000)
+    print(f"{label}: {describe_jobs(jobs)}; committed {changes}")
+
+    def post(checks, result):
+        for tag in (81, 82):
+            resized = result_bytes(after[tag]) != result_bytes(jobs[tag])
+            old = sorted(fields["seq"] for segment in result["segments"] for seen in segment["egress"]
+                         for fields in [fr.parse_agg(seen["bytes"]) or {}]
+                         if fields.get("job") == tag and fields.get("epoch") == 1)
+            new = sum(1 for segment in result["segments"] for seen in segment["egress"]
+                      if (fr.parse_agg(seen["bytes"]) or {}).get("job") == tag
+                      and fr.parse_agg(seen["bytes"])["epoch"] == 2)
+            rounds = jobs[tag]["range"]
+            discards = [data for _, data in reads_of(result, rm.job_counter(tag, "DISCARDS"))]
+            results = [data for _, data in reads_of(result, rm.job_counter(tag, "RESULTS"))]
+            print(f"{label}: job {tag} result {result_bytes(jobs[tag])} B, then {result_bytes(after[tag])} B: "
+                  f"epoch 1 rounds seen {old}, {new} epoch 2 results, DISCARDS {discards}, RESULTS {results}")
+            expected_old = [] if resized else list(range(rounds))
+            change = f"changed their length to {result_bytes(after[tag])}" if resized else "left their length at"
+            checks.check(old == expected_old,
+                         f"{label}: job {tag} had {rounds} results of {result_bytes(jobs[tag])} bytes waiting on "
+                         f"held port {DRR_PORT} when a commit {change} bytes.\n"
+                         f"  expected: epoch 1 rounds sent {expected_old}\n"
+                         f"  seen: {old}")
+            checks.check(new == 4, f"{label}: job {tag} sent {new} of 4 results in epoch 2")
+            expected = (rounds if resized else 0, 4 if resized else rounds + 4)
+            checks.check(discards[-1:] == [expected[0]] and results[-1:] == [expected[1]],
+                         f"{label}: job {tag} counters at the end.\n"
+                         f"  expected: DISCARDS {expected[0]}, RESULTS {expected[1]}\n"
+                         f"  seen: DISCARDS {discards[-1:]}, RESULTS {results[-1:]}")
+
+    stim.post_checks.append(post)
+
+
+def test_drr_commit_length(stim):
+    """Job 81's COUNT goes from 100 to 120 and job 82's output type from FP32 to BF16, so every
+    waiting result of both changes length and is discarded."""
+    commit_while_held(stim, "drr commit length", {81: {"count": 120}, 82: {"out_type": fr.TYPE_BF16}})
+
+
+def test_drr_commit_epoch(stim):
+    """Jobs 81 and 82 change only their epoch, so their waiting results keep their length and are
+    sent bit-exact."""
+    commit_while_held(stim, "drr commit epoch", {})
 
 
 TESTS = {
@@ -439,4 +593,8 @@ TESTS = {
     "drr_small_quantum": test_drr_small_quantum,
     "drr_nack_tags": test_drr_nack_tags,
     "drr_nack_quantum": test_drr_nack_quantum,
+    "drr_tiny_quanta": test_drr_tiny_quanta,
+    "drr_nack_share": test_drr_nack_share,
+    "drr_commit_length": test_drr_commit_length,
+    "drr_commit_epoch": test_drr_commit_epoch,
 }
