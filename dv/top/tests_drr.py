@@ -449,9 +449,9 @@ def test_drr_tiny_quanta(stim):
     490 bytes, and the zero quantum one frame a turn."""
     stim.own_timing = True
     stim.configure_engine()
-    specs = {70: (1, fr.TYPE_FP16, 200, 0, 0, 150), 71: (64, fr.TYPE_FP32, 100, 1, 0, 80),
-             72: (0, fr.TYPE_BF16, 300, 0, 1, 80)}
-    jobs, workers = setup_jobs(stim, specs, {70: [0, 1], 71: [2, 3], 72: [3, 2]})
+    specs = {17: (1, fr.TYPE_FP16, 200, 0, 0, 150), 18: (64, fr.TYPE_FP32, 100, 1, 0, 80),
+             19: (0, fr.TYPE_BF16, 300, 0, 1, 80)}
+    jobs, workers = setup_jobs(stim, specs, {17: [0, 1], 18: [2, 3], 19: [3, 2]})
     stim.start()
     for tag, job in jobs.items():
         send_rounds(stim, tag, job, workers[tag], 0, job["range"])
@@ -508,23 +508,23 @@ def test_drr_nack_share(stim):
 
 
 def commit_while_held(stim, label, changes):
-    """Job 80 fills the held port with 24 results first, and jobs 81 and 82 then complete their
+    """Job 24 fills the held port with 24 results first, and jobs 25 and 26 then complete their
     rounds behind it. Both are committed with epoch 2 and the fields of changes while the port
-    is still held, and the port is released. Job 80's results waited for the port at least 150
+    is still held, and the port is released. Job 24's results waited for the port at least 150
     cycles before the others completed, so the frames that the port may start while it is held are
-    job 80's, and every result of jobs 81 and 82 is still waiting at the commit. Four rounds of
+    job 24's, and every result of jobs 25 and 26 is still waiting at the commit. Four rounds of
     each job in the new epoch follow."""
     stim.configure_engine()
-    specs = {80: (2048, fr.TYPE_FP32, 64, 0, 0, 24), 81: (2048, fr.TYPE_FP32, 100, 0, 0, 12),
-             82: (2048, fr.TYPE_FP32, 48, 1, 1, 8)}
-    jobs, workers = setup_jobs(stim, specs, {80: [1], 81: [2], 82: [3]})
+    specs = {24: (2048, fr.TYPE_FP32, 64, 0, 0, 24), 25: (2048, fr.TYPE_FP32, 100, 0, 0, 12),
+             26: (2048, fr.TYPE_FP32, 48, 1, 1, 8)}
+    jobs, workers = setup_jobs(stim, specs, {24: [1], 25: [2], 26: [3]})
     stim.hold(1 << DRR_PORT)
     stim.start()
-    send_rounds(stim, 80, jobs[80], workers[80], 0, jobs[80]["range"])
-    for tag in (81, 82):
+    send_rounds(stim, 24, jobs[24], workers[24], 0, jobs[24]["range"])
+    for tag in (25, 26):
         send_rounds(stim, tag, jobs[tag], workers[tag], 0, jobs[tag]["range"], not_before=300)
     stim.delay(700)
-    after = {tag: dict(jobs[tag], epoch=2, **changes.get(tag, {})) for tag in (81, 82)}
+    after = {tag: dict(jobs[tag], epoch=2, **changes.get(tag, {})) for tag in (25, 26)}
     for tag, job in after.items():
         for name, value in rm.shadow_values(job).items():
             stim.write(name, value)
@@ -541,14 +541,13 @@ def commit_while_held(stim, label, changes):
     print(f"{label}: {describe_jobs(jobs)}; committed {changes}")
 
     def post(checks, result):
-        for tag in (81, 82):
+        for tag in (25, 26):
             resized = result_bytes(after[tag]) != result_bytes(jobs[tag])
-            old = sorted(fields["seq"] for segment in result["segments"] for seen in segment["egress"]
-                         for fields in [fr.parse_agg(seen["bytes"]) or {}]
-                         if fields.get("job") == tag and fields.get("epoch") == 1)
-            new = sum(1 for segment in result["segments"] for seen in segment["egress"]
-                      if (fr.parse_agg(seen["bytes"]) or {}).get("job") == tag
-                      and fr.parse_agg(seen["bytes"])["epoch"] == 2)
+            seen = [fields for segment in result["segments"] for frame in segment["egress"]
+                    for fields in [fr.parse_agg(frame["bytes"]) or {}]
+                    if fields.get("job") == tag and fields.get("flags", 0) & fr.FLAG_RESULT]
+            old = sorted(fields["seq"] for fields in seen if fields["epoch"] == 1)
+            new = sum(1 for fields in seen if fields["epoch"] == 2)
             rounds = jobs[tag]["range"]
             discards = [data for _, data in reads_of(result, rm.job_counter(tag, "DISCARDS"))]
             results = [data for _, data in reads_of(result, rm.job_counter(tag, "RESULTS"))]
@@ -572,13 +571,13 @@ def commit_while_held(stim, label, changes):
 
 
 def test_drr_commit_length(stim):
-    """Job 81's COUNT goes from 100 to 120 and job 82's output type from FP32 to BF16, so every
+    """Job 25's COUNT goes from 100 to 120 and job 26's output type from FP32 to BF16, so every
     waiting result of both changes length and is discarded."""
-    commit_while_held(stim, "drr commit length", {81: {"count": 120}, 82: {"out_type": fr.TYPE_BF16}})
+    commit_while_held(stim, "drr commit length", {25: {"count": 120}, 26: {"out_type": fr.TYPE_BF16}})
 
 
 def test_drr_commit_epoch(stim):
-    """Jobs 81 and 82 change only their epoch, so their waiting results keep their length and are
+    """Jobs 25 and 26 change only their epoch, so their waiting results keep their length and are
     sent bit-exact."""
     commit_while_held(stim, "drr commit epoch", {})
 
