@@ -1,12 +1,16 @@
 from collections import Counter
 
 import frames as fr
-from run import ENGINE, LATENCY_TARGET, admitted, fp32_job, pair_egress
+import regmap as rm
+from run import ENGINE, LATENCY_TARGET, admitted, fp32_job, pair_egress, reads_of
 from tests_burst import random_value
 
 DRR_PORT = 0
 STARTED_LIMIT = 20  # frames a port may have started, or picked and not started, and not wholly sent
 HEADER_BYTES = {(0, 0): 66, (0, 1): 70, (1, 0): 86, (1, 1): 90}
+JOBS = 64
+NACK_CLASS = "nacks"  # NACKs whose tag names no job
+NACK_CREDIT = 90
 
 
 # JOBS AND TRAFFIC
@@ -67,19 +71,21 @@ def describe_jobs(jobs):
 # WHAT THE PORT SHOWS
 
 
-def port_results(result, port):
+def port_results(result, port, nacks=False):
     """Result frames seen on the port, per reset segment, each with the cycle from which its
     round's done record has surely arrived. That is LATENCY_TARGET cycles after its admission,
-    the point from which the back-to-back rule counts a frame as waiting."""
+    the point from which the back-to-back rule counts a frame as waiting. With nacks, NACKs
+    whose tag names no job are included as frames of NACK_CLASS."""
     segments = []
     for model, segment in zip(result["models"], result["segments"]):
         matched, _, _ = pair_egress(model, segment)
         seen = []
         for frame, item in matched:
-            if frame["port"] != port or item["kind"] != "result":
-                continue
             fields = fr.parse_agg(frame["bytes"])
-            seen.append({"job": fields["job"], "seq": fields["seq"], "first": frame["first"],
+            nack = nacks and item["kind"] == "nack" and fields["job"] >= JOBS
+            if frame["port"] != port or (item["kind"] != "result" and not nack):
+                continue
+            seen.append({"job": NACK_CLASS if nack else fields["job"], "seq": fields["seq"], "first": frame["first"],
                          "last": frame["last"], "bytes": len(frame["bytes"]), "trigger": item["trigger"],
                          "waits": admitted(item) + LATENCY_TARGET})
         segments.append(sorted(seen, key=lambda frame: frame["first"]))
@@ -116,7 +122,7 @@ def share(frame, unit):
     return frame["bytes"] / unit if unit else 1.0
 
 
-def check_pair(checks, frames, jobs, a, b, label):
+def check_pair(checks, frames, credits, a, b, label):
     """The bytes that jobs a and b send, each divided by its credit, differ by at most
     3 + M / CA + M / CB over every interval that both spend backlogged, counted once the port
     has sent 20 frames since both became backlogged. Sent bytes are exact at frame ends, so
@@ -124,9 +130,8 @@ def check_pair(checks, frames, jobs, a, b, label):
 
     A zero credit starts one frame a turn, so its frames count one unit each and its term of
     the bound is one frame."""
-    quantum = {a: credit(jobs[a]), b: credit(jobs[b])}
     longest = max(frame["bytes"] for frame in frames if frame["job"] in (a, b))
-    bound = 3 + sum(longest / quantum[tag] if quantum[tag] else 1.0 for tag in (a, b))
+    bound = 3 + sum(longest / credits[tag] if credits[tag] else 1.0 for tag in (a, b))
     measured = 0
     for start, end in backlog_runs(frames, (a, b)):
         ends = sorted((frame for frame in frames if frame["last"] > start), key=lambda frame: frame["last"])
@@ -140,7 +145,7 @@ def check_pair(checks, frames, jobs, a, b, label):
             if frame["last"] > end:
                 break
             if frame["job"] in (a, b):
-                difference += share(frame, quantum[frame["job"]]) * (1 if frame["job"] == a else -1)
+                difference += share(frame, credits[frame["job"]]) * (1 if frame["job"] == a else -1)
                 sent[frame["job"]] += 1
                 measured += 1
                 low = min(low, (difference, frame["last"]))
@@ -150,7 +155,7 @@ def check_pair(checks, frames, jobs, a, b, label):
               f"{sent[a]} and {sent[b]} frames, widest difference {spread:.2f} credits, bound {bound:.2f}")
         first, last = sorted((low, high), key=lambda point: point[1])
         checks.check(spread <= bound,
-                     f"{label}: jobs {a} (credit {quantum[a]}) and {b} (credit {quantum[b]}) both backlogged "
+                     f"{label}: jobs {a} (credit {credits[a]}) and {b} (credit {credits[b]}) both backlogged "
                      f"from cycle {start} to {end} on port {DRR_PORT}.\n"
                      f"  expected: sent bytes over credit differ by at most 3 + M/CA + M/CB = {bound:.2f} "
                      f"(M = {longest} bytes) between frame ends after cycle {origin}\n"
@@ -163,12 +168,13 @@ def check_all_pairs(checks, result, jobs, label, minimum):
     """Applies the pair bound to every pair of the jobs, and fails a pair that the run kept
     backlogged together for fewer than minimum of their frames."""
     tags = sorted(jobs)
+    credits = {tag: credit(job) for tag, job in jobs.items()}
     for frames in port_results(result, DRR_PORT):
         for index, a in enumerate(tags):
             for b in tags[index + 1:]:
-                if not jobs[a]["quantum"] and not jobs[b]["quantum"]:
+                if not credits[a] and not credits[b]:
                     continue
-                measured = check_pair(checks, frames, jobs, a, b, label)
+                measured = check_pair(checks, frames, credits, a, b, label)
                 checks.check(measured >= minimum, f"{label}: jobs {a} and {b} were backlogged together for "
                              f"{measured} of their frames, the test needs {minimum}")
 
@@ -193,13 +199,14 @@ def turn_changes(frames, since):
     return changes, gaps
 
 
-def idle_checks(checks, result, label, minimum_changes):
+def idle_checks(checks, result, label, minimum_changes, nacks=False):
     """Idle cycles of the port while a frame waits, counted once every round has been admitted
     LATENCY_TARGET cycles ago, so the port is fed by the scheduler from its backlog alone. Idle
     cycles before then are printed but not failed here, because results that complete while
-    others are built take the queued path, whose idle cycles other tests measure."""
-    for model, frames in zip(result["models"], port_results(result, DRR_PORT)):
-        since = max(admitted(item) for item in model.egress) + LATENCY_TARGET
+    others are built take the queued path, whose idle cycles other tests measure. With nacks,
+    NACKs whose tag names no job count as waiting frames too."""
+    for model, frames in zip(result["models"], port_results(result, DRR_PORT, nacks)):
+        since = max(admitted(item) for item in model.egress if item["kind"] == "result") + LATENCY_TARGET
         _, before_drain = turn_changes(frames, 0)
         changes, gaps = turn_changes(frames, since)
         idle = sum(gap[1] for gap in gaps)
@@ -301,8 +308,8 @@ def test_drr_four_jobs(stim):
 
 
 def test_drr_deficit_reset(stim):
-    """Job 50 has a quantum of 16 bytes and 578-byte frames, so each frame leaves its deficit far
-    below zero. Its one frame is sent behind a held port, after which it has nothing to send and
+    """Job 50 has a quantum of 16 bytes, raised to a credit of 602 bytes for its 578-byte
+    frames. Its one frame is sent behind a held port, after which it has nothing to send and
     loses the deficit. Twenty more frames then arrive while job 51 is still backlogged, and the
     first of them must start on job 50's next turn."""
     stim.configure_engine()
@@ -351,15 +358,14 @@ def check_return(checks, frames, jobs, back, other, label):
     checks.check(sent <= allowance,
                  f"{label}: job {back} (quantum {jobs[back]['quantum']}) had an empty backlog after round 0 and "
                  f"was backlogged again from cycle {came_back}.\n"
-                 f"  expected: at most {allowance} bytes of job {other} (quantum {jobs[other]['quantum']}) before "
+                 f"  expected: at most {allowance} bytes of job {other} (credit {credit(jobs[other])}) before "
                  f"its first frame, as it starts with no deficit\n"
                  f"  seen: {sent} bytes in {len(ahead)} frames before it started in cycle {first}")
 
 
 def test_drr_turns_idle(stim):
     """Four jobs on four ingress ports send to one port with tready always high, so turns change
-    while frames wait, including turns of one frame for a zero quantum. Every quantum is zero or
-    at least the job's frame, so every turn starts a frame."""
+    while frames wait, including turns of one frame for a zero quantum."""
     stim.own_timing = True
     stim.configure_engine()
     specs = {60: (2048, fr.TYPE_FP32, 512, 0, 0, 30), 61: (0, fr.TYPE_BF16, 512, 0, 0, 40),
@@ -436,6 +442,145 @@ def test_drr_nack_quantum(stim):
     finish(stim, 20000)
 
 
+def test_drr_tiny_quanta(stim):
+    """Quanta of 1, 64 and 0 bytes on frames of 466, 486 and 670 bytes, all three backlogged on
+    one port with tready always high. The first two start frames by their credits of 890 and
+    490 bytes, and the zero quantum one frame a turn."""
+    stim.own_timing = True
+    stim.configure_engine()
+    specs = {17: (1, fr.TYPE_FP16, 200, 0, 0, 150), 18: (64, fr.TYPE_FP32, 100, 1, 0, 80),
+             19: (0, fr.TYPE_BF16, 300, 0, 1, 80)}
+    jobs, workers = setup_jobs(stim, specs, {17: [0, 1], 18: [2, 3], 19: [3, 2]})
+    stim.start()
+    for tag, job in jobs.items():
+        send_rounds(stim, tag, job, workers[tag], 0, job["range"])
+    finish(stim, 30000)
+    label = "drr tiny quanta"
+    print(f"{label}: {describe_jobs(jobs)}")
+
+    def post(checks, result):
+        idle_checks(checks, result, label, 20)
+        check_all_pairs(checks, result, jobs, label, 40)
+
+    stim.post_checks.append(post)
+
+
+def test_drr_nack_share(stim):
+    """Jobs 0 (quantum 1) and 1 (quantum 1500) are backlogged on port 0 while NO_JOB NACKs for
+    tags 64 and 128 arrive one every seven cycles. Both tags are 0 modulo JOBS. The NACKs take
+    turns with a credit of 90 bytes of their own and spend nothing of job 0, so each pair of
+    the three keeps the share bound and the port never idles while a frame waits. Fifty-six
+    NACKs keep the reply pool below its 32 descriptors at the rate the NACKs get."""
+    stim.own_timing = True
+    stim.configure_engine()
+    specs = {0: (1, fr.TYPE_FP32, 64, 0, 0, 100), 1: (1500, fr.TYPE_BF16, 256, 0, 0, 200)}
+    jobs, workers = setup_jobs(stim, specs, {0: [1], 1: [2, 3]})
+    stim.start()
+    for tag, job in jobs.items():
+        send_rounds(stim, tag, job, workers[tag], 0, job["range"])
+    asker = stim.worker(0, port=DRR_PORT)
+    for index in range(56):
+        tag = (64, 128)[index % 2]
+        data = fr.worker_frame(asker, ENGINE, 0, tag, 1, index, fr.TYPE_FP32, fr.OP_SUM,
+                               [random_value(stim.random, fr.TYPE_FP32) for _ in range(4)])
+        stim.frame(asker, data, not_before=450 + 7 * index, job=tag, seq=index)
+    finish(stim, 30000)
+    label = "drr nack share"
+    print(f"{label}: {describe_jobs(jobs)}; NACKs of {HEADER_BYTES[(0, 0)]} B, credit {NACK_CREDIT}")
+
+    def post(checks, result):
+        idle_checks(checks, result, label, 20, nacks=True)
+        credits = {tag: credit(job) for tag, job in jobs.items()}
+        credits[NACK_CLASS] = NACK_CREDIT
+        for frames in port_results(result, DRR_PORT, nacks=True):
+            nacks = sum(1 for frame in frames if frame["job"] == NACK_CLASS)
+            checks.check(nacks == 56, f"{label}: {nacks} of 56 NACKs seen on port {DRR_PORT}")
+            for a, b, minimum in ((0, 1, 40), (0, NACK_CLASS, 10), (1, NACK_CLASS, 10)):
+                measured = check_pair(checks, frames, credits, a, b, label)
+                checks.check(measured >= minimum, f"{label}: {a} and {b} were backlogged together for "
+                             f"{measured} of their frames, the test needs {minimum}")
+
+    stim.post_checks.append(post)
+
+
+# COMMITS WHILE RESULTS WAIT
+
+
+def commit_while_held(stim, label, changes):
+    """Job 24 fills the held port with 24 results first, and jobs 25 and 26 then complete their
+    rounds behind it. Both are committed with epoch 2 and the fields of changes while the port
+    is still held, and the port is released. Job 24's results waited for the port at least 150
+    cycles before the others completed, so the frames that the port may start while it is held are
+    job 24's, and every result of jobs 25 and 26 is still waiting at the commit. Four rounds of
+    each job in the new epoch follow."""
+    stim.configure_engine()
+    specs = {24: (2048, fr.TYPE_FP32, 64, 0, 0, 24), 25: (2048, fr.TYPE_FP32, 100, 0, 0, 12),
+             26: (2048, fr.TYPE_FP32, 48, 1, 1, 8)}
+    jobs, workers = setup_jobs(stim, specs, {24: [1], 25: [2], 26: [3]})
+    stim.hold(1 << DRR_PORT)
+    stim.start()
+    send_rounds(stim, 24, jobs[24], workers[24], 0, jobs[24]["range"])
+    for tag in (25, 26):
+        send_rounds(stim, tag, jobs[tag], workers[tag], 0, jobs[tag]["range"], not_before=300)
+    stim.delay(700)
+    after = {tag: dict(jobs[tag], epoch=2, **changes.get(tag, {})) for tag in (25, 26)}
+    for tag, job in after.items():
+        for name, value in rm.shadow_values(job).items():
+            stim.write(name, value)
+        stim.command(rm.CMD_MODIFY, tag)
+    stim.delay(100)
+    stim.hold(0)
+    stim.delay(200)
+    stim.drain()
+
+    stim.start()
+    for tag, job in after.items():
+        send_rounds(stim, tag, job, workers[tag], job["range"], 4)
+    finish(stim, 20000)
+    print(f"{label}: {describe_jobs(jobs)}; committed {changes}")
+
+    def post(checks, result):
+        for tag in (25, 26):
+            resized = result_bytes(after[tag]) != result_bytes(jobs[tag])
+            seen = [fields for segment in result["segments"] for frame in segment["egress"]
+                    for fields in [fr.parse_agg(frame["bytes"]) or {}]
+                    if fields.get("job") == tag and fields.get("flags", 0) & fr.FLAG_RESULT]
+            old = sorted(fields["seq"] for fields in seen if fields["epoch"] == 1)
+            new = sum(1 for fields in seen if fields["epoch"] == 2)
+            rounds = jobs[tag]["range"]
+            discards = [data for _, data in reads_of(result, rm.job_counter(tag, "DISCARDS"))]
+            results = [data for _, data in reads_of(result, rm.job_counter(tag, "RESULTS"))]
+            print(f"{label}: job {tag} result {result_bytes(jobs[tag])} B, then {result_bytes(after[tag])} B: "
+                  f"epoch 1 rounds seen {old}, {new} epoch 2 results, DISCARDS {discards}, RESULTS {results}")
+            expected_old = [] if resized else list(range(rounds))
+            change = f"changed their length to {result_bytes(after[tag])}" if resized else "left their length at"
+            checks.check(old == expected_old,
+                         f"{label}: job {tag} had {rounds} results of {result_bytes(jobs[tag])} bytes waiting on "
+                         f"held port {DRR_PORT} when a commit {change} bytes.\n"
+                         f"  expected: epoch 1 rounds sent {expected_old}\n"
+                         f"  seen: {old}")
+            checks.check(new == 4, f"{label}: job {tag} sent {new} of 4 results in epoch 2")
+            expected = (rounds if resized else 0, 4 if resized else rounds + 4)
+            checks.check(discards[-1:] == [expected[0]] and results[-1:] == [expected[1]],
+                         f"{label}: job {tag} counters at the end.\n"
+                         f"  expected: DISCARDS {expected[0]}, RESULTS {expected[1]}\n"
+                         f"  seen: DISCARDS {discards[-1:]}, RESULTS {results[-1:]}")
+
+    stim.post_checks.append(post)
+
+
+def test_drr_commit_length(stim):
+    """Job 25's COUNT goes from 100 to 120 and job 26's output type from FP32 to BF16, so every
+    waiting result of both changes length and is discarded."""
+    commit_while_held(stim, "drr commit length", {25: {"count": 120}, 26: {"out_type": fr.TYPE_BF16}})
+
+
+def test_drr_commit_epoch(stim):
+    """Jobs 25 and 26 change only their epoch, so their waiting results keep their length and are
+    sent bit-exact."""
+    commit_while_held(stim, "drr commit epoch", {})
+
+
 TESTS = {
     "drr_two_jobs": test_drr_two_jobs,
     "drr_two_jobs_random": test_drr_two_jobs_random,
@@ -446,4 +591,8 @@ TESTS = {
     "drr_small_quantum": test_drr_small_quantum,
     "drr_nack_tags": test_drr_nack_tags,
     "drr_nack_quantum": test_drr_nack_quantum,
+    "drr_tiny_quanta": test_drr_tiny_quanta,
+    "drr_nack_share": test_drr_nack_share,
+    "drr_commit_length": test_drr_commit_length,
+    "drr_commit_epoch": test_drr_commit_epoch,
 }
