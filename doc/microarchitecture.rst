@@ -1322,8 +1322,8 @@ selects between its registers and the commit port by its own valid, not by
 ``commit_valid``, because the commit arrives late in the cycle and would
 otherwise drive every select of the beat stage.
 
-The read side of the buffer drives at most eight macro pins from any net that
-logic drives. Each segment is split into RAMs of at most eight macros (two of
+On the read side, no net driven by logic reaches more than eight macro pins.
+Each segment is split into RAMs of at most eight macros (two of
 512 bits at 64 lanes), and each RAM has its own registered copies of the
 current frame, the beat and the read enable, which are formed a cycle ahead.
 The only logic in front of a RAM's read address is the word select from its
@@ -1338,10 +1338,11 @@ egress testbench's burst (make unit-egress_burst) was measured with one idle
 cycle at 16 frames in flight.
 
 The header RAM has its own registered inputs, so a header is written in the
-cycle after its commit. A frame started in its commit cycle takes its header from a register
-copy of the commit port, and a frame whose first beat is read in the cycle
-after its commit takes it from a second copy, because the RAM returns the old
-word in the cycle of a write. These copies add no cycle to a frame's latency.
+cycle after its commit. A frame started in its commit cycle takes its header
+from a register copy of the commit port, and a frame whose first beat is read
+in the cycle after its commit takes it from a second copy, because the RAM
+returns the old word in the cycle of a write. These copies add no cycle to a
+frame's latency.
 
 The beat stage writes into an output queue of four beats, and a beat is read
 from the buffer only while the queue and the beats in flight to it leave room.
