@@ -30,8 +30,6 @@ module bbk_result_port_sva #(
     input logic [JOB_W-1:0] egr_rd_job,
     input logic [JOB_W-1:0] egr_pe_job,
     input logic late_valid,
-    input logic take_charge,
-    input logic cost_valid,
     input logic backlog,
     input logic [FRAMES-1:0] params_ready,
     input logic [FRAME_W-1:0] dl_frame,
@@ -159,19 +157,6 @@ module bbk_result_port_sva #(
   assert property (@(posedge clk) disable iff (rst) $past(late_read) |-> egr_pe_job == $past(late_job));
   a_epoch_answer :
   assert property (@(posedge clk) disable iff (rst) late_read |-> ##3 late_valid);
-
-  // FRAME LENGTHS
-  // Only frames that the scheduler offered and charged return a length, four
-  // cycles after their take, so a direct frame never pops the length queue.
-  logic [3:0] charge_seen;
-
-  always @(posedge clk) begin
-    if (rst) charge_seen <= '0;
-    else charge_seen <= {charge_seen[2:0], take_charge};
-  end
-
-  a_cost_of_offer :
-  assert property (@(posedge clk) disable iff (rst) cost_valid == charge_seen[3]);
 
   // COMMIT
   // Frames may commit in any order, each once per take and only complete.
@@ -323,8 +308,6 @@ bind bbk_result_port bbk_result_port_sva #(
     .egr_rd_job     (egr_rd_job),
     .egr_pe_job     (egr_pe_job),
     .late_valid     (late_valid),
-    .take_charge    (take_charge),
-    .cost_valid     (cost_valid),
     .backlog        (u_take.backlog_reg),
     .params_ready   (params_ready_reg),
     .dl_frame       (in_frame),

@@ -87,9 +87,7 @@ module tb_control;
   wire [JOB_ENTRY_W-1:0] trk_rd_entry;
   wire [PORTS*JOB_ENTRY_W-1:0] egr_rd_entry;
   wire [PORTS*TPL_W-1:0] egr_rd_tpl;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [PORTS*EPOCH_W-1:0] egr_pe_epoch;  // the result ports' parent epoch reads are checked at the top level
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // MODEL-DRIVEN INPUTS
   logic clr_done = 1'b0;

@@ -1489,11 +1489,9 @@ module tb_egress #(
   endtask
 
   // LENGTH CHANGE BETWEEN CHARGE AND BUILD
-  // Four results wait in the list of a held port whose 16 frames are taken,
-  // and the job's template gains an 802.1Q tag before they are taken. The
-  // scheduler charges the length it learned from the first 16, and the frames
-  // are built 4 bytes longer. Every result is sent and none is discarded
-  // (design review F12).
+  // A held port's 16 frames are taken, the job's template gains an 802.1Q tag,
+  // and four more results arrive. They are charged and built with the tag, so
+  // every result is sent and none is discarded.
   task automatic test_length_change();
     localparam int CHANGE_PORT = 3;
     int job, start;
@@ -1518,10 +1516,9 @@ module tb_egress #(
     $display("length change: %0d results sent, %0d bytes, %0d discarded", fair_frames[job], fair_bytes[job],
              discards[job]);
     if (fair_frames[job] != 20)
-      $display("length change: port %0d lists %b, state %0d, offer %0d, frames free %0d, open %b",
-               CHANGE_PORT, u_dut.g_port[CHANGE_PORT].u_sched.nonempty_reg,
-               u_dut.g_port[CHANGE_PORT].u_sched.u_turn.state_reg, u_dut.g_port[CHANGE_PORT].offer_valid,
-               u_dut.g_port[CHANGE_PORT].u_builder.free_count, u_dut.g_port[CHANGE_PORT].u_builder.open_reg);
+      $display("length change: port %0d offer %0d, frames free %0d, open %b", CHANGE_PORT,
+               u_dut.g_port[CHANGE_PORT].offer_valid, u_dut.g_port[CHANGE_PORT].u_builder.free_count,
+               u_dut.g_port[CHANGE_PORT].u_builder.open_reg);
     check(fair_frames[job] == 20 && discards[job] == 0, "length change: every result sent and none discarded");
     check(fair_bytes[job] == 16 * (66 + 4 * LANES) + 4 * (70 + 4 * LANES),
           "length change: the four late results carry the tag");
@@ -1551,7 +1548,7 @@ module tb_egress #(
       table_entry[jobs[k]] = simple_entry(BBK_TYPE_FP32, LANES);
       table_tpl[jobs[k]] = '0;
       table_partial[jobs[k]] = 1'b0;
-      job_quantum[QUANTUM_W*jobs[k]+:QUANTUM_W] = QUANTUM_W'(SHARE_QUANTUM);
+      quantum[jobs[k]] = SHARE_QUANTUM;
       sent[k] = 0;
     end
     repeat (20) @(posedge clk);
@@ -1583,7 +1580,7 @@ module tb_egress #(
           $sformatf("direct share: jobs %0d and %0d are %.2f quanta apart, bound %.2f", jobs[0], jobs[1],
                     norm[0] - norm[1], limit));
     repeat (3000) @(posedge clk);
-    for (int k = 0; k < 2; k++) job_quantum[QUANTUM_W*jobs[k]+:QUANTUM_W] = 16'd1500;
+    for (int k = 0; k < 2; k++) quantum[jobs[k]] = 1500;
     fair_mode = 1'b0;
   endtask
 
