@@ -12,6 +12,8 @@ module bbk_egress_drr_sva #(
     input logic [2*CLASS_W-1:0] set_class,
     input logic [2*LIST_COUNT_W-1:0] set_count,
     input logic [1:0] set_refill,
+    input logic [2*18-1:0] set_deficit,
+    input logic [2*16-1:0] set_credit,
     input logic [CLASSES-1:0] active,
     input logic [LIST_COUNT_W-1:0] table_count[CLASSES],
     input logic [FIFO_W-1:0] fifo_count,
@@ -102,6 +104,14 @@ module bbk_egress_drr_sva #(
   a_list_counts :
   assert property (@(posedge clk) disable iff (rst) total == linked);
 
+  // DEFICITS
+  // A turn starts with less than one frame kept plus the credit, so a deficit
+  // never grows past the credit and the longest frame.
+  a_deficit_bound :
+  assert property (@(posedge clk) disable iff (rst)
+      (!set_valid[0] || set_deficit[0+:18] <= 18'(set_credit[0+:16]) + 18'd4096) &&
+      (!set_valid[1] || set_deficit[18+:18] <= 18'(set_credit[16+:16]) + 18'd4096));
+
   // DECISION AND PURGE
   a_no_take_in_hold :
   assert property (@(posedge clk) disable iff (rst) hold |-> !take);
@@ -125,6 +135,8 @@ bind bbk_egress_drr bbk_egress_drr_sva #(
     .set_class   ({set_class_reg[1], set_class_reg[0]}),
     .set_count   ({set_count_reg[1], set_count_reg[0]}),
     .set_refill  (set_refill_reg),
+    .set_deficit ({set_deficit_reg[1], set_deficit_reg[0]}),
+    .set_credit  ({set_credit_reg[1], set_credit_reg[0]}),
     .active      (active_reg),
     .table_count (table_count_reg),
     .fifo_count  (fifo_count_reg),

@@ -250,6 +250,16 @@ module bbk_egress_drr #(
   wire ended = take_next & set_valid_reg[current];
   wire ended_backlogged = (count_next[current] != {LIST_COUNT_W{1'b0}});
   wire ended_stays = ended & ended_backlogged & fifo_empty;
+
+  // A turn that ends because its class has nothing ready loses the deficit,
+  // even when a link of the class lands in that cycle, so a class whose frames
+  // arrive just in time cannot gather a credit for every short turn.
+  wire ended_empty = ended & (set_count_reg[current] == {LIST_COUNT_W{1'b0}});
+  wire [DEF_W-1:0] kept_deficit = ended_empty ? {DEF_W{1'b0}} : set_deficit_reg[current];
+  wire [DEF_W-1:0] stay_deficit = ended_empty ? {{(DEF_W - QUANTUM_W) {1'b0}}, set_credit_reg[current]} :
+      set_renew_reg[current];
+  wire [DEF_W-1:0] stay_renew = ended_empty ? {{(DEF_W - QUANTUM_W - 1) {1'b0}}, set_credit_reg[current], 1'b0} :
+      renew_plus[current];
   reg [1:0] write_back;  // to the table and the FIFO, still active
   reg [1:0] clear;  // to the table with nothing left
   reg [1:0] detached;
@@ -390,8 +400,8 @@ module bbk_egress_drr #(
         set_pop_length_reg[state_set] <= head_length_next[2*state_set+deq_next[state_set]];
         set_refill_strand_reg[state_set] <= refill_strand_next[state_set];
         if (ended_stays && (state_set[0] == current)) begin
-          set_deficit_reg[state_set] <= set_renew_reg[state_set];
-          set_renew_reg[state_set]   <= renew_plus[state_set];
+          set_deficit_reg[state_set] <= stay_deficit;
+          set_renew_reg[state_set]   <= stay_renew;
           set_fresh_reg[state_set]   <= 1'b1;
         end else begin
           set_deficit_reg[state_set] <= deficit_next[state_set];
@@ -416,11 +426,11 @@ module bbk_egress_drr #(
       for (table_class = 0; table_class < CLASSES; table_class = table_class + 1) begin
         if ((write_back[0] || clear[0] || detached[0]) && (set_class_reg[0] == table_class[CLASS_W-1:0])) begin
           table_count_reg[table_class] <= write_back[0] ? count_next[0] : {LIST_COUNT_W{1'b0}};
-          table_deficit_reg[table_class] <= write_back[0] ? set_deficit_reg[0] : {DEF_W{1'b0}};
+          table_deficit_reg[table_class] <= write_back[0] ? kept_deficit : {DEF_W{1'b0}};
           table_deq_reg[table_class] <= detached[0] ? purge_enq_strand : deq_next[0];
         end else if ((write_back[1] || clear[1] || detached[1]) && (set_class_reg[1] == table_class[CLASS_W-1:0])) begin
           table_count_reg[table_class] <= write_back[1] ? count_next[1] : {LIST_COUNT_W{1'b0}};
-          table_deficit_reg[table_class] <= write_back[1] ? set_deficit_reg[1] : {DEF_W{1'b0}};
+          table_deficit_reg[table_class] <= write_back[1] ? kept_deficit : {DEF_W{1'b0}};
           table_deq_reg[table_class] <= detached[1] ? purge_enq_strand : deq_next[1];
         end else if (detach && (purge_class == table_class[CLASS_W-1:0])) begin
           table_count_reg[table_class] <= {LIST_COUNT_W{1'b0}};
