@@ -432,4 +432,12 @@ D10  Job J's result for slot X waits on a held port when a    medium   A generat
      teardown of J then discards K's live result and counts            descriptor, so the new job's record is
      it to J.                                                          linked in its own class. Designed, not yet
                                                                        in the RTL.
+D11  Jobs 1 and 2 have credits of 3,000 bytes and frames of   high     A turn that ends because the class has       unit egress_drr share checks, which
+     2,114 and 98 bytes. Job 2's list empties at a decision            nothing ready clears its deficit, also when  failed this way on a copy without the
+     in the cycle in which its next record is linked, so its           a link of the class lands in that cycle. A   idle bypass (found there, not by the
+     turn ends early but it counts as backlogged (the fix of           bound checker requires every deficit to stay design review)
+     D4) and keeps its deficit, and every such short turn              below the credit plus 4,096.
+     adds a credit. Its deficit reached 28,628 bytes and job
+     1 started one frame in a window in which job 2 started
+     9.8 credits.
 ==== ======================================================== ======== ============================================ ========================================

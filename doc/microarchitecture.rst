@@ -1194,7 +1194,10 @@ A take by ``T`` ends the turn of ``S`` and makes ``T`` current. The set that hel
 
 ``S`` counts as backlogged when an E2 link of its class lands in the same cycle,
 compared by registered class ids, so such a class is kept or queued and never
-cleared while a descriptor is being linked into it. A set whose class has no
+cleared while a descriptor is being linked into it. A turn that ends because
+``S`` has no ready descriptor still clears its deficit, and ``S`` is kept or
+queued with a deficit of zero. Otherwise a class whose descriptors arrive just
+in time would end many short turns and gather a credit in each. A set whose class has no
 descriptor left, takes nothing and gets no link is emptied in the same way. A
 class at the FIFO head that has no descriptor and gets no link in that cycle
 leaves the FIFO without a load (this follows a purge).
