@@ -1422,8 +1422,8 @@ flops by flops.
 
 ``make synth-unit UNIT=bbk_egress_sched`` synthesizes one port's scheduler at
 full size and times it at the slow corner. It meets 575 MHz with a worst slack
-of 175 ps and no failing endpoint, in 115,493 cells and 27,100 um2, of which the
-class table, serve sets and FIFO (``bbk_egress_drr``) are 69,913 cells. The
+of 104 ps and no failing endpoint, in 114,665 cells and 26,991 um2, of which the
+class table, serve sets and FIFO (``bbk_egress_drr``) are 69,109 cells. The
 worst path runs from the reply queue head through the side table and the purge
 compare of E1 into the discard queue. The decision itself is not among the ten
 worst paths. The estimate of 30,000 cells was low, because every class table

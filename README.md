@@ -299,7 +299,7 @@ module of its own, which changes no logic.
 | `bbk_acc_plan` (merged, part of `bbk_acc_sched`) | 1 | 52,624 | 6,296 | 27.3 min | 0.56 GB | +72.3 ps | 0 |
 | `bbk_ingress_port` (merged, part of `bbk_ingress`) | 4 | 37,080 | | | | +207.0 ps | 0 |
 | `bbk_acc_free` (earlier release) | 1 | 5,796 | 850 | 0.6 min | 0.29 GB | +925.7 ps | 0 |
-| `bbk_egress_sched` | 4 | 115,493 | 27,100 | 6.2 min | 0.55 GB | +175.4 ps | 0 |
+| `bbk_egress_sched` | 4 | 114,665 | 26,991 | 8.0 min | 0.55 GB | +104.0 ps | 0 |
 | `bbk_result_port` (merged) | 4 | 229,253 | 32,821 | 7.7 min | 0.82 GB | +176.1 ps | 0 |
 | `bbk_egress_buffer` | 4 | 45,431 | 15,874 | 2.6 min | 0.39 GB | +50.7 ps | 0 |
 | `bbk_reply_pool` (earlier release) | 1 | 1,087 | 205 | 0.3 min | 0.28 GB | +595.3 ps | 0 |
@@ -307,7 +307,7 @@ module of its own, which changes no logic.
 | `bbk_job_table` | 1 | 32,537 | 20,214 | 2.4 min | 0.36 GB | +949.6 ps | 0 |
 | `bbk_reconfig` | 1 | 41,893 | 5,551 | 4.0 min | 0.37 GB | +637.1 ps | 0 |
 | `bbk_timebase` | 1 | 270 | 41 | 0.7 min | 0.28 GB | +1,283.7 ps | 0 |
-| Sum over the units | | 4,606,152 | 2,057,824 | | | +50.7 ps | |
+| Sum over the units | | 4,602,840 | 2,057,388 | | | +50.7 ps | |
 
 The sum multiplies each row by its instances. It leaves out the two parts
 (`bbk_acc_plan` and `bbk_ingress_port`), which are inside units of the table,
@@ -328,7 +328,7 @@ and the glue of `bbk_accumulator`, `bbk_egress` and `bbk_top`.
 
 Every unit meets 575 MHz alone. The egress scheduler was rebuilt as a classic
 deficit round robin over class lists, with two serve sets and an active FIFO,
-and meets 575 MHz with +175.4 ps in 115,493 cells. Its worst path runs from the
+and meets 575 MHz with +104.0 ps in 114,665 cells. Its worst path runs from the
 reply queue's head through the purge compare of the enqueue stage into the
 discard queue, and the decision is not among its ten worst paths. Every link
 RAM address comes from a flop. The scheduler it replaces missed by -617.9 ps in
