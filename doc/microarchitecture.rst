@@ -1249,7 +1249,10 @@ A take by ``T`` ends the turn of ``S`` and makes ``T`` current. The set that hel
 
 ``S`` counts as backlogged when an E2 link of its class lands in the same cycle,
 compared by registered class ids, so such a class is kept or queued and never
-cleared while a descriptor is being linked into it. A set whose class has no
+cleared while a descriptor is being linked into it. A turn that ends because
+``S`` has no ready descriptor still clears its deficit, and ``S`` is kept or
+queued with a deficit of zero. Otherwise a class whose descriptors arrive just
+in time would end many short turns and gather a credit in each. A set whose class has no
 descriptor left, takes nothing and gets no link is emptied in the same way. A
 class at the FIFO head that has no descriptor and gets no link in that cycle
 leaves the FIFO without a load (this follows a purge).
@@ -1474,8 +1477,8 @@ flops by flops.
 
 ``make synth-unit UNIT=bbk_egress_sched`` synthesizes one port's scheduler at
 full size and times it at the slow corner. It meets 575 MHz with a worst slack
-of 175 ps and no failing endpoint, in 115,493 cells and 27,100 um2, of which the
-class table, serve sets and FIFO (``bbk_egress_drr``) are 69,913 cells. The
+of 104 ps and no failing endpoint, in 114,665 cells and 26,991 um2, of which the
+class table, serve sets and FIFO (``bbk_egress_drr``) are 69,109 cells. The
 worst path runs from the reply queue head through the side table and the purge
 compare of E1 into the discard queue. The decision itself is not among the ten
 worst paths. The estimate of 30,000 cells was low, because every class table
