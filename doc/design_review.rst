@@ -379,13 +379,13 @@ F12  A queued result is charged 1,090 bytes, and a MODIFY     high     No compar
      The frame was built 1,094 bytes long, failed the                  returned length corrects the deficit.        an 802.1Q tag: all sent, none discarded)
      compare with offer_bytes and was discarded, although
      its round was result-ready and had to be sent.
-F13  Jobs A and B each have a replay waiting on port 0, and   medium   In part. A request that would take the last  egress unit test egress_share, which
-     A also completes a one-line round every cycle there.              free frame while the scheduler offered a     still fails (5.84 quanta apart against
-     Every request wins over the scheduler offer, so B                 charged descriptor in the cycle before gets  3.25) and is listed as a known failure;
-     starts nothing while A starts 12.5 quanta in 100                  no grant, and the offer takes the frame.     top-level drr_four_jobs and
-     cycles, against the bound of 3.25. The top-level tests            Charging a granted frame to its job's        stress_backlog_replays
-     drr_four_jobs and stress_backlog_replays failed on the            deficit needs the scheduler and is not
-     design as written.                                                built.
+F13  Jobs A and B each have a replay waiting on port 0, and   medium   In part. A request that would take the last  egress unit test egress_share and top-
+     A also completes a one-line round every cycle there.              free frame while the scheduler offered a     level drr_four_jobs (8.31 quanta against
+     Every request wins over the scheduler offer, so B                 charged descriptor in the cycle before gets  8.16), which still fail; egress_share is
+     starts nothing while A starts 12.5 quanta in 100                  no grant, and the offer takes the frame.     listed as a known failure
+     cycles, against the bound of 3.25. The top-level test             Charging a granted frame to its job's
+     drr_four_jobs failed on the design as written.                    deficit needs the scheduler and is not
+                                                                       built.
 F14  The buffer frame count kept 18 + L and 8 cycles from     medium   The table and Known limits are recomputed    none; the figures follow from the latency
      take to the first beat after the entry read gained a              from 19 + L and 9 (one-beat re-read results  table, whose NACK and re-read figures the
      cycle, so every hold was one cycle short (one-beat re-            idle 5 cycles in 21), and a direct 512-      egress unit test and top-level
