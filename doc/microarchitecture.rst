@@ -1668,8 +1668,11 @@ ask for a frame in every cycle therefore gets more than its share whenever two
 or more frames are free: with jobs 1 and 2 backlogged on one port at equal
 quanta and job 1 asking every cycle, job 1 sends 10.5 quanta and job 2 4.7 in
 240 cycles, 5.84 apart against the bound of 3.25 (make unit-egress_share,
-design review F13). Charging granted frames needs the scheduler and is not
-built.
+design review F13), and in make top-drr_four_jobs jobs 40 and 43 end 8.31
+quanta apart against their bound of 8.16. Charging granted frames needs the
+scheduler and is not built. make top-stress_backlog_replays also fails since
+the buffer frame contexts: one replay that the model requires is not sent, and
+the cause has not been traced.
 
 A round is queued when all 16 frames of its port are held or taken in its
 request cycle, or when it starts off its result port's direct channel. It is
