@@ -296,7 +296,7 @@ module of its own, which changes no logic.
 | `bbk_acc_tree` (merged) | 1 | 686,407 | 120,253 | 3.8 min | 2.23 GB | +899.3 ps | 0 |
 | `bbk_acc_bank` | 4 | 280,757 | 356,288 | 32.3 min | 1.23 GB | +631.7 ps | 0 |
 | `bbk_acc_done` (merged) | 1 | 194,962 | 24,626 | | | +288.3 ps | 0 |
-| `bbk_acc_plan` (merged, part of `bbk_acc_sched`) | 1 | 55,202 | 6,554 | 13.5 min | 0.61 GB | +87.0 ps | 0 |
+| `bbk_acc_plan` (merged, part of `bbk_acc_sched`) | 1 | 53,294 | 6,352 | | | +118.3 ps | 0 |
 | `bbk_ingress_port` (merged, part of `bbk_ingress`) | 4 | 37,080 | | | | +207.0 ps | 0 |
 | `bbk_acc_free` (earlier release) | 1 | 5,796 | 850 | 0.6 min | 0.29 GB | +925.7 ps | 0 |
 | `bbk_egress_sched` (merged) | 4 | 95,814 | 16,981 | 10.8 min | 0.50 GB | -617.9 ps | -333,111.4 ps (2,092 endpoints) |
@@ -310,8 +310,8 @@ module of its own, which changes no logic.
 | Sum over the units | | 4,545,435 | 2,020,692 | | | -617.9 ps | |
 
 The rows of `bbk_acc_done`, `bbk_acc_plan` and `bbk_result_port` were run on
-the RTL of the buffer frame contexts, beside simulator builds, and the run
-times and memory of the first and the last were not kept. The sum multiplies each row by its instances. It leaves out the two parts
+the RTL of the buffer frame contexts, beside simulator builds, and their run
+times and memory were not kept. The sum multiplies each row by its instances. It leaves out the two parts
 (`bbk_acc_plan` and `bbk_ingress_port`), which are inside units of the table,
 and the glue of `bbk_accumulator`, `bbk_egress` and `bbk_top`.
 
