@@ -291,7 +291,7 @@ module of its own, which changes no logic.
 |---|---|---|---|---|---|---|---|
 | `bbk_ingress` | 1 | 327,209 | 63,664 | 38 min | 1.15 GB | +353.3 ps | 0 |
 | `bbk_slot_tracker` (merged) | 1 | 85,772 | 22,732 | 6.9 min | 0.49 GB | +171.6 ps | 0 |
-| `bbk_acc_sched` (merged) | 1 | 96,961 | 12,440 | 36.1 min | 0.68 GB | +91.1 ps | 0 |
+| `bbk_acc_sched` (merged) | 1 | 97,374 | 12,522 | | | +58.5 ps | 0 |
 | `bbk_cvt_in_line` (earlier release) | 4 | 77,557 | 9,585 | 9.7 min | 0.58 GB | +326.7 ps | 0 |
 | `bbk_acc_tree` (merged) | 1 | 686,407 | 120,253 | 3.8 min | 2.23 GB | +899.3 ps | 0 |
 | `bbk_acc_bank` | 4 | 280,757 | 356,288 | 32.3 min | 1.23 GB | +631.7 ps | 0 |
@@ -307,9 +307,9 @@ module of its own, which changes no logic.
 | `bbk_job_table` | 1 | 32,537 | 20,214 | 2.4 min | 0.36 GB | +949.6 ps | 0 |
 | `bbk_reconfig` | 1 | 41,893 | 5,551 | 4.0 min | 0.37 GB | +637.1 ps | 0 |
 | `bbk_timebase` | 1 | 270 | 41 | 0.7 min | 0.28 GB | +1,283.7 ps | 0 |
-| Sum over the units | | 4,545,435 | 2,020,692 | | | -617.9 ps | |
+| Sum over the units | | 4,545,848 | 2,020,774 | | | -617.9 ps | |
 
-The rows of `bbk_acc_done`, `bbk_acc_plan` and `bbk_result_port` were run on
+The rows of `bbk_acc_sched`, `bbk_acc_done`, `bbk_acc_plan` and `bbk_result_port` were run on
 the RTL of the buffer frame contexts, beside simulator builds, and their run
 times and memory were not kept. The sum multiplies each row by its instances. It leaves out the two parts
 (`bbk_acc_plan` and `bbk_ingress_port`), which are inside units of the table,
