@@ -291,12 +291,12 @@ module of its own, which changes no logic.
 |---|---|---|---|---|---|---|---|
 | `bbk_ingress` | 1 | 327,209 | 63,664 | 38 min | 1.15 GB | +353.3 ps | 0 |
 | `bbk_slot_tracker` (merged) | 1 | 85,772 | 22,732 | 6.9 min | 0.49 GB | +171.6 ps | 0 |
-| `bbk_acc_sched` (merged) | 1 | 96,961 | 12,440 | 36.1 min | 0.68 GB | +91.1 ps | 0 |
+| `bbk_acc_sched` (merged) | 1 | 97,374 | 12,522 | | | +58.5 ps | 0 |
 | `bbk_cvt_in_line` (earlier release) | 4 | 77,557 | 9,585 | 9.7 min | 0.58 GB | +326.7 ps | 0 |
 | `bbk_acc_tree` (merged) | 1 | 686,407 | 120,253 | 3.8 min | 2.23 GB | +899.3 ps | 0 |
 | `bbk_acc_bank` | 4 | 280,757 | 356,288 | 32.3 min | 1.23 GB | +631.7 ps | 0 |
 | `bbk_acc_done` (merged) | 1 | 194,962 | 24,626 | | | +288.3 ps | 0 |
-| `bbk_acc_plan` (merged, part of `bbk_acc_sched`) | 1 | 55,202 | 6,554 | 13.5 min | 0.61 GB | +87.0 ps | 0 |
+| `bbk_acc_plan` (merged, part of `bbk_acc_sched`) | 1 | 53,294 | 6,352 | | | +118.3 ps | 0 |
 | `bbk_ingress_port` (merged, part of `bbk_ingress`) | 4 | 37,080 | | | | +207.0 ps | 0 |
 | `bbk_acc_free` (earlier release) | 1 | 5,796 | 850 | 0.6 min | 0.29 GB | +925.7 ps | 0 |
 | `bbk_egress_sched` | 4 | 114,665 | 26,991 | 8.0 min | 0.55 GB | +104.0 ps | 0 |
@@ -309,9 +309,9 @@ module of its own, which changes no logic.
 | `bbk_timebase` | 1 | 270 | 41 | 0.7 min | 0.28 GB | +1,283.7 ps | 0 |
 | Sum over the units | | 4,602,840 | 2,057,388 | | | +50.7 ps | |
 
-The rows of `bbk_acc_done`, `bbk_acc_plan` and `bbk_result_port` were run on
-the RTL of the buffer frame contexts, beside simulator builds, and the run
-times and memory of the first and the last were not kept. The sum multiplies each row by its instances. It leaves out the two parts
+The rows of `bbk_acc_sched`, `bbk_acc_done`, `bbk_acc_plan` and `bbk_result_port` were run on
+the RTL of the buffer frame contexts, beside simulator builds, and their run
+times and memory were not kept. The sum multiplies each row by its instances. It leaves out the two parts
 (`bbk_acc_plan` and `bbk_ingress_port`), which are inside units of the table,
 and the glue of `bbk_accumulator`, `bbk_egress` and `bbk_top`.
 
