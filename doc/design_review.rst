@@ -374,11 +374,10 @@ F11  An inner node's single-member job sends one-beat         high     The late 
      a cycle without a request, so partials 0 to 15 held all           and a partial is complete once its answer    a_epoch_read_job and a_epoch_answer
      16 frames without committing, later rounds were refused,          is back.
      and the port stayed idle until the stream ended.
-F12  A queued result is charged 1,090 bytes, and a MODIFY     high     No compare and no discard. The frame is      egress unit test (four results of a held
-     that adds an 802.1Q tag lands before its entry read.              built from the entry as read, and its        port taken after the job's template gains
-     The frame was built 1,094 bytes long, failed the                  returned length corrects the deficit.        an 802.1Q tag: all sent, none discarded)
-     compare with offer_bytes and was discarded, although
-     its round was result-ready and had to be sent.
+F12  A queued result is charged 1,090 bytes, and a MODIFY     none     Not a fault of the design. The specification top-level drr_commit_length; result port
+     that adds an 802.1Q tag lands before its entry read.              now charges the length a frame had when it   unit test (an offered length no frame can
+     The frame is built 1,094 bytes long, fails the compare            began to wait and discards a frame whose     have is discarded, counted, and reads no
+     with offer_bytes and is discarded.                                length changed (Frame order on one port).    line)
 F13  Jobs A and B each have a replay waiting on port 0, and   medium   In part. A request that would take the last  egress unit test egress_share and top-
      A also completes a one-line round every cycle there.              free frame while the scheduler offered a     level drr_four_jobs (8.31 quanta against
      Every request wins over the scheduler offer, so B                 charged descriptor in the cycle before gets  8.16), which still fail; egress_share is

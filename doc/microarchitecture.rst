@@ -1109,7 +1109,6 @@ Signal                       Dir   Width                      Meaning
 ``rel_valid``, ``rel_index`` out   1, 5                       pulse: a pool entry returned by a discard
 ============================ ===== ========================== =====================================================
 
-``offer_charge``, ``cost_valid``, ``cost_bytes`` and ``job_quantum`` are gone.
 ``offer_bytes`` is the length computed when the descriptor was written. It
 equals the charge except for a result that took the place of an older one of
 its slot (see Rewrites). The builder computes the frame's length from the job
