@@ -96,7 +96,10 @@ def main():
     parser.add_argument("count", type=int)
     parser.add_argument("units", nargs="+")
     parser.add_argument("--seed", default="bushbuck")
+    parser.add_argument("--files", nargs="+", metavar="FILE",
+                        help="draw only from these RTL files of the named units (paths from the repository root)")
     args = parser.parse_args()
+    only = {pathlib.PurePosixPath(name).as_posix() for name in args.files or []}
 
     # EXISTING ROWS
     if TABLE.exists():
@@ -110,6 +113,7 @@ def main():
 
     # CANDIDATE LINES
     candidates = {}
+    listed = set()
     for unit in args.units:
         files = sorted((ROOT / "rtl" / unit).glob("*.v"))
         files = [path for path in files if unit != "ram" and not path.name.startswith("bbk_ram")]
@@ -117,10 +121,18 @@ def main():
             sys.exit(f"draw.py: no RTL files in rtl/{unit}")
         for path in files:
             relative = path.relative_to(ROOT).as_posix()
+            listed.add(relative)
+            if only and relative not in only:
+                continue
             for number, text in enumerate(path.read_text().splitlines(), 1):
                 found = classify(text)
                 if found and (relative, str(number)) not in taken:
                     candidates[f"{relative}:{number}"] = (unit, text, found)
+
+    # A misspelt file would silently draw nothing.
+    unknown = sorted(only - listed)
+    if unknown:
+        sys.exit(f"draw.py: {', '.join(unknown)} is not an RTL file of the units {' '.join(args.units)}")
 
     # SHUFFLE ONCE
     # The random source is derived from the seed and the table length, so the
