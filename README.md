@@ -111,30 +111,46 @@ touches.
 ### Mutant table
 
 `dv/mutants/draw.py` drew the first 30 rows, and later draws added M031 to
-M040. No row has been redrawn, and no row's old or new text has been
-rewritten. When the RTL moved, a row kept its fault and only its file, line,
-test and status followed.
+M040 and M048 to M051. The last draw was restricted to the rebuilt egress
+scheduler's files with `--files` (`bbk_egress_sched.v`, `bbk_egress_enq.v`,
+`bbk_egress_drr.v`, `bbk_egress_offer.v` and `bbk_egress_purge.v`), and
+`bbk_egress_sched.v` holds no candidate line because it only instantiates the
+others and the RAMs. No row has been redrawn, and no row's old or new text has
+been rewritten. When the RTL moved, a row kept its fault and only its file,
+line, test and status followed.
 
-Ten rows left the table when rewrites of the RTL removed their lines. M008,
+Thirteen rows left the table when rewrites of the RTL removed their lines. M008,
 M010, M011, M013, M018, M020, M021, M024 and M029 left together, after the
 accumulator scheduler was pipelined, the counters moved into RAM banks, the
 result path was pipelined and the ingress checksums became carry-save sums.
 M004 left after the egress scheduler was changed to offer one descriptor a
 cycle. Each was listed as killed by its test when it left. M021 should have
-stayed, because its line had only moved to `bbk_result_lines.v`. Where a line
-of today's RTL does the job of a dropped row with the same operator or
-constant, the row's fault is applied there again as a new row:
+stayed, because its line had only moved to `bbk_result_lines.v`. M012, M036
+and M041 left when the egress scheduler was rebuilt as deficit round robin over
+class lists:
+
+- M012 (waived, start of the round robin pointer): `bbk_egress_turn.v` is gone,
+  and the active FIFO that replaces the pointer has no first job.
+- M036 (`&` to `|` in the valid of the length returned to the scheduler): the
+  result port no longer returns a length, so the line is gone.
+- M041 (`&&` to `||` in the capture of a link written into the offered head):
+  the heads are now registers in the serve sets, and the old capture register
+  is gone.
+
+Where a line of today's RTL does the job of a dropped row with the same operator
+or constant, the row's fault is applied there again as a new row:
 
 | Row | Fault of | Line that now does the job |
 |---|---|---|
-| M041 | M004 | capture of a link written into the offered head (`bbk_egress_sched.v`) |
 | M042 | M011 | drop reasons 1 to 10 that have a counter (`bbk_csr_counters.v`) |
 | M043 | M013 | frame length from header length and payload (`bbk_result_params.v`) |
 | M044 | M018 | bank left free for a re-read (`bbk_acc_issue.v`) |
 | M045 | M021 | reset of the line write valid (`bbk_result_lines.v`) |
+| M046 | M041 | a link forwarded into the head of a strand popped in the same cycle (`bbk_egress_drr.v`) |
+| M047 | M036 | the builder's frame length compared with the charged length (`bbk_result_params.v`) |
 
-The other five have no such line, so their faults cannot be applied without
-being changed:
+M041 itself carried the fault of M004. The other five have no such line, so
+their faults cannot be applied without being changed:
 
 - M008 (`start_sel[g] = 1'b0` to `1'b1`): the oldest startable group is now
   picked by masks in `bbk_acc_plan.v`, with no constant in the assignment.
@@ -147,15 +163,39 @@ being changed:
 - M029 (`!pipe_busy` before the frame commit): a frame now completes when its
   last line reaches the word sum stage, with no test of an empty pipeline.
 
-M041 to M044 are killed by their unit tests. M045 survived the egress unit
-test, because the buffer line it writes during reset is written again before
-it is read. The line stage now has a bound checker of the microarchitecture's
-rule that reset clears every valid bit of the result path, and M045 fails it
-in the egress unit test. M017's eqy proof was tried again on the group table
-alone and did not finish (default partitioning gave about 7,000 partitions,
-one partition ran past the limit, and a split by table field failed its base
-case), so M017 stays waived. An eqy proof gets 900 s (`PROOF_TIMEOUT`); M025's
-proof takes about 260 s alone and more beside other builds.
+The rows drawn over the rebuilt scheduler are:
+
+| Row | File and line | Operator | Class | Test | Result |
+|---|---|---|---|---|---|
+| M048 | `bbk_egress_offer.v` 239 | `&` to `\|` | control | `unit-egress` | killed |
+| M049 | `bbk_egress_drr.v` 528 | index off by one | datapath | `unit-egress_drr` | killed |
+| M050 | `bbk_egress_drr.v` 525 | index off by one | datapath | `unit-egress` | killed |
+| M051 | `bbk_egress_drr.v` 454 | `&&` to `\|\|` | control | `unit-egress_drr` | survives, open |
+
+M046 is a control row and M047 a datapath row, so three of the six new rows are
+control logic. M038 only moved, to line 275. M038, M046 and M047 are killed by
+their tests. M049 survived `unit-egress` and is killed by `unit-egress_drr`,
+which finds a result of another job discarded. M051 survives `unit-egress_drr`
+and `unit-egress`. It rewrites the class table heads of the class that serve
+set 1 last held in cycles without a write-back. By reading, these heads are
+used again only when the set is left empty while its class waits in the FIFO,
+which follows a FIFO head dropped after a purge, so M051 stays open until a unit
+test drives that sequence.
+
+M041 to M045 were killed by their unit tests when last run. M045 survived the
+egress unit test at first, because the buffer line it writes during reset is
+written again before it is read. The line stage now has a bound checker of the
+microarchitecture's rule that reset clears every valid bit of the result path,
+and M045 fails it in the egress unit test. M017's eqy proof was tried again on
+the group table alone and did not finish (default partitioning gave about 7,000
+partitions, one partition ran past the limit, and a split by table field failed
+its base case), so M017 stays waived. An eqy proof gets 900 s
+(`PROOF_TIMEOUT`), and M025's proof takes about 260 s alone and more beside
+other builds.
+
+The table holds 38 rows: 33 active rows expected to be killed, one open
+survivor (M051), three proved equivalent by eqy (M006, M025 and M034) and one
+waived (M017).
 
 `make synth` synthesizes the full-size design for ASAP7, `make pnr` runs the
 layout flow on the whole block at two ports, 64 slots and eight lanes,
@@ -539,5 +579,8 @@ below. Each item gives its best figure and reason.
   sent, as the specification says. The block does not enforce it.
 - The counter unit keeps 13 of its 14 banks in flops (about 20,000 bits),
   because the RAM wrapper maps only arrays over 4,096 bits to macros.
+- Mutant M051 (`&&` to `||` in the class table's head write from serve set 1)
+  survives the egress unit tests, because none drives a serve set left empty
+  while its class waits in the FIFO (see Mutant table).
 - The message model leaves out slot ranges above one, quota changes, teardown,
   sequence wrap and several jobs on one slot.
