@@ -147,12 +147,12 @@ module bbk_result_port_sva #(
   assert property (@(posedge clk) disable iff (rst) line_in |-> params_ready[line_frame]);
 
   // JOB ENTRY AND PARENT EPOCH READS
-  // The entry read leaves from flops one cycle after the take. The late parent
-  // epoch read has a port of its own and is answered three cycles after it.
-  a_entry_read_registered :
-  assert property (@(posedge clk) disable iff (rst) egr_rd_en == $past(take));
+  // The entry read is made in the cycle of the take. The late parent epoch
+  // read has a port of its own and is answered three cycles after it.
+  a_entry_read_take :
+  assert property (@(posedge clk) disable iff (rst) egr_rd_en == take);
   a_entry_read_job :
-  assert property (@(posedge clk) disable iff (rst) egr_rd_en |-> egr_rd_job == $past(take_job));
+  assert property (@(posedge clk) disable iff (rst) egr_rd_en |-> egr_rd_job == take_job);
   a_epoch_read_job :
   assert property (@(posedge clk) disable iff (rst) $past(late_read) |-> egr_pe_job == $past(late_job));
   a_epoch_answer :

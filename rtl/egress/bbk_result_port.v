@@ -300,38 +300,7 @@ module bbk_result_port #(
     end
   end
 
-  // ENTRY, PARAMETERS AND HEADER SUMS
-  // The job entry read leaves a cycle after the take, so the entry stages see
-  // the take a cycle later too.
-  reg entry_take_reg;
-  reg [FRAME_W-1:0] entry_frame_reg;
-  reg [KIND_W-1:0] entry_kind_reg;
-  reg [JOB_W-1:0] entry_job_reg;
-  reg [EPOCH_W-1:0] entry_epoch_reg;
-  reg [SEQ_W-1:0] entry_seq_reg;
-  reg entry_charge_reg;
-  reg [FLEN_W-1:0] entry_bytes_reg;
-  reg [REPLY_W-1:0] entry_reply_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      entry_take_reg <= 1'b0;
-    end else begin
-      entry_take_reg <= take;
-    end
-  end
-
-  always @(posedge clk) begin
-    entry_frame_reg  <= take_frame;
-    entry_kind_reg   <= take_kind;
-    entry_job_reg    <= take_job;
-    entry_epoch_reg  <= take_epoch;
-    entry_seq_reg    <= take_seq;
-    entry_charge_reg <= take_charge;
-    entry_bytes_reg  <= offer_bytes;
-    entry_reply_reg  <= offer_data;
-  end
-
+  // PARAMETERS AND HEADER SUMS
   wire param_valid;
   wire [FRAME_W-1:0] param_frame;
   wire [TYPE_W-1:0] param_type;
@@ -357,15 +326,15 @@ module bbk_result_port #(
       .cfg_ipv4         (cfg_ipv4),
       .cfg_ipv6         (cfg_ipv6),
       .cfg_udp_port     (cfg_udp_port),
-      .take             (entry_take_reg),
-      .take_frame       (entry_frame_reg),
-      .take_kind        (entry_kind_reg),
-      .take_job         (entry_job_reg),
-      .take_epoch       (entry_epoch_reg),
-      .take_seq         (entry_seq_reg),
-      .take_charge      (entry_charge_reg),
-      .take_bytes       (entry_bytes_reg),
-      .take_reply       (entry_reply_reg),
+      .take             (take),
+      .take_frame       (take_frame),
+      .take_kind        (take_kind),
+      .take_job         (take_job),
+      .take_epoch       (take_epoch),
+      .take_seq         (take_seq),
+      .take_charge      (take_charge),
+      .take_bytes       (offer_bytes),
+      .take_reply       (offer_data),
       .egr_rd_entry     (egr_rd_entry),
       .egr_rd_tpl       (egr_rd_tpl),
       .param_valid      (param_valid),

@@ -89,8 +89,8 @@ module bbk_result_take #(
   output reg [FRAME_W-1:0] late_frame;
   output reg late_valid;  // the parent epoch of the late read is on egr_pe_epoch
   output reg [FRAME_W-1:0] late_valid_frame;
-  output reg egr_rd_en;
-  output reg [JOB_W-1:0] egr_rd_job;
+  output wire egr_rd_en;
+  output wire [JOB_W-1:0] egr_rd_job;
   output reg [JOB_W-1:0] egr_pe_job;
 
   integer late_index;
@@ -137,19 +137,8 @@ module bbk_result_take #(
   end
 
   // JOB ENTRY READ
-  // The read leaves from flops, because the frame pick ahead of it would
-  // otherwise drive the job table's read multiplexers in the same cycle.
-  always @(posedge clk) begin
-    if (rst) begin
-      egr_rd_en <= 1'b0;
-    end else begin
-      egr_rd_en <= take;
-    end
-  end
-
-  always @(posedge clk) begin
-    egr_rd_job <= take_job;
-  end
+  assign egr_rd_en  = take;
+  assign egr_rd_job = take_job;
 
   // LATE PARENT EPOCH
   // A row 1 NACK that finds the round not yet result-ready stores a new parent
