@@ -24,9 +24,11 @@ ELEMENTS = 512
 WINDOW = 5
 UNIT_CYCLES = 4096
 
-# A round's result-ready bit is set some cycles after completion. A frame that
-# meets the held round inside this many cycles may see it set or not, so both
-# outcomes are allowed.
+# A round's result-ready bit is set some cycles after completion. A frame admitted
+# within this many cycles of the admission of the round's last contribution may
+# see it set or not, so both outcomes are allowed. Admission cycles are used, as in
+# the latency rule, because a backlog of short frames can hold admission far
+# behind tlast.
 READY_WINDOW = 64
 
 # A teardown ends at some cycle up to this bound after its command. Until the
@@ -868,7 +870,7 @@ class Model:
         # rows 5 and 6
         if self._held_matches(state, fields):
             held = state["held"]
-            if cycle > held["ready"] + READY_WINDOW:
+            if self._admitted(cycle) > held["admitted"] + READY_WINDOW:
                 self._replay(state, entry, fields, optional=False)
                 self.count(job, "REPLAYS")
                 return ("row", 5)
@@ -986,6 +988,7 @@ class Model:
         self._free_held(state, cycle)
         state["held"] = {"epoch": acc["epoch"], "seq": acc["seq"], "values": value,
                          "sat": acc["sat"] | sat, "error": acc.get("error", 0), "ready": cycle, "completed": cycle,
+                         "admitted": self._admitted(cycle),
                          "state": HELD_PARTIAL_SENT if entry["inner"] else HELD_DONE}
         state["held_label"] = state["acc_label"]
         if entry["inner"]:
@@ -1018,10 +1021,13 @@ class Model:
         self.egress[-1]["optional"] = window
         held.setdefault("replies", []).append((cycle, self.egress[-1]))
 
+    def _admitted(self, cycle):
+        return self.admission if self.deciding is not None else cycle
+
     def _surely_ready(self, held, tag, seq, cycle):
         """A round is surely result-ready a window after it completed, or once one of its partials
         has been seen to start, because a partial is sent only when its round is result-ready."""
-        if cycle > held["ready"] + READY_WINDOW:
+        if self._admitted(cycle) > held["admitted"] + READY_WINDOW:
             return True
         return any(held["ready"] < start < cycle for start in self.partial_starts.get((tag, seq), []))
 
@@ -1045,6 +1051,7 @@ class Model:
         held["error"] = 1 if fields["flags"] & fr.FLAG_ERROR else 0
         held["state"] = HELD_DONE
         held["ready"] = cycle
+        held["admitted"] = self._admitted(cycle)
         self._write_lines(state, state["held_label"], entry)
         self._send_result(state, entry, cycle)
         self._count_result(state["job"])
