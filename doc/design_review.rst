@@ -365,9 +365,10 @@ F9   A single-member job completes a round with every one-    medium   The frame
      beat frame on one port. A direct frame held from issue            so a one-beat result holds it 14 cycles and
      needs 32 frames at one result a cycle, and two contexts           16 frames carry one a cycle.
      give 0.46 results a cycle.
-F10  The result port's late-read pick drives the job table's  medium   The job entry read is registered at the take make synth-unit of the result port and
-     egress read ports through about eight levels into 19              stage. Direct frames absorb the cycle, and   the job table
-     64:1 read multiplexers and the RAM address (-309.8 ps).           NACKs and re-read frames gain one.
+F10  The result port's late-read pick drives the job table's  medium   The late parent epoch read has a port of its make synth at full size on the release
+     egress read ports through about eight levels into 19              own (F11), so the entry read carries only    before, with the pick on the path: no
+     64:1 read multiplexers and the RAM address (-309.8 ps).           the take's select. A registered read was     failing endpoint in the job table
+                                                                       built and taken back (F17).
 F11  An inner node's single-member job sends one-beat         high     The late parent epoch read has a read port   egress unit test (a direct partial's
      frames back to back on one port, so every cycle carries           of its own on the job table's parent epoch   round done while its port gets a request
      a frame request. The late parent epoch read ran only in           flops, so no request or take holds it off,   every cycle); result port checkers
@@ -399,11 +400,11 @@ F16  The text kept a context map that freed a direct frame    low      The map a
      still in commit or streaming, and stale stage cycles              cycle late read and the spare cycle of a
      (A + 2, A + 4, a two-cycle late read, three spare                 direct frame are aligned.
      cycles for a direct frame).
-F17  Found by make unit-egress_burst on the RTL: 24 one-      low      None in this change. A NACK needs no job     egress unit test egress_burst, which
-     beat results held on a port are released with 24 NACKs            entry, but its parameter stage cannot move   fails (2 idle cycles)
-     one a cycle, and the port leaves 2 cycles idle between            ahead without meeting the frame taken in
-     beats (0 before), because the registered entry read of            the cycle before.
-     F10 adds a cycle to every NACK and re-read frame.
+F17  Found by make unit-egress_burst on the RTL: 24 one-      low      The job entry read is made in the take cycle egress unit test egress_burst (0 idle
+     beat results held on a port are released with 24 NACKs            again (F10), so re-read frames and NACKs     cycles)
+     one a cycle, and the port leaves 2 cycles idle between            gain no cycle.
+     beats (0 before), because a registered entry read adds
+     a cycle to every NACK and re-read frame.
 F18  Found by make top-result_reset on the RTL: each port     medium   None in this change.                         top-level result_reset, which fails (18
      gets a 17-beat result every 9 cycles, twice its bus                                                            idle cycles, 19 before) and is listed as
      rate, so most requests find 16 frames held and are                                                             a known failure

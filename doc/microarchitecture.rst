@@ -1003,11 +1003,11 @@ earlier frames fetch lines, convert or wait for commit starts at once.
 Unit                  Takes                                  Gives
 ===================== ====================================== ==================================================
 ``bbk_result_take``   frame requests (``rsv_*``), scheduler  frame ``f`` and its descriptor fields, the grant
-                      offers, round done records             of a request, the registered job entry read, late
-                                                             parent epoch reads
-``bbk_result_params`` the taken frame, job entry and         line parameters of ``f`` at ``A + 3``, the length
+                      offers, round done records             of a request, the job entry read, late parent
+                                                             epoch reads
+``bbk_result_params`` the taken frame, job entry and         line parameters of ``f`` at ``A + 2``, the length
                       template                               check against ``offer_bytes``, the header record
-                                                             of ``f`` at ``A + 5``
+                                                             of ``f`` at ``A + 4``
 ``bbk_result_reread`` re-read frames in take order, their    up to ``PINS`` pins, line requests (``rr_*``,
                       line parameters and copies, check      ``rr_owned``), build-start checks, a tag (frame,
                       answers                                line, last) for every returned line
@@ -1493,19 +1493,18 @@ and passes these stages:
 Stage       Cycle              Work
 =========== ================== ============================================================
 take        ``A``              a request (``rsv_valid``) or a scheduler descriptor gets
-                               buffer frame ``f``, the descriptor fields are stored for
-                               ``f``, and the job entry read is registered
-entry read  ``A + 1``          ``egr_rd_en`` and ``egr_rd_job`` from flops
-parameters  ``A + 3``          job entry and template arrive, and the line parameters of
+                               buffer frame ``f``, the job entry read is issued and the
+                               descriptor fields are stored for ``f``
+parameters  ``A + 2``          job entry and template arrive, and the line parameters of
                                ``f`` (output type, exact mode, scale, lines, bytes of the
                                last line), the header fields and the frame length are
                                registered, and a length that differs from ``offer_bytes``
                                fails the frame
-header sums ``A + 4``,         address, field and IPv4 header sums, then the header record
-            ``A + 5``          of ``f`` is written to the frame record RAM
+header sums ``A + 3``,         address, field and IPv4 header sums, then the header record
+            ``A + 4``          of ``f`` is written to the frame record RAM
 copy hint   from ``A + 1``     replays and resend-ups only: a build-start check whose
                                answer gives the held copy
-re-read     from ``A + 5``     pin, build-start check and one line request a cycle
+re-read     from ``A + 4``     pin, build-start check and one line request a cycle
 lines       per line           input register, conversion (2 cycles), masking, buffer
                                write and word sums, line sum, then the line sum is added
                                into the sum of ``f``
@@ -1783,10 +1782,10 @@ those 16 wait in the scheduler, where a teardown can still discard them.
 Buffer frame count
 ^^^^^^^^^^^^^^^^^^
 
-A re-read frame of ``L`` lines needs 19 + ``L`` cycles from take to its first
-beat: five to the first request, ``L - 1`` more requests, seven of re-read
+A re-read frame of ``L`` lines needs 18 + ``L`` cycles from take to its first
+beat: four to the first request, ``L - 1`` more requests, seven of re-read
 latency, five on the line path, and three through commit and the buffer. A
-replay or resend-up adds its copy hint, 3 cycles. A NACK needs 9. A 512-element
+replay or resend-up adds its copy hint, 3 cycles. A NACK needs 8. A 512-element
 round has eight lines whatever its type, and its frame has nine beats in BF16
 and 17 in FP32.
 
@@ -1813,11 +1812,11 @@ every ``B`` cycles:
 ================================================ ======== ======= ================
 Frames                                           Hold     Beats   Frames needed
 ================================================ ======== ======= ================
-NACKs                                            10       1       10
-one-line results of two beats                    22       2       11
-512-element BF16 results                         36       9       4
-512-element BF16 replays                         39       9       5
-one-line results of one beat                     21       1       21
+NACKs                                            9        1       9
+one-line results of two beats                    21       2       11
+512-element BF16 results                         35       9       4
+512-element BF16 replays                         38       9       5
+one-line results of one beat                     20       1       20
 ================================================ ======== ======= ================
 
 The four pins are enough for each of these. When the banks have free slots, a
@@ -1832,8 +1831,8 @@ for 15, and a 512-element BF16 result for 29 (to its last beat in ``I + 47``).
 We keep ``FRAMES`` = 16. It covers every mix whose frames average two beats or
 more, and runs of NACKs. A frame has one beat only when its payload is at most
 62 bytes (15 FP32 elements behind an IPv4 header). A continuous run of one-beat
-re-read results sends 16 frames in every 21 cycles and leaves the port idle in
-the other five (see Known limits). The buffer RAM per port is 16 x 8 words of
+re-read results sends 16 frames in every 20 cycles and leaves the port idle in
+the other four (see Known limits). The buffer RAM per port is 16 x 8 words of
 2,048 bits.
 
 This count holds only because frames commit out of order. If they committed in
@@ -1848,10 +1847,10 @@ accepts one check a cycle from all ports together, beside its descriptors, so
 this is also the limit for the whole engine.
 
 In the egress testbench, 24 one-beat FP32 results held on a port and then
-released together with 24 NACKs arriving one a cycle leave two idle cycles
+released together with 24 NACKs arriving one a cycle leave no idle cycle
 between beats, with 16 frames of the port in flight at the peak (make
-unit-egress_burst). They left none before the job entry read was registered,
-which added a cycle to every NACK and re-read frame (design review F17).
+unit-egress_burst). A registered job entry read would add a cycle to every NACK
+and re-read frame and leaves two idle cycles there (design review F17).
 
 Order
 ^^^^^
@@ -1964,8 +1963,8 @@ Latency
 ============================================ ==========================================
 Frame                                        Cycles from take to the first beat
 ============================================ ==========================================
-NACK                                         9
-re-read frame of ``L`` lines                 19 + ``L`` (27 for a 512-element result),
+NACK                                         8
+re-read frame of ``L`` lines                 18 + ``L`` (26 for a 512-element result),
                                              when the check answer is back by the last
                                              line, the frame is the oldest pinned one
                                              and every request is granted
@@ -1974,11 +1973,11 @@ direct result                                taken 5 cycles before its first lin
                                              first beat 7 after its round done record
 ============================================ ==========================================
 
-The job entry read is registered at the take stage, because the pick of the
-frame to read drove the 19 read multiplexers of the job table and its RAM
-address through about eight levels of logic. This adds one cycle to every
-frame from take to parameters. A direct frame has one cycle to spare, and
-NACKs (9) and re-read frames (``19 + L``) pay it.
+The job entry read is made in the take cycle, from the take's select of a
+request or an offer. The late parent epoch read, whose pick made this path
+about eight levels deep, has a port of its own (design review F11). The
+full-size synthesis of the release before, in which that pick still drove the
+read, found no failing path into the job table.
 
 A frame is picked for commit in the cycle in which its last line is in the word
 sum stage, four cycles after that line's select (input register, two cycles of
@@ -2000,9 +1999,9 @@ done record.
 Known limits
 ^^^^^^^^^^^^
 
-A continuous run of one-beat re-read results holds each buffer frame for 21
+A continuous run of one-beat re-read results holds each buffer frame for 20
 cycles and sends one frame a cycle, so 16 buffer frames leave the port idle in
-five cycles of 21 (see Buffer frame count). Such frames carry at most 62
+four cycles of 20 (see Buffer frame count). Such frames carry at most 62
 payload bytes. Covering them needs 32 frames a port, which doubles the buffer RAM
 and changes the specification's limit of 16 started frames. Line 0 of every
 copy is in bank 0, so a run of one-line frames is also held to the cycles in
@@ -2019,23 +2018,19 @@ A granted request is still not charged to its job's deficit, and a request
 takes any free frame but the last while descriptors wait. A job whose rounds
 ask for a frame in every cycle therefore gets more than its share whenever two
 or more frames are free: with jobs 1 and 2 backlogged on one port at equal
-quanta and job 1 asking every cycle, job 1 sends 10.5 quanta and job 2 4.7 in
-240 cycles, 5.84 apart against the bound of 3.25 (make unit-egress_share,
-design review F13), and in make top-drr_four_jobs jobs 40 and 43 end 8.31
-quanta apart against their bound of 8.16. Charging granted frames needs the
-scheduler and is not built. make top-stress_backlog_replays also fails since
-the buffer frame contexts: one replay that the model requires is not sent, and
-the cause has not been traced.
+quanta and job 1 asking every cycle, job 1 sends 11.2 quanta and job 2 4.1 in
+240 cycles, 7.11 apart against the bound of 3.25 (make unit-egress_share,
+design review F13). Charging granted frames to the deficit is not built.
 
 A round is queued when all 16 frames of its port are held or taken in its
 request cycle, or when it starts off its result port's direct channel. It is
-taken after its round done record and needs ``56 + 2 * L`` cycles from the
-admission of its last contribution to its first beat, 72 for eight lines. In
+taken after its round done record and needs ``55 + 2 * L`` cycles from the
+admission of its last contribution to its first beat, 71 for eight lines. In
 the first case the 16 frames ahead of it send at least 16 beats before it,
-which the latency rule does not count, so it leaves within 56 counted cycles.
+which the latency rule does not count, so it leaves within 55 counted cycles.
 In the second, the group on the channel goes ahead with at least two lines
 left, so at least two beats, and an eight-line round queued behind a two-line
-round of its port could take 70 counted cycles when nothing else is sent. This
+round of its port could take 69 counted cycles when nothing else is sent. This
 figure is worked from the design and has not been run.
 
 These top-level tests measured the buffer frame contexts:
@@ -2044,7 +2039,7 @@ These top-level tests measured the buffer frame contexts:
 Test                            Worst result latency            Idle cycles while a frame
                                                                 waited 64 cycles or more
 =============================== =============================== ========================
-``egress_burst``                50                              0
+``egress_burst``                51                              0
 ``reset_mid_traffic``           52                              0
 ``reconfig_commit_in_flight``   52                              0
 ``result_queued_round``         50 (the eight-line BF16 round)  0
