@@ -313,19 +313,13 @@ modules that they pass, to `build/paths_<unit>.txt`.
 - Slack is taken before placement, with ideal clocks and no wire load. Cells
   and area include the RAM macros.
 
-Rows marked "merged" were measured with identical modules merged, on the
-present RTL except as noted below. The other rows were measured before the
-merge, with one module for every instance. The job table was measured before
-its commit and state write ports were registered, and the slot tracker before
-its output queue's head became a register of its own. The result port was measured before
-its pinned-frame checks and copy hints took turns on the check channel, which
-adds one flop and one gate to the check select. The runs shared the machine
-with other builds and syntheses, so their
-run times are only a guide. Rows marked "earlier
-release" were measured before the last changes to `bbk_fifo`, the admission
-merge and the egress scheduler, and before ABC was given the clock period as
-its delay target. The tracker was run before its slot state store moved into a
-module of its own, which changes no logic.
+Rows marked "merged" were measured with identical modules merged, the others
+with one module for every instance. Rows marked "earlier release" were
+measured before the last changes to `bbk_fifo`, the admission merge and the
+egress scheduler, and before ABC was given the clock period as its delay
+target. The slot tracker was run before its output queue's head became a
+register of its own. The runs shared the machine with other builds, so their
+run times are only a guide.
 
 | Unit or part | In the design | Cells | Area (um2) | Run time | Peak memory | Worst setup slack | Total negative slack |
 |---|---|---|---|---|---|---|---|
@@ -344,14 +338,17 @@ module of its own, which changes no logic.
 | `bbk_egress_buffer` | 4 | 46,247 | 16,216 | 0.9 min | 0.39 GB | +132.0 ps | 0 |
 | `bbk_reply_pool` (earlier release) | 1 | 1,087 | 205 | 0.3 min | 0.28 GB | +595.3 ps | 0 |
 | `bbk_csr` | 1 | 141,957 | 21,124 | 19 min | 0.62 GB | +564.4 ps | 0 |
-| `bbk_job_table` | 1 | 32,537 | 20,214 | 2.4 min | 0.36 GB | +949.6 ps | 0 |
+| `bbk_job_table` | 1 | 52,742 | 23,058 | | | +363.6 ps | 0 |
 | `bbk_reconfig` | 1 | 41,893 | 5,551 | 4.0 min | 0.37 GB | +637.1 ps | 0 |
 | `bbk_timebase` | 1 | 270 | 41 | 0.7 min | 0.28 GB | +1,283.7 ps | 0 |
-| Sum over the units | | 4,602,840 | 2,057,388 | | | +50.7 ps | |
+| Sum over the units | | 4,644,721 | 2,065,026 | | | +58.5 ps | |
 
-The rows of `bbk_acc_sched`, `bbk_acc_done`, `bbk_acc_plan` and `bbk_result_port` were run on
-the RTL of the buffer frame contexts, beside simulator builds, and their run
-times and memory were not kept. The sum multiplies each row by its instances. It leaves out the two parts
+The rows of `bbk_acc_sched`, `bbk_acc_done`, `bbk_acc_plan`, `bbk_result_port`,
+`bbk_egress_sched`, `bbk_egress_buffer` and `bbk_job_table` were run on this
+release's RTL beside simulator builds; the run times and memory of some were
+not kept. The result port was run with its job entry read registered, which
+this release then took back (design review F10 and F17), and the job table
+before its parent epoch read port was added. The sum multiplies each row by its instances. It leaves out the two parts
 (`bbk_acc_plan` and `bbk_ingress_port`), which are inside units of the table,
 and the glue of `bbk_accumulator`, `bbk_egress` and `bbk_top`.
 
@@ -373,9 +370,10 @@ deficit round robin over class lists, with two serve sets and an active FIFO,
 and meets 575 MHz with +104.0 ps in 114,665 cells. Its worst path runs from the
 reply queue's head through the purge compare of the enqueue stage into the
 discard queue, and the decision is not among its ten worst paths. Every link
-RAM address comes from a flop. The scheduler it replaces missed by -617.9 ps in
-95,814 cells after three restructurings, from the reply queue's head through
-its turn logic to the link RAM's read address.
+RAM address comes from a flop. It is larger than the scheduler it replaces,
+which missed by -617.9 ps in 95,814 cells: 69,109 of its cells are in
+`bbk_egress_drr`, whose class table of 65 entries, two serve sets and
+decision are held in flops.
 
 The other three units that missed before now meet 575 MHz:
 
@@ -387,10 +385,9 @@ The other three units that missed before now meet 575 MHz:
   first adder stage.
 - `bbk_result_port`: the converter's selected line is registered, the header's
   source address sums are formed from the configuration a cycle ahead, and each
-  frame's purge compare is registered. With four frames re-reading at once the
-  worst path (+176.1 ps, 35 cells) runs from the head of the re-read order
-  queue to the request pick over the four frames, and the line path's word
-  sums follow at +260.1 ps.
+  frame's purge compare is registered. It meets 575 MHz with +138.9 ps with a
+  build context for every buffer frame (measured with the job entry read
+  registered, before that register was taken back).
 - `bbk_acc_sched`: the plan stage picks its start candidates from the
   registered group table, and the work item's window test and its own group
   join only at the final selects. With the re-read path and 32 completion
@@ -410,23 +407,24 @@ A whole `make ci` from a fresh clone with an empty home directory, through
 
 | Figure | Result | Target |
 |---|---|---|
-| Unit tests | accumulator 102,858 checks, egress 1,430, deficit round robin 1,484, result port 51, none failed; lanes 807,000, ingress 9,609, tracker 497,200, control 432,017 and queue 1,227,848 as measured before the buffer frame contexts and not run again; the egress burst test fails with 2 idle cycles between beats (see Known issues), and the same-line pace and direct result share tests fail and are listed in `dv/known_failing.txt` | `make test` |
-| Top-level tests, every unit checker bound | 77 of 84 pass; `result_reset`, `stress_group_order`, `stress_line_pace`, `drr_small_quantum` and `drr_nack_quantum` fail and are listed in `dv/known_failing.txt` with their reasons, and `stress_backlog_replays` and `drr_four_jobs` fail and are not (see Known issues); each compares every result with the reference model bit for bit | `make test` |
+| Unit tests | lanes 807,000 checks, ingress 9,609, tracker 497,200, accumulator 100,283, control 479,431, egress 1,430, egress burst 4 (no idle cycle between beats), deficit round robin 3,157, result port 64, queue 1,227,848, none failed; the same-line pace, direct result share and slot reuse tests fail and are listed in `dv/known_failing.txt` | `make test` |
+| Top-level tests, every unit checker bound | 90 of 94 pass; `result_reset`, `stress_line_pace`, `stress_group_order` and `drr_tiny_quanta` fail and are listed in `dv/known_failing.txt` with their reasons (see Known issues); each compares every result with the reference model bit for bit | `make test` |
 | Ingress verdict and tracker | verdict 3 cycles after `tlast`, tracker 8 cycles from descriptor to work item | `make unit-ingress`, `make unit-tracker` |
 | Throughput, four ports of 512-element BF16 to 16-member groups | no drops, ingress buffer peak 24 beats (3,072 bytes, target under 4 KB) on every port, worst latency 52 cycles | `make top-throughput_bf16` |
 | Latency, four rounds completing together on four ports | 52 cycles worst (target 64) | `make top-latency_four_ports` |
 | Latency, one FP32 job on one port | 49 cycles worst (target 64) | `make top-fp32_single_port` |
 | Latency, four results of four element types completing in one cycle on four ports | 52 cycles worst over 8 batches (target 64) | `make top-result_four_types` |
-| Re-read paths, queued results beside direct ones | `exact_saturation` 46 cycles worst, `sequence_wrap` 47, `inner_parent_lost` 48, each with no idle egress cycle while a frame waited (target 64) | `make top-exact_saturation`, `make top-sequence_wrap`, `make top-inner_parent_lost` |
+| Re-read paths, queued results beside direct ones | `exact_saturation` 46 cycles worst, `sequence_wrap` 46, `inner_parent_lost` 48, each with no idle egress cycle while a frame waited (target 64) | `make top-exact_saturation`, `make top-sequence_wrap`, `make top-inner_parent_lost` |
 | Line and branch coverage, unit and top-level tests merged | 2,193 of 2,208 line points (99.3 %) and 1,198 of 1,206 branch points (99.3 %) of Verilator's coverage over the RTL of `rtl/bbk_sim.f`, with the RAM simulation model excluded; all 141 cover points of the test plan hit | `make coverage` |
-| Egress burst, four bursts of 12 or more rounds with partials, replays, resend-ups and NACKs on one port | 50 cycles worst, not counting other frames' beats (target 64), 0 idle cycles while a frame waited (target 0) | `make top-egress_burst` |
-| Egress unit burst, 24 one-beat results held on one port, then 24 NACKs one a cycle | 2 idle cycles between beats (0 before the job entry read was registered), 16 frames in flight at the peak, no cycle without an offer | `make unit-egress_burst` |
+| Egress burst, four bursts of 12 or more rounds with partials, replays, resend-ups and NACKs on one port | 51 cycles worst, not counting other frames' beats (target 64), 0 idle cycles while a frame waited (target 0) | `make top-egress_burst` |
+| Egress unit burst, 24 one-beat results held on one port, then 24 NACKs one a cycle | 0 idle cycles between beats, 16 frames in flight at the peak, no cycle without an offer | `make unit-egress_burst` |
 | Admission, two-beat frames from four ports to one line | 1.00 frame a cycle decided (target 1); result latency 61 cycles worst from the admission cycle of the last contribution (target 64), 0 idle egress cycles | `make top-frames_admission_rate` |
-| Replays requested one a cycle on one port, 24 one-beat replays of eight held rounds | 47 cycles from the first start to the last, one start every two cycles after the first six, the check channel's limit; every replay bit-exact | `make top-result_replay_rate` |
+| Replays requested one a cycle on one port, 24 one-beat replays of eight held rounds | 42 cycles from the first start to the last, one start every two cycles after the first few, the check channel's limit; every replay bit-exact | `make top-result_replay_rate` |
 | A BF16 round of eight lines completing one and two cycles after two one-line rounds of its port | 50 cycles from its admission to its first beat (target 64), bit-exact | `make top-result_queued_round` |
-| A single-member job completing a round with every one-beat frame, 240 frames back to back on one port | results leave at 1.00 a cycle, 45 cycles worst latency (target 64), bit-exact | `make top-stress_round_rate` |
-| Sixteen ranks on four ports sending one-beat frames back to back to one line | 0.74 frames a cycle admitted (target 1), 338 cycles worst latency (target 64), bit-exact | `make top-stress_line_pace` |
-| Same-line pace, 64 two-beat FP32 contributions to one line in 19 port mixes | every round bit-exact; from the last work item to round done 61 cycles with all four ports at 16 each and 145 cycles with one port alone, against 46 | `make unit-acc_pace` |
+| Single-member jobs completing a round with every frame, each ingress port offered exactly 400 Gb/s counting 20 bytes of preamble and gap, one-beat frames of 128 bytes and one-line frames of 194 bytes, on one, two and four ports, results spread over the egress ports | every result bit-exact, no drop, 45 cycles worst latency (target 64), no idle egress cycle while a frame waited; on two and four ports of one-beat frames, and four of one-line frames, the offer is above one frame a cycle, and admission takes one a cycle | `make top-rate_beat_one_port` and the other five `rate_` tests |
+| The same above the port rate: 70-byte one-beat frames back to back on one port (414 Gb/s), forty aged rounds on two ports (469 Gb/s), four one-beat single-member jobs on four ports (414 Gb/s), second members on four ports (414 Gb/s) | results at 1.00 a cycle with 45 cycles worst latency; 62, 45 and 50 cycles worst latency in the other three; every result bit-exact, no idle egress cycle while a frame waited | `make top-stress_round_rate`, `top-stress_timeouts`, `top-stress_enable_edge`, `top-stress_udp_port_edge` |
+| Sixteen ranks on four ports sending 98-byte one-beat frames back to back to one line, 543 Gb/s offered a port counting preamble and gap | 0.74 frames a cycle admitted (target 1, 136 Gb/s a port at one a cycle in all), 338 cycles worst latency (target 64), bit-exact | `make top-stress_line_pace` |
+| Same-line pace, 64 two-beat FP32 contributions (322-byte frames) to one line in 19 port mixes, each port offering one every two cycles (787 Gb/s a port counting preamble and gap, above the port's bus), and 393 Gb/s a port when four ports share the one-a-cycle admission | every round bit-exact; from the last work item to round done 61 cycles with all four ports at 16 each and 145 cycles with one port alone, against 46 | `make unit-acc_pace` |
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, 325 rounds, no ingress stall cycle with or without the commits, teardowns finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
 | Mutants | 35 deliberate one-line bugs, every row's test passing first on an unchanged copy: 30 killed, M006, M025 and M034 proved equivalent with eqy, M012 and M017 waived with reasons, done 21 minutes into `make ci`, beside its other targets | `make mutants` |
 | Proofs, twelve tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps), the queue's RAM form equal to its flop form at depths 1 to 5 and 8 (unbounded, six tasks); 1 s to 1,174 s a task at low priority beside the tests | `make formal` |
@@ -511,7 +509,7 @@ below. Each item gives its best figure and reason.
   the job table fails hold repair in clock tree synthesis. At the layout sizes the slot
   tracker (59,797 cells), the ingress port (about 82,500 with its queue in
   flops), the pre-add tree (77,168), the group plan (54,088), each egress
-  scheduler (about 71,000), each result port (about 60,600), each egress
+  scheduler (about 71,000, measured on the scheduler this release replaces), each result port (about 60,600), each egress
   buffer (44,115) and the counter unit (75,432) are over 40,000 cells and
   have not been laid out, because about 60,000 cells take 18 GB to route
   here.
@@ -529,24 +527,27 @@ below. Each item gives its best figure and reason.
   eight cycles, as the top-level testbench does.
 - Every buffer frame is a build context, so a completing round is built
   direct whenever its port has a free frame 19 cycles after the round's first
-  issue. A single-member job that completes a round with every one-beat frame
-  on one port gets its results at 1.00 a cycle, 45 cycles worst latency
-  (`top-stress_round_rate`), and a BF16 round of eight lines behind two
-  one-line rounds leaves 50 cycles after its admission
-  (`top-result_queued_round`). A port whose results arrive faster than its bus
-  carries them still queues rounds: `top-result_reset`, with a 17-beat result
-  every 9 cycles on every port, leaves 18 idle cycles while old frames wait
-  (design review F18, cause not traced). The registered job entry read adds a
-  cycle to NACKs and re-read frames, so `make unit-egress_burst` leaves 2 idle
-  cycles between beats (F17), and a run of one-beat re-read results needs 21
-  buffer frames against 16, so the port idles 5 cycles in 21. A granted frame
-  is not charged to its job's deficit, so a job whose rounds ask for a frame
-  in every cycle gets more than its share of a backlogged port:
-  `make unit-egress_share` finds 5.84 quanta between two jobs against the
-  bound of 3.25 (F13). Two top-level tests that passed before now fail: in
-  `top-drr_four_jobs` jobs 40 and 43 are 8.31 quanta apart against their
-  bound of 8.16, from this cause, and in `top-stress_backlog_replays` one
-  replay that the model requires is not sent, which was not traced.
+  issue, and single-member jobs offered 400 Gb/s a port get every result
+  within 45 cycles (the `rate_` tests). A port whose results arrive faster
+  than its bus carries them still queues rounds: `top-result_reset`, with a
+  17-beat result every 9 cycles on every port, leaves 18 idle cycles while old
+  frames wait (design review F18, cause not traced). A run of one-beat re-read
+  results needs 20 buffer frames against 16, so the port idles 4 cycles in 20.
+- A frame granted at a round's request does not wait and is not charged to its
+  job's deficit, so a job whose rounds ask for a frame in every cycle gets more
+  than its share of a port where another job's results wait:
+  `make unit-egress_share` finds 7.11 quanta between two jobs against the
+  bound of 3.25 (design review F13).
+- A job's waiting result is rewritten in place by a round of another job that
+  reuses its slot after a quota change and a CREATE, so a teardown of the first
+  job discards the second job's result (`make unit-egress_reuse`, design review
+  D10). It needs a port to hold a result for more than one job timeout; the
+  generation bit that fixes it is designed and not built.
+- Three jobs of quanta 1, 64 and 0 backlogged on one port leave 2 idle cycles
+  while a frame waits, at one turn change, although every turn starts a frame
+  (`top-drr_tiny_quanta`); the cause was not traced. The other deficit round
+  robin tests, with credits from 154 bytes up and NACKs of no job, see no idle
+  cycle while a frame waits, and every share stays within the bound.
 - One accumulator line takes one add every five cycles (the ALU's latency,
   with its output fed straight back), and a group takes at most one frame a
   port. Four ports at 16 two-beat contributions each, aligned to the windows,
@@ -557,23 +558,16 @@ below. Each item gives its best figure and reason.
   done against the 46 that the target leaves (design review G2 and G3). Four
   ports sending one-beat frames to one line back to back slow admission to
   0.74 frames a cycle, and latency reaches 338 cycles
-  (`top-stress_line_pace`, and 264 cycles in `top-stress_group_order`). A
+  (`top-stress_line_pace`, 98-byte frames offered back to back, 543 Gb/s a
+  port counting preamble and gap, and 264 cycles in `top-stress_group_order`,
+  whose frames of 98 to 466 bytes come at random gaps; its offered rate was
+  not measured). `make unit-acc_pace` offers each port 322-byte frames at 787
+  Gb/s, above its bus, and 393 Gb/s a port when four ports share admission. A
   design with windows of admission cycles, groups of up to five frames from
   any ports and a five-leaf pre-add tree was reviewed (G10 to G14) and is not
   built. It adds 64 lane ALUs and about 282,000 flops at full size, and even
   so a round whose members wait on one port's payload reads misses 64 cycles
   (G13, 65 to 94 cycles), which needs a wider payload read.
-- A job whose quantum is far below its frame length needs many turns for
-  one frame, and a turn that starts no frame still takes cycles of the port,
-  so the port is idle while frames wait. Quanta of 1 and 64 bytes with results
-  of 98 and 322 bytes leave 3,228 idle cycles in `top-drr_small_quantum`. The
-  deficit round robin of the specification adds one quantum a turn, so only
-  several turns in one cycle would keep the port busy. NACKs for tag 64, which
-  names no job, leave with about 2,430 idle cycles between them while job 0
-  runs with a quantum of 1 (`top-drr_nack_quantum`), as if they took job 0's
-  turns and quantum; the RTL path was not traced. The fairness bound of the specification holds in
-  every deficit round robin test, and `top-drr_turns_idle` sees no idle cycle
-  in 78 turn changes once the backlog alone feeds the port.
 - The engine's source addresses and UDP port are read at more than one stage
   of a frame's build, so software must change them only while no frame is
   sent, as the specification says. The block does not enforce it.
