@@ -390,6 +390,7 @@ module tb_egress_drr #(
   integer nojob_nacks = 0;  // NACKs whose tag names no job
   int result_tag_log[$];
   int result_seq_log[$];
+  int nack_seq_log[$];
 
   task automatic frame_done();
     int len, tag, expect_len, seq;
@@ -411,6 +412,8 @@ module tb_egress_drr #(
     if (!nack) begin
       result_tag_log.push_back(tag);
       result_seq_log.push_back(seq);
+    end else begin
+      nack_seq_log.push_back(seq);
     end
     expect_len = nack ? HEADER_BYTES : HEADER_BYTES + 4 * job_count[tag];
     check(len == expect_len, $sformatf("job %0d %s of %0d bytes, expected %0d", tag, nack ? "NACK" : "result", len,
@@ -693,6 +696,7 @@ module tb_egress_drr #(
     for (int j = 0; j < JOBS; j++) discards_seen[j] = 0;
     result_tag_log.delete();
     result_seq_log.delete();
+    nack_seq_log.delete();
     take_jobs.delete();
     take_both.delete();
   endtask
@@ -1059,6 +1063,104 @@ module tb_egress_drr #(
                     discards_seen[2]));
   endtask
 
+  // PURGE OF A CLASS IN SERVE SET 1 WHILE ITS NACKS ARRIVE
+  // On a held port, job 1's results fill one serve set and job 3's NACKs the
+  // other, with job 3 arriving so that it sits in set 1. Job 2 waits in the
+  // FIFO behind them. Job 3 is torn down while a NACK of its tag reaches the
+  // reply queue in every cycle, so the first one after the detach is linked
+  // while set 1 is still empty and job 2 waits to be loaded into it. Every NACK
+  // carries a sequence of its own and must be sent exactly once, and every
+  // result of jobs 1 and 2 must be sent.
+  function automatic logic [REPLY_W-1:0] numbered_nack(input int job, input int seq);
+    logic [REPLY_W-1:0] q;
+    q = nack_record(job);
+    q[Q_SEQ+:SEQ_W] = 32'(seq);
+    return q;
+  endfunction
+
+  // link of a class into the table while the set that held it is empty and the FIFO is not
+  integer set1_gap_links = 0;
+
+  always @(posedge clk)
+    if (!rst && u_dut.g_port[PORT].u_sched.u_drr.e2_in_table && !u_dut.g_port[PORT].u_sched.u_drr.set_valid_reg[1] &&
+        u_dut.g_port[PORT].u_sched.u_drr.set_class_reg[1] == u_dut.g_port[PORT].u_sched.u_drr.e2_class &&
+        !u_dut.g_port[PORT].u_sched.u_drr.fifo_empty)
+      set1_gap_links <= set1_gap_links + 1;
+
+  task automatic test_purge_set1_nacks();
+    int expect_results[JOBS], nacks_issued, start, missing, repeated, sends[int];
+    bit feeding;
+    clear_case();
+    for (int j = 0; j < 4; j++) setup_job(j, 4, 1500);
+    for (int j = 0; j < JOBS; j++) expect_results[j] = 0;
+    ready_percent = 0;
+    repeat (20) @(posedge clk);
+
+    // fill the port, so later frames wait in the scheduler
+    for (int n = 0; n < PORT_FRAMES; n++) done_queue.push_back(result_record(0, n));
+    expect_results[0] = PORT_FRAMES;
+    repeat (100) @(posedge clk);
+
+    // a class that finds both sets empty is loaded into the current one
+    nacks_issued = 0;
+    if (u_dut.g_port[PORT].u_sched.u_drr.current_reg == 1'b0) begin
+      for (int n = 0; n < 8; n++) done_queue.push_back(result_record(1, 20 + n));
+      repeat (20) @(posedge clk);
+    end
+    for (int n = 0; n < 8; n++) begin
+      reply_queue.push_back(numbered_nack(3, 3000 + nacks_issued));
+      nacks_issued++;
+    end
+    repeat (20) @(posedge clk);
+    if (u_dut.g_port[PORT].u_sched.u_drr.current_reg == 1'b1)
+      for (int n = 0; n < 8; n++) done_queue.push_back(result_record(1, 20 + n));
+    repeat (20) @(posedge clk);
+    for (int n = 0; n < 4; n++) done_queue.push_back(result_record(2, 40 + n));
+    expect_results[1] = 8;
+    expect_results[2] = 4;
+    repeat (20) @(posedge clk);
+
+    // tear down job 3 while its NACKs keep arriving
+    set1_gap_links = 0;
+    feeding = 1'b1;
+    fork
+      while (feeding) begin
+        reply_queue.push_back(numbered_nack(3, 3000 + nacks_issued));
+        nacks_issued++;
+        @(posedge clk);
+      end
+      begin
+        repeat (3) @(posedge clk);
+        job_down[3] <= 1'b1;
+        purge_job <= 6'd3;
+        purge_valid <= 1'b1;
+        @(posedge clk);
+        purge_valid <= 1'b0;
+        repeat (10) @(posedge clk);
+        feeding = 1'b0;
+      end
+    join
+    start = cycle;
+    while (!purge_done && cycle - start < 4096) @(posedge clk);
+    check(purge_done, "purge in set 1: purge done within 4,096 cycles");
+    check(set1_gap_links > 0, "purge in set 1: no NACK was linked while set 1 was empty and the FIFO was not");
+    ready_percent = 100;
+    repeat (100) @(posedge clk);
+    job_down[3] <= 1'b0;
+    wait_sent("purge in set 1", expect_results, 0, 5000);
+    check(sent_nacks[3] == nacks_issued && drops == 0,
+          $sformatf("purge in set 1: %0d of %0d NACKs of job 3 sent, %0d dropped", sent_nacks[3], nacks_issued, drops));
+    foreach (nack_seq_log[n]) sends[nack_seq_log[n]]++;
+    missing = 0;
+    repeated = 0;
+    for (int n = 0; n < nacks_issued; n++)
+      if (!sends.exists(3000 + n)) missing++;
+      else if (sends[3000+n] > 1) repeated++;
+    check(missing == 0 && repeated == 0 && sends.size() == nacks_issued,
+          $sformatf("purge in set 1: of %0d NACKs, %0d never sent and %0d sent more than once, %0d sequences seen",
+                    nacks_issued, missing, repeated, sends.size()));
+  endtask
+
   initial begin
     for (int p = 0; p < PORTS; p++) begin
       rd_pipe[p] = '0;
@@ -1088,6 +1190,7 @@ module tb_egress_drr #(
       test_nojob_beside_job0();
       test_small_quantum();
       test_length_mismatch();
+      test_purge_set1_nacks();
     end
 
     for (int p = 0; p < PORTS; p++)

@@ -170,17 +170,19 @@ The rows drawn over the rebuilt scheduler are:
 | M048 | `bbk_egress_offer.v` 239 | `&` to `\|` | control | `unit-egress` | killed |
 | M049 | `bbk_egress_drr.v` 528 | index off by one | datapath | `unit-egress_drr` | killed |
 | M050 | `bbk_egress_drr.v` 525 | index off by one | datapath | `unit-egress` | killed |
-| M051 | `bbk_egress_drr.v` 454 | `&&` to `\|\|` | control | `unit-egress_drr` | survives, open |
+| M051 | `bbk_egress_drr.v` 454 | `&&` to `\|\|` | control | `unit-egress_drr` | killed |
 
 M046 is a control row and M047 a datapath row, so three of the six new rows are
 control logic. M038 only moved, to line 275. M038, M046 and M047 are killed by
 their tests. M049 survived `unit-egress` and is killed by `unit-egress_drr`,
-which finds a result of another job discarded. M051 survives `unit-egress_drr`
-and `unit-egress`. It rewrites the class table heads of the class that serve
-set 1 last held in cycles without a write-back. By reading, these heads are
-used again only when the set is left empty while its class waits in the FIFO,
-which follows a FIFO head dropped after a purge, so M051 stays open until a unit
-test drives that sequence.
+which finds a result of another job discarded. M051 rewrites the class table
+heads of the class that serve set 1 last held in cycles without a write-back.
+These heads are used again only when the set is left empty while its class
+waits in the FIFO, so it survived both tests at first. A case of
+`unit-egress_drr` now tears down a job whose NACKs sit in set 1 while more of
+its NACKs arrive and another class waits in the FIFO. The first NACK after the
+detach is linked while set 1 is empty, and M051 then sends some NACKs twice and
+others never.
 
 M041 to M045 were killed by their unit tests when last run. M045 survived the
 egress unit test at first, because the buffer line it writes during reset is
@@ -193,9 +195,8 @@ its base case), so M017 stays waived. An eqy proof gets 900 s
 (`PROOF_TIMEOUT`), and M025's proof takes about 260 s alone and more beside
 other builds.
 
-The table holds 38 rows: 33 active rows expected to be killed, one open
-survivor (M051), three proved equivalent by eqy (M006, M025 and M034) and one
-waived (M017).
+The table holds 38 rows: 34 active rows expected to be killed, three proved
+equivalent by eqy (M006, M025 and M034) and one waived (M017).
 
 `make synth` synthesizes the full-size design for ASAP7, `make pnr` runs the
 layout flow on the whole block at two ports, 64 slots and eight lanes,
@@ -410,7 +411,7 @@ A whole `make ci` from a fresh clone with an empty home directory, through
 
 | Figure | Result | Target |
 |---|---|---|
-| Unit tests | accumulator 102,858 checks, egress 1,430, deficit round robin 1,484, result port 51, none failed; lanes 807,000, ingress 9,609, tracker 497,200, control 432,017 and queue 1,227,848 as measured before the buffer frame contexts and not run again; the egress burst test fails with 2 idle cycles between beats (see Known issues), and the same-line pace and direct result share tests fail and are listed in `dv/known_failing.txt` | `make test` |
+| Unit tests | accumulator 102,858 checks, egress 1,430, deficit round robin 3,218, result port 51, none failed; lanes 807,000, ingress 9,609, tracker 497,200, control 432,017 and queue 1,227,848 as measured before the buffer frame contexts and not run again; the egress burst test fails with 2 idle cycles between beats (see Known issues), and the same-line pace and direct result share tests fail and are listed in `dv/known_failing.txt` | `make test` |
 | Top-level tests, every unit checker bound | 77 of 84 pass; `result_reset`, `stress_group_order`, `stress_line_pace`, `drr_small_quantum` and `drr_nack_quantum` fail and are listed in `dv/known_failing.txt` with their reasons, and `stress_backlog_replays` and `drr_four_jobs` fail and are not (see Known issues); each compares every result with the reference model bit for bit | `make test` |
 | Ingress verdict and tracker | verdict 3 cycles after `tlast`, tracker 8 cycles from descriptor to work item | `make unit-ingress`, `make unit-tracker` |
 | Throughput, four ports of 512-element BF16 to 16-member groups | no drops, ingress buffer peak 24 beats (3,072 bytes, target under 4 KB) on every port, worst latency 52 cycles | `make top-throughput_bf16` |
@@ -579,8 +580,5 @@ below. Each item gives its best figure and reason.
   sent, as the specification says. The block does not enforce it.
 - The counter unit keeps 13 of its 14 banks in flops (about 20,000 bits),
   because the RAM wrapper maps only arrays over 4,096 bits to macros.
-- Mutant M051 (`&&` to `||` in the class table's head write from serve set 1)
-  survives the egress unit tests, because none drives a serve set left empty
-  while its class waits in the FIFO (see Mutant table).
 - The message model leaves out slot ranges above one, quota changes, teardown,
   sequence wrap and several jobs on one slot.
