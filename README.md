@@ -4,9 +4,11 @@ Bushbuck-INA is an in-network reduction engine that sits beside an Ethernet
 switch pipeline. Workers of a training job send their contributions for a chunk
 of a tensor as UDP frames. The engine sums (or takes the minimum or maximum of)
 the contributions of every member of the job's group in one of 1,024 slots, and
-sends one result frame to the group's multicast group. It runs at 575 MHz with
-four 1,024-bit AXI4-Stream ingress and egress ports (1.6 Tb/s), an AXI4-Lite
-control port and one interrupt.
+sends one result frame to the group's multicast group. It has one 575 MHz
+clock, four 1,024-bit AXI4-Stream ingress and egress ports (1.6 Tb/s), an
+AXI4-Lite control port and one interrupt. The last full-size synthesis misses
+575 MHz by 6.8 ps on ten endpoints between the slot tracker and the
+accumulator, before placement (see Synthesis).
 
 ```
  s_axis[0..3] -> ingress (parse, check, realign, payload buffers, merge)
@@ -238,7 +240,7 @@ four egress schedulers differ in their `PORT` parameter and become
 `bbk_egress_sched_1` to `bbk_egress_sched_4`). An error in the script fails the
 synthesis.
 
-At full size the 2,039 instance modules merge into 103. The largest groups are:
+At full size the 2,105 instance modules merge into 117 (second run of this release). The largest groups are:
 
 | Module | Instances |
 |---|---|
@@ -254,37 +256,37 @@ lists every kept module with the number of instances that share it.
 module, and the timing summary uses it to name the module at each end of the
 ten worst paths.
 
-The full-size run finished on the RTL of the previous landing, in 2 hours 26
-minutes beside other builds, with a peak of 14.1 GB in the timing step
-(3.3 GB in Yosys). It gives 4,433,716 cells and 2,005,556 um2, 12.6 % of it
-sequential, with 4,844 `fakeregfile_128x64`, 352 `fakeregfile_32x46` and 69
-`fakeregfile_64x64` macros. The front end and merge took 23 minutes and ABC
-mapped module by module in about 1 hour 50 minutes, of which the group plan
-(`bbk_acc_plan`) took about 26 minutes. It misses 575 MHz:
+Two full-size runs were made of this release. The first, on the RTL of the
+previous release, took 60 minutes beside simulator builds. It gave 4,564,396
+cells and 2,022,098 um2 and missed 575 MHz by -730.1 ps on 12,436 endpoints,
+all of them inside the egress unit. The old egress schedulers failed 8,048
+(worst -730.1 ps), the egress buffers 3,604 (worst -358.9 ps, from the output
+credit to the read enables of every segment macro), and the commit from the
+result port into the buffer 784 (worst -632.9 ps, one select driving 49
+macro address pins). The job table and the group plan, which had failed the
+run before, had no failing endpoint. The schedulers were then rebuilt and the
+buffer's RAM inputs registered, one copy a RAM.
 
-| Unit | Failing endpoints | Worst slack | Worst endpoint |
+The second run, of the rebuilt scheduler, the buffer frame contexts and the
+registered buffer inputs, took 75 minutes beside simulator builds (front end
+and merge 10 minutes, Yosys and ABC 56, timing 6), with a peak of 11.9 GB when
+the flow wrote its database. It gives 4,645,192 cells and 2,063,567 um2, 12.9 %
+of it sequential, with 4,948 `fakeregfile_128x64`, 352 `fakeregfile_32x46` and
+69 `fakeregfile_64x64` macros. It misses 575 MHz by 6.8 ps:
+
+| From | To | Failing endpoints | Worst slack |
 |---|---|---|---|
-| `u_egress` | 19,596 | -2,932.5 ps | link RAM read address of a scheduler, from the round done records (`m_done_data` of `bbk_acc_done`) through the turn logic |
-| `u_job_table` | 3,340 | -334.8 ps | `parent_epoch_reg` |
-| `u_accumulator` | 844 | -222.9 ps | the group plan's second candidate (`cand_second`) |
-| Whole block | 23,780 | -2,932.5 ps | total negative slack -10,699,288 ps |
+| `u_slot_tracker` (output queue head, `bbk_slot_out`) | `u_accumulator` (group plan's second candidate, `bbk_acc_plan`) | 10 | -6.8 ps |
+| Whole block | | 10 | -6.8 ps, total negative slack -25.9 ps |
 
-The egress scheduler's path was the one that it missed alone (see below), with
-the round done record's register in front of it. The job table and the group
-plan met 575 MHz alone (+949.6 ps and +72.3 ps), so their failing paths came
-from their neighbours. The job table's writes started at the reconfiguration
-controller's job register, whose one buffer drove 72 loads. The table now
-registers its commit and state write ports, and a synthesis of the controller
-and the table together gives +505.1 ps, against -283.6 ps before. The group
-plan's path most likely started at the tracker's work item, which came from the
-head select of a 16-entry flop queue and fans out across the accumulator. That
-head is now a register of its own, and a synthesis of the tracker's output
-stage with the group table has the work item arrive 335 ps earlier. The start
-point was not confirmed, because the full run's netlist was not kept. The job
-table's egress read ports, driven from the result port's late-read pick, still
-miss (-309.8 ps on 76 endpoints in the controller and table synthesis). No
-full-size run was made of this release, whose changes after that run include
-the egress scheduler's rework and these registers.
+Every other path between units meets 575 MHz, including the round done
+records into the egress schedulers, the ingress descriptors into the tracker,
+the result port's job entry reads and the buffer's release to the result port.
+The second run had the job entry read registered, which was then taken back
+(design review F10 and F17); the first run, with the read made from a deeper
+pick in the take cycle, had no failing endpoint in the job table. The timing
+summary prints the failing endpoints of every pair of units
+(`syn/timing_summary.py`).
 
 ### Units alone
 
@@ -427,17 +429,17 @@ A whole `make ci` from a fresh clone with an empty home directory, through
 | Sixteen ranks on four ports sending 98-byte one-beat frames back to back to one line, 543 Gb/s offered a port counting preamble and gap | 0.74 frames a cycle admitted (target 1, 136 Gb/s a port at one a cycle in all), 338 cycles worst latency (target 64), bit-exact | `make top-stress_line_pace` |
 | Same-line pace, 64 two-beat FP32 contributions (322-byte frames) to one line in 19 port mixes, each port offering one every two cycles (787 Gb/s a port counting preamble and gap, above the port's bus), and 393 Gb/s a port when four ports share the one-a-cycle admission | every round bit-exact; from the last work item to round done 61 cycles with all four ports at 16 each and 145 cycles with one port alone, against 46 | `make unit-acc_pace` |
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, 325 rounds, no ingress stall cycle with or without the commits, teardowns finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
-| Mutants | 35 deliberate one-line bugs, every row's test passing first on an unchanged copy: 30 killed, M006, M025 and M034 proved equivalent with eqy, M012 and M017 waived with reasons, done 21 minutes into `make ci`, beside its other targets | `make mutants` |
+| Mutants | 38 deliberate one-line bugs, every row's test passing first on an unchanged copy: 34 killed, M006, M025 and M034 proved equivalent with eqy, M017 waived with its reason | `make mutants` |
 | Proofs, twelve tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps), the queue's RAM form equal to its flop form at depths 1 to 5 and 8 (unbounded, six tasks); 1 s to 1,174 s a task at low priority beside the tests | `make formal` |
-| Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | every unit meets 575 MHz, the closest the egress buffer at +50.7 ps (see Units alone) | `make synth-unit` |
-| Whole block at full size, ASAP7 slow corner, 575 MHz, before placement, RTL of the previous landing | 4,433,716 cells, 2,005,556 um2, worst slack -2,932.5 ps, 23,780 failing endpoints, 2 h 26 min, 14.1 GB | `make synth` |
+| Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | every unit meets 575 MHz, the closest the accumulator scheduler at +58.5 ps (see Units alone) | `make synth-unit` |
+| Whole block at full size, ASAP7 slow corner, 575 MHz, before placement | 4,645,192 cells, 2,063,567 um2, worst slack -6.8 ps on 10 endpoints from the slot tracker to the group plan, 75 min, 11.9 GB (second run of this release, before the job entry read was taken back) | `make synth` |
 | Units laid out alone at two ports, 64 slots and eight lanes | `bbk_timebase`, `bbk_reply_pool`, `bbk_acc_free`, `bbk_cvt_in_line` and `bbk_acc_done` pass with every net routed, no DRC violation and positive setup and hold slack at both corners; `bbk_job_table` fails hold repair in clock tree synthesis; the rest not run (see Known issues) | `make pnr-unit` |
 | Gate level, synthesized netlist of the layout config | Icarus from X: every control output known in the 400 cycles after reset, 4,070 checks; Verilator `fp32_single_port`: not built (see Known issues) | `make gate` |
 | One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis (measured on an earlier release) | the flow on `syn/lane_alu/config.mk`, which `make synth-lane-alu` runs |
 | Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error (measured on an earlier release) | `make model` |
 
-`make synth` at full size gives 4,433,716 cells, 2,005,556 um2 and a worst
-slack of -2,932.5 ps at 575 MHz (see Synthesis and Known issues).
+`make synth` at full size gives 4,645,192 cells, 2,063,567 um2 and a worst
+slack of -6.8 ps at 575 MHz (see Synthesis and Known issues).
 
 `make pnr` has no layout of the whole block (see Known issues).
 `make pnr-unit` lays out one unit through route at the layout sizes and passes
@@ -486,19 +488,16 @@ cycles after reset, 4,070 checks in 11 minutes at 10.9 GB. Its Verilator run of
 This is release 1.0. The block has every feature of the specification and no
 known data corruption or hang. It does not pass every sign-off check of the
 requirement. The layout of the whole block and the gate-level Verilator run
-are missed after two attempts each. The last full-size synthesis, of an earlier
-release, missed 575 MHz in the egress scheduler, which this release rebuilds,
-and on the job table's read ports from the result port. The latency and idle-cycle targets are missed in the cases
-below. Each item gives its best figure and reason.
+are missed after two attempts each, and the full-size synthesis misses 575 MHz
+by 6.8 ps after two runs. The latency and idle-cycle targets are missed in the
+cases below. Each item gives its best figure and reason.
 
-- `make synth` at full size misses 575 MHz by -2,932.5 ps, with 23,780
-  failing endpoints: 19,596 in the egress schedulers, 3,340 in the job table
-  (-334.8 ps) and 844 in the accumulator's group plan (-222.9 ps), the last two
-  on paths from a neighbouring unit (see Synthesis). It gives 4,433,716 cells
-  and 2,005,556 um2. That run was of the previous release. Since then the job
-  table's write ports and the tracker's work item are registered, the egress
-  scheduler is reworked, and the result port drives the job table's read
-  ports (-309.8 ps) from registers; this release has no full-size run.
+- `make synth` at full size misses 575 MHz by 6.8 ps, on ten endpoints from
+  the slot tracker's output queue head to the group plan's second candidate
+  (total negative slack -25.9 ps), in the second of two full-size runs of this
+  release (see Synthesis). It gives 4,645,192 cells and 2,063,567 um2. The
+  run had the job entry read of the result port registered, which was then
+  taken back; that path met 575 MHz in the first run.
 - `make pnr` has no layout of the whole block. At two ports, 64 slots and
   eight lanes the flow's synthesis gives 1,115,113 cells and 287,317 um2
   (measured before the ingress descriptor queues moved into RAM macros), and
