@@ -171,7 +171,7 @@ The rows drawn over the rebuilt scheduler are:
 |---|---|---|---|---|---|
 | M048 | `bbk_egress_offer.v` 239 | `&` to `\|` | control | `unit-egress` | killed |
 | M049 | `bbk_egress_drr.v` 528 | index off by one | datapath | `unit-egress_drr` | killed |
-| M050 | `bbk_egress_drr.v` 525 | index off by one | datapath | `unit-egress` | killed |
+| M050 | `bbk_egress_drr.v` 525 | index off by one | datapath | `unit-egress` | survives, open |
 | M051 | `bbk_egress_drr.v` 454 | `&&` to `\|\|` | control | `unit-egress_drr` | killed |
 
 M046 is a control row and M047 a datapath row, so three of the six new rows are
@@ -184,7 +184,12 @@ waits in the FIFO, so it survived both tests at first. A case of
 `unit-egress_drr` now tears down a job whose NACKs sit in set 1 while more of
 its NACKs arrive and another class waits in the FIFO. The first NACK after the
 detach is linked while set 1 is empty, and M051 then sends some NACKs twice and
-others never.
+others never. M050 was killed by `unit-egress` while the result port's job
+entry read was registered, and survives it and `unit-egress_drr` since that
+register was taken back. It starts the purge walk of a class held in a serve
+set at the strand that the class table or the other set records, and no unit
+case purges a class whose serve set and class table disagree on its next
+strand, so it is open and listed in Known issues.
 
 M041 to M045 were killed by their unit tests when last run. M045 survived the
 egress unit test at first, because the buffer line it writes during reset is
@@ -197,8 +202,9 @@ its base case), so M017 stays waived. An eqy proof gets 900 s
 (`PROOF_TIMEOUT`), and M025's proof takes about 260 s alone and more beside
 other builds.
 
-The table holds 38 rows: 34 active rows expected to be killed, three proved
-equivalent by eqy (M006, M025 and M034) and one waived (M017).
+The table holds 38 rows: 33 active rows expected to be killed, one open
+survivor (M050), three proved equivalent by eqy (M006, M025 and M034) and one
+waived (M017).
 
 `make synth` synthesizes the full-size design for ASAP7, `make pnr` runs the
 layout flow on the whole block at two ports, 64 slots and eight lanes,
@@ -406,11 +412,12 @@ The other three units that missed before now meet 575 MHz:
 Each figure names the make target that measured it. Figures were taken on an
 8-core machine with every unit at its full size unless the test says otherwise.
 A whole `make ci` from a fresh clone with an empty home directory, through
-`.ci/run`, took 21 minutes 49 seconds on that machine.
+`.ci/run`, took 17 minutes on that machine (18 minutes 13 seconds with the
+installs).
 
 | Figure | Result | Target |
 |---|---|---|
-| Unit tests | lanes 807,000 checks, ingress 9,609, tracker 497,200, accumulator 100,283, control 479,431, egress 1,430, egress burst 4 (no idle cycle between beats), deficit round robin 3,218, result port 64, queue 1,227,848, none failed; the same-line pace, direct result share and slot reuse tests fail and are listed in `dv/known_failing.txt` | `make test` |
+| Unit tests | lanes 807,000 checks, ingress 9,609, tracker 497,200, accumulator 100,283, control 479,431, egress 1,430, egress burst 4 (no idle cycle between beats), deficit round robin 3,225, result port 64, queue 1,227,848, none failed; the same-line pace, direct result share and slot reuse tests fail and are listed in `dv/known_failing.txt` | `make test` |
 | Top-level tests, every unit checker bound | 90 of 94 pass; `result_reset`, `stress_line_pace`, `stress_group_order` and `drr_tiny_quanta` fail and are listed in `dv/known_failing.txt` with their reasons (see Known issues); each compares every result with the reference model bit for bit | `make test` |
 | Ingress verdict and tracker | verdict 3 cycles after `tlast`, tracker 8 cycles from descriptor to work item | `make unit-ingress`, `make unit-tracker` |
 | Throughput, four ports of 512-element BF16 to 16-member groups | no drops, ingress buffer peak 24 beats (3,072 bytes, target under 4 KB) on every port, worst latency 52 cycles | `make top-throughput_bf16` |
@@ -418,7 +425,7 @@ A whole `make ci` from a fresh clone with an empty home directory, through
 | Latency, one FP32 job on one port | 49 cycles worst (target 64) | `make top-fp32_single_port` |
 | Latency, four results of four element types completing in one cycle on four ports | 52 cycles worst over 8 batches (target 64) | `make top-result_four_types` |
 | Re-read paths, queued results beside direct ones | `exact_saturation` 46 cycles worst, `sequence_wrap` 46, `inner_parent_lost` 48, each with no idle egress cycle while a frame waited (target 64) | `make top-exact_saturation`, `make top-sequence_wrap`, `make top-inner_parent_lost` |
-| Line and branch coverage, unit and top-level tests merged | 2,193 of 2,208 line points (99.3 %) and 1,198 of 1,206 branch points (99.3 %) of Verilator's coverage over the RTL of `rtl/bbk_sim.f`, with the RAM simulation model excluded; all 141 cover points of the test plan hit | `make coverage` |
+| Line and branch coverage, unit and top-level tests merged | 2,196 of 2,209 line points (99.4 %) and 1,276 of 1,288 branch points (99.1 %) of Verilator's coverage over the RTL of `rtl/bbk_sim.f`, with the RAM simulation model excluded; all 141 cover points of the test plan hit | `make coverage` |
 | Egress burst, four bursts of 12 or more rounds with partials, replays, resend-ups and NACKs on one port | 51 cycles worst, not counting other frames' beats (target 64), 0 idle cycles while a frame waited (target 0) | `make top-egress_burst` |
 | Egress unit burst, 24 one-beat results held on one port, then 24 NACKs one a cycle | 0 idle cycles between beats, 16 frames in flight at the peak, no cycle without an offer | `make unit-egress_burst` |
 | Admission, two-beat frames from four ports to one line | 1.00 frame a cycle decided (target 1); result latency 61 cycles worst from the admission cycle of the last contribution (target 64), 0 idle egress cycles | `make top-frames_admission_rate` |
@@ -429,7 +436,7 @@ A whole `make ci` from a fresh clone with an empty home directory, through
 | Sixteen ranks on four ports sending 98-byte one-beat frames back to back to one line, 543 Gb/s offered a port counting preamble and gap | 0.74 frames a cycle admitted (target 1, 136 Gb/s a port at one a cycle in all), 338 cycles worst latency (target 64), bit-exact | `make top-stress_line_pace` |
 | Same-line pace, 64 two-beat FP32 contributions (322-byte frames) to one line in 19 port mixes, each port offering one every two cycles (787 Gb/s a port counting preamble and gap, above the port's bus), and 393 Gb/s a port when four ports share the one-a-cycle admission | every round bit-exact; from the last work item to round done 61 cycles with all four ports at 16 each and 145 cycles with one port alone, against 46 | `make unit-acc_pace` |
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, 325 rounds, no ingress stall cycle with or without the commits, teardowns finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
-| Mutants | 38 deliberate one-line bugs, every row's test passing first on an unchanged copy: 34 killed, M006, M025 and M034 proved equivalent with eqy, M017 waived with its reason | `make mutants` |
+| Mutants | 38 deliberate one-line bugs, every row's test passing first on an unchanged copy: 33 killed, M006, M025 and M034 proved equivalent with eqy, M017 waived with its reason, M050 survives and is an open known issue, done 17 minutes into `make ci` | `make mutants` |
 | Proofs, twelve tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps), the queue's RAM form equal to its flop form at depths 1 to 5 and 8 (unbounded, six tasks); 1 s to 1,174 s a task at low priority beside the tests | `make formal` |
 | Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | every unit meets 575 MHz, the closest the accumulator scheduler at +58.5 ps (see Units alone) | `make synth-unit` |
 | Whole block at full size, ASAP7 slow corner, 575 MHz, before placement | 4,645,192 cells, 2,063,567 um2, worst slack -6.8 ps on 10 endpoints from the slot tracker to the group plan, 75 min, 11.9 GB (second run of this release, before the job entry read was taken back) | `make synth` |
@@ -573,5 +580,8 @@ cases below. Each item gives its best figure and reason.
   sent, as the specification says. The block does not enforce it.
 - The counter unit keeps 13 of its 14 banks in flops (about 20,000 bits),
   because the RAM wrapper maps only arrays over 4,096 bits to macros.
+- Mutant M050 (`purge_in_set[0]` to `purge_in_set[1]` in the purge walk's
+  first strand) survives the egress unit tests: no case purges a class whose
+  serve set and class table disagree on its next strand (see Mutant table).
 - The message model leaves out slot ranges above one, quota changes, teardown,
   sequence wrap and several jobs on one slot.
