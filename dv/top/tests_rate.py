@@ -49,6 +49,16 @@ def print_result_rate(result, label, tags):
               f"{(len(starts) - 1) / max(starts[-1] - starts[0], 1):.3f} a cycle")
 
 
+def print_group_sizes(result, label):
+    """Sizes of the groups that formed in the last round of every slot, from the model."""
+    sizes = Counter()
+    for model in result["models"]:
+        for state in model.slot:
+            if state and state.get("acc"):
+                sizes.update(len(group["members"]) for group in state["acc"]["groups"])
+    print(f"{label}: group sizes of the last rounds {dict(sorted(sizes.items()))}")
+
+
 def check_admission_rate(checks, result, label, skip_first, skip_last):
     """tlast beats taken over all ports once the buffers are full and before they drain,
     which is the admission rate. Admission must take one frame a cycle."""
@@ -228,10 +238,10 @@ def test_rate_line_four_ports(stim):
 def test_rate_line_pace(stim):
     """All four ports offer 68-byte one-beat frames of one BF16 element at 400 Gb/s a port
     (0.988 frames a cycle, 3.95 in all) to one job of four members, one on each port, so the
-    four contributions of each round meet on one line. Port p starts p cycles after port 0,
-    so a round's contributions often fall in two windows. Admission holds the ports off at
-    one frame a cycle, and every result leaves on egress port 0, which is offered one result
-    a round, at most the 400 Gb/s of one ingress port."""
+    four contributions of each round meet on one line. Port p starts p cycles after port 0.
+    Admission holds the ports off at one frame a cycle, so most rounds form a group for each
+    contribution. Every result leaves on egress port 0, which is offered one result a round,
+    at most the 400 Gb/s of one ingress port."""
     rng = stim.random
     stim.configure_engine()
     tag = 40
@@ -261,6 +271,7 @@ def test_rate_line_pace(stim):
         # tlast beats and admitted after the last 150.
         check_admission_rate(checks, result, label, 200, 150)
         print_result_rate(result, label, {tag})
+        print_group_sizes(result, label)
 
     stim.post_checks += [print_carried(stim, label, range(4)), post]
 
@@ -325,12 +336,7 @@ def test_rate_group_order(stim):
         check_no_drops(checks, result, label)
         check_rounds(checks, result, label, {tag: chunks for tag in jobs})
         print_result_rate(result, label, set(jobs))
-        sizes = Counter()
-        for model in result["models"]:
-            for state in model.slot:
-                if state and state.get("acc"):
-                    sizes.update(len(group["members"]) for group in state["acc"]["groups"])
-        print(f"{label}: group sizes of the last rounds {dict(sorted(sizes.items()))}")
+        print_group_sizes(result, label)
 
     stim.post_checks += [print_carried(stim, label, range(4)), post]
 
