@@ -418,7 +418,7 @@ installs).
 | Figure | Result | Target |
 |---|---|---|
 | Unit tests | lanes 807,000 checks, ingress 9,609, tracker 497,200, accumulator 100,283, control 479,431, egress 1,430, egress burst 4 (no idle cycle between beats), deficit round robin 3,225, result port 64, queue 1,227,848, none failed; the same-line pace, direct result share and slot reuse tests fail and are listed in `dv/known_failing.txt` | `make test` |
-| Top-level tests, every unit checker bound | 90 of 94 pass; `result_reset`, `stress_line_pace`, `stress_group_order` and `drr_tiny_quanta` fail and are listed in `dv/known_failing.txt` with their reasons (see Known issues); each compares every result with the reference model bit for bit | `make test` |
+| Top-level tests, every unit checker bound | 90 of 94 pass; `result_reset`, `stress_line_pace`, `stress_group_order` and `drr_tiny_quanta` fail and are listed in `dv/known_failing.txt` with their reasons (see Known issues); each compares every result with the reference model bit for bit. `rate_line_pace` and `rate_group_order` were added after this run (see Port rate) | `make test` |
 | Ingress verdict and tracker | verdict 3 cycles after `tlast`, tracker 8 cycles from descriptor to work item | `make unit-ingress`, `make unit-tracker` |
 | Throughput, four ports of 512-element BF16 to 16-member groups | no drops, ingress buffer peak 24 beats (3,072 bytes, target under 4 KB) on every port, worst latency 52 cycles | `make top-throughput_bf16` |
 | Latency, four rounds completing together on four ports | 52 cycles worst (target 64) | `make top-latency_four_ports` |
@@ -431,10 +431,7 @@ installs).
 | Admission, two-beat frames from four ports to one line | 1.00 frame a cycle decided (target 1); result latency 61 cycles worst from the admission cycle of the last contribution (target 64), 0 idle egress cycles | `make top-frames_admission_rate` |
 | Replays requested one a cycle on one port, 24 one-beat replays of eight held rounds | 42 cycles from the first start to the last, one start every two cycles after the first few, the check channel's limit; every replay bit-exact | `make top-result_replay_rate` |
 | A BF16 round of eight lines completing one and two cycles after two one-line rounds of its port | 50 cycles from its admission to its first beat (target 64), bit-exact | `make top-result_queued_round` |
-| Single-member jobs completing a round with every frame, each ingress port offered exactly 400 Gb/s counting 20 bytes of preamble and gap, one-beat frames of 128 bytes and one-line frames of 194 bytes, on one, two and four ports, results spread over the egress ports | every result bit-exact, no drop, 45 cycles worst latency (target 64), no idle egress cycle while a frame waited; on two and four ports of one-beat frames, and four of one-line frames, the offer is above one frame a cycle, and admission takes one a cycle | `make top-rate_beat_one_port` and the other five `rate_` tests |
-| The same above the port rate: 70-byte one-beat frames back to back on one port (414 Gb/s), forty aged rounds on two ports (469 Gb/s), four one-beat single-member jobs on four ports (414 Gb/s), second members on four ports (414 Gb/s) | results at 1.00 a cycle with 45 cycles worst latency; 62, 45 and 50 cycles worst latency in the other three; every result bit-exact, no idle egress cycle while a frame waited | `make top-stress_round_rate`, `top-stress_timeouts`, `top-stress_enable_edge`, `top-stress_udp_port_edge` |
-| Sixteen ranks on four ports sending 98-byte one-beat frames back to back to one line, 543 Gb/s offered a port counting preamble and gap | 0.74 frames a cycle admitted (target 1, 136 Gb/s a port at one a cycle in all), 338 cycles worst latency (target 64), bit-exact | `make top-stress_line_pace` |
-| Same-line pace, 64 two-beat FP32 contributions (322-byte frames) to one line in 19 port mixes, each port offering one every two cycles (787 Gb/s a port counting preamble and gap, above the port's bus), and 393 Gb/s a port when four ports share the one-a-cycle admission | every round bit-exact; from the last work item to round done 61 cycles with all four ports at 16 each and 145 cycles with one port alone, against 46 | `make unit-acc_pace` |
+| Throughput tests with each ingress port offered 400 Gb/s or more | 11 of 14 top-level tests pass; `rate_group_order`, `stress_line_pace` and `stress_group_order` miss the latency and idle-cycle targets, and `unit-acc_pace` misses its pace bound (see Port rate) | `make top-rate_line_pace` and the other tests of Port rate |
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, 325 rounds, no ingress stall cycle with or without the commits, teardowns finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
 | Mutants | 38 deliberate one-line bugs, every row's test passing first on an unchanged copy: 33 killed, M006, M025 and M034 proved equivalent with eqy, M017 waived with its reason, M050 survives and is an open known issue, done 17 minutes into `make ci` | `make mutants` |
 | Proofs, twelve tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps), the queue's RAM form equal to its flop form at depths 1 to 5 and 8 (unbounded, six tasks); 1 s to 1,174 s a task at low priority beside the tests | `make formal` |
@@ -489,6 +486,59 @@ would be needed; neither was tried.
 passes its Icarus run from X: every control output is known in each of the 400
 cycles after reset, 4,070 checks in 11 minutes at 10.9 GB. Its Verilator run of
 `fp32_single_port` has not built (see Known issues).
+
+### Port rate
+
+Each port of the block runs at 400 Gb/s. At 575 MHz its 1,024-bit bus carries
+589 Gb/s, and a frame costs its bytes on the bus plus 20 bytes of preamble and
+inter-frame gap. The table gives, for every test that drives ports near or
+above that rate, the rate offered to each ingress port and the rate at which
+the port took frames (from its first to its last `tlast`), both with the 20
+bytes counted. Admission takes one frame a cycle over all ports, so four ports
+that offer short frames at 400 Gb/s are held off and take less. Results a
+cycle count result frames over all egress ports, from the first beat of the
+first to that of the last. Latency runs from the admission cycle of the last
+contribution to the first result beat (target 64), and idle cycles are egress
+cycles without a beat while a frame had waited 64 cycles or more (target 0).
+No test has egress backpressure, and every result in every run was bit-exact
+with no frame dropped.
+
+| Test | Frames | Offered a port (Gb/s) | Taken a port (Gb/s) | Results a cycle | Latency worst / mean (cycles) | Idle cycles | Result |
+|---|---|---|---|---|---|---|---|
+| `make top-rate_beat_one_port` | 128 bytes, one port at a time | 400 | 399 | 0.586 | 45 / 20.6 | 0 | pass |
+| `make top-rate_beat_two_ports` | 128 bytes, two ports | 400 | 385 | 1.000 | 45 / 24.0 | 0 | pass |
+| `make top-rate_beat_four_ports` | 128 bytes, four ports | 400 | 193 | 1.000 | 45 / 35.0 | 0 | pass |
+| `make top-rate_line_one_port` | 194 bytes (one line), one port at a time | 400 | 400 | 0.406 | 45 / 10.6 | 0 | pass |
+| `make top-rate_line_two_ports` | 194 bytes, two ports | 400 | 400 | 0.812 | 45 / 10.6 | 0 | pass |
+| `make top-rate_line_four_ports` | 194 bytes, four ports | 400 | 279 | 1.000 | 45 / 24.2 | 0 | pass |
+| `make top-rate_line_pace` | 68 bytes, four ports, one line, four members a round | 400 | 115 | 0.248 | 50 / 38.1 | 0 | pass |
+| `make top-rate_group_order` | 98 to 466 bytes, four ports, four jobs of 16 members | 400 | 292 to 298 | 0.058 | 143 / 77.1 | 737 | fails |
+| `make top-stress_round_rate` | 70 bytes back to back, one port | 414 | 414 | 1.000 | 45 / 5.1 | 0 | pass |
+| `make top-stress_timeouts` | 82 bytes back to back in runs of 40, two ports | 469 | 469 | 1.000 over the 40 aged rounds | 62 / 57.7 | 0 | pass |
+| `make top-stress_enable_edge` | 70 bytes back to back, four ports | 414 | 119 | 0.974 | 45 / 34.5 | 0 | pass |
+| `make top-stress_udp_port_edge` | 70 bytes back to back, four ports | 414 | 114 | 0.961 | 50 / 38.9 | 0 | pass |
+| `make top-stress_line_pace` | 98 bytes back to back, four ports, one line, 16 members a round | 543 | 121 | 0.042 | 338 / 197.2 | 895 | fails, listed |
+| `make top-stress_group_order` | 98 to 466 bytes at random gaps, four ports, four jobs of 16 members | about 443, limited by the bus | 244 to 249 | 0.045 | 264 / 134.8 | 2,097 | fails, listed |
+
+The `rate_` tests pace each port from a byte credit at exactly 400 Gb/s.
+`rate_line_pace` sends one BF16 element a frame to one job whose four members
+sit one on each port, so every round's four contributions meet on one line.
+`rate_group_order` sends the jobs and ranks of `stress_group_order` in a
+random order within each chunk, and its ranks never wait for a result. The
+ranks of `stress_group_order` offer more than the bus carries, so each port
+sends back to back at one beat a cycle less its 10 % beat gaps, until a rank
+waits for the result three chunks back.
+
+`make unit-acc_pace` drives the accumulator alone with 64 FP32 contributions
+of one line (322-byte frames on the wire) in 19 port mixes. Each port offers
+a frame every two cycles while its payload buffer has room (787 Gb/s, above
+its bus), and admission takes one a cycle in all, 393 Gb/s a port when four
+ports share it. Every round is bit-exact. The line takes an update every five
+cycles, and from the last work item to the round done takes 61 cycles with
+all four ports at 16 contributions and 145 cycles when one port sends most of
+them, against a bound of 46. From the admission of the last contribution to
+the first result beat, with the result port's 7 cycles added, that is 79 to
+182 cycles (target 64).
 
 ## Known issues
 
@@ -557,20 +607,35 @@ cases below. Each item gives its best figure and reason.
   cycle while a frame waits, and every share stays within the bound.
 - One accumulator line takes one add every five cycles (the ALU's latency,
   with its output fed straight back), and a group takes at most one frame a
-  port. Four ports at 16 two-beat contributions each, aligned to the windows,
-  meet the latency target (`top-frames_admission_rate`, 61 cycles), but a
-  round whose contributions come mostly from one port, or whose ports are out
-  of phase with the windows, forms more groups and falls behind:
-  `make unit-acc_pace` sees up to 145 cycles from the last work item to round
-  done against the 46 that the target leaves (design review G2 and G3). Four
-  ports sending one-beat frames to one line back to back slow admission to
-  0.74 frames a cycle, and latency reaches 338 cycles
-  (`top-stress_line_pace`, 98-byte frames offered back to back, 543 Gb/s a
-  port counting preamble and gap, and 264 cycles in `top-stress_group_order`,
-  whose frames of 98 to 466 bytes come at random gaps; its offered rate was
-  not measured). `make unit-acc_pace` offers each port 322-byte frames at 787
-  Gb/s, above its bus, and 393 Gb/s a port when four ports share admission. A
-  design with windows of admission cycles, groups of up to five frames from
+  port. A round of four members, one on each port, keeps pace with four ports
+  at 400 Gb/s of 68-byte frames although most of its rounds form four groups
+  (`make top-rate_line_pace`, 50 cycles worst). Four ports at 16 two-beat
+  contributions each, aligned to the windows, also meet the latency target
+  (`top-frames_admission_rate`, 61 cycles). A round with several contributions
+  a port, or whose ports are out of phase with the windows, forms more groups
+  and falls behind, at the port rate as well as above it (design review G2 and
+  G3):
+  - `make top-rate_group_order`, 400 Gb/s a port of 98-byte to 466-byte frames
+    to four jobs of 16 members: 143 cycles worst latency, 737 idle egress
+    cycles, and a job's rounds 53 to 98 cycles apart. This test is new and
+    fails.
+  - `make top-stress_group_order`, the same jobs at about 443 Gb/s a port (back
+    to back with 10 % beat gaps, until ranks wait for results): 264 cycles
+    worst latency, 2,097 idle egress cycles, and a job's rounds 43 to 127
+    cycles apart.
+  - `make top-stress_line_pace`, 543 Gb/s a port of 98-byte frames back to back
+    to one line, 16 members a round: from round 10 the rounds leave 16 to 31
+    cycles apart (26 at the median) instead of 16, the ports take `tlast`
+    beats at 0.74 frames a cycle in all once their buffers are full (100 Gb/s
+    a port, against 136 Gb/s at one frame a cycle), and latency reaches 338
+    cycles.
+  - `make unit-acc_pace`, 787 Gb/s a port of 322-byte frames, one every two
+    cycles while the payload buffer has room, admitted at one a cycle in all
+    (393 Gb/s a port with four ports): 61 to 145 cycles from the last work
+    item to round done against 46, and 79 to 182 cycles from admission to the
+    first result beat against 64.
+
+  A design with windows of admission cycles, groups of up to five frames from
   any ports and a five-leaf pre-add tree was reviewed (G10 to G14) and is not
   built. It adds 64 lane ALUs and about 282,000 flops at full size, and even
   so a round whose members wait on one port's payload reads misses 64 cycles
