@@ -501,7 +501,10 @@ first to that of the last. Latency runs from the admission cycle of the last
 contribution to the first result beat (target 64), and idle cycles are egress
 cycles without a beat while a frame had waited 64 cycles or more (target 0).
 No test has egress backpressure, and every result in every run was bit-exact
-with no frame dropped.
+with no frame dropped. The `rate_` tests print every figure of their rows. For
+the `stress_` tests, which print their offered rate and latency, the taken
+rates and results a cycle were counted from the `tlast` and result records of
+the run's log (`build/top/<test>/sim.log`).
 
 | Test | Frames | Offered a port (Gb/s) | Taken a port (Gb/s) | Results a cycle | Latency worst / mean (cycles) | Idle cycles | Result |
 |---|---|---|---|---|---|---|---|
