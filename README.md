@@ -501,10 +501,12 @@ first to that of the last. Latency runs from the admission cycle of the last
 contribution to the first result beat (target 64), and idle cycles are egress
 cycles without a beat while a frame had waited 64 cycles or more (target 0).
 No test has egress backpressure, and every result in every run was bit-exact
-with no frame dropped. The `rate_` tests print every figure of their rows. For
-the `stress_` tests, which print their offered rate and latency, the taken
-rates and results a cycle were counted from the `tlast` and result records of
-the run's log (`build/top/<test>/sim.log`).
+with no frame dropped. The `rate_` tests print every figure of their rows. The
+`stress_` tests print their latency and idle cycles, and all but
+`stress_line_pace` and `stress_group_order` their offered rate, which for these
+two follows from their stimulus as described below. Their taken rates and
+results a cycle were counted from the `tlast` and result records of the run's
+log (`build/top/<test>/sim.log`).
 
 | Test | Frames | Offered a port (Gb/s) | Taken a port (Gb/s) | Results a cycle | Latency worst / mean (cycles) | Idle cycles | Result |
 |---|---|---|---|---|---|---|---|
@@ -527,10 +529,12 @@ The `rate_` tests pace each port from a byte credit at exactly 400 Gb/s.
 `rate_line_pace` sends one BF16 element a frame to one job whose four members
 sit one on each port, so every round's four contributions meet on one line.
 `rate_group_order` sends the jobs and ranks of `stress_group_order` in a
-random order within each chunk, and its ranks never wait for a result. The
-ranks of `stress_group_order` offer more than the bus carries, so each port
-sends back to back at one beat a cycle less its 10 % beat gaps, until a rank
-waits for the result three chunks back.
+random order within each chunk, and its ranks never wait for a result. Each
+of the sixteen ranks of `stress_line_pace` queues a 98-byte frame on its port
+in every cycle, so each port offers one frame a cycle. The ranks of
+`stress_group_order` offer more than the bus carries, so each port sends back
+to back at one beat a cycle less its 10 % beat gaps, until a rank waits for
+the result three chunks back.
 
 `make unit-acc_pace` drives the accumulator alone with 64 FP32 contributions
 of one line (322-byte frames on the wire) in 19 port mixes. Each port offers
