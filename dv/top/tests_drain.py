@@ -68,16 +68,17 @@ class Streams:
             paced_rounds(self.stim, worker, tag, job, rounds, begin, period, jitter)
 
     def load(self, phase):
-        """Result beats offered per cycle on each egress port, and the contribution beats per
-        cycle on each ingress port."""
+        """Result beats per cycle on each egress port, and contribution beats per cycle on each
+        ingress port, at the offered pace or at one frame a cycle over all ports where the pace
+        exceeds the admission limit."""
         egress = Counter()
         ingress = Counter()
-        for name, tag, in_port, _, period, _ in self.offered:
-            if name != phase:
-                continue
+        streams = [entry for entry in self.offered if entry[0] == phase]
+        scale = min(1.0, 1.0 / sum(1.0 / entry[4] for entry in streams))
+        for _, tag, in_port, _, period, _ in streams:
             job = self.jobs[tag]
-            egress[job["out_port"]] += beats(result_bytes(job)) / period
-            ingress[in_port] += beats(66 + job["count"] * fr.ELEMENT_BYTES[job["in_type"]]) / period
+            egress[job["out_port"]] += scale * beats(result_bytes(job)) / period
+            ingress[in_port] += scale * beats(66 + job["count"] * fr.ELEMENT_BYTES[job["in_type"]]) / period
         return egress, ingress
 
 
