@@ -3,7 +3,7 @@ from collections import Counter
 import frames as fr
 from run import ENGINE, LATENCY_TARGET, EgressTiming, admitted, check_no_drops, fp32_job, pair_egress
 from tests_burst import parent_answer, random_value, typed_job, values
-from tests_drr import check_all_pairs, credit, describe_jobs, result_bytes
+from tests_drr import check_all_pairs, describe_jobs, result_bytes
 
 STARTED_LIMIT = 20  # frames a port may have started, or picked and not started
 ONE_BEAT = 15  # FP32 elements of a 126-byte frame
@@ -24,11 +24,11 @@ def beats(size):
     return -(-size // fr.BEAT_BYTES)
 
 
-def paced_rounds(stim, worker, tag, job, rounds, start, period, jitter=0, first=0):
-    """Rounds first onward, one every period cycles on average from cycle start of the phase.
+def paced_rounds(stim, worker, tag, job, rounds, start, period, jitter=0):
+    """Rounds 0 onward, one every period cycles on average from cycle start of the phase.
     Returns the contributions by sequence."""
     sent = {}
-    for seq in range(first, first + rounds):
+    for seq in range(rounds):
         data = fr.worker_frame(worker, ENGINE, 0, tag, job["epoch"], seq, job["in_type"], job["op"],
                                values(stim.random, job))
         gap = period - 1 + (stim.random.randint(-jitter, jitter) if jitter else 0)
