@@ -99,7 +99,13 @@ def main(path, instance_file, top):
             instance = fields[0].rsplit("/", 1)[0]
             instance_slack[instance] = min(instance_slack.get(instance, 0.0), float(fields[-2]))
     pairs = {}
-    for block in re.split(r"\n(?=Startpoint: )", sections["starts"].strip()):
+    starts = sections["starts"].strip()
+    if starts == "No paths found.":
+        if failing:
+            print("timing: FAILED, failing endpoints but no start points")
+            return 1
+        starts = ""
+    for block in re.split(r"\n(?=Startpoint: )", starts):
         start = re.search(r"^Startpoint: (\S+)", block, re.M)
         end = re.search(r"^Endpoint: (\S+)", block, re.M)
         if not block:

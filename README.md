@@ -6,9 +6,9 @@ of a tensor as UDP frames. The engine sums (or takes the minimum or maximum of)
 the contributions of every member of the job's group in one of 1,024 slots, and
 sends one result frame to the group's multicast group. It has one 575 MHz
 clock, four 1,024-bit AXI4-Stream ingress and egress ports (1.6 Tb/s), an
-AXI4-Lite control port and one interrupt. The last full-size synthesis misses
-575 MHz by 6.8 ps on ten endpoints between the slot tracker and the
-accumulator, before placement (see Synthesis).
+AXI4-Lite control port and one interrupt. The last full-size synthesis meets
+575 MHz with 50.4 ps of slack at the slow corner, before placement (see
+Synthesis).
 
 ```
  s_axis[0..3] -> ingress (parse, check, realign, payload buffers, merge)
@@ -294,6 +294,20 @@ pick in the take cycle, had no failing endpoint in the job table. The timing
 summary prints the failing endpoints of every pair of units
 (`syn/timing_summary.py`).
 
+The third run is of commit 6a94f2e, which has the job entry read in the take
+cycle and the late parent epoch read on its own port. It took 68 minutes to
+the netlist (front end and merge 9 minutes, Yosys and ABC 56) and 6 minutes of
+timing, beside up to three simulator builds. It gives 4,645,184 cells and
+2,063,061 um2, 12.9 % of it sequential, with the same macros, and meets
+575 MHz with a worst setup slack of 50.4 ps and no failing endpoint. The
+worst paths are still those from the slot tracker's output queue head
+(`bbk_slot_out`) to the group plan's second candidate (`bbk_acc_plan`), at
+50.4 to 58.8 ps. The RTL of that path is the same as in the second run, so
+the 57 ps between the two runs is the spread of synthesis on an unchanged
+path and not a fix of it.
+The changes to the result port and the egress scheduler made after this
+commit were timed with `make synth-unit` only (see Units alone).
+
 ### Units alone
 
 `make synth-unit` synthesizes one unit, or one part of the accumulator or the
@@ -436,14 +450,14 @@ installs).
 | Mutants | 38 deliberate one-line bugs, every row's test passing first on an unchanged copy: 33 killed, M006, M025 and M034 proved equivalent with eqy, M017 waived with its reason, M050 survives and is an open known issue, done 17 minutes into `make ci` | `make mutants` |
 | Proofs, twelve tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps), the queue's RAM form equal to its flop form at depths 1 to 5 and 8 (unbounded, six tasks); 1 s to 1,174 s a task at low priority beside the tests | `make formal` |
 | Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | every unit meets 575 MHz, the closest the accumulator scheduler at +58.5 ps (see Units alone) | `make synth-unit` |
-| Whole block at full size, ASAP7 slow corner, 575 MHz, before placement | 4,645,192 cells, 2,063,567 um2, worst slack -6.8 ps on 10 endpoints from the slot tracker to the group plan, 75 min, 11.9 GB (second run of this release, before the job entry read was taken back) | `make synth` |
+| Whole block at full size, ASAP7 slow corner, 575 MHz, before placement | 4,645,184 cells, 2,063,061 um2, worst slack +50.4 ps, no failing endpoint, 74 min (third run of this release, commit 6a94f2e; the second run, before the job entry read was taken back, missed by 6.8 ps) | `make synth` |
 | Units laid out alone at two ports, 64 slots and eight lanes | `bbk_timebase`, `bbk_reply_pool`, `bbk_acc_free`, `bbk_cvt_in_line` and `bbk_acc_done` pass with every net routed, no DRC violation and positive setup and hold slack at both corners; `bbk_job_table` fails hold repair in clock tree synthesis; the rest not run (see Known issues) | `make pnr-unit` |
 | Gate level, synthesized netlist of the layout config | Icarus from X: every control output known in the 400 cycles after reset, 4,070 checks; Verilator `fp32_single_port`: not built (see Known issues) | `make gate` |
 | One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis (measured on an earlier release) | the flow on `syn/lane_alu/config.mk`, which `make synth-lane-alu` runs |
 | Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error (measured on an earlier release) | `make model` |
 
-`make synth` at full size gives 4,645,192 cells, 2,063,567 um2 and a worst
-slack of -6.8 ps at 575 MHz (see Synthesis and Known issues).
+`make synth` at full size gives 4,645,184 cells, 2,063,061 um2 and a worst
+slack of +50.4 ps at 575 MHz on commit 6a94f2e (see Synthesis).
 
 `make pnr` has no layout of the whole block (see Known issues).
 `make pnr-unit` lays out one unit through route at the layout sizes and passes
@@ -552,16 +566,13 @@ the first result beat, with the result port's 7 cycles added, that is 79 to
 This is release 1.0. The block has every feature of the specification and no
 known data corruption or hang. It does not pass every sign-off check of the
 requirement. The layout of the whole block and the gate-level Verilator run
-are missed after two attempts each, and the full-size synthesis misses 575 MHz
-by 6.8 ps after two runs. The latency and idle-cycle targets are missed in the
+are missed after two attempts each. The latency and idle-cycle targets are missed in the
 cases below. Each item gives its best figure and reason.
 
-- `make synth` at full size misses 575 MHz by 6.8 ps, on ten endpoints from
-  the slot tracker's output queue head to the group plan's second candidate
-  (total negative slack -25.9 ps), in the second of two full-size runs of this
-  release (see Synthesis). It gives 4,645,192 cells and 2,063,567 um2. The
-  run had the job entry read of the result port registered, which was then
-  taken back; that path met 575 MHz in the first run.
+- `make synth` meets 575 MHz at full size on commit 6a94f2e (+50.4 ps), but
+  the result port, scheduler and accumulator changes made after it were timed
+  with `make synth-unit` alone, and the slot tracker to group plan path has
+  varied between -6.8 ps and +50.4 ps on unchanged RTL across runs.
 - `make pnr` has no layout of the whole block. At two ports, 64 slots and
   eight lanes the flow's synthesis gives 1,115,113 cells and 287,317 um2
   (measured before the ingress descriptor queues moved into RAM macros), and
