@@ -511,4 +511,18 @@ D11  Jobs 1 and 2 have credits of 3,000 bytes and frames of   high     A turn th
      adds a credit. Its deficit reached 28,628 bytes and job
      1 started one frame in a window in which job 2 started
      9.8 credits.
+D12  Jobs 17, 18 and 19 with credits of 890, 490 and zero     medium   None in the scheduler, which offered a frame top-level drr_tiny_quanta, which fails
+     bytes keep queued results of 466, 486 and 670 bytes               in every cycle in which the port had a free  and is in the known-failing list; unit
+     (4, 2 and 5 lines) waiting on port 0 with tready high.            buffer frame. The re-read path needs a line  egress_drr (three classes of tiny
+     The last round is admitted 64 cycles before cycle                 rate above the port's payload rate, or a     quanta: turns rotate, every turn starts
+     1273, and the port still idles for 2 cycles at cycle              share of the bank slots while groups issue.  a frame, no cycle without an offer)
+     1289 while frames wait. Each frame was taken as soon              That change belongs to the result pipeline
+     as a buffer frame came free, but its lines came late.             and is not built.
+     While rounds were still being added, the accumulator
+     accepted 154 of the port's 273 re-read requests in
+     cycles 1000 to 1272, because an issued operation takes
+     the bank slot first. A 16-bit result needs a line for
+     every beat of payload, so the lag shrinks only by the
+     spare beats of jobs 18 and 19, 3 in 18 cycles, and the
+     port runs back to back only from cycle 1291.
 ==== ======================================================== ======== ============================================ ========================================

@@ -23,6 +23,8 @@ module tb_egress_drr #(
   localparam BACKLOG = 24;  // rounds a job keeps waiting or in flight
   localparam SMALL_BACKLOG = 12;  // results, and NACKs, of the NACK test's small-frame job
   localparam PORT_FRAMES = 20;  // frames a port can hold started, or picked and not started
+  localparam TINY_RING = 21;  // slots each job of the tiny quanta case cycles through
+  localparam TINY_BACKLOG = 20;  // rounds each of those jobs keeps waiting or in flight
 
   // DUT SIGNALS
   reg clk = 1'b0;
@@ -1161,6 +1163,187 @@ module tb_egress_drr #(
                     nacks_issued, missing, repeated, sends.size()));
   endtask
 
+  // THREE CLASSES OF TINY QUANTA
+  // Jobs 1, 2 and 3 have frames of 466, 486 and 670 bytes and credits of 890,
+  // 510 and zero bytes, the frames and turns of the top-level test of tiny
+  // quanta. All three stay backlogged with the port always ready. The turns
+  // rotate over the three jobs, the job of credit zero starts exactly one frame
+  // a turn, the others start frames by their deficits, and a frame is offered
+  // in every cycle in which the builder can take one.
+  task automatic test_tiny_quanta();
+    int issued[JOBS], expect_results[JOBS], frame_bytes[JOBS], turns[JOBS], frames[JOBS];
+    int run_job[$], run_length[$], length, bad_length, bad_rotation, bad_deficit, charged, earned;
+    clear_case();
+    setup_job(1, 100, 890);
+    setup_job(2, 105, 64);
+    setup_job(3, 151, 0);
+    for (int j = 0; j < JOBS; j++) begin
+      issued[j] = 0;
+      expect_results[j] = 0;
+      turns[j] = 0;
+      frames[j] = 0;
+      frame_bytes[j] = HEADER_BYTES + 4 * job_count[j];
+    end
+    ready_percent = 100;
+    repeat (50) @(posedge clk);
+    for (int k = 0; k < TINY_BACKLOG; k++)
+      for (int j = 1; j <= 3; j++) done_queue.push_back(result_record(j, (j - 1) * TINY_RING + k));
+    for (int j = 1; j <= 3; j++) issued[j] = TINY_BACKLOG;
+    repeat (100) @(posedge clk);
+    offer_watch = 1'b1;
+    take_log = 1'b1;
+    while (sent_results[1] + sent_results[2] + sent_results[3] < 300 && cycle < WATCHDOG - 30000) begin
+      @(posedge clk);
+      for (int j = 1; j <= 3; j++) begin
+        while (issued[j] - sent_results[j] < TINY_BACKLOG) begin
+          done_queue.push_back(result_record(j, (j - 1) * TINY_RING + issued[j] % TINY_RING));
+          issued[j]++;
+        end
+      end
+    end
+    offer_watch = 1'b0;
+    take_log = 1'b0;
+
+    // turns are runs of decisions for one job
+    length = 0;
+    for (int k = 0; k < take_jobs.size(); k++) begin
+      length++;
+      if (k == take_jobs.size() - 1 || take_jobs[k+1] != take_jobs[k]) begin
+        run_job.push_back(take_jobs[k]);
+        run_length.push_back(length);
+        length = 0;
+      end
+    end
+
+    // the first and last turns may be cut by the log
+    bad_length   = 0;
+    bad_rotation = 0;
+    for (int k = 1; k < run_job.size() - 1; k++) begin
+      turns[run_job[k]]++;
+      frames[run_job[k]] += run_length[k];
+      if (run_length[k] > ((run_job[k] == 3) ? 1 : 2)) bad_length++;
+      if (k >= 2 && run_job[k] == run_job[k-2]) bad_rotation++;
+    end
+
+    // A job kept backlogged ends each turn with less than a frame left, so the
+    // bytes of its whole turns are its credit per turn, give or take a frame.
+    bad_deficit = 0;
+    for (int j = 1; j <= 2; j++) begin
+      charged = frames[j] * frame_bytes[j];
+      earned  = turns[j] * credit_of(j);
+      if (charged - earned >= frame_bytes[j] || earned - charged >= frame_bytes[j]) bad_deficit++;
+    end
+    $display(
+        "tiny quanta: %0d decisions in %0d turns, jobs 1, 2 and 3 started %0d, %0d and %0d frames in %0d, %0d and %0d whole turns, %0d missed offers",
+        take_jobs.size(), run_job.size(), frames[1], frames[2], frames[3], turns[1], turns[2], turns[3], missed_offers);
+    check(turns[1] > 30 && turns[2] > 30 && turns[3] > 30, $sformatf(
+          "tiny quanta: only %0d, %0d and %0d whole turns", turns[1], turns[2], turns[3]));
+    check(frames[1] > turns[1], "tiny quanta: job 1 never started two frames in one turn");
+    check(bad_length == 0, $sformatf("tiny quanta: %0d turns started more frames than a deficit allows", bad_length));
+    check(bad_rotation == 0, $sformatf(
+          "tiny quanta: %0d turns came back before the third job had its turn", bad_rotation));
+    check(bad_deficit == 0, "tiny quanta: the frames of whole turns differ from the credits by a frame or more");
+    check(missed_offers == 0, $sformatf("tiny quanta: %0d cycles without an offer while frames waited", missed_offers));
+    for (int j = 1; j <= 3; j++) expect_results[j] = issued[j];
+    wait_sent("tiny quanta", expect_results, 0, 20000);
+  endtask
+
+  // PURGE OF A LIST ON BOTH STRANDS
+  // On a held port, job 0 takes all but a few of the port's frames and decided
+  // places, and job 6 then has some of its eight results decided and the rest
+  // waiting on both strands of its serve set. Job 6 is torn down. The walk must
+  // start on the strand that the serve set pops next, which after an odd number
+  // of pops is not the one in the class table, or with an odd count one waiting
+  // result is never walked and its slot stays marked queued. A new round in each
+  // of the eight slots, given while the port is still held so that none takes
+  // the idle bypass, must then be sent.
+  // The eight slots are first linked in the reverse order, so that a walk that
+  // runs past the end of a strand reads a link word naming a slot it has
+  // already visited rather than the one it skipped.
+  task automatic test_purge_both_strands();
+    int expect_results[JOBS], start, filler, exercised, new_sent, holder, waiting, true_deq, wrong_deq;
+    string outcome;
+    exercised = 0;
+    for (int variant = 0; variant < 4; variant++) begin
+      clear_case();
+      setup_job(0, 4, 1500);
+      setup_job(6, 4, 1500);
+      for (int j = 0; j < JOBS; j++) expect_results[j] = 0;
+      ready_percent = 0;
+      repeat (20) @(posedge clk);
+
+      // link words in the reverse order
+      for (int n = 0; n < PORT_FRAMES; n++) done_queue.push_back(result_record(0, n));
+      repeat (60) @(posedge clk);
+      for (int n = 7; n >= 0; n--) done_queue.push_back(result_record(6, 40 + n));
+      repeat (40) @(posedge clk);
+      ready_percent = 100;
+      expect_results[0] = PORT_FRAMES;
+      expect_results[6] = 8;
+      wait_sent($sformatf("purge on both strands, variant %0d, reverse order", variant), expect_results, 0, 3000);
+      clear_case();
+      ready_percent = 0;
+      repeat (20) @(posedge clk);
+
+      // job 6 decided and waiting behind job 0
+      filler = PORT_FRAMES - 4 + variant;
+      for (int n = 0; n < filler; n++) done_queue.push_back(result_record(0, n));
+      repeat (60) @(posedge clk);
+      for (int n = 0; n < 8; n++) done_queue.push_back(result_record(6, 40 + n));
+      repeat (60) @(posedge clk);
+
+      // next strand of job 6, in its set and elsewhere
+      holder = -1;
+      for (int s = 0; s < 2; s++) begin
+        if (u_dut.g_port[PORT].u_sched.u_drr.set_valid_reg[s] && u_dut.g_port[PORT].u_sched.u_drr.set_class_reg[s] == 6)
+          holder = s;
+      end
+      check(holder >= 0, $sformatf("purge on both strands, variant %0d: job 6 is in no serve set", variant));
+      if (holder >= 0) begin
+        waiting = int'(u_dut.g_port[PORT].u_sched.u_drr.set_count_reg[holder]);
+        true_deq = int'(u_dut.g_port[PORT].u_sched.u_drr.set_deq_reg[holder]);
+        wrong_deq = (holder == 0) ? int'(u_dut.g_port[PORT].u_sched.u_drr.table_deq_reg[6]) :
+            int'(u_dut.g_port[PORT].u_sched.u_drr.set_deq_reg[0]);
+        if (waiting >= 3 && waiting % 2 == 1 && wrong_deq != true_deq) exercised++;
+        $display(
+            "purge on both strands, variant %0d: job 6 in serve set %0d with %0d waiting, next strand %0d, %0d in %s",
+            variant, holder, waiting, true_deq, wrong_deq, (holder == 0) ? "the class table" : "serve set 0");
+      end
+
+      // teardown, then new rounds in the same slots
+      job_down[6] <= 1'b1;
+      purge_job   <= 6'd6;
+      purge_valid <= 1'b1;
+      @(posedge clk);
+      purge_valid <= 1'b0;
+      start = cycle;
+      while (!purge_done && cycle - start < 4096) @(posedge clk);
+      check(purge_done, $sformatf("purge on both strands, variant %0d: purge done within 4,096 cycles", variant));
+      repeat (20) @(posedge clk);
+      job_down[6] <= 1'b0;
+      repeat (20) @(posedge clk);
+      for (int n = 0; n < 8; n++) begin
+        logic [DONE_W-1:0] r;
+        r = result_record(6, 40 + n);
+        r[R_SEQ+:SEQ_W] = 32'(5000 + 100 * variant + n);
+        done_queue.push_back(r);
+      end
+      repeat (40) @(posedge clk);
+      ready_percent = 100;
+      expect_results[0] = filler;
+      expect_results[6] = 16;
+      wait_sent($sformatf("purge on both strands, variant %0d", variant), expect_results, 0, 3000);
+      new_sent = 0;
+      foreach (result_seq_log[n]) begin
+        if (result_seq_log[n] >= 5000 + 100 * variant && result_seq_log[n] < 5008 + 100 * variant) new_sent++;
+      end
+      outcome = $sformatf("%0d of 8 new rounds sent, %0d discards of job 6", new_sent, discards_seen[6]);
+      check(new_sent == 8 && discards_seen[6] == 8, $sformatf(
+            "purge on both strands, variant %0d: %s, expected 8 and 8", variant, outcome));
+    end
+    check(exercised > 0, "purge on both strands: no variant purged an odd list whose strands the table had swapped");
+  endtask
+
   initial begin
     for (int p = 0; p < PORTS; p++) begin
       rd_pipe[p] = '0;
@@ -1191,6 +1374,8 @@ module tb_egress_drr #(
       test_small_quantum();
       test_length_mismatch();
       test_purge_set1_nacks();
+      test_tiny_quanta();
+      test_purge_both_strands();
     end
 
     for (int p = 0; p < PORTS; p++)
