@@ -171,7 +171,7 @@ The rows drawn over the rebuilt scheduler are:
 |---|---|---|---|---|---|
 | M048 | `bbk_egress_offer.v` 239 | `&` to `\|` | control | `unit-egress` | killed |
 | M049 | `bbk_egress_drr.v` 528 | index off by one | datapath | `unit-egress_drr` | killed |
-| M050 | `bbk_egress_drr.v` 525 | index off by one | datapath | `unit-egress` | survives, open |
+| M050 | `bbk_egress_drr.v` 525 | index off by one | datapath | `unit-egress_drr` | killed |
 | M051 | `bbk_egress_drr.v` 454 | `&&` to `\|\|` | control | `unit-egress_drr` | killed |
 
 M046 is a control row and M047 a datapath row, so three of the six new rows are
@@ -184,12 +184,12 @@ waits in the FIFO, so it survived both tests at first. A case of
 `unit-egress_drr` now tears down a job whose NACKs sit in set 1 while more of
 its NACKs arrive and another class waits in the FIFO. The first NACK after the
 detach is linked while set 1 is empty, and M051 then sends some NACKs twice and
-others never. M050 was killed by `unit-egress` while the result port's job
-entry read was registered, and survives it and `unit-egress_drr` since that
-register was taken back. It starts the purge walk of a class held in a serve
-set at the strand that the class table or the other set records, and no unit
-case purges a class whose serve set and class table disagree on its next
-strand, so it is open and listed in Known issues.
+others never. M050 starts the purge walk of a class held in a serve set at
+the strand that the class table or the other set records. A case of
+`unit-egress_drr` tears down a job with an odd count in serve set 0 whose next
+strand differs from the class table's, and then sends new rounds in the same
+slots while the port is held. Under M050 the walk skips a slot and visits a
+stale one, and the new round of the skipped slot is lost (3 checks fail).
 
 M041 to M045 were killed by their unit tests when last run. M045 survived the
 egress unit test at first, because the buffer line it writes during reset is
@@ -202,9 +202,8 @@ its base case), so M017 stays waived. An eqy proof gets 900 s
 (`PROOF_TIMEOUT`), and M025's proof takes about 260 s alone and more beside
 other builds.
 
-The table holds 38 rows: 33 active rows expected to be killed, one open
-survivor (M050), three proved equivalent by eqy (M006, M025 and M034) and one
-waived (M017).
+The table holds 38 rows: 34 active rows expected to be killed, three proved
+equivalent by eqy (M006, M025 and M034) and one waived (M017).
 
 `make synth` synthesizes the full-size design for ASAP7, `make pnr` runs the
 layout flow on the whole block at two ports, 64 slots and eight lanes,
@@ -663,8 +662,5 @@ cases below. Each item gives its best figure and reason.
   sent, as the specification says. The block does not enforce it.
 - The counter unit keeps 13 of its 14 banks in flops (about 20,000 bits),
   because the RAM wrapper maps only arrays over 4,096 bits to macros.
-- Mutant M050 (`purge_in_set[0]` to `purge_in_set[1]` in the purge walk's
-  first strand) survives the egress unit tests: no case purges a class whose
-  serve set and class table disagree on its next strand (see Mutant table).
 - The message model leaves out slot ranges above one, quota changes, teardown,
   sequence wrap and several jobs on one slot.
