@@ -156,9 +156,12 @@ bind bbk_egress_drr bbk_egress_drr_sva #(
 
 // Bound checks of the scheduler's offer queue and of its offers around a purge.
 module bbk_egress_sched_sva #(
-    parameter JOBS   = 64,
-    parameter JOB_W  = 6,
-    parameter KIND_W = 3
+    parameter JOBS = 64,
+    parameter JOB_W = 6,
+    parameter KIND_W = 3,
+    parameter CLASSES = 65,
+    parameter CLASS_W = 7,
+    parameter LIST_COUNT_W = 11
 ) (
     input logic clk,
     input logic rst,
@@ -175,7 +178,13 @@ module bbk_egress_sched_sva #(
     input logic [JOB_W-1:0] purge_job,
     input logic purge_busy,
     input logic discard_fifo_full,
-    input logic discard_push
+    input logic discard_push,
+    input logic [CLASSES-1:0] backlog,
+    input logic backlog_multi,
+    input logic [1:0] set_valid,
+    input logic [2*CLASS_W-1:0] set_class,
+    input logic [2*LIST_COUNT_W-1:0] set_count,
+    input logic [LIST_COUNT_W-1:0] table_count[CLASSES]
 );
 
   localparam [KIND_W-1:0] NACK = 3'd4;
@@ -214,6 +223,26 @@ module bbk_egress_sched_sva #(
     end
   end
 
+  // CLASS BACKLOG
+  // The exported bits are those of the registered list counts, taken where each
+  // class is held, so a frame request refused by them is refused exactly while
+  // its job and another class have descriptors waiting to be decided.
+  logic [CLASSES-1:0] waiting;
+
+  always_comb begin
+    for (int k = 0; k < CLASSES; k++) begin
+      if (set_valid[0] && set_class[0+:CLASS_W] == CLASS_W'(k)) waiting[k] = set_count[0+:LIST_COUNT_W] != '0;
+      else if (set_valid[1] && set_class[CLASS_W+:CLASS_W] == CLASS_W'(k))
+        waiting[k] = set_count[LIST_COUNT_W+:LIST_COUNT_W] != '0;
+      else waiting[k] = table_count[k] != '0;
+    end
+  end
+
+  a_backlog_counts :
+  assert property (@(posedge clk) disable iff (rst) backlog == waiting);
+  a_backlog_multi :
+  assert property (@(posedge clk) disable iff (rst) backlog_multi == ($countones(waiting) >= 2));
+
   a_no_offer_after_purge :
   assert property (@(posedge clk) disable iff (rst) purged_valid && job_down[purged_job[$clog2(
       JOBS
@@ -223,9 +252,12 @@ endmodule
 /* verilator lint_on DECLFILENAME */
 
 bind bbk_egress_sched bbk_egress_sched_sva #(
-    .JOBS  (JOBS),
-    .JOB_W (JOB_W),
-    .KIND_W(KIND_W)
+    .JOBS        (JOBS),
+    .JOB_W       (JOB_W),
+    .KIND_W      (KIND_W),
+    .CLASSES     (CLASSES),
+    .CLASS_W     (CLASS_W),
+    .LIST_COUNT_W(LIST_COUNT_W)
 ) u_sched_sva (
     .clk              (clk),
     .rst              (rst),
@@ -242,5 +274,11 @@ bind bbk_egress_sched bbk_egress_sched_sva #(
     .purge_job        (purge_job),
     .purge_busy       (purge_busy),
     .discard_fifo_full(u_purge.discard_count == 3'd4),
-    .discard_push     (u_purge.discard_push)
+    .discard_push     (u_purge.discard_push),
+    .backlog          (backlog),
+    .backlog_multi    (backlog_multi),
+    .set_valid        (u_drr.set_valid_reg),
+    .set_class        ({u_drr.set_class_reg[1], u_drr.set_class_reg[0]}),
+    .set_count        ({u_drr.set_count_reg[1], u_drr.set_count_reg[0]}),
+    .table_count      (u_drr.table_count_reg)
 );

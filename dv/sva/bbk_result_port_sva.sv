@@ -17,6 +17,8 @@ module bbk_result_port_sva #(
     input logic take_offer,
     input logic [FRAME_W-1:0] take_frame,
     input logic rsv_valid,
+    input logic [JOB_W-1:0] rsv_job,
+    input logic [(1<<JOB_W)-1:0] share_hold,
     input logic rsv_grant,
     input logic [FRAME_W-1:0] rsv_frame,
     input logic dl_valid,
@@ -107,9 +109,10 @@ module bbk_result_port_sva #(
   assert property (@(posedge clk) disable iff (rst) !(take_direct && take_offer));
 
   // FRAME REQUESTS
-  // A request takes a free frame in its own cycle, unless it would take the
-  // last one while the scheduler had a charged descriptor on offer, and the
-  // grant names that frame in the next cycle. The lines and the round done of a
+  // A request takes a free frame in its own cycle, unless its job is backlogged
+  // in the scheduler beside another class or it would take the last frame while
+  // the scheduler had a charged descriptor on offer, and the grant names that
+  // frame in the next cycle. The lines and the round done of a
   // direct round go only to a frame granted and not yet done, so no two rounds
   // share a frame.
   logic [FRAMES-1:0] direct_open;
@@ -124,9 +127,18 @@ module bbk_result_port_sva #(
   end
 
   a_request_taken :
-  assert property (@(posedge clk) disable iff (rst) rsv_valid && used < FRAMES - 1 |-> take_direct);
+  assert property (@(posedge clk) disable iff (rst) rsv_valid && used < FRAMES - 1 && !share_hold[rsv_job] |-> take_direct);
   a_request_last_frame :
-  assert property (@(posedge clk) disable iff (rst) rsv_valid && used == FRAMES - 1 |-> take_direct == !backlog);
+  assert property (@(posedge clk) disable iff (rst)
+      rsv_valid && used == FRAMES - 1 && !share_hold[rsv_job] |-> take_direct == !backlog);
+
+  // A frame taken outside the scheduler never belongs to a job that is
+  // backlogged on the port beside another class, by the scheduler's registered
+  // bits of this cycle.
+  a_request_share_hold :
+  assert property (@(posedge clk) disable iff (rst) rsv_valid && share_hold[rsv_job] |-> !take_direct);
+  a_direct_not_backlogged :
+  assert property (@(posedge clk) disable iff (rst) take_direct |-> !share_hold[take_job]);
   a_take_of_request :
   assert property (@(posedge clk) disable iff (rst) take_direct |-> rsv_valid);
   a_grant_of_take :
@@ -295,6 +307,8 @@ bind bbk_result_port bbk_result_port_sva #(
     .take_offer     (take_offer),
     .take_frame     (take_frame),
     .rsv_valid      (rsv_valid),
+    .rsv_job        (rsv_data[R_JOB+:JOB_W]),
+    .share_hold     (share_hold),
     .rsv_grant      (rsv_grant),
     .rsv_frame      (rsv_frame),
     .dl_valid       (dl_valid),

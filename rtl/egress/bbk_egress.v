@@ -230,6 +230,7 @@ module bbk_egress #(
 
   // PORTS
   genvar p;
+  genvar job;
   generate
     for (p = 0; p < PORTS; p = p + 1) begin : g_port
       wire offer_valid;
@@ -259,6 +260,18 @@ module bbk_egress #(
       wire [HLEN_W-1:0] commit_hlen;
       wire [BYTES_W-1:0] commit_bytes;
       wire [TUSER_W-1:0] commit_tuser;
+      wire [JOBS:0] backlog;
+      wire backlog_multi;
+      wire backlog_nack_unused = backlog[JOBS];
+      wire [(1<<JOB_W)-1:0] share_hold;
+
+      for (job = 0; job < (1 << JOB_W); job = job + 1) begin : g_hold
+        if (job < JOBS) begin : g_job
+          assign share_hold[job] = backlog[job] & backlog_multi;
+        end else begin : g_none
+          assign share_hold[job] = 1'b0;
+        end
+      end
 
       bbk_egress_sched #(
           .PORT (p),
@@ -294,7 +307,9 @@ module bbk_egress #(
           .discard_valid    (discard_valid[p]),
           .discard_job      (discard_job[JOB_W*p+:JOB_W]),
           .rel_valid        (rel_valid[PORTS+p]),
-          .rel_index        (rel_index[INDEX_W*(PORTS+p)+:INDEX_W])
+          .rel_index        (rel_index[INDEX_W*(PORTS+p)+:INDEX_W]),
+          .backlog          (backlog),
+          .backlog_multi    (backlog_multi)
       );
 
       bbk_result_port #(
@@ -315,6 +330,7 @@ module bbk_egress #(
           .rsv_data      (rsv_data[DONE_W*p+:DONE_W]),
           .rsv_grant     (rsv_grant[p]),
           .rsv_frame     (rsv_frame[CTX_W*p+:CTX_W]),
+          .share_hold    (share_hold),
           .dl_valid      (dl_valid[p]),
           .dl_ctx        (dl_ctx[CTX_W*p+:CTX_W]),
           .dl_line       (dl_line[LINE_IDX_W*p+:LINE_IDX_W]),

@@ -30,6 +30,7 @@ module bbk_egress_drr #(
     take_id,
     take_length,
     take_class,
+    take_last,
     drr_idle
 );
 
@@ -74,6 +75,7 @@ module bbk_egress_drr #(
   output wire [ID_W-1:0] take_id;
   output wire [FLEN_W-1:0] take_length;
   output wire [CLASS_W-1:0] take_class;
+  output wire take_last;  // the take leaves its class with nothing waiting
   output wire drr_idle;
 
   integer next_set;
@@ -188,6 +190,7 @@ module bbk_egress_drr #(
   assign take_id = set_pop_id_reg[popper];
   assign take_length = set_pop_length_reg[popper];
   assign take_class = set_class_reg[popper];
+  assign take_last = (pop[0] & (set_count_reg[0] == 1) & ~e2_hit[0]) | (pop[1] & (set_count_reg[1] == 1) & ~e2_hit[1]);
 
   // SET NEXT STATE
   // Each set's class after this cycle's pop, refill and E2 link, before the

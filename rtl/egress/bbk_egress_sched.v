@@ -33,13 +33,17 @@ module bbk_egress_sched #(
     discard_valid,
     discard_job,
     rel_valid,
-    rel_index
+    rel_index,
+    backlog,
+    backlog_multi
 );
 
   `include "bbk_defs.vh"
 
   localparam SLOT_IDX_W = $clog2(SLOTS);
-  localparam CLASS_W = $clog2(JOBS + 1);
+  localparam CLASSES = JOBS + 1;
+  localparam CLASS_W = $clog2(CLASSES);
+  localparam TREE_LEAVES = 1 << CLASS_W;
   localparam ENTRIES = 32;
   localparam INDEX_W = 5;
   localparam ID_W = SLOT_IDX_W + 1;  // [SLOT_IDX_W] set for a reply, whose link word is at SLOTS + index
@@ -78,6 +82,8 @@ module bbk_egress_sched #(
   output wire [JOB_W-1:0] discard_job;
   output wire rel_valid;
   output wire [INDEX_W-1:0] rel_index;
+  output wire [CLASSES-1:0] backlog;  // the class has a linked descriptor not yet decided
+  output wire backlog_multi;  // two or more classes are backlogged
 
   // ENQUEUE
   wire bypass_taken;
@@ -260,6 +266,7 @@ module bbk_egress_sched #(
   wire [ID_W-1:0] take_id;
   wire [FLEN_W-1:0] take_length;
   wire [CLASS_W-1:0] take_class;
+  wire take_last;
   wire drr_idle;
 
   bbk_egress_drr #(
@@ -293,8 +300,66 @@ module bbk_egress_sched #(
       .take_id         (take_id),
       .take_length     (take_length),
       .take_class      (take_class),
+      .take_last       (take_last),
       .drr_idle        (drr_idle)
   );
+
+  // CLASS BACKLOG
+  // A class's bit follows its count of linked descriptors that are not yet
+  // decided. The result port refuses frame requests of a backlogged job while
+  // another class is backlogged, so both bits are registered and the request
+  // path sees flops only.
+  reg [CLASSES-1:0] backlog_reg;
+  reg [CLASSES-1:0] backlog_next;
+  reg backlog_multi_reg;
+  integer backlog_class;
+
+  always @(*) begin
+    for (backlog_class = 0; backlog_class < CLASSES; backlog_class = backlog_class + 1) begin
+      backlog_next[backlog_class] = backlog_reg[backlog_class];
+      if ((take_last && (take_class == backlog_class[CLASS_W-1:0])) ||
+          (detach && (purge_class == backlog_class[CLASS_W-1:0]))) begin
+        backlog_next[backlog_class] = 1'b0;
+      end
+      if (e2_valid && (e2_class == backlog_class[CLASS_W-1:0])) begin
+        backlog_next[backlog_class] = 1'b1;
+      end
+    end
+  end
+
+  // two or more set, as a balanced tree
+  wire [2*TREE_LEAVES-2:0] tree_any;
+  wire [2*TREE_LEAVES-2:0] tree_multi;
+  wire tree_any_unused = tree_any[0];
+
+  genvar node;
+  generate
+    for (node = 0; node < TREE_LEAVES; node = node + 1) begin : g_leaf
+      if (node < CLASSES) begin : g_class
+        assign tree_any[TREE_LEAVES-1+node] = backlog_next[node];
+      end else begin : g_pad
+        assign tree_any[TREE_LEAVES-1+node] = 1'b0;
+      end
+      assign tree_multi[TREE_LEAVES-1+node] = 1'b0;
+    end
+    for (node = 0; node < TREE_LEAVES - 1; node = node + 1) begin : g_node
+      assign tree_any[node] = tree_any[2*node+1] | tree_any[2*node+2];
+      assign tree_multi[node] = tree_multi[2*node+1] | tree_multi[2*node+2] | (tree_any[2*node+1] & tree_any[2*node+2]);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      backlog_reg <= {CLASSES{1'b0}};
+      backlog_multi_reg <= 1'b0;
+    end else begin
+      backlog_reg <= backlog_next;
+      backlog_multi_reg <= tree_multi[0];
+    end
+  end
+
+  assign backlog = backlog_reg;
+  assign backlog_multi = backlog_multi_reg;
 
   // OFFER
   wire dead_allow;

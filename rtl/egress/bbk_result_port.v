@@ -17,6 +17,7 @@ module bbk_result_port #(
     rsv_data,
     rsv_grant,
     rsv_frame,
+    share_hold,
     dl_valid,
     dl_ctx,
     dl_line,
@@ -119,6 +120,7 @@ module bbk_result_port #(
   input wire [DONE_W-1:0] rsv_data;
   output wire rsv_grant;
   output wire [FRAME_W-1:0] rsv_frame;
+  input wire [(1<<JOB_W)-1:0] share_hold;  // the job is backlogged beside another class
   input wire dl_valid;
   input wire [FRAME_W-1:0] dl_ctx;
   input wire [LINE_IDX_W-1:0] dl_line;
@@ -255,6 +257,7 @@ module bbk_result_port #(
       .rsv_data        (rsv_data),
       .rsv_grant       (rsv_grant),
       .rsv_frame       (rsv_frame),
+      .share_hold      (share_hold),
       .s_done_valid    (s_done_valid),
       .s_done_data     (s_done_data),
       .offer_valid     (offer_valid),

@@ -12,6 +12,7 @@ module bbk_result_take #(
     rsv_data,
     rsv_grant,
     rsv_frame,
+    share_hold,
     s_done_valid,
     s_done_data,
     offer_valid,
@@ -59,6 +60,7 @@ module bbk_result_take #(
   input wire [DONE_W-1:0] rsv_data;
   output reg rsv_grant;
   output reg [FRAME_W-1:0] rsv_frame;
+  input wire [(1<<JOB_W)-1:0] share_hold;  // no frame outside the scheduler for this job
   input wire s_done_valid;
   input wire [DONE_W-1:0] s_done_data;
   input wire offer_valid;
@@ -106,7 +108,7 @@ module bbk_result_take #(
   wire frame_free = (free_count != {COUNT_F_W{1'b0}});
   wire last_frame = (free_count == {{(COUNT_F_W - 1) {1'b0}}, 1'b1});
 
-  assign take_direct = rsv_valid & frame_free & ~(last_frame & backlog_reg) & ~rst;
+  assign take_direct = rsv_valid & frame_free & ~(last_frame & backlog_reg) & ~share_hold[rsv_data[R_JOB+:JOB_W]] & ~rst;
   assign take_offer = offer_valid & ~take_direct & frame_free & ~rst;
   assign take = take_direct | take_offer;
   assign take_kind = take_direct ? rsv_data[R_KIND+:KIND_W] : offer_kind;

@@ -1404,13 +1404,14 @@ module tb_egress #(
   endtask
 
   // Requests one frame in every cycle for n cycles. A granted round sends its
-  // line and round done, and a refused one its queued round done.
+  // line and round done, and a refused one its queued round done. With a span
+  // the slots repeat every span rounds.
   integer stream_refused = 0;
 
-  task automatic request_stream(input int p, input int job, input int first_slot, input int n);
+  task automatic request_stream(input int p, input int job, input int first_slot, input int n, input int span = 0);
     reserve_lock[p].get(1);
     for (int k = 0; k < n; k++) begin
-      automatic logic [DONE_W-1:0] r = queued_record(job, first_slot + k, p);
+      automatic logic [DONE_W-1:0] r = queued_record(job, first_slot + (span > 0 ? k % span : k), p);
       @(posedge clk);
       port_rsv_valid[p] <= 1'b1;
       port_rsv_data[p] <= r;
@@ -1529,55 +1530,110 @@ module tb_egress #(
   // DIRECT RESULTS AND THE SHARE BOUND
   // Jobs 1 and 2 keep results waiting on port 0 with equal quanta, and job 1
   // also completes a one-line round there in every cycle, each of which asks
-  // for a frame. While both jobs are backlogged, the bytes that each sends
-  // divided by its quantum must agree within the deficit round robin bound of
-  // the specification (design review F13).
+  // for a frame. While both jobs are backlogged, the charges of the frames of
+  // each that start, divided by its credit, must agree within the deficit round
+  // robin bound of the specification (design review F13). A direct frame starts
+  // in the cycle of its take, one cycle ahead of its grant, and a scheduler
+  // frame when the result port takes the offer. Both jobs count as backlogged
+  // from the fourth cycle after the first round done record of each, and the
+  // bytes sent are also compared once the port has sent 20 frames.
+  //
+  // The requests start on an idle port with every frame free, as the records of
+  // the waiting results arrive, so a port that grants them takes no waiting
+  // result until its free frames are used up. The rounds of the requests use
+  // slots 48 to 63, apart from the waiting results. A refused round comes back
+  // as a queued round done, one a cycle, so the records that replace sent
+  // results go ahead of them and both jobs stay backlogged.
+  localparam int SHARE_PORT = 0;
+  int share_first[2];
+  int share_charge[2];
+  bit share_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (share_on) begin
+      for (int k = 0; k < 2; k++)
+      if (share_first[k] < 0 && s_done_valid && !s_done_data[R_DIRECT] &&
+          s_done_data[R_OUT_PORT+:PORT_W] == PORT_W'(SHARE_PORT) && int'(s_done_data[R_JOB+:JOB_W]) == k + 1)
+        share_first[k] <= cycle;
+      if (share_first[0] >= 0 && share_first[1] >= 0) begin
+        if (rsv_grant[SHARE_PORT] && cycle - 1 >= share_first[0] + 4 && cycle - 1 >= share_first[1] + 4)
+          share_charge[0] <= share_charge[0] + 66 + 4 * int'(table_entry[1][J_COUNT+:COUNT_W]);
+        if (u_dut.g_port[SHARE_PORT].offer_take && cycle >= share_first[0] + 4 && cycle >= share_first[1] + 4) begin
+          automatic int job = int'(u_dut.g_port[SHARE_PORT].offer_job);
+          if (job == 1 || job == 2)
+            share_charge[job-1] <= share_charge[job-1] + 66 + 4 * int'(table_entry[job][J_COUNT+:COUNT_W]);
+        end
+      end
+    end
+  end
+
   task automatic test_direct_share();
-    localparam int SHARE_PORT = 0;
-    localparam int SHARE_QUANTUM = 1024;
+    localparam int SHARE_QUANTUM = 160;
     localparam int SHARE_CYCLES = 240;
-    int jobs[2], sent[2], base_bytes[2], frame_bytes;
-    real norm[2], limit;
+    localparam int SHARE_WARMUP = 20;
+    int jobs[2], sent[2], base_bytes[2], base_charge[2], frame_bytes, start;
+    real norm[2], started[2], limit;
+    bit measured;
     jobs = '{1, 2};
     frame_bytes = 66 + 4 * LANES;
     table_mode = 1'b1;
     fair_mode = 1'b1;
     clear_counts();
-    ready_percent[SHARE_PORT] = 0;
+    ready_percent[SHARE_PORT] = 100;
     for (int k = 0; k < 2; k++) begin
-      table_entry[jobs[k]] = simple_entry(BBK_TYPE_FP32, LANES);
+      // job 1's frames are one beat long and job 2's two
+      table_entry[jobs[k]] = simple_entry(BBK_TYPE_FP32, k == 0 ? 8 : LANES);
       table_tpl[jobs[k]] = '0;
       table_partial[jobs[k]] = 1'b0;
       quantum[jobs[k]] = SHARE_QUANTUM;
       sent[k] = 0;
+      share_first[k] = -1;
+      share_charge[k] = 0;
     end
+    measured = 1'b0;
     repeat (20) @(posedge clk);
+    share_on = 1'b1;
     // Each job keeps 20 results waiting or in flight on 24 slots.
-    for (int n = 0; n < 20; n++) for (int k = 0; k < 2; k++) send_done(queued_record(jobs[k], 24 * k + n, SHARE_PORT));
-    repeat (100) @(posedge clk);
-    ready_percent[SHARE_PORT] = 100;
-    wait (fair_frames[jobs[0]] + fair_frames[jobs[1]] >= 16);
-    for (int k = 0; k < 2; k++) base_bytes[k] = fair_bytes[jobs[k]];
+    for (int n = 0; n < 20; n++)
+      for (int k = 0; k < 2; k++) done_queue.push_back(queued_record(jobs[k], 24 * k + n, SHARE_PORT));
     fork
-      request_stream(SHARE_PORT, jobs[0], 100, SHARE_CYCLES);
+      request_stream(SHARE_PORT, jobs[0], 48, 2 * SHARE_CYCLES, 16);
       begin
-        for (int c = 0; c < SHARE_CYCLES; c++) begin
+        while (!measured) begin
           @(posedge clk);
           for (int k = 0; k < 2; k++) begin
             while (sent[k] < fair_frames[jobs[k]]) begin
-              done_queue.push_back(queued_record(jobs[k], 24 * k + (sent[k] + 20) % 24, SHARE_PORT));
+              done_queue.push_front(queued_record(jobs[k], 24 * k + (sent[k] + 20) % 24, SHARE_PORT));
               sent[k]++;
             end
           end
         end
       end
+      begin
+        wait (share_first[0] >= 0 && share_first[1] >= 0);
+        start = cycle;
+        repeat (SHARE_CYCLES) @(posedge clk);
+        for (int k = 0; k < 2; k++) started[k] = real'(share_charge[k]) / real'(SHARE_QUANTUM);
+      end
+      begin
+        wait (fair_frames[jobs[0]] + fair_frames[jobs[1]] >= SHARE_WARMUP);
+        for (int k = 0; k < 2; k++) base_bytes[k] = fair_bytes[jobs[k]];
+        repeat (SHARE_CYCLES) @(posedge clk);
+        for (int k = 0; k < 2; k++) norm[k] = real'(fair_bytes[jobs[k]] - base_bytes[k]) / real'(SHARE_QUANTUM);
+        measured = 1'b1;
+      end
     join
-    for (int k = 0; k < 2; k++) norm[k] = real'(fair_bytes[jobs[k]] - base_bytes[k]) / real'(SHARE_QUANTUM);
+    share_on = 1'b0;
     limit = 3.0 + 2.0 * real'(frame_bytes) / real'(SHARE_QUANTUM);
-    $display("direct share: over %0d cycles job %0d sent %.1f quanta and job %0d %.1f (bound %.2f apart)",
-             SHARE_CYCLES, jobs[0], norm[0], jobs[1], norm[1], limit);
+    $display("direct share: over %0d cycles job %0d started %.1f credits and job %0d %.1f (bound %.2f apart)",
+             SHARE_CYCLES, jobs[0], started[0], jobs[1], started[1], limit);
+    $display("direct share: over %0d cycles job %0d sent %.1f credits and job %0d %.1f, %0d requests refused",
+             SHARE_CYCLES, jobs[0], norm[0], jobs[1], norm[1], stream_refused);
+    check(started[0] - started[1] <= limit && started[1] - started[0] <= limit,
+          $sformatf("direct share: jobs %0d and %0d started frames %.2f credits apart, bound %.2f", jobs[0], jobs[1],
+                    started[0] - started[1], limit));
     check(norm[0] - norm[1] <= limit && norm[1] - norm[0] <= limit,
-          $sformatf("direct share: jobs %0d and %0d are %.2f quanta apart, bound %.2f", jobs[0], jobs[1],
+          $sformatf("direct share: jobs %0d and %0d sent %.2f credits apart, bound %.2f", jobs[0], jobs[1],
                     norm[0] - norm[1], limit));
     repeat (3000) @(posedge clk);
     for (int k = 0; k < 2; k++) quantum[jobs[k]] = 1500;

@@ -4,6 +4,7 @@ rtl/ram/bbk_ram_1r1w.v
 rtl/common/bbk_fifo.v
 -f rtl/egress/egress.f
 dv/sva/bbk_egress_sva.sv
+dv/sva/bbk_egress_sched_sva.sv
 dv/sva/bbk_result_port_sva.sv
 dv/unit/egress/tb_egress.sv
 dv/unit/egress_share/tb_egress_share.sv

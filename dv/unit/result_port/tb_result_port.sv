@@ -102,6 +102,7 @@ module tb_result_port;
       .rsv_data      (rsv_data),
       .rsv_grant     (rsv_grant),
       .rsv_frame     (rsv_frame),
+      .share_hold    ('0),
       .dl_valid      (1'b0),
       .dl_ctx        ({FRAME_W{1'b0}}),
       .dl_line       ({LINE_IDX_W{1'b0}}),
