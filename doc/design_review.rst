@@ -379,13 +379,19 @@ F12  A queued result is charged 1,090 bytes, and a MODIFY     none     Not a fau
      that adds an 802.1Q tag lands before its entry read.              now charges the length a frame had when it   unit test (an offered length no frame can
      The frame is built 1,094 bytes long, fails the compare            began to wait and discards a frame whose     have is discarded, counted, and reads no
      with offer_bytes and is discarded.                                length changed (Frame order on one port).    line)
-F13  Jobs A and B each have a replay waiting on port 0, and   medium   In part. A request that would take the last  egress unit test egress_share and top-
-     A also completes a one-line round every cycle there.              free frame while the scheduler offered a     level drr_four_jobs (8.31 quanta against
-     Every request wins over the scheduler offer, so B                 charged descriptor in the cycle before gets  8.16), which still fail; egress_share is
-     starts nothing while A starts 12.5 quanta in 100                  no grant, and the offer takes the frame.     listed as a known failure
-     cycles, against the bound of 3.25. The top-level test             Charging a granted frame to its job's
-     drr_four_jobs failed on the design as written.                    deficit needs the scheduler and is not
-                                                                       built.
+F13  Jobs A and B each have a replay waiting on port 0, and   medium   A request gets no grant while its job is     egress unit test egress_share (charges of
+     A also completes a one-line round every cycle there.              backlogged on the port and another class is  frames that start: 3.1 credits apart
+     Every request wins over the scheduler offer, so B                 too, by the scheduler's registered bit of    against 4.62, and 6.96 on the design
+     starts nothing while A starts 12.5 quanta in 100                  each class (set by its E2 link, cleared by   without the rule); scheduler checkers
+     cycles, against the bound of 3.25. The top-level test             the decision that takes its last waiting     a_backlog_counts and a_backlog_multi;
+     drr_four_jobs failed on the design as written.                    descriptor) and a registered bit for two or  result port checkers a_request_share_hold
+                                                                       more classes. The bits rise in the fourth    and a_direct_not_backlogged; top-level
+                                                                       cycle after the round done record, from      drr_four_jobs
+                                                                       which the specification counts the frame,
+                                                                       so no direct frame of either class starts
+                                                                       while the bound applies, and the refused
+                                                                       round goes through deficit round robin.
+                                                                       The last-free-frame rule is kept.
 F14  The buffer frame count kept 18 + L and 8 cycles from     medium   The table and Known limits are recomputed    none; the figures follow from the latency
      take to the first beat after the entry read gained a              from 19 + L and 9 (one-beat re-read results  table, whose NACK and re-read figures the
      cycle, so every hold was one cycle short (one-beat re-            idle 5 cycles in 21), and a direct 512-      egress unit test and top-level

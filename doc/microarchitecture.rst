@@ -1003,8 +1003,8 @@ earlier frames fetch lines, convert or wait for commit starts at once.
 Unit                  Takes                                  Gives
 ===================== ====================================== ==================================================
 ``bbk_result_take``   frame requests (``rsv_*``), scheduler  frame ``f`` and its descriptor fields, the grant
-                      offers, round done records             of a request, the job entry read, late parent
-                                                             epoch reads
+                      offers and backlog bits                of a request, the job entry read, late parent
+                      (``share_hold``), round done records   epoch reads
 ``bbk_result_params`` the taken frame, job entry and         line parameters of ``f`` at ``A + 2``, the length
                       template                               check against ``offer_bytes``, the header record
                                                              of ``f`` at ``A + 4``
@@ -1107,6 +1107,9 @@ Signal                       Dir   Width                      Meaning
 ``_job``
 ``discard_valid``, ``_job``  out   1, ``JOB_W``               pulse: one discard to count
 ``rel_valid``, ``rel_index`` out   1, 5                       pulse: a pool entry returned by a discard
+``backlog``                  out   ``JOBS + 1``               registered: the class has a linked descriptor that is
+                                                              not yet decided (see Share bound)
+``backlog_multi``            out   1                          registered: two or more classes are backlogged
 ============================ ===== ========================== =====================================================
 
 ``offer_bytes`` is the length computed when the descriptor was written. It
@@ -1141,6 +1144,7 @@ class table, flops        65 x 76 (count, strand,          write-back and E2    
 serve sets, flops         2 x about 110                    every cycle                the decision
 active FIFO, flops        65 x 7, two write ports          re-append and E2           load
 offer queue, flops        4 x about 410                    capture                    offer
+backlog bits, flops       65 + 1                           E2, decision, detach       result port take
 ========================= ================================ ========================== ================================
 
 The link word at a descriptor's id names its successor in the strand and the
@@ -1452,6 +1456,67 @@ ahead of it. A reply on ``enq_valid`` in cycle ``q`` is in the reply queue in
 ``q + 1`` and in E1 from then on, so it is offered in ``q + 4`` at the
 earliest.
 
+Share bound
+"""""""""""
+
+The specification bounds the charges of the frames that two classes A and B
+start while both are backlogged, and it counts every frame of a job, also one
+that the result port takes at its request and that never enters a list. We
+keep direct frames out of such intervals instead of charging them to a
+deficit.
+
+For the frames that the scheduler picks, take an interval in which A and B are
+both backlogged by the specification's definition and no commit touches either
+job:
+
+- A frame is linked at E2, three cycles after its round done record or one
+  cycle after its reply leaves the reply queue, and stays counted in its
+  class's ``n`` until the decision that picks it. Both classes therefore have
+  ``n`` of at least 1, and sit in a set or the FIFO, in every cycle of the
+  interval.
+- Neither class is ever alone and neither turn ends for want of a frame, so a
+  turn ends only when the deficit no longer covers the next frame. The deficit
+  carried between turns is below the longest frame ``M``, so ``k`` consecutive
+  turns of A pick between ``k * CA - M`` and ``k * CA + M`` bytes of charges.
+- An ended turn goes to the tail of the FIFO, behind every class already
+  waiting, or stays as the next set when the FIFO is empty. Between two turns
+  of A there is therefore exactly one turn of B, and the picks of the two
+  classes in the interval differ by at most ``1 + M / CA + M / CB`` credits.
+
+Frames start in the order in which they are picked, and at most four decided
+descriptors of the port wait for their take at any time, so the frames that
+start in the interval differ from those picked in it by at most four at each
+end. We have not written out a proof that this shift always stays within the
+specification's constant of 3. The unit tests egress_drr and egress_share
+measure the bound on frames as they start.
+
+For the frames taken outside the scheduler:
+
+- ``backlog`` has one bit a class. E2 sets the bit of its class, and it is
+  cleared by the decision that takes the class's last waiting descriptor
+  (``take_last`` from ``bbk_egress_drr``, a count of 1 and no E2 link into the
+  set) or by the detach of a purge. It therefore equals ``n != 0`` of the class
+  in every cycle. ``backlog_multi`` is the two-or-more reduction of the next
+  state of the bits, a balanced tree of seven levels, so both are registered in
+  the same cycle.
+- A round done record in cycle ``r`` is linked at E2 in ``r + 3``, so its
+  class's bit is set from ``r + 4``, the cycle from which the specification
+  counts the frame. The bit falls in the cycle after the decision that picks
+  the class's last frame, and the specification counts the class until that
+  decision. A reply is linked before the specification counts it. The bit is
+  therefore set in every cycle in which the specification counts the class as
+  backlogged, and it may be set a few cycles earlier.
+- The result port refuses a request of job J in every cycle in which
+  ``backlog[J]`` and ``backlog_multi`` are both set (see Taking frames). In an
+  interval in which A and B are both backlogged, both bits are set in every
+  cycle, so no direct frame of A or B starts in it, and the frames of A and B
+  that start there are all picked by the scheduler. The bound with direct
+  frames counted as charges of their class is then the scheduler's own.
+- A direct frame of J taken while J is not backlogged, or is backlogged alone,
+  lies outside every such interval of J, so no deficit needs its charge. A bit
+  that is set earlier than the specification requires only refuses a request
+  that could have been granted, and that round is queued.
+
 Departures from the specification
 """"""""""""""""""""""""""""""""""
 
@@ -1552,16 +1617,30 @@ Taking frames
 Every buffer frame is a build context. A request (``rsv_valid``) in cycle
 ``A`` takes the lowest free frame in ``A`` if one is free, ahead of a scheduler
 offer, and the port registers ``rsv_grant`` and ``rsv_frame`` for the
-accumulator. A request that finds no free frame gets no grant, and its round is
-queued. A request that would take the last free frame while the scheduler
-offered a charged descriptor in the cycle before also gets no grant, and the
-offer takes the frame. Under a backlog the frames come free one at a time, so
-frames that wait under deficit round robin are not passed by direct rounds
-(design review F13). The backlog bit is registered so that the take selects
-start from flops. The port decides alone and in the cycle of the request, so a
-request never races a scheduler take for the last frame. A scheduler
-descriptor is taken in a cycle without a granted request and with a free
-frame.
+accumulator. A request gets no grant, and its round is queued like any other
+round without a frame, in these cases:
+
+- No frame is free.
+- Its job is backlogged in the port's scheduler while another class is
+  backlogged there. The port takes ``share_hold``, which is ``backlog[J] &
+  backlog_multi`` of the scheduler for each job J, and ANDs the bit of the
+  request's job into the grant. The queued round then goes through deficit
+  round robin, which keeps the share bound (see Scheduler, Share bound, and
+  design review F13).
+- It would take the last free frame while the scheduler offered a charged
+  descriptor in the cycle before, and the offer takes the frame.
+
+The share bound does not need the last-frame rule. It remains because it stops
+a job that is not backlogged from taking every frame that comes free while
+another class waits alone. Its refused round is queued, and once that round is
+linked the job is backlogged and the second rule holds it. The refusals read
+only flops (the backlog bit of the take stage, the scheduler's ``backlog`` and
+``backlog_multi``), so the share rule adds one 64:1 select by the request's job
+ahead of the grant. The same bit of ``share_hold`` must hold back every frame
+that is given to a round outside the scheduler. The port decides alone and in
+the cycle of the request, so a request never races a scheduler take for the
+last frame. A scheduler descriptor is taken in a cycle without a granted
+request and with a free frame.
 
 A request comes ``RSV_AT`` (19) cycles after the round's first issue, so a
 frame taken for it in ``I + 19`` has its line parameters in ``I + 22``, ready
@@ -2014,13 +2093,20 @@ on one port, the rest start one every two cycles after the first few (make
 top-result_replay_rate). Carrying the held copy in the reply descriptor would
 leave one check for each replay, which needs a change in the tracker.
 
-A granted request is still not charged to its job's deficit, and a request
-takes any free frame but the last while descriptors wait. A job whose rounds
-ask for a frame in every cycle therefore gets more than its share whenever two
-or more frames are free: with jobs 1 and 2 backlogged on one port at equal
-quanta and job 1 asking every cycle, job 1 sends 11.2 quanta and job 2 4.1 in
-240 cycles, 7.11 apart against the bound of 3.25 (make unit-egress_share,
-design review F13). Charging granted frames to the deficit is not built.
+A request of a job that is backlogged on its port beside another class gets
+no grant, so direct frames never start inside an interval that the share bound
+covers (see Scheduler, Share bound). With jobs 1 and 2 backlogged on port 0 at
+credits of 160 bytes, job 1 asking for a frame in every cycle from an idle port
+and one-beat frames for job 1, the frames that start in 240 cycles are 3.1
+credits apart against the bound of 4.62 (make unit-egress_share). Without the
+rule, job 1 took every frame while two or more were free, and the same test
+measured 6.96 credits.
+
+A job that is not backlogged on a port is outside the bound, and its requests
+still take frames ahead of the frames that wait for a class backlogged alone,
+for as long as two or more frames are free. The waiting frames get a frame once
+the free frames run down to the last one. The latency rule does not count these
+cycles when the port sends a beat of another frame in each of them.
 
 A round is queued when all 16 frames of its port are held or taken in its
 request cycle, or when it starts off its result port's direct channel. It is
