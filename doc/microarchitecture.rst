@@ -1540,12 +1540,15 @@ each about the same. No RAM address comes from logic other than a multiplexer of
 flops by flops.
 
 ``make synth-unit UNIT=bbk_egress_sched`` synthesizes one port's scheduler at
-full size and times it at the slow corner. It meets 575 MHz with a worst slack
-of 104 ps and no failing endpoint, in 114,665 cells and 26,991 um2, of which the
-class table, serve sets and FIFO (``bbk_egress_drr``) are 69,109 cells. The
-worst path runs from the reply queue head through the side table and the purge
-compare of E1 into the discard queue. The decision itself is not among the ten
-worst paths. The estimate of 30,000 cells was low, because every class table
+full size and times it at the slow corner. With the backlog bits it meets
+575 MHz with a worst slack of 109.8 ps and no failing endpoint, in 115,863
+cells and 27,090 um2, of which the class table, serve sets and FIFO
+(``bbk_egress_drr``) are 69,286 cells. The backlog bits, their clears from the
+decision and the tree of ``backlog_multi`` add about 1,200 cells, and
+``backlog_multi`` has 427 ps of slack although its clear follows the decision.
+The worst path runs from the reply queue head through the side table and the
+purge compare of E1 into the walk count of the purge. The decision itself is
+not among the ten worst paths. The estimate of 30,000 cells was low, because every class table
 entry has four writers and three 65:1 read ports.
 
 Result pipeline
@@ -1636,7 +1639,9 @@ another class waits alone. Its refused round is queued, and once that round is
 linked the job is backlogged and the second rule holds it. The refusals read
 only flops (the backlog bit of the take stage, the scheduler's ``backlog`` and
 ``backlog_multi``), so the share rule adds one 64:1 select by the request's job
-ahead of the grant. The same bit of ``share_hold`` must hold back every frame
+ahead of the grant. ``make synth-unit UNIT=bbk_result_port`` meets 575 MHz
+with a worst slack of 164.9 ps in 237,021 cells and 33,493 um2, and the worst
+path from ``share_hold`` has 592 ps of slack. The same bit of ``share_hold`` must hold back every frame
 that is given to a round outside the scheduler. The port decides alone and in
 the cycle of the request, so a request never races a scheduler take for the
 last frame. A scheduler descriptor is taken in a cycle without a granted

@@ -327,7 +327,9 @@ module bbk_egress_sched #(
     end
   end
 
-  // two or more set, as a balanced tree
+  // TWO OR MORE
+  // Written as a balanced tree, because synthesis runs without abc and keeps
+  // the structure of the source.
   wire [2*TREE_LEAVES-2:0] tree_any;
   wire [2*TREE_LEAVES-2:0] tree_multi;
   wire tree_any_unused = tree_any[0];
