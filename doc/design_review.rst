@@ -411,12 +411,19 @@ F17  Found by make unit-egress_burst on the RTL: 24 one-      low      The job e
      one a cycle, and the port leaves 2 cycles idle between            gain no cycle.
      beats (0 before), because a registered entry read adds
      a cycle to every NACK and re-read frame.
-F18  Found by make top-result_reset on the RTL: each port     medium   None in this change.                         top-level result_reset, which fails (18
-     gets a 17-beat result every 9 cycles, twice its bus                                                            idle cycles, 19 before) and is listed as
-     rate, so most requests find 16 frames held and are                                                             a known failure
-     queued, and the port idles 18 cycles while old frames
-     wait. F8 had named this test as covered. Each idle
-     cycle's cause was not traced.
+F18  Found by make top-result_reset on the RTL: each port     none     Not a fault of the design, traced. Only      top-level result_reset, which passes
+     gets a 17-beat result every 9 cycles, twice its bus               eight results a port are admitted before     (0 idle cycles, latency 52)
+     rate, so most requests find 16 frames held and are                the reset, every request finds at least
+     queued, and the port idles 18 cycles while old frames             nine frames free, so no round is queued,
+     wait. F8 had named this test as covered. Each idle                and every port sends a beat in every cycle
+     cycle's cause was not traced.                                     from its first result to the reset. The 18
+                                                                       cycles were the beats of the frame that the
+                                                                       reset cut on each port (6, 5, 4 and 3 on
+                                                                       ports 1, 2, 3 and 0), which the testbench
+                                                                       logged only for frames that reached their
+                                                                       last beat. The testbench now logs the beats
+                                                                       of a cut frame, and the timing rules count
+                                                                       them as beats of another frame.
 F19  Found by make top-result_purge on the RTL: 64 eight-     high     A completing group never waits for its       top-level result_purge; accumulator unit
      line rounds of two jobs complete on port 3 at four                result port's direct channel. When a         tests (of two and of three rounds of one
      frames in 9 cycles. A completing group that waited for            started group holds it with more than one    result port, only the first asks for a

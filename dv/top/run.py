@@ -1172,7 +1172,8 @@ class Checks:
 
 def read_log(path):
     """Split the log into reset segments of events."""
-    segments = [{"events": [], "egress": [], "irq": [], "gaps": {}, "cut": False, "cut_at": None}]
+    segments = [{"events": [], "egress": [], "cut_frames": [], "irq": [], "gaps": {}, "cut": False,
+                 "cut_at": None}]
     tail = {}
     with open(path) as log:
         for line in log:
@@ -1194,6 +1195,8 @@ def read_log(path):
                 current["egress"].append({"port": int(parts[1]), "first": int(parts[2]), "last": int(parts[3]),
                                           "tuser": int(parts[4]), "bytes": bytes.fromhex(parts[6])
                                           if len(parts) > 6 else b""})
+            elif kind == "K":
+                current["cut_frames"].append({"port": int(parts[1]), "first": int(parts[2]), "last": int(parts[3])})
             elif kind == "Q":
                 current["irq"].append((int(parts[1]), int(parts[2])))
             elif kind == "H":
@@ -1205,7 +1208,8 @@ def read_log(path):
                 current["cut"] = True
                 current["cut_at"] = int(parts[1])
             elif kind == "Z":
-                segments.append({"events": [], "egress": [], "irq": [], "gaps": {}, "cut": False, "cut_at": None})
+                segments.append({"events": [], "egress": [], "cut_frames": [], "irq": [], "gaps": {}, "cut": False,
+                                 "cut_at": None})
             elif kind == "T":
                 tail["unresolved"] = int(parts[1])
             elif kind == "B":
@@ -1367,11 +1371,14 @@ def pair_egress(model, segment):
 
 
 class EgressTiming:
-    """Cycles in which each egress port transferred a beat, and of which frame."""
+    """Cycles in which each egress port transferred a beat, and of which frame. A frame
+    that a reset cut has a negative index, because it was never seen whole."""
 
     def __init__(self, segment):
         self.beat_owner = {}
-        for index, seen in enumerate(segment["egress"]):
+        frames = list(enumerate(segment["egress"]))
+        frames += [(-1 - index, cut) for index, cut in enumerate(segment.get("cut_frames", []))]
+        for index, seen in frames:
             gaps = segment["gaps"].get(seen["port"], set())
             owner = self.beat_owner.setdefault(seen["port"], {})
             for cycle in range(seen["first"], seen["last"] + 1):

@@ -379,6 +379,7 @@ module tb_top;
   logic [PORTS-1:0] out_ready;
   byte unsigned out_bytes[PORTS][$];
   int out_first[PORTS];
+  int out_last[PORTS];
   logic [31:0] out_user[PORTS];
   int egress_idle = 0;
   logic [PORTS-1:0] out_hold = '0;  // ports held off by the script
@@ -420,12 +421,15 @@ module tb_top;
   task automatic egress_tick(int p);
     logic [KEEP-1:0] keep;
     if (rst) begin
+      // The beats of a frame that the reset cuts were transferred, so the timing rules must see them.
+      if (out_bytes[p].size() != 0) $fdisplay(log_fd, "K %0d %0d %0d", p, out_first[p], out_last[p]);
       out_bytes[p].delete();
     end else if (!m_axis_tvalid[p] && out_bytes[p].size() != 0) begin
       $fdisplay(log_fd, "H %0d %0d", p, cycle);  // gap inside a frame
     end else if (m_axis_tvalid[p] && out_ready[p]) begin
       keep = m_axis_tkeep[p*KEEP+:KEEP];
       egress_idle = 0;
+      out_last[p] = cycle;
       if (out_bytes[p].size() == 0) begin
         out_first[p] = cycle;
         out_user[p] = m_axis_tuser[p*32+:32];
