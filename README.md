@@ -355,21 +355,21 @@ run times are only a guide.
 | `bbk_acc_plan` (merged, part of `bbk_acc_sched`) | 1 | 53,294 | 6,352 | | | +118.3 ps | 0 |
 | `bbk_ingress_port` (merged, part of `bbk_ingress`) | 4 | 37,080 | | | | +207.0 ps | 0 |
 | `bbk_acc_free` (earlier release) | 1 | 5,796 | 850 | 0.6 min | 0.29 GB | +925.7 ps | 0 |
-| `bbk_egress_sched` | 4 | 114,665 | 26,991 | 8.0 min | 0.55 GB | +104.0 ps | 0 |
-| `bbk_result_port` (merged) | 4 | 233,087 | 33,520 | | | +138.9 ps | 0 |
+| `bbk_egress_sched` (with the class backlog bits) | 4 | 115,863 | 27,090 | | | +109.8 ps | 0 |
+| `bbk_result_port` (merged, with the share refusal) | 4 | 237,021 | 33,493 | | | +164.9 ps | 0 |
 | `bbk_egress_buffer` | 4 | 46,247 | 16,216 | 0.9 min | 0.39 GB | +132.0 ps | 0 |
 | `bbk_reply_pool` (earlier release) | 1 | 1,087 | 205 | 0.3 min | 0.28 GB | +595.3 ps | 0 |
 | `bbk_csr` | 1 | 141,957 | 21,124 | 19 min | 0.62 GB | +564.4 ps | 0 |
 | `bbk_job_table` | 1 | 52,742 | 23,058 | | | +363.6 ps | 0 |
 | `bbk_reconfig` | 1 | 41,893 | 5,551 | 4.0 min | 0.37 GB | +637.1 ps | 0 |
 | `bbk_timebase` | 1 | 270 | 41 | 0.7 min | 0.28 GB | +1,283.7 ps | 0 |
-| Sum over the units | | 4,644,721 | 2,065,026 | | | +58.5 ps | |
+| Sum over the units | | 4,665,249 | 2,065,314 | | | +58.5 ps | |
 
 The rows of `bbk_acc_sched`, `bbk_acc_done`, `bbk_acc_plan`, `bbk_result_port`,
 `bbk_egress_sched`, `bbk_egress_buffer` and `bbk_job_table` were run on this
 release's RTL beside simulator builds; the run times and memory of some were
-not kept. The result port was run with its job entry read registered, which
-this release then took back (design review F10 and F17), and the job table
+not kept. The result port and the scheduler were run again after the share
+refusal was added, with the job entry read in the take cycle, and the job table
 before its parent epoch read port was added. The sum multiplies each row by its instances. It leaves out the two parts
 (`bbk_acc_plan` and `bbk_ingress_port`), which are inside units of the table,
 and the glue of `bbk_accumulator`, `bbk_egress` and `bbk_top`.
@@ -430,8 +430,8 @@ installs).
 
 | Figure | Result | Target |
 |---|---|---|
-| Unit tests | lanes 807,000 checks, ingress 9,609, tracker 497,200, accumulator 100,283, control 479,431, egress 1,430, egress burst 4 (no idle cycle between beats), deficit round robin 3,225, result port 64, queue 1,227,848, none failed; the same-line pace, direct result share and slot reuse tests fail and are listed in `dv/known_failing.txt` | `make test` |
-| Top-level tests, every unit checker bound | 90 of 94 pass; `result_reset`, `stress_line_pace`, `stress_group_order` and `drr_tiny_quanta` fail and are listed in `dv/known_failing.txt` with their reasons (see Known issues); each compares every result with the reference model bit for bit. `rate_line_pace` and `rate_group_order` were added after this run (see Port rate) | `make test` |
+| Unit tests | lanes 807,000 checks, ingress 9,609, tracker 497,200, accumulator 100,283, control 479,431, egress 1,430, egress burst 4 (no idle cycle between beats), deficit round robin 3,899, direct result share 2, result port 64, queue 1,227,848, none failed; the same-line pace and slot reuse tests fail and are listed in `dv/known_failing.txt` | `make test` |
+| Top-level tests, every unit checker bound | 100 tests; the ones in `dv/known_failing.txt` fail with their reasons (see Known issues), the rest pass; each compares every result with the reference model bit for bit (count of the last `.ci/run`) | `make test` |
 | Ingress verdict and tracker | verdict 3 cycles after `tlast`, tracker 8 cycles from descriptor to work item | `make unit-ingress`, `make unit-tracker` |
 | Throughput, four ports of 512-element BF16 to 16-member groups | no drops, ingress buffer peak 24 beats (3,072 bytes, target under 4 KB) on every port, worst latency 52 cycles | `make top-throughput_bf16` |
 | Latency, four rounds completing together on four ports | 52 cycles worst (target 64) | `make top-latency_four_ports` |
@@ -446,7 +446,7 @@ installs).
 | A BF16 round of eight lines completing one and two cycles after two one-line rounds of its port | 50 cycles from its admission to its first beat (target 64), bit-exact | `make top-result_queued_round` |
 | Throughput tests with each ingress port offered 400 Gb/s or more | 11 of 14 top-level tests pass; `rate_group_order`, `stress_line_pace` and `stress_group_order` miss the latency and idle-cycle targets, and `unit-acc_pace` misses its pace bound (see Port rate) | `make top-rate_line_pace` and the other tests of Port rate |
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, 325 rounds, no ingress stall cycle with or without the commits, teardowns finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
-| Mutants | 38 deliberate one-line bugs, every row's test passing first on an unchanged copy: 33 killed, M006, M025 and M034 proved equivalent with eqy, M017 waived with its reason, M050 survives and is an open known issue, done 17 minutes into `make ci` | `make mutants` |
+| Mutants | 38 deliberate one-line bugs, every row's test passing first on an unchanged copy: 34 killed, M006, M025 and M034 proved equivalent with eqy, M017 waived with its reason | `make mutants` |
 | Proofs, twelve tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps), the queue's RAM form equal to its flop form at depths 1 to 5 and 8 (unbounded, six tasks); 1 s to 1,174 s a task at low priority beside the tests | `make formal` |
 | Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | every unit meets 575 MHz, the closest the accumulator scheduler at +58.5 ps (see Units alone) | `make synth-unit` |
 | Whole block at full size, ASAP7 slow corner, 575 MHz, before placement | 4,645,184 cells, 2,063,061 um2, worst slack +50.4 ps, no failing endpoint, 74 min (third run of this release, commit 6a94f2e; the second run, before the job entry read was taken back, missed by 6.8 ps) | `make synth` |
@@ -603,25 +603,30 @@ cases below. Each item gives its best figure and reason.
   direct whenever its port has a free frame 19 cycles after the round's first
   issue, and single-member jobs offered 400 Gb/s a port get every result
   within 45 cycles (the `rate_` tests). A port whose results arrive faster
-  than its bus carries them still queues rounds: `top-result_reset`, with a
-  17-beat result every 9 cycles on every port, leaves 18 idle cycles while old
-  frames wait (design review F18, cause not traced). A run of one-beat re-read
-  results needs 20 buffer frames against 16, so the port idles 4 cycles in 20.
-- A frame granted at a round's request does not wait and is not charged to its
-  job's deficit, so a job whose rounds ask for a frame in every cycle gets more
-  than its share of a port where another job's results wait:
-  `make unit-egress_share` finds 7.11 quanta between two jobs against the
-  bound of 3.25 (design review F13).
+  than its bus carries them still queues rounds, and its frames are then
+  re-read from the copies. The re-reads share the bank slots with issue, and
+  while contributions issue in most cycles a port's owned requests alternate
+  about 12 cycles refused and 12 granted, so its 16 frames sit pinned or
+  waiting for a pin and the port idles: `make top-drain_two_jobs` 62 idle
+  cycles, `make top-drain_overload` 154 (91 on one port whose one-line rounds
+  all read bank 0, which it owns one cycle in four), and
+  `make top-drr_tiny_quanta` 2 (design review D12). A round that starts
+  without its port's direct channel makes no frame request and is queued at
+  its round done record, which leaves 3 idle cycles in `drain_overload`. A
+  rule that keeps a granted owned request's bank reserved, and a design in
+  which a refused round asks again and re-reads each line once it is final,
+  were drafted and are not in this release. A run of one-beat re-read results
+  needs 20 buffer frames against 16, so the port idles 4 cycles in 20.
 - A job's waiting result is rewritten in place by a round of another job that
   reuses its slot after a quota change and a CREATE, so a teardown of the first
   job discards the second job's result (`make unit-egress_reuse`, design review
   D10). It needs a port to hold a result for more than one job timeout; the
   generation bit that fixes it is designed and not built.
-- Three jobs of quanta 1, 64 and 0 backlogged on one port leave 2 idle cycles
-  while a frame waits, at one turn change, although every turn starts a frame
-  (`top-drr_tiny_quanta`); the cause was not traced. The other deficit round
-  robin tests, with credits from 154 bytes up and NACKs of no job, see no idle
-  cycle while a frame waits, and every share stays within the bound.
+- A request for a frame from a job that is backlogged on its port while
+  another class is backlogged there gets no grant, so frames taken outside
+  the scheduler keep the share bound (`make unit-egress_share`, design review
+  F13). A job that is not backlogged can still take every frame but the last
+  while another class waits, which the specification allows.
 - One accumulator line takes one add every five cycles (the ALU's latency,
   with its output fed straight back), and a group takes at most one frame a
   port. A round of four members, one on each port, keeps pace with four ports
