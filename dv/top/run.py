@@ -1195,7 +1195,7 @@ def read_log(path):
                 current["egress"].append({"port": int(parts[1]), "first": int(parts[2]), "last": int(parts[3]),
                                           "tuser": int(parts[4]), "bytes": bytes.fromhex(parts[6])
                                           if len(parts) > 6 else b""})
-            elif kind == "K":
+            elif kind == "V":
                 current["cut_frames"].append({"port": int(parts[1]), "first": int(parts[2]), "last": int(parts[3])})
             elif kind == "Q":
                 current["irq"].append((int(parts[1]), int(parts[2])))

@@ -422,7 +422,7 @@ module tb_top;
     logic [KEEP-1:0] keep;
     if (rst) begin
       // The beats of a frame that the reset cuts were transferred, so the timing rules must see them.
-      if (out_bytes[p].size() != 0) $fdisplay(log_fd, "K %0d %0d %0d", p, out_first[p], out_last[p]);
+      if (out_bytes[p].size() != 0) $fdisplay(log_fd, "V %0d %0d %0d", p, out_first[p], out_last[p]);
       out_bytes[p].delete();
     end else if (!m_axis_tvalid[p] && out_bytes[p].size() != 0) begin
       $fdisplay(log_fd, "H %0d %0d", p, cycle);  // gap inside a frame
