@@ -2135,15 +2135,19 @@ Test                            Worst result latency            Idle cycles whil
 ``reconfig_commit_in_flight``   52                              0
 ``result_queued_round``         50 (the eight-line BF16 round)  0
 ``stress_round_rate``           45, one result a cycle          0
-``result_reset``                52                              18
+``result_reset``                52                              0
+``drain_two_jobs``              63                              62
+``drain_overload``              98                              154
 =============================== =============================== ========================
 
-``result_reset`` sends every port a 17-beat result every 9 cycles, twice what
-its bus carries, so most requests find all 16 frames held and their rounds are
-queued and read back while the banks are busy with the rounds still being
-issued. The port still idles 18 cycles while old frames wait (19 with two
-contexts), and the cause of each idle cycle has not been traced (design review
-F18).
+``result_reset`` admits only eight results a port before its reset, and every
+request finds at least nine frames free, so no round is queued. The 18 idle
+cycles it once showed were the beats of the frames that the reset cut, which
+the testbench did not log (design review F18). The drain tests overload one or
+two ports from all four ingress ports. Their rounds are mostly queued, and the
+re-reads of the queued rounds get about half the bank slots while issue keeps
+the banks busy, so a port's 16 frames wait for lines and the port idles
+(design review D12).
 
 At 400 Gb/s a port's share of results is limited by the admission rate of one
 frame a cycle over all ports and by its own bus. With four ingress ports each
