@@ -1170,10 +1170,14 @@ class Checks:
         return ok
 
 
+def new_segment():
+    """The events of one reset segment, empty."""
+    return {"events": [], "egress": [], "cut_frames": [], "irq": [], "gaps": {}, "cut": False, "cut_at": None}
+
+
 def read_log(path):
     """Split the log into reset segments of events."""
-    segments = [{"events": [], "egress": [], "cut_frames": [], "irq": [], "gaps": {}, "cut": False,
-                 "cut_at": None}]
+    segments = [new_segment()]
     tail = {}
     with open(path) as log:
         for line in log:
@@ -1208,8 +1212,7 @@ def read_log(path):
                 current["cut"] = True
                 current["cut_at"] = int(parts[1])
             elif kind == "Z":
-                segments.append({"events": [], "egress": [], "cut_frames": [], "irq": [], "gaps": {}, "cut": False,
-                                 "cut_at": None})
+                segments.append(new_segment())
             elif kind == "T":
                 tail["unresolved"] = int(parts[1])
             elif kind == "B":
@@ -1377,7 +1380,7 @@ class EgressTiming:
     def __init__(self, segment):
         self.beat_owner = {}
         frames = list(enumerate(segment["egress"]))
-        frames += [(-1 - index, cut) for index, cut in enumerate(segment.get("cut_frames", []))]
+        frames += [(-1 - index, cut) for index, cut in enumerate(segment["cut_frames"])]
         for index, seen in frames:
             gaps = segment["gaps"].get(seen["port"], set())
             owner = self.beat_owner.setdefault(seen["port"], {})

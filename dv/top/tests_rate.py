@@ -4,7 +4,7 @@ from fractions import Fraction
 import frames as fr
 from run import CLOCK_HZ, ENGINE, PORT_RATE, WIRE_EXTRA_BYTES, check_no_drops, fp32_job, frame_bytes, random_bf16, \
     wire_rate
-from tests_stress import cancelling_fp32, check_rounds, saturating_fix32
+from tests_stress import check_rounds, group_order_values
 
 HEADER_BYTES = 66  # Ethernet, IPv4, UDP and aggregation header
 BEAT_ELEMENTS = 31  # BF16 elements that fill one 128-byte beat
@@ -312,12 +312,7 @@ def test_rate_group_order(stim):
             rng.shuffle(order)
             for worker, tag in order:
                 job = jobs[tag]
-                if job["op"] == fr.OP_EXACT:
-                    elem_type, values = fr.TYPE_FIX32, [saturating_fix32(rng) for _ in range(job["count"])]
-                elif job["in_type"] == fr.TYPE_BF16:
-                    elem_type, values = fr.TYPE_BF16, [cancelling_fp32(rng) >> 16 for _ in range(job["count"])]
-                else:
-                    elem_type, values = fr.TYPE_FP32, [cancelling_fp32(rng) for _ in range(job["count"])]
+                elem_type, values = group_order_values(job, rng)
                 data = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, elem_type, job["op"], values)
                 stim.frame(worker, data, not_before=credit_cycle(sent), job=tag, seq=seq)
                 sent += len(data) + WIRE_EXTRA_BYTES

@@ -585,6 +585,15 @@ def saturating_fix32(rng):
     return (sign * rng.randint(0, 0x10000)) & 0xFFFFFFFF
 
 
+def group_order_values(job, rng):
+    """Element type and values of one contribution to a job of the group order tests."""
+    if job["op"] == fr.OP_EXACT:
+        return fr.TYPE_FIX32, [saturating_fix32(rng) for _ in range(job["count"])]
+    if job["in_type"] == fr.TYPE_BF16:
+        return fr.TYPE_BF16, [cancelling_fp32(rng) >> 16 for _ in range(job["count"])]
+    return fr.TYPE_FP32, [cancelling_fp32(rng) for _ in range(job["count"])]
+
+
 def test_stress_same_cycle(stim):
     """Every port starts its frames in the same cycle, so tlast beats meet in one cycle. A rank
     sends one chunk from two ports at once with different values, so only the lower port's
@@ -683,12 +692,7 @@ def test_stress_group_order(stim):
     for seq in range(chunks):
         for tag, job in jobs.items():
             for worker in workers:
-                if job["op"] == fr.OP_EXACT:
-                    elem_type, data = fr.TYPE_FIX32, [saturating_fix32(rng) for _ in range(job["count"])]
-                elif job["in_type"] == fr.TYPE_BF16:
-                    elem_type, data = fr.TYPE_BF16, [cancelling_fp32(rng) >> 16 for _ in range(job["count"])]
-                else:
-                    elem_type, data = fr.TYPE_FP32, [cancelling_fp32(rng) for _ in range(job["count"])]
+                elem_type, data = group_order_values(job, rng)
                 frame = fr.worker_frame(worker, ENGINE, 0, tag, 1, seq, elem_type, job["op"], data)
                 stim.frame(worker, frame, not_before=rng.randint(0, 25), gap=rng.randint(0, 9), job=tag, seq=seq,
                            wait_seq=seq - 3 if seq >= 3 else -1)

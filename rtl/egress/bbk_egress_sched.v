@@ -327,9 +327,7 @@ module bbk_egress_sched #(
     end
   end
 
-  // TWO OR MORE
-  // Written as a balanced tree, because synthesis runs without abc and keeps
-  // the structure of the source.
+  // TWO OR MORE, AS A BALANCED TREE
   wire [2*TREE_LEAVES-2:0] tree_any;
   wire [2*TREE_LEAVES-2:0] tree_multi;
   wire tree_any_unused = tree_any[0];

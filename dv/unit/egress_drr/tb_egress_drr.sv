@@ -691,6 +691,19 @@ module tb_egress_drr #(
     check(nojob_nacks == nojob, $sformatf("%s: %0d NACKs of no job sent, expected %0d", name, nojob_nacks, nojob));
   endtask
 
+  // Tears a job down and waits up to 4,096 cycles for its purge.
+  task automatic purge_and_wait(input int job, input string what);
+    int start;
+    job_down[job] <= 1'b1;
+    purge_job <= JOB_W'(job);
+    purge_valid <= 1'b1;
+    @(posedge clk);
+    purge_valid <= 1'b0;
+    start = cycle;
+    while (!purge_done && cycle - start < 4096) @(posedge clk);
+    check(purge_done, what);
+  endtask
+
   task automatic clear_case();
     clear_counts();
     nojob_nacks = 0;
@@ -1038,7 +1051,7 @@ module tb_egress_drr #(
   // Job 1 is then torn down. Job 2's result must still leave, and nothing of
   // job 2 be discarded.
   task automatic test_slot_reuse();
-    int expect_results[JOBS], start;
+    int expect_results[JOBS];
     clear_case();
     setup_job(1, 4, 1500);
     setup_job(2, 4, 1500);
@@ -1049,14 +1062,7 @@ module tb_egress_drr #(
     repeat (60) @(posedge clk);
     done_queue.push_back(result_record(2, 10));
     repeat (20) @(posedge clk);
-    job_down[1] <= 1'b1;
-    purge_job <= 6'd1;
-    purge_valid <= 1'b1;
-    @(posedge clk);
-    purge_valid <= 1'b0;
-    start = cycle;
-    while (!purge_done && cycle - start < 4096) @(posedge clk);
-    check(purge_done, "slot reuse: purge done");
+    purge_and_wait(1, "slot reuse: purge done");
     ready_percent = 100;
     repeat (600) @(posedge clk);
     job_down[1] <= 1'b0;
@@ -1261,7 +1267,7 @@ module tb_egress_drr #(
   // runs past the end of a strand reads a link word naming a slot it has
   // already visited rather than the one it skipped.
   task automatic test_purge_both_strands();
-    int expect_results[JOBS], start, filler, exercised, new_sent, holder, waiting, true_deq, wrong_deq;
+    int expect_results[JOBS], filler, exercised, new_sent, holder, waiting, true_deq, wrong_deq;
     string outcome;
     exercised = 0;
     for (int variant = 0; variant < 4; variant++) begin
@@ -1311,14 +1317,7 @@ module tb_egress_drr #(
       end
 
       // teardown, then new rounds in the same slots
-      job_down[6] <= 1'b1;
-      purge_job   <= 6'd6;
-      purge_valid <= 1'b1;
-      @(posedge clk);
-      purge_valid <= 1'b0;
-      start = cycle;
-      while (!purge_done && cycle - start < 4096) @(posedge clk);
-      check(purge_done, $sformatf("purge on both strands, variant %0d: purge done within 4,096 cycles", variant));
+      purge_and_wait(6, $sformatf("purge on both strands, variant %0d: purge done within 4,096 cycles", variant));
       repeat (20) @(posedge clk);
       job_down[6] <= 1'b0;
       repeat (20) @(posedge clk);
