@@ -37,6 +37,16 @@ set_input_delay -clock io_clock -min $input_min [all_inputs -no_clocks]
 set_output_delay -clock io_clock -max $output_max [all_outputs]
 set_output_delay -clock io_clock -min $output_min [all_outputs]
 
+# PORT LOADS
+# Every input is driven from a switch core register through a short wire, and
+# every output drives such a register. The driving cell is the platform's
+# smallest flop, whose clock-to-output delay is added on top of the input delay,
+# so the input budget is taken twice for the register. The load is that flop's
+# data pin (0.52 fF) and 20 um of wire at the platform's 0.17 fF/um for signal
+# wires, which comes to 4 fF.
+set_driving_cell -lib_cell DFFHQNx1_ASAP7_75t_R -from_pin CLK -pin QN [all_inputs -no_clocks]
+set_load 4 [all_outputs]
+
 # RESET
 # The synchronous reset is one unbuffered net until placement repairs it, so it
 # is untimed through synthesis and floorplan. The flow's post-floorplan hook
