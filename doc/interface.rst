@@ -44,10 +44,10 @@ While ``rst`` is high, every ready and valid output is low (``s_axis_tready``,
 ``s_axil_bvalid``, ``s_axil_rvalid``), so no port accepts or offers a transfer,
 and ``irq`` is low. Reset returns every register and every control state to its
 reset value. It empties every buffer and queue, marks every job free and every
-slot invalid, and clears every counter. A frame that was partly received or
-partly sent when reset rose is lost, and the first beat accepted on an ingress
-port after reset starts a new frame. The upstream source must not continue a
-frame across reset.
+slot invalid, and clears every counter. One cycle of ``rst`` is a full reset.
+A frame that was partly received or partly sent when reset rose is lost, and the
+first beat accepted on an ingress port after reset starts a new frame. The
+upstream source must not continue a frame across reset.
 
 The first cycle with ``rst`` low is cycle 0 of the time base (see Groups). In
 that cycle ``s_axis_tready`` is high on every port, and ``s_axil_awready``,
@@ -114,7 +114,8 @@ Ingress ``tuser`` bits [7:0] carry the switch port on which the frame arrived.
 The block copies it into the reply addressing (see Egress frames) and ignores
 bits [31:8], which carry the multicast group on the switch's own buses.
 
-Egress ``tuser`` tells the switch where to send the frame:
+Egress ``tuser`` tells the switch where to send the frame, and is the same on
+every beat of a frame:
 
 ========= ===============================================================
 Bits      Meaning
@@ -251,7 +252,7 @@ A frame is accepted for the decision table only if all of these hold:
 - the tkeep rules above;
 - the frame has no more beats than its headers and ``count`` elements need;
 - EtherType (after an optional 802.1Q tag) is 0x0800 or 0x86DD, and the frame
-  holds the whole header;
+  holds every header up to the payload offset (66, 70, 86 or 90);
 - IPv4: version 4, IHL 5, More Fragments clear, fragment offset zero, protocol
   17. IPv6: version 6, next header 17;
 - the IPv4 header checksum is correct;
@@ -275,7 +276,8 @@ Code   Reason         Check
 1      ``DISABLED``   ``CTRL.ENABLE`` is zero
 2      ``TKEEP``      tkeep rule broken
 3      ``OVERSIZE``   more beats than headers and ``count`` elements need
-4      ``ETH``        EtherType not IPv4 or IPv6, or the frame ends in the header
+4      ``ETH``        EtherType not IPv4 or IPv6, or the frame ends before its
+                      payload offset
 5      ``IP``         IP version, IHL, fragmentation or protocol
 6      ``IP_CSUM``    IPv4 header checksum
 7      ``UDP_PORT``   UDP destination port
@@ -309,6 +311,8 @@ current mapping.
 
 Epochs (16 bits) and sequences (32 bits) are compared as serial numbers: ``a``
 is newer than ``b`` when ``(a - b) mod 2^n`` is between 1 and ``2^(n-1) - 1``.
+An epoch exactly 2^15 from the job's is neither newer nor older, so rows 4 and 7
+of the decision table do not apply to it.
 
 Slot rounds and the two copies
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -442,9 +446,9 @@ follows from when it closes:
   check has reached its slot, may be reported once or not at all. The counter,
   the event queue and the interrupt bit agree on which.
 
-The event queue holds 16 entries. An event that finds it full is counted in
-``TIMEOUT_LOST`` instead, even when a ``TIMEOUT_POP`` takes effect in the same
-cycle.
+The event queue holds 16 entries. An event that finds it full is not queued and
+is counted in ``TIMEOUT_LOST``, even when a ``TIMEOUT_POP`` takes effect in the
+same cycle. It still counts in ``TIMEOUTS`` and sets ``INT_STATUS.TIMEOUT``.
 
 Groups and arithmetic
 ---------------------
@@ -609,8 +613,8 @@ epoch as it stands when the frame starts to be built), the job's output type
 count, and the round's ``ERROR`` and ``SAT`` flags.
 A NACK carries the request's tag, type, operation and sequence, and the job's
 current epoch for ``STALE_EPOCH`` or the request's epoch otherwise. Replies and
-NACKs use DSCP 0 and a TTL or hop limit of 64. Every IPv6 frame has flow label
-0.
+NACKs use DSCP 0 and a TTL or hop limit of 64. The ECN bits are zero, and every
+IPv6 frame has flow label 0.
 
 The group and parent templates give the destination MAC, IP address and UDP
 port, the IP version, the optional 802.1Q TCI, the DSCP and the TTL or hop
@@ -736,7 +740,11 @@ CREATE     The job must be free. Its range must overlap no slot owned by another
 MODIFY     The job must be live and the shadow epoch newer than its epoch. The range
            check is the same. The old base and range become the previous-epoch
            mapping. Slots that leave the job stay owned by it, and replayable, until
-           ``max(TIMEOUT, 1)`` time units after the commit, and are then released.
+           ``max(TIMEOUT, 1)`` time units after the commit, with the ``TIMEOUT``
+           that the MODIFY commits, and are then released. A member resolves its
+           old-epoch chunks in slots that leave the job within that time. While the
+           job stays live and is not modified again, a later frame of such a chunk
+           gets ``STALE_EPOCH``, and its result may be lost.
            A MODIFY that changes the base or range while released slots are still
            pending is refused with ``PENDING``. Released slots become free between
            ``max(TIMEOUT, 1)`` and ``max(TIMEOUT, 1) + 1`` units after the commit.
@@ -744,7 +752,10 @@ TEARDOWN   The job must be live. It is dead for admission at once, so later fram
            get a ``NO_JOB`` NACK. Its admitted work drains, its waiting results,
            partials, replays and resend-ups are discarded (NACKs are still sent), its slots (and any pending ones) become invalid and
            free, and the job becomes free. ``INT_STATUS.TEARDOWN_DONE`` is set then.
-           Every slot is free within 4,096 cycles of the command.
+           Every slot is free within 4,096 cycles of the command. Whether a result
+           or partial whose round is not yet result-ready when the command takes
+           effect is sent, and whether ``DISCARDS`` counts it when it is not, is
+           free.
 LOAD       Copies the job's entry into the shadow entry with result OK. A free job
            loads its last committed entry, or zeros if it was never created.
 ========== ==========================================================================
@@ -916,7 +927,8 @@ Kind  Name              Counts
 Performance
 -----------
 
-These are the block's targets at 575 MHz.
+These are the block's targets at 575 MHz. They and the decision bound of
+Admission order are those of the full-size block.
 
 - Throughput: all four ports carry 400 Gb/s of BF16 contributions of 512
   elements to 16-member groups, with random port-to-slot arrival that includes

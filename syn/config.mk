@@ -17,9 +17,8 @@ export SDC_FILE = $(BBK_ROOT)/syn/constraint.sdc
 # FRONT END
 export SYNTH_HDL_FRONTEND = slang
 
-# Yosys's SAT-based resource sharing ran for over half an hour on the whole
-# design without finishing, and sharing an adder between exclusive conditions
-# only lengthens the path through it, so it is left out.
+# The flow's first pass (synth -run :fine) gets no SYNTH_ARGS and runs share.
+# -noshare acts only in the second coarse pass, after sharing is done.
 export SYNTH_ARGS = -noabc -noshare
 
 # HIERARCHY

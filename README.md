@@ -225,11 +225,19 @@ and fails when a process passes `GATE_MEMORY_KB` (11 GB).
 ## Synthesis
 
 `make synth` synthesizes `bbk_top` at full size for ASAP7 with the settings of
-`syn/config.mk` (slang front end, RAM macros, no resource sharing, hierarchy
-kept above 1,000 gate equivalents) and times the netlist at the slow corner
-with OpenSTA against `syn/constraint.sdc` at 575 MHz. It builds in
-`build/synth` and fails when a report is missing or cannot be parsed, or when a
-path misses 575 MHz.
+`syn/config.mk` (slang front end, RAM macros, hierarchy kept above 1,000 gate
+equivalents) and times the netlist at the slow corner with OpenSTA against
+`syn/constraint.sdc` at 575 MHz. It builds in `build/synth` and fails when a
+report is missing or cannot be parsed, or when a path misses 575 MHz.
+
+Because the hierarchy is kept (`SYNTH_HIERARCHICAL`), the flow runs Yosys's
+`synth` script in three parts. The first, `synth -run :fine`, gets no
+`SYNTH_ARGS` and runs the coarse passes with resource sharing (`share`). The
+flow then marks the modules to keep and runs `synth -flatten -run coarse:fine`,
+which repeats the coarse passes, and `synth -run fine:`. These two get
+`SYNTH_ARGS`, so `-noshare` keeps only the second coarse pass from sharing
+again, and every synthesis run reported here (`make synth-unit` included) was
+made with sharing. `-noabc` leaves the mapping to the flow's own `abc` step.
 
 The slang front end gives every instance a module of its own (for example
 `bbk_lane_alu$bbk_top.u_accumulator...`), so Yosys and ABC would otherwise
