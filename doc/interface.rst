@@ -922,12 +922,14 @@ These are the block's targets at 575 MHz.
   elements to 16-member groups, with random port-to-slot arrival that includes
   all four ports hitting one line, with no frame dropped and a per-port ingress
   buffer peak under 4 KB.
-- Latency: at most 64 cycles from the admission cycle of the last contribution
-  (for an inner node's result sent down, of the parent's result frame) to the
-  first beat of its result or partial on ``m_axis``, for every round whose frame
-  is sent. Cycles in which the port transfers a beat of another frame are not
-  counted, so a result that waits behind other frames gets the time they take
-  and no more. A result alone on its port gets no allowance.
+- Latency: at most 64 cycles from the cycle in which the ``tlast`` of the last
+  contribution was accepted (for an inner node's result sent down, the
+  ``tlast`` of the parent's result frame) to the first beat of its result or
+  partial on ``m_axis``, for every round whose frame is sent. The time that the
+  contribution waits for admission is counted. Cycles in which the port
+  transfers a beat of another frame are not counted, so a result that waits
+  behind other frames gets the time they take and no more. A result alone on
+  its port gets no allowance.
 - Back-to-back frames: frames that wait for one port leave it back to back,
   whatever their kinds (results, partials, replays, resend-ups and NACKs in any
   mix). The first beat of each follows the last beat of the frame before it with

@@ -27,7 +27,7 @@ UNIT_CYCLES = 4096
 # A round's result-ready bit is set some cycles after completion. A frame admitted
 # within this many cycles of the admission of the round's last contribution may
 # see it set or not, so both outcomes are allowed. Admission cycles are used, as in
-# the latency rule, because a backlog of short frames can hold admission far
+# the back-to-back rule, because a backlog of short frames can hold admission far
 # behind tlast.
 READY_WINDOW = 64
 
@@ -52,9 +52,10 @@ TIMEOUT_SLACK = 2 * 1024
 
 # A frame is checked and decided, and its counter incremented, at most this many
 # cycles after its tlast, or one cycle after the frame decided ahead of it. A
-# counter read earlier may or may not include the frame. The latency and idle
-# rules count from the trigger's admission cycle, the later of its tlast and one
-# cycle after the admission cycle of the frame ahead of it.
+# counter read earlier may or may not include the frame. The latency rule counts
+# from the cycle of the trigger's tlast, which an egress frame keeps as "trigger".
+# The back-to-back rule counts from the trigger's admission cycle, the later of
+# its tlast and one cycle after the admission cycle of the frame ahead of it.
 DECIDE_CYCLES = 64
 
 # Replies wait in a pool of 32 descriptors. A descriptor leaves the pool when its

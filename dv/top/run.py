@@ -1289,16 +1289,19 @@ def compare_egress(model, segment, checks, label, complete, latency_bound):
     timing = egress_timing(segment, checks, label, latency_bound)
     latencies = []
     raw = []
+    from_admission = []
     for seen, item in matched:
         if item["kind"] in ("result", "partial") and item["trigger"] is not None:
-            start = admitted(item)
+            start = latency_start(item)
             raw.append(seen["first"] - start)
             latencies.append(raw[-1] - timing.other_beats(seen, start))
+            from_admission.append(seen["first"] - admitted(item) - timing.other_beats(seen, admitted(item)))
     if latencies:
         worst = max(latencies)
-        print(f"{label}: latency from admission of the trigger to first beat of a result or partial: max {worst}, "
+        print(f"{label}: latency from the trigger's tlast to first beat of a result or partial: max {worst}, "
               f"mean {sum(latencies) / len(latencies):.1f} cycles over {len(latencies)} frames, not counting "
-              f"beats of other frames (max {max(raw)} counting them)")
+              f"beats of other frames (max {max(raw)} counting them, max {max(from_admission)} from the "
+              "admission cycle)")
         if latency_bound:
             checks.check(worst <= LATENCY_TARGET, f"{label}: latency {worst} cycles exceeds {LATENCY_TARGET}")
     if latency_bound:
@@ -1321,9 +1324,16 @@ def compare_egress(model, segment, checks, label, complete, latency_bound):
     return extra, missing, latencies
 
 
+def latency_start(item):
+    """The cycle from which the latency rule counts: the cycle in which the trigger's tlast was
+    accepted, which is the last contribution's, or the parent's result frame's for a result
+    sent down. Time spent waiting for admission is part of the latency."""
+    return item["trigger"]
+
+
 def admitted(item):
-    """The cycle from which the latency and idle rules count, which is the trigger's tlast
-    unless frames offered above one a cycle hold its admission back."""
+    """The cycle from which the back-to-back rule counts a frame's wait, which is the trigger's
+    tlast unless frames offered above one a cycle hold its admission back."""
     return item.get("admitted", item["trigger"])
 
 

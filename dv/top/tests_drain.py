@@ -1,7 +1,7 @@
 from collections import Counter
 
 import frames as fr
-from run import ENGINE, LATENCY_TARGET, EgressTiming, admitted, check_no_drops, fp32_job, pair_egress
+from run import ENGINE, LATENCY_TARGET, EgressTiming, admitted, check_no_drops, fp32_job, latency_start, pair_egress
 from tests_burst import parent_answer, random_value, typed_job, values
 from tests_drr import check_all_pairs, describe_jobs, result_bytes
 
@@ -110,20 +110,23 @@ def waiting_peak(pairs):
 
 def timing_figures(segment, pairs, since=None):
     """Worst latency of a result or partial, not counting beats of other frames, and the idle
-    cycles of the port while a frame waited. With since, a frame counts as waiting from that
-    cycle at the earliest, and only frames that start after it are taken."""
+    cycles of the port while a frame waited. With since, a frame's latency and wait count from
+    LATENCY_TARGET cycles before that cycle at the earliest, and only frames that start after it
+    are taken."""
     timing = EgressTiming(segment)
     latencies = []
     waiting = []
+    floor = None if since is None else since - LATENCY_TARGET
     for seen, item in pairs:
         if item["trigger"] is None:
             continue
-        start = admitted(item) if since is None else max(admitted(item), since - LATENCY_TARGET)
         if since is not None and seen["first"] < since:
             continue
         if item["kind"] in ("result", "partial"):
+            start = latency_start(item) if floor is None else max(latency_start(item), floor)
             latencies.append((seen["first"] - start - timing.other_beats(seen, start), item, seen))
-        waiting.append((seen["port"], start, seen["first"]))
+        waits = admitted(item) if floor is None else max(admitted(item), floor)
+        waiting.append((seen["port"], waits, seen["first"]))
     return latencies, timing.idle_while_waiting(waiting)
 
 
@@ -421,8 +424,8 @@ def open_port_rules(checks, result, label):
                          f"{seen['first']} took {cycles} beat cycles for {beats(len(seen['bytes']))} beats")
         latencies, idle = timing_figures(segment, pairs)
         for latency, item, seen in latencies:
-            checks.check(latency <= LATENCY_TARGET, f"{label}: {frame_name(item)} on port {OPEN_PORT} admitted in "
-                         f"cycle {admitted(item)} started in cycle {seen['first']}, latency {latency} cycles not "
+            checks.check(latency <= LATENCY_TARGET, f"{label}: {frame_name(item)} on port {OPEN_PORT} triggered in "
+                         f"cycle {latency_start(item)} started in cycle {seen['first']}, latency {latency} cycles not "
                          f"counting beats of other frames, above {LATENCY_TARGET}")
         for port, cycle, trigger in idle[:5]:
             checks.check(False, f"{label}: port {port} idle in cycle {cycle} while a frame admitted in cycle "

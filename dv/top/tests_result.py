@@ -2,7 +2,7 @@ from collections import Counter
 
 import frames as fr
 import regmap as rm
-from run import ENGINE, LATENCY_TARGET, EgressTiming, admitted, fp32_job, reads_of
+from run import ENGINE, LATENCY_TARGET, EgressTiming, fp32_job, latency_start, reads_of
 from tests_burst import values
 
 
@@ -463,11 +463,11 @@ def test_result_queued_round(stim):
             checks.check(leads == [2, 1], f"queued round: round {seq} of the one-line jobs completed {leads} "
                          "cycles before the BF16 round, not 2 and 1")
             frame = seen[(long_tag, seq)]
-            start = admitted(items[(long_tag, seq)])
+            start = latency_start(items[(long_tag, seq)])
             others = timing.other_beats(frame, start)
             latency = frame["first"] - start - others
             ahead = [seen[(tag, seq)]["first"] - start for tag in short]
-            print(f"queued round: round {seq}: BF16 result's first beat {latency} cycles after its admission "
+            print(f"queued round: round {seq}: BF16 result's first beat {latency} cycles after its last tlast "
                   f"({others} beats of other frames left out), one-line results started {ahead} cycles after it")
             checks.check(latency <= LATENCY_TARGET, f"queued round: round {seq} latency {latency} cycles exceeds "
                          f"{LATENCY_TARGET}")

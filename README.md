@@ -433,18 +433,18 @@ installs).
 | Unit tests | lanes 807,000 checks, ingress 9,609, tracker 497,200, accumulator 100,283, control 479,431, egress 1,430, egress burst 4 (no idle cycle between beats), deficit round robin 3,899, direct result share 2, result port 64, queue 1,227,848, none failed; the same-line pace and slot reuse tests fail and are listed in `dv/known_failing.txt` | `make test` |
 | Top-level tests, every unit checker bound | 100 tests; the ones in `dv/known_failing.txt` fail with their reasons (see Known issues), the rest pass; each compares every result with the reference model bit for bit (count of the last `.ci/run`) | `make test` |
 | Ingress verdict and tracker | verdict 3 cycles after `tlast`, tracker 8 cycles from descriptor to work item | `make unit-ingress`, `make unit-tracker` |
-| Throughput, four ports of 512-element BF16 to 16-member groups | no drops, ingress buffer peak 24 beats (3,072 bytes, target under 4 KB) on every port, worst latency 52 cycles | `make top-throughput_bf16` |
-| Latency, four rounds completing together on four ports | 52 cycles worst (target 64) | `make top-latency_four_ports` |
+| Throughput, four ports of 512-element BF16 to 16-member groups | no drops, ingress buffer peak 24 beats (3,072 bytes, target under 4 KB) on every port, worst latency 55 cycles | `make top-throughput_bf16` |
+| Latency, four rounds completing together on four ports | 55 cycles worst (target 64) | `make top-latency_four_ports` |
 | Latency, one FP32 job on one port | 49 cycles worst (target 64) | `make top-fp32_single_port` |
-| Latency, four results of four element types completing in one cycle on four ports | 52 cycles worst over 8 batches (target 64) | `make top-result_four_types` |
-| Re-read paths, queued results beside direct ones | `exact_saturation` 46 cycles worst, `sequence_wrap` 46, `inner_parent_lost` 48, each with no idle egress cycle while a frame waited (target 64) | `make top-exact_saturation`, `make top-sequence_wrap`, `make top-inner_parent_lost` |
+| Latency, four results of four element types completing in one cycle on four ports | 55 cycles worst over 8 batches (target 64) | `make top-result_four_types` |
+| Re-read paths, queued results beside direct ones | `exact_saturation` 48 cycles worst, `sequence_wrap` 47, `inner_parent_lost` 50, each with no idle egress cycle while a frame waited (target 64) | `make top-exact_saturation`, `make top-sequence_wrap`, `make top-inner_parent_lost` |
 | Line and branch coverage, unit and top-level tests merged | 2,196 of 2,209 line points (99.4 %) and 1,276 of 1,288 branch points (99.1 %) of Verilator's coverage over the RTL of `rtl/bbk_sim.f`, with the RAM simulation model excluded; all 141 cover points of the test plan hit | `make coverage` |
 | Egress burst, four bursts of 12 or more rounds with partials, replays, resend-ups and NACKs on one port | 51 cycles worst, not counting other frames' beats (target 64), 0 idle cycles while a frame waited (target 0) | `make top-egress_burst` |
 | Egress unit burst, 24 one-beat results held on one port, then 24 NACKs one a cycle | 0 idle cycles between beats, 16 frames in flight at the peak, no cycle without an offer | `make unit-egress_burst` |
-| Admission, two-beat frames from four ports to one line | 1.00 frame a cycle decided (target 1); result latency 61 cycles worst from the admission cycle of the last contribution (target 64), 0 idle egress cycles | `make top-frames_admission_rate` |
+| Admission, two-beat frames from four ports to one line | 1.00 frame a cycle decided (target 1), 0 idle egress cycles; result latency 94 cycles worst (target 64), which fails (see Known issues) | `make top-frames_admission_rate` |
 | Replays requested one a cycle on one port, 24 one-beat replays of eight held rounds | 42 cycles from the first start to the last, one start every two cycles after the first few, the check channel's limit; every replay bit-exact | `make top-result_replay_rate` |
-| A BF16 round of eight lines completing one and two cycles after two one-line rounds of its port | 50 cycles from its admission to its first beat (target 64), bit-exact | `make top-result_queued_round` |
-| Throughput tests with each ingress port offered 400 Gb/s or more | 11 of 14 top-level tests pass; `rate_group_order`, `stress_line_pace` and `stress_group_order` miss the latency and idle-cycle targets, and `unit-acc_pace` misses its pace bound (see Port rate) | `make top-rate_line_pace` and the other tests of Port rate |
+| A BF16 round of eight lines completing one and two cycles after two one-line rounds of its port | 50 cycles from its last contribution's `tlast` to its first beat (target 64), bit-exact | `make top-result_queued_round` |
+| Throughput tests with each ingress port offered 400 Gb/s or more | 6 of 14 top-level tests pass; `rate_beat_four_ports`, `rate_line_four_ports`, `rate_line_pace`, `stress_enable_edge` and `stress_udp_port_edge` miss the latency target, `rate_group_order`, `stress_line_pace` and `stress_group_order` miss the latency and idle-cycle targets, and `unit-acc_pace` misses its pace bound (see Port rate) | `make top-rate_line_pace` and the other tests of Port rate |
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, 325 rounds, no ingress stall cycle with or without the commits, teardowns finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
 | Mutants | 38 deliberate one-line bugs, every row's test passing first on an unchanged copy: 34 killed, M006, M025 and M034 proved equivalent with eqy, M017 waived with its reason | `make mutants` |
 | Proofs, twelve tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps), the queue's RAM form equal to its flop form at depths 1 to 5 and 8 (unbounded, six tasks); 1 s to 1,174 s a task at low priority beside the tests | `make formal` |
@@ -508,35 +508,39 @@ inter-frame gap. The table gives, for every test that drives ports near or
 above that rate, the rate offered to each ingress port and the rate at which
 the port took frames (from its first to its last `tlast`), both with the 20
 bytes counted. Admission takes one frame a cycle over all ports, so four ports
-that offer short frames at 400 Gb/s are held off and take less. Results a
-cycle count result frames over all egress ports, from the first beat of the
-first to that of the last. Latency runs from the admission cycle of the last
-contribution to the first result beat (target 64), and idle cycles are egress
-cycles without a beat while a frame had waited 64 cycles or more (target 0).
-No test has egress backpressure, and every result in every run was bit-exact
-with no frame dropped. The `rate_` tests print every figure of their rows. The
-`stress_` tests print their latency and idle cycles, and all but
-`stress_line_pace` and `stress_group_order` their offered rate, which for these
-two follows from their stimulus as described below. Their taken rates and
-results a cycle were counted from the `tlast` and result records of the run's
-log (`build/top/<test>/sim.log`).
+that offer short frames at 400 Gb/s are held off and take less. Results a cycle
+count result frames over all egress ports, from the first beat of the first to
+that of the last. Latency runs from the cycle in which the last contribution's
+`tlast` was accepted to the first result beat, not counting cycles in which the
+port sent beats of other frames (target 64), so the time that a contribution
+waits for admission is part of it. Idle cycles are egress cycles without a beat
+while a frame had waited 64 cycles or more since the admission cycle of its
+trigger (target 0). Each row is the run at the test's seed in
+`dv/top/tests.list`, and Known issues gives the worst of several seeds for
+every test that misses. No test has egress backpressure, and every result in
+every run was bit-exact with no frame dropped. The `rate_` tests print every
+figure of their rows. The `stress_` tests print their latency and idle cycles,
+and all but `stress_line_pace` and `stress_group_order` their offered rate,
+which for these two follows from their stimulus as described below. Their taken
+rates and results a cycle were counted from the `tlast` and result records of
+the run's log (`build/top/<test>/sim.log`).
 
 | Test | Frames | Offered a port (Gb/s) | Taken a port (Gb/s) | Results a cycle | Latency worst / mean (cycles) | Idle cycles | Result |
 |---|---|---|---|---|---|---|---|
 | `make top-rate_beat_one_port` | 128 bytes, one port at a time | 400 | 399 | 0.586 | 45 / 20.6 | 0 | pass |
-| `make top-rate_beat_two_ports` | 128 bytes, two ports | 400 | 385 | 1.000 | 45 / 24.0 | 0 | pass |
-| `make top-rate_beat_four_ports` | 128 bytes, four ports | 400 | 193 | 1.000 | 45 / 35.0 | 0 | pass |
+| `make top-rate_beat_two_ports` | 128 bytes, two ports | 400 | 385 | 1.000 | 53 / 42.5 | 0 | pass |
+| `make top-rate_beat_four_ports` | 128 bytes, four ports | 400 | 193 | 1.000 | 128 / 118.2 | 0 | fails, listed |
 | `make top-rate_line_one_port` | 194 bytes (one line), one port at a time | 400 | 400 | 0.406 | 45 / 10.6 | 0 | pass |
-| `make top-rate_line_two_ports` | 194 bytes, two ports | 400 | 400 | 0.812 | 45 / 10.6 | 0 | pass |
-| `make top-rate_line_four_ports` | 194 bytes, four ports | 400 | 279 | 1.000 | 45 / 24.2 | 0 | pass |
-| `make top-rate_line_pace` | 68 bytes, four ports, one line, four members a round | 400 | 115 | 0.248 | 50 / 38.1 | 0 | pass |
-| `make top-rate_group_order` | 98 to 466 bytes, four ports, four jobs of 16 members | 400 | 292 to 298 | 0.058 | 143 / 77.1 | 737 | fails |
+| `make top-rate_line_two_ports` | 194 bytes, two ports | 400 | 400 | 0.812 | 46 / 11.0 | 0 | pass |
+| `make top-rate_line_four_ports` | 194 bytes, four ports | 400 | 279 | 1.000 | 86 / 76.3 | 0 | fails, listed |
+| `make top-rate_line_pace` | 68 bytes, four ports, one line, four members a round | 400 | 115 | 0.248 | 135 / 125.0 | 0 | fails, listed |
+| `make top-rate_group_order` | 98 to 466 bytes, four ports, four jobs of 16 members | 400 | 292 to 298 | 0.058 | 203 / 154.2 | 737 | fails, listed |
 | `make top-stress_round_rate` | 70 bytes back to back, one port | 414 | 414 | 1.000 | 45 / 5.1 | 0 | pass |
-| `make top-stress_timeouts` | 82 bytes back to back in runs of 40, two ports | 469 | 469 | 1.000 over the 40 aged rounds | 62 / 57.7 | 0 | pass |
-| `make top-stress_enable_edge` | 70 bytes back to back, four ports | 414 | 119 | 0.974 | 45 / 34.5 | 0 | pass |
-| `make top-stress_udp_port_edge` | 70 bytes back to back, four ports | 414 | 114 | 0.961 | 50 / 38.9 | 0 | pass |
-| `make top-stress_line_pace` | 98 bytes back to back, four ports, one line, 16 members a round | 543 | 121 | 0.042 | 338 / 197.2 | 895 | fails, listed |
-| `make top-stress_group_order` | 98 to 466 bytes at random gaps, four ports, four jobs of 16 members | about 443, limited by the bus | 244 to 249 | 0.045 | 264 / 134.8 | 2,097 | fails, listed |
+| `make top-stress_timeouts` | 82 bytes back to back in runs of 40, two ports | 469 | 469 | 1.000 over the 40 aged rounds | 64 / 60.0 | 0 | pass |
+| `make top-stress_enable_edge` | 70 bytes back to back, four ports | 414 | 119 | 0.974 | 134 / 121.0 | 0 | fails, listed |
+| `make top-stress_udp_port_edge` | 70 bytes back to back, four ports | 414 | 114 | 0.961 | 174 / 138.8 | 0 | fails, listed |
+| `make top-stress_line_pace` | 98 bytes back to back, four ports, one line, 16 members a round | 543 | 121 | 0.042 | 371 / 267.1 | 895 | fails, listed |
+| `make top-stress_group_order` | 98 to 466 bytes at random gaps, four ports, four jobs of 16 members | about 443, limited by the bus | 244 to 249 | 0.045 | 265 / 187.5 | 2,097 | fails, listed |
 
 The `rate_` tests pace each port from a byte credit at exactly 400 Gb/s.
 `rate_line_pace` sends one BF16 element a frame to one job whose four members
@@ -558,7 +562,8 @@ cycles, and from the last work item to the round done takes 61 cycles with
 all four ports at 16 contributions and 145 cycles when one port sends most of
 them, against a bound of 46. From the admission of the last contribution to
 the first result beat, with the result port's 7 cycles added, that is 79 to
-182 cycles (target 64).
+182 cycles. The unit test has no `tlast`, and the latency from the last beat
+is at least that (target 64).
 
 ## Known issues
 
@@ -599,24 +604,51 @@ cases below. Each item gives its best figure and reason.
   under a memory cap (`GATE_MEMORY_KB`, 11 GB), so it fails alone. The
   specification gives no reset length, and the gate testbench holds reset for
   eight cycles, as the top-level testbench does.
-- Every buffer frame is a build context, so a completing round is built
-  direct whenever its port has a free frame 19 cycles after the round's first
-  issue, and single-member jobs offered 400 Gb/s a port get every result
-  within 45 cycles (the `rate_` tests). A port whose results arrive faster
-  than its bus carries them still queues rounds, and its frames are then
-  re-read from the copies. The re-reads share the bank slots with issue, and
-  while contributions issue in most cycles a port's owned requests alternate
-  about 12 cycles refused and 12 granted, so its 16 frames sit pinned or
-  waiting for a pin and the port idles: `make top-drain_two_jobs` 62 idle
-  cycles, `make top-drain_overload` 154 (91 on one port whose one-line rounds
-  all read bank 0, which it owns one cycle in four), and
-  `make top-drr_tiny_quanta` 2 (design review D12). A round that starts
-  without its port's direct channel makes no frame request and is queued at
-  its round done record, which leaves 3 idle cycles in `drain_overload`. A
-  rule that keeps a granted owned request's bank reserved, and a design in
-  which a refused round asks again and re-reads each line once it is final,
-  were drafted and are not in this release. A run of one-beat re-read results
-  needs 20 buffer frames against 16, so the port idles 4 cycles in 20.
+- Every buffer frame is a build context, so a completing round is built direct
+  whenever its port has a free frame 19 cycles after the round's first issue,
+  and single-member jobs offered 400 Gb/s a port by one or two ports get every
+  result within 53 cycles of its contribution's last beat (the `rate_` tests).
+  With four ports the wait for admission comes first (see below). A port whose
+  results arrive faster than its bus carries them still queues rounds, and its
+  frames are then re-read from the copies. The re-reads share the bank slots
+  with issue, and while contributions issue in most cycles a port's owned
+  requests alternate about 12 cycles refused and 12 granted, so its 16 frames
+  sit pinned or waiting for a pin and the port idles:
+  `make top-drain_two_jobs` 62 idle cycles at its listed seed and up to 109 at
+  others, so that a result waits up to 110 cycles from its last beat (seeds 1
+  to 19 by `dv/top/run.py`, against 64), `make top-drain_overload` 154 (91 on
+  one port whose one-line rounds all read bank 0, which it owns one cycle in
+  four), and `make top-drr_tiny_quanta` 2 (design review D12). A round that
+  starts without its port's direct channel makes no frame request and is
+  queued at its round done record, which leaves 3 idle cycles in
+  `drain_overload`. A rule that keeps a granted owned request's bank reserved,
+  and a design in which a refused round asks again and re-reads each line once
+  it is final, were drafted and are not in this release. A run of one-beat
+  re-read results needs 20 buffer frames against 16, so the port idles 4
+  cycles in 20.
+- Admission takes one frame a cycle over all ports, as the specification
+  states. Ports that together offer more keep the frames in their buffers
+  until `s_axis_tready` falls, and the latency counts that wait. The target
+  is missed in the tests below, although in all but `drain_overload`, whose
+  results also overload their egress port, every result leaves within 61
+  cycles of its admission. The wait reaches 123 to 124 cycles once the
+  buffers are full and grows no further, because the full buffers hold the
+  ports off. In `frames_admission_rate` a round holds 64 frames and each rank
+  waits for the round's result, so the last frame waits 33 cycles. The worst
+  latency from the last beat, measured with the make target at the listed
+  seed and with `dv/top/run.py` at seeds 1 to 9, is the same or within 2
+  cycles at every seed:
+
+  | Test | Offered | Worst latency from the last beat (cycles) | From admission (cycles) |
+  |---|---|---|---|
+  | `make top-rate_beat_four_ports` | 128-byte frames at 400 Gb/s on four ports, 2.35 frames a cycle | 128 | 45 |
+  | `make top-rate_line_four_ports` | 194-byte frames at 400 Gb/s on four ports, 1.62 frames a cycle | 86 | 45 |
+  | `make top-rate_line_pace` | 68-byte frames at 400 Gb/s on four ports to one line, 3.95 frames a cycle | 136 | 52 |
+  | `make top-stress_enable_edge` | 70-byte frames back to back on four ports, 414 Gb/s a port | 134 | 45 |
+  | `make top-stress_udp_port_edge` | 70-byte frames back to back on four ports, 414 Gb/s a port | 174 | 50 |
+  | `make top-frames_admission_rate` | 250-byte frames back to back on four ports, 621 Gb/s a port, 64 a round | 94 | 61 |
+  | `make top-drain_overload` | one-beat contributions at one frame a cycle over four ports, two-beat results to port 3 | 222 | 98 |
+
 - A job's waiting result is rewritten in place by a round of another job that
   reuses its slot after a quota change and a CREATE, so a teardown of the first
   job discards the second job's result (`make unit-egress_reuse`, design review
@@ -631,31 +663,45 @@ cases below. Each item gives its best figure and reason.
   with its output fed straight back), and a group takes at most one frame a
   port. A round of four members, one on each port, keeps pace with four ports
   at 400 Gb/s of 68-byte frames although most of its rounds form four groups
-  (`make top-rate_line_pace`, 50 cycles worst). Four ports at 16 two-beat
-  contributions each, aligned to the windows, also meet the latency target
-  (`top-frames_admission_rate`, 61 cycles). A round with several contributions
-  a port, or whose ports are out of phase with the windows, forms more groups
-  and falls behind, at the port rate as well as above it (design review G2 and
-  G3):
+  (`make top-rate_line_pace`, 52 cycles worst from admission). Four ports at
+  16 two-beat contributions each, aligned to the windows, also leave every
+  result within 61 cycles of admission (`make top-frames_admission_rate`).
+  Both miss the latency target only by the wait for admission (see above). A
+  round with several contributions a port, or whose ports are out of phase
+  with the windows, forms more groups and falls behind, at the port rate as
+  well as above it (design review G2 and G3):
   - `make top-rate_group_order`, 400 Gb/s a port of 98-byte to 466-byte frames
-    to four jobs of 16 members: 143 cycles worst latency, 737 idle egress
-    cycles, and a job's rounds 53 to 98 cycles apart. This test is new and
-    fails.
+    to four jobs of 16 members, ten chunks: at most 223 cycles latency from
+    the last beat (191 to 223 a seed, 101 to 202 from admission), 737 idle
+    egress cycles at the listed seed (272 to 1,714 a seed), and a job's rounds
+    53 to 98 cycles apart. The ports take 292 to 298 Gb/s, so their buffers
+    fill and hold them off, and the latency rises over the first five chunks
+    to at most 213 cycles and then by a few cycles a chunk.
   - `make top-stress_group_order`, the same jobs at about 443 Gb/s a port (back
-    to back with 10 % beat gaps, until ranks wait for results): 264 cycles
-    worst latency, 2,097 idle egress cycles, and a job's rounds 43 to 127
-    cycles apart.
+    to back with 10 % beat gaps, until ranks wait for results), ten chunks: at
+    most 299 cycles latency from the last beat (221 to 299 a seed, 173 to 296
+    from admission), 2,097 idle egress cycles at the listed seed (1,510 to
+    2,807 a seed), and a job's rounds 43 to 127 cycles apart. Each rank waits
+    for the result three chunks back, so at most three rounds of a job are
+    open.
   - `make top-stress_line_pace`, 543 Gb/s a port of 98-byte frames back to back
-    to one line, 16 members a round: from round 10 the rounds leave 16 to 31
-    cycles apart (26 at the median) instead of 16, the ports take `tlast`
-    beats at 0.74 frames a cycle in all once their buffers are full (100 Gb/s
-    a port, against 136 Gb/s at one frame a cycle), and latency reaches 338
-    cycles.
+    to one line, 16 members a round, 48 rounds: from round 10 the rounds leave
+    16 to 31 cycles apart (26 at the median) instead of 16, the ports take
+    `tlast` beats at 0.74 frames a cycle in all once their buffers are full
+    (100 Gb/s a port, against 136 Gb/s at one frame a cycle), and the latency
+    from the last beat rises about 10 cycles a round to at most 374 cycles
+    (370 to 374 a seed, 335 to 341 from admission). It stops rising near round
+    28, when the full buffers hold the ranks off, and falls to 324 to 338 in
+    the last rounds.
   - `make unit-acc_pace`, 787 Gb/s a port of 322-byte frames, one every two
     cycles while the payload buffer has room, admitted at one a cycle in all
     (393 Gb/s a port with four ports): 61 to 145 cycles from the last work
     item to round done against 46, and 79 to 182 cycles from admission to the
-    first result beat against 64.
+    first result beat, so at least that from the last beat, against 64.
+
+  The top-level figures above are the worst of 30 seeds for the group order
+  tests and of 15 for `stress_line_pace`, each run by its make target at the
+  listed seed and by `dv/top/run.py` at seeds 1 to 29 or 1 to 14.
 
   A design with windows of admission cycles, groups of up to five frames from
   any ports and a five-leaf pre-add tree was reviewed (G10 to G14) and is not
