@@ -657,6 +657,15 @@ cases below. Each item gives its best figure and reason.
   | `make top-frames_admission_rate` | 250-byte frames back to back on four ports, 621 Gb/s a port, 64 a round | 94 | 61 |
   | `make top-drain_overload` | one-beat contributions at one frame a cycle over four ports, two-beat results to port 3 | 222 | 98 |
 
+- Two tests pass at their listed seeds and fail at others, found by runs of
+  `dv/top/run.py` at seeds 1 to 5, and are not traced. `stress_reconfig_running`
+  misses the latency target at seeds 1 to 3: at seed 1 job 3 (BF16 sum of 512
+  elements, eight members, port 3) gives 79 cycles from the last beat on every
+  round and the testbench counts 3,620 idle cycles, at seed 2 job 3 (FP32
+  minimum of 32 elements) gives 77, and at seed 3 the job that changes gives
+  79. `reconfig_commit_in_flight` fails its own stimulus check at seeds 3 and
+  5, because the model predicts no replays of the epoch 1 chunks, so those
+  draws do not make the case that the test is for.
 - A job's waiting result is rewritten in place by a round of another job that
   reuses its slot after a quota change and a CREATE, so a teardown of the first
   job discards the second job's result (`make unit-egress_reuse`, design review
