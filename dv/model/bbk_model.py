@@ -81,6 +81,14 @@ HELD_PARTIAL_SENT = 2
 
 FLOAT_TYPES = (fr.TYPE_FP32, fr.TYPE_BF16, fr.TYPE_FP16)
 
+# A held round keeps the format that it was accumulated in, and every frame built
+# from it carries that format, whatever the entry holds by then.
+FORMAT_FIELDS = ("count", "out_type", "op", "scale")
+
+
+def round_format(entry):
+    return {name: entry[name] for name in FORMAT_FIELDS}
+
 
 def serial_newer(a, b, bits):
     diff = (a - b) % (1 << bits)
@@ -742,9 +750,10 @@ class Model:
             if self._owned(job) & set(range(entry["base"], entry["base"] + entry["range"])):
                 return rm.RES_OVERLAP
             row.update(state=JOB_LIVE, entry=entry, prev=(entry["base"], entry["range"]))
+            # Every decision that the model has made for the job so far was made before the
+            # commit, so the clear removes it, however late its count would arrive.
             for kind in range(len(rm.COUNTER_KINDS)):
-                late = sum(low for _, other, index, low in self.deferred if other == job and index == kind)
-                self.counters[job][kind] = [0, late]
+                self.counters[job][kind] = [0, 0]
             self.deferred = [item for item in self.deferred if item[1] != job]
             return rm.RES_OK
         # modify
@@ -967,7 +976,8 @@ class Model:
         acc = state["acc"]
         acc["bitmap"] |= 1 << fields["rank"]
         acc["count"] += 1
-        acc["sat"] |= sat
+        acc["sat"] |= sat | (1 if fields["flags"] & fr.FLAG_SAT else 0)
+        acc["error"] |= 1 if fields["flags"] & fr.FLAG_ERROR else 0
         acc["trigger"] = cycle
         groups = acc["groups"]
         if groups and groups[-1]["window"] == window and port not in groups[-1]["members"]:
@@ -988,7 +998,7 @@ class Model:
         self._free_held(state, cycle)
         state["held"] = {"epoch": acc["epoch"], "seq": acc["seq"], "values": value,
                          "sat": acc["sat"] | sat, "error": acc.get("error", 0), "ready": cycle, "completed": cycle,
-                         "admitted": self._admitted(cycle),
+                         "admitted": self._admitted(cycle), "format": round_format(entry),
                          "state": HELD_PARTIAL_SENT if entry["inner"] else HELD_DONE}
         state["held_label"] = state["acc_label"]
         if entry["inner"]:
@@ -1052,6 +1062,7 @@ class Model:
         held["state"] = HELD_DONE
         held["ready"] = cycle
         held["admitted"] = self._admitted(cycle)
+        held["format"] = round_format(entry)
         self._write_lines(state, state["held_label"], entry)
         self._send_result(state, entry, cycle)
         self._count_result(state["job"])
@@ -1122,12 +1133,13 @@ class Model:
         self._write_lines(state, label, entry)
 
     def _read_held(self, state, entry, cycle, optional):
+        """A replay or resend-up reads the lines that the held round's own count covers."""
         if state.get("held_label") is None:
             return 0
         if optional and any(key[0] == state["slot"] for key in self.line_errors):
             self.ecc_problems.append(f"cycle {cycle}: a replay that may or may not be sent reads slot "
                                      f"{state['slot']}, which holds an injected error")
-        return 1 if self._read_lines(state, state["held_label"], entry, cycle)[1] else 0
+        return 1 if self._read_lines(state, state["held_label"], state["held"]["format"], cycle)[1] else 0
 
     # EGRESS
 
@@ -1143,8 +1155,8 @@ class Model:
     def _flags(self, held, read_error=0):
         return (fr.FLAG_SAT if held["sat"] else 0) | (fr.FLAG_ERROR if held["error"] or read_error else 0)
 
-    def _payload(self, entry, held, out_type):
-        out = convert_out(entry, held["values"], out_type)
+    def _payload(self, held, out_type):
+        out = convert_out(held["format"], held["values"], out_type)
         return fr.pack_elements(out_type, out)
 
     def _template_frame(self, entry, dst_mac, dst_ip, dst_udp, body):
@@ -1248,24 +1260,27 @@ class Model:
 
     def _send_result(self, state, entry, cycle):
         held = state["held"]
+        form = held["format"]
         header = fr.agg_header(fr.FLAG_RESULT | self._flags(held), state["job"], held["epoch"], 0,
-                               entry["out_type"], entry["op"], held["seq"], entry["count"])
+                               form["out_type"], form["op"], held["seq"], form["count"])
         frame = self._template_frame(entry, entry["grp_mac"], entry["grp_ip"], entry["grp_udp"],
-                                     header + self._payload(entry, held, entry["out_type"]))
+                                     header + self._payload(held, form["out_type"]))
         self._emit("result", entry["out_port"], 1 << 24 | entry["group"] << 8, frame, trigger=cycle)
         self.egress[-1]["job"] = state["job"]
 
     def _send_partial(self, state, entry, cycle, kind, read_error=0):
         held = state["held"]
-        out_type = fr.TYPE_FIX32 if entry["op"] == fr.OP_EXACT else entry["out_type"]
+        form = held["format"]
+        out_type = fr.TYPE_FIX32 if form["op"] == fr.OP_EXACT else form["out_type"]
         header = fr.agg_header(fr.FLAG_PARTIAL | self._flags(held, read_error), entry["parent_tag"],
                                entry["parent_epoch"],
-                               entry["parent_rank"], out_type, entry["op"], held["seq"], entry["count"])
+                               entry["parent_rank"], out_type, form["op"], held["seq"], form["count"])
         frame = self._template_frame(entry, entry["par_mac"], entry["par_ip"], entry["par_udp"],
-                                     header + self._payload(entry, held, out_type))
+                                     header + self._payload(held, out_type))
         self._emit(kind, entry["out_port"], entry["parent_port"], frame, trigger=cycle)
         self.egress[-1]["slot"] = state["slot"]
         self.egress[-1]["job"] = state["job"]
+        self.egress[-1]["format"] = form
 
     def _replay(self, state, entry, fields, optional):
         held = state["held"]
@@ -1276,12 +1291,14 @@ class Model:
             self._send_partial(state, entry, fields["cycle"], kind="resend-up", read_error=read_error)
             held.setdefault("replies", []).append((fields["cycle"], self.egress[-1]))
             return
+        form = held["format"]
         header = fr.agg_header(fr.FLAG_RESULT | fr.FLAG_REPLAY | self._flags(held, read_error), state["job"],
-                               held["epoch"], fields["rank"], entry["out_type"], entry["op"], held["seq"],
-                               entry["count"])
-        frame = self._reply_frame(fields, header + self._payload(entry, held, entry["out_type"]))
+                               held["epoch"], fields["rank"], form["out_type"], form["op"], held["seq"],
+                               form["count"])
+        frame = self._reply_frame(fields, header + self._payload(held, form["out_type"]))
         self._emit("replay", fields["port"], fields["tuser"], frame, trigger=fields["cycle"], optional=optional)
         self.egress[-1]["job"] = state["job"]
+        self.egress[-1]["format"] = form
         held.setdefault("replies", []).append((fields["cycle"], self.egress[-1]))
 
     def _allow_discard(self, state, item):
@@ -1332,9 +1349,11 @@ class Model:
 
 def frame_length(item, entry):
     """The byte count of a waiting result, partial, replay or resend-up built under entry. A
-    replay keeps its requester's header, and the others take the template's."""
-    exact = item["kind"] in ("partial", "resend-up") and entry["op"] == fr.OP_EXACT
-    payload = entry["count"] * fr.ELEMENT_BYTES[fr.TYPE_FIX32 if exact else entry["out_type"]]
+    replay keeps its requester's header, and the others take the template's. A replay and a
+    resend-up carry their held round in its own format."""
+    form = item["format"] if item["kind"] in ("replay", "resend-up") else entry
+    exact = item["kind"] in ("partial", "resend-up") and form["op"] == fr.OP_EXACT
+    payload = form["count"] * fr.ELEMENT_BYTES[fr.TYPE_FIX32 if exact else form["out_type"]]
     if item["kind"] == "replay":
         return len(item["bytes"]) - len(fr.parse_agg(item["bytes"])["payload"]) + payload
     return TEMPLATE_HEADER[(entry["ipv6"], entry["vlan"])] + payload

@@ -427,11 +427,72 @@ def test_epoch_rewrite_checksum():
     assert bm.check_frame(fr.split_beats(bm.with_epoch(frame, 9)), 1, ENGINE["udp_port"])[0] == 0
 
 
+def test_mixed_exact_group():
+    # a FIX32 partial and an FP32 contribution in one window form one group, each
+    # converted with its own type, in either port order
+    job = dict(JOB, op=fr.OP_EXACT, out_type=fr.TYPE_FIX32, scale=0, members=0b11)
+    fixed = [0x11223344, 0xFFFFFFFE, 5, 0x80000001]
+    floats = [f32(1.0), f32(2.0), f32(3.0), f32(4.0)]
+    for fixed_port in (0, 1):
+        model = configured(job)
+        send(model, 10, fixed_port, contribution(0, 0, fixed, elem_type=fr.TYPE_FIX32, op=fr.OP_EXACT))
+        send(model, 10, 1 - fixed_port, contribution(1, 0, floats, op=fr.OP_EXACT))
+        assert len(model.slot[8]["acc"]["groups"]) == 1
+        fields = fr.parse_agg(model.egress[-1]["bytes"])
+        assert fields["flags"] == fr.FLAG_RESULT
+        assert fr.unpack_elements(fr.TYPE_FIX32, fields["payload"], 4) == [0x11223345, 0, 8, 0x80000005]
+
+
+def test_contribution_flags():
+    # SAT and ERROR of a contribution join its round, whether the frame opens it, joins a
+    # group or adds a later group, and its replays carry them too
+    job = dict(JOB, op=fr.OP_EXACT, out_type=fr.TYPE_FIX32, scale=0, members=0b11)
+    for flag in (fr.FLAG_SAT, fr.FLAG_ERROR):
+        for first, second in ((10, 40), (10, 10), (40, 10)):
+            model = configured(job)
+            frames = [(first, 0, contribution(0, 0, [1] * 4, flags=flag, elem_type=fr.TYPE_FIX32, op=fr.OP_EXACT)),
+                      (second, 1, contribution(1, 0, [2] * 4, elem_type=fr.TYPE_FIX32, op=fr.OP_EXACT))]
+            for cycle, port, frame in sorted(frames, key=lambda item: (item[0], item[1])):
+                send(model, cycle, port, frame)
+            assert fr.parse_agg(model.egress[-1]["bytes"])["flags"] == fr.FLAG_RESULT | flag
+            send(model, 500, 1, frames[1][2])
+            assert fr.parse_agg(model.egress[-1]["bytes"])["flags"] == fr.FLAG_RESULT | fr.FLAG_REPLAY | flag
+
+
+def test_replay_keeps_round_format():
+    # a replay of the previous epoch's held round carries the round as it was, whatever the
+    # MODIFY changed in the count and the output type
+    model = configured(dict(JOB, members=1, count=8))
+    values = [f32(float(index)) for index in range(8)]
+    send(model, 10, 0, contribution(0, 2, values))
+    for name, value in rm.shadow_values(dict(JOB, members=1, count=200, out_type=fr.TYPE_BF16, epoch=6)).items():
+        model.write(30, rm.GLOBAL_REGS[name], value, 0xF)
+    model.write(31, rm.GLOBAL_REGS["CMD"], rm.CMD_MODIFY | 3 << 16, 0xF)
+    assert model.cmd_results[-1][3] == rm.RES_OK
+    assert send(model, 200, 0, contribution(0, 2, values)) == ("row", 5)
+    fields = fr.parse_agg(model.egress[-1]["bytes"])
+    assert fields["count"] == 8 and fields["type"] == fr.TYPE_FP32 and fields["flags"] & fr.FLAG_ERROR == 0
+    assert fr.unpack_elements(fr.TYPE_FP32, fields["payload"], 8) == values
+    assert model.regs["ECC_CORRECTED"] == 0 and model.regs["ECC_UNCORRECTABLE"] == 0
+
+
+def test_create_clears_earlier_nacks():
+    # a NO_JOB NACK decided before a CREATE's commit is cleared by it, however late its count
+    model = configured()
+    send(model, 100, 0, contribution(0, 0, [0] * 4, tag=20))
+    for name, value in rm.shadow_values(dict(JOB, base=100)).items():
+        model.write(101, rm.GLOBAL_REGS[name], value, 0xF)
+    model.write(102, rm.GLOBAL_REGS["CMD"], rm.CMD_CREATE | 20 << 16, 0xF)
+    assert model.cmd_results[-1][3] == rm.RES_OK
+    assert counters(model, 20)["NACKS"] == (0, 0)
+
+
 TESTS = [test_fp32_add, test_timeouts, test_timeout_of_closed_rounds, test_min_max, test_widen_and_narrow, test_exact_conversion, test_group_shape,
          test_drop_reasons, test_sum_round_and_result_frame, test_nacks_and_epochs,
          test_result_lost_after_epoch_change, test_exact_round, test_inner_node, test_commands,
          test_counts_at_decision, test_parent_nack_before_ready, test_overwrite_discards_waiting_partial,
-         test_epoch_rewrite_checksum]
+         test_epoch_rewrite_checksum, test_mixed_exact_group, test_contribution_flags, test_replay_keeps_round_format,
+         test_create_clears_earlier_nacks]
 
 
 def main():

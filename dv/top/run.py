@@ -1237,7 +1237,10 @@ def run_model(stim, segment, checks, label):
         fields = fr.parse_agg(seen["bytes"]) or {}
         if fields.get("flags", 0) & fr.FLAG_PARTIAL:
             model.partial_starts.setdefault((fields["job"], fields["seq"]), []).append(seen["first"])
-    for event in sorted(segment["events"], key=lambda item: (item[0], item[1], item[3] if item[2] == "frame" else 0)):
+    events = sorted(segment["events"], key=lambda item: (item[0], item[1], item[3] if item[2] == "frame" else 0))
+    for tag in getattr(stim, "commit_by_nacks", ()):
+        events = place_create(stim, segment, events, tag)
+    for event in events:
         cycle, _, kind = event[:3]
         model.advance(cycle)
         if kind == "frame":
@@ -1268,6 +1271,44 @@ def run_model(stim, segment, checks, label):
             checks.check(event[5] == 0, f"{label}: poll of 0x{event[3]:04x} got resp {event[5]}")
             model.observe(cycle, event[3], event[4])
     return model
+
+
+def place_create(stim, segment, events, tag):
+    """A CREATE written while frames of its job arrive takes effect at one point of the decision
+    order, and the NO_JOB NACKs seen at egress tell which. The write moves to just ahead of the
+    first frame of the job that got none, but never past a read, because a read after the command
+    sees it done."""
+    nacked = set()
+    for seen in segment["egress"]:
+        fields = fr.parse_agg(seen["bytes"]) or {}
+        if fields.get("flags", 0) & fr.FLAG_NACK and fields["reason"] == fr.NACK_NO_JOB and fields["job"] == tag:
+            nacked.add((seen["tuser"] & 0xFF, fields["rank"], fields["seq"]))
+    create = rm.CMD_CREATE | tag << 16
+    command = [index for index, event in enumerate(events) if event[2] == "write"
+               and event[3] == rm.GLOBAL_REGS["CMD"] and event[4] & 0x3F0007 == create]
+    if not command:
+        return events
+    write = command[0]
+    earliest = max([index for index in range(write) if events[index][2] == "write"], default=-1) + 1
+    reads = [index for index in range(write + 1, len(events)) if events[index][2] == "read"]
+    latest = reads[0] if reads else len(events)
+    place = latest
+    for index in range(earliest, latest):
+        event = events[index]
+        if event[2] != "frame" or stim.frames[event[4]]["job"] != tag:
+            continue
+        record = stim.frames[event[4]]
+        worker = stim.workers[record["worker"]]
+        if (worker["tuser"] & 0xFF, worker["rank"], record["seq"]) not in nacked:
+            place = index
+            break
+    moved = list(events)
+    event = moved.pop(write)
+    if place > write:
+        place -= 1
+    cycle = moved[place][0] if place < len(moved) and place != write else event[0]
+    moved.insert(place, (cycle,) + tuple(event[1:]))
+    return moved
 
 
 def compare_egress(model, segment, checks, label, complete, latency_bound):
@@ -1517,6 +1558,9 @@ def simulate(binary, stim, seed, outdir, name, regs, plusargs, extra_plusargs, c
     for line in sim_text.splitlines():
         if "Assertion failed" in line or line.startswith("FAIL") or "%Error" in line:
             print(f"{name}: sim: {line}")
+    # an assertion fails the run even where a run-time error limit let the simulation go on
+    failed_assertions = sum(1 for line in sim_text.splitlines() if "Assertion failed" in line)
+    checks.check(failed_assertions == 0, f"{name}: {failed_assertions} assertion failures")
     if not os.path.exists(log_path):
         checks.check(False, f"{name}: simulation wrote no log")
         return None

@@ -97,6 +97,7 @@ module tb_top;
   string frames_path, regs_path, workers_path, log_path;
   int bp_percent, gap_percent, beat_gap_percent, result_drop_permille, axil_delay;
   int quiet_cycles, watchdog, align;
+  int reset_cycles;  // cycles of every reset, 0 for the default lengths
   int log_fd;
   int checks_passed = 0;
   int checks_failed = 0;
@@ -464,6 +465,7 @@ module tb_top;
   int aw_done, w_done, ar_done, b_done, r_done, aw_cycle, w_cycle, ar_cycle;
   int aw_delay, w_delay, ar_delay, resp_delay;
   int reset_left = 0;
+  bit reset_pulse = 0;
   bit finished = 0;
 
   task automatic load_regs();
@@ -590,15 +592,16 @@ module tb_top;
   endtask
 
   // The register script runs one operation at a time: W writes, R reads, P polls
-  // until (data & b) == c, D waits, S starts the workers, Q waits for the traffic
-  // to drain, X resets for a cycles and E ends the run. S and X each begin a new
-  // phase of the frame schedule. M writes a with data b and strobes c[3:0], its
-  // address and data after c[15:8] and c[23:16] cycles, and reads a after c[31:24]
-  // cycles unless that is 255. T runs the next a operations back to back, each
-  // starting in the cycle after the previous one ended, with no delays. J flips
-  // bits b and c (c negative for none) of row a[15:0] of bank a[31:16], and takes
-  // no cycle of its own. K holds m_axis_tready low on the egress ports of mask a
-  // and releases the others, also without a cycle of its own.
+  // until (data & b) == c, D waits, S starts the workers, Q waits for the traffic to
+  // drain, X resets for a + 1 cycles (+reset_cycles sets every reset's length) and E
+  // ends the run. S and X each begin a new phase of the frame schedule. M writes a
+  // with data b and strobes c[3:0], its address and data after c[15:8] and c[23:16]
+  // cycles, and reads a after c[31:24] cycles unless that is 255. T runs the next a
+  // operations back to back, each starting in the cycle after the previous one
+  // ended, with no delays. J flips bits b and c (c negative for none) of row a[15:0]
+  // of bank a[31:16], and takes no cycle of its own. K holds m_axis_tready low on
+  // the egress ports of mask a and releases the others, also without a cycle of its
+  // own.
   task automatic control_tick();
     s_axil_awvalid <= 1'b0;
     s_axil_wvalid <= 1'b0;
@@ -686,7 +689,10 @@ module tb_top;
           if (traffic_done() && egress_idle >= quiet_cycles) reg_pc++;
         end
         "X": begin
-          reset_left = op.a;
+          // A reset of one cycle leaves nothing to count down, so the pulse raises it.
+          reset_left = reset_cycles > 0 ? reset_cycles - 1 : op.a;
+          reset_pulse = 1;
+          if (reset_left == 0) reg_zero_delay = 1;
           phase++;
           phase_start = 0;
           reg_pc++;
@@ -714,7 +720,7 @@ module tb_top;
   // MAIN LOOP
   always @(posedge clk) begin
     abs_cycle <= abs_cycle + 1;
-    if (reset_left > 0 || abs_cycle < 8) rst_next = 1'b1;
+    if (reset_left > 0 || abs_cycle < (reset_cycles > 0 ? reset_cycles - 1 : 8)) rst_next = 1'b1;
     else rst_next = 1'b0;
 
     // first cycle after reset
@@ -732,7 +738,8 @@ module tb_top;
     end
 
     control_tick();
-    if (reset_left > 0) rst_next = 1'b1;
+    if (reset_left > 0 || reset_pulse) rst_next = 1'b1;
+    reset_pulse = 0;
     workers_tick();
     egress_idle++;
     for (int p = 0; p < PORTS; p++) egress_tick(p);
@@ -780,6 +787,7 @@ module tb_top;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 200000;
     if (!$value$plusargs("align=%d", align)) align = 0;
     if (!$value$plusargs("pace=%d", pace)) pace = 0;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 0;
     for (int p = 0; p < PORTS; p++)
       if (!$value$plusargs($sformatf("offset%0d=%%d", p), port_offset[p])) port_offset[p] = 0;
     log_fd = $fopen(log_path, "w");
