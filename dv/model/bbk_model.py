@@ -894,7 +894,7 @@ class Model:
             return ("row", 5)
 
         # row 7
-        if fields["epoch"] != entry["epoch"]:
+        if serial_newer(entry["epoch"], fields["epoch"], 16):
             self.count(job, "NACKS")
             if state is not None and state["job"] == job and state["held"] is not None \
                     and serial_newer(state["held"]["seq"], fields["seq"], 32):
