@@ -450,7 +450,9 @@ was not built whole, but copies of the RTL with one fix taken back each were
 run on the DRR unit test: without D4's fix the list count checker fails in the
 first case, without D5's the newer round is lost at offset 3, without D8's only
 3 NACKs are decided in the 23 cycles of the purge, and without D9's no record
-is taken in its own cycle. D6, D7 and D10 were not run that way.
+is taken in its own cycle. D6 and D7 were not run that way. The cases of D10
+fail on the RTL before its fix, where job 2's result is discarded in the
+teardown case.
 
 ==== ======================================================== ======== ============================================ ========================================
 ID   Failing case                                             Severity Fix                                          Covered by
@@ -510,12 +512,15 @@ D9   With the bypass removed, an idle record is offered six   medium   A record 
      lines on an otherwise idle port take 65 to 69 cycles to           with its length from job_frame, as the first top-level latency tests
      their first beat and miss the 64-cycle target that they           frame of its class's turn, and is linked
      met before.                                                       only if the builder does not take it.
-D10  Job J's result for slot X waits on a held port when a    medium   A generation bit for results, the job of     unit egress_reuse, which fails and is in
-     MODIFY moves J off X and job K takes X. K's record finds          each queued generation kept with its queued  the known-failing list
-     X queued and rewrites J's descriptor, in J's list. A              bit, and a tombstone for the old job's
-     teardown of J then discards K's live result and counts            descriptor, so the new job's record is
-     it to J.                                                          linked in its own class. Designed, not yet
-                                                                       in the RTL.
+D10  Job J's result for slot X waits on a held port when a    medium   A generation bit for results: an id is a     unit egress_reuse (teardown after reuse,
+     MODIFY moves J off X and job K takes X. K's record finds          slot and a generation, and an owner RAM      newer round of the new job, slot back to
+     X queued and rewrites J's descriptor, in J's list. A              keeps the job of each generation. K's        the old job, three owners, reuse around
+     teardown of J then discards K's live result and counts            record is linked in K's class under the free the take); checker a_result_own_class
+     it to J.                                                          generation. J's result stays in J's list,
+                                                                       fails its check or is purged, and is counted
+                                                                       to J. A record that finds both generations
+                                                                       held by other jobs is dropped and counted to
+                                                                       its own job, which the specification states.
 D11  Jobs 1 and 2 have credits of 3,000 bytes and frames of   high     A turn that ends because the class has       unit egress_drr share checks, which
      2,114 and 98 bytes. Job 2's list empties at a decision            nothing ready clears its deficit, also when  failed this way on a copy without the
      in the cycle in which its next record is linked, so its           a link of the class lands in that cycle. A   idle bypass (found there, not by the

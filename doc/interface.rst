@@ -619,9 +619,15 @@ in the requester's encapsulation (IP version and 802.1Q TCI), with ``tuser``
 [7:0] set to the request's ingress ``tuser`` [7:0]. A resend-up is addressed like
 a partial.
 
-A slot has at most one result or partial waiting to be sent. When a newer round
-of the slot completes while it waits, the newer frame takes its place and the
-older one is discarded and counted in the job's ``DISCARDS``. A replay,
+A port has at most one result or partial of each job waiting for a slot. When a
+newer round of the slot completes while the job's frame waits, the newer frame
+takes its place and the older one is discarded and counted in the job's
+``DISCARDS``. A frame of a job that has since lost the slot keeps waiting in its
+own job's turn, and the new owner's frame waits beside it in the new owner's
+turn. A port holds waiting frames of at most two jobs for one slot, so a round
+that completes while frames of two other jobs for its slot wait on its port is
+discarded and counted in its job's ``DISCARDS``. That takes a slot that has
+changed owner twice while the first frame waited. A replay,
 resend-up or NACK waits in a pool of 32 reply descriptors. A reply that finds
 the pool full is dropped and counted in ``REPLY_DROPS``. A descriptor leaves the
 pool when its frame starts to be built, and a port has at most 16 frames that
@@ -758,7 +764,8 @@ A job owns its slot range while it is live or tearing down, and its pending
 slots until they are released. A commit writes the whole entry in one cycle, so
 a frame decision never sees a mix of old and new fields. Commits never stall
 ingress, admission, the accumulator or egress, and the other jobs' results are
-unaffected.
+unaffected. The one exception is a slot released twice while its port holds a
+frame of its first owner, as stated under Egress frames.
 
 ============ ========= ====================================================
 Result code  Name      Meaning
@@ -910,7 +917,9 @@ Kind  Name              Counts
 6     ``RESULTS``       results and partials sent
 7     ``DISCARDS``      waiting descriptors discarded by the build-start check, by
                         a length that changed while they waited, by a newer
-                        round of their slot, or by a teardown
+                        round of their slot, or by a teardown, and rounds
+                        discarded because frames of two other jobs for their
+                        slot waited on their port
 ===== ================= =====================================================
 
 Performance

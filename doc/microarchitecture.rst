@@ -1060,15 +1060,17 @@ Each port's ``bbk_egress_sched`` keeps the port's waiting descriptors in linked
 lists, one for each class, and serves the classes by deficit round robin in the
 classic form, with an active FIFO of backlogged classes. Classes 0 to 63 are
 the jobs and class 64 holds NACKs whose tag is ``JOBS`` or above, so
-``CLASS_W`` is 7. A result or partial is named by its slot and a reply by its
-pool index, so the link RAM has ``SLOTS + 32`` words and needs no free list.
+``CLASS_W`` is 7. A result or partial is named by its slot and a generation
+bit, and a reply by its pool index, so the link RAM has ``2 * SLOTS + 32``
+words and needs no free list. The two generations let a slot that has passed
+to another job hold a waiting result of each owner (see Rewrites).
 Every descriptor carries its charge, the exact frame length from ``job_frame``,
 from the cycle it is linked, and the builder returns nothing.
 
 The module is split as follows:
 
 - ``bbk_egress_enq``: the round done register, the reply queue, the enqueue
-  pipeline, the tails and the queued bit of each slot.
+  pipeline, the tails, the queued bit of each result id and the owner compare.
 - ``bbk_egress_drr``: the class table, the two serve sets, the active FIFO and
   the decision.
 - ``bbk_egress_offer``: the descriptor read, the offer queue, the rewrite of
@@ -1126,22 +1128,25 @@ Storage
 ========================= ================================ ========================== ================================
 Storage                   Words x bits                     Written                    Read
 ========================= ================================ ========================== ================================
-link RAM, three copies    ``(SLOTS + 32)`` x 23            E2, at the old tail (flop) copy k by serve set k at its
+link RAM, three copies    ``(2 * SLOTS + 32)`` x 24        E2, at the old tail (flop) copy k by serve set k at its
                           (successor id, successor charge)                            head id (flop), copy 2 by the
                                                                                       walk at its visited id (flop)
-result RAM                ``SLOTS`` x (job, kind, epoch,   E2, at the slot (flop)     D1, at the decided id (flop)
-                          seq, copy, length)
+result RAM                ``2 * SLOTS`` x (job, kind,      E2, at the generation and  D1, at the decided id (flop)
+                          epoch, seq, copy, length)        slot (flops)
+owner RAM                 ``SLOTS`` x 12 (job of each      E2, at the slot (flop)     E0, at the slot (flop)
+                          generation)
 reply RAM                 32 x ``REPLY_W``                 ``enq_*``, at the index    D1, at the decided id (flop)
                                                            (flop)
 reply side table, flops   32 x 12 (class, kind, IPv6,      ``enq_*``                  E1, at the reply queue head
                           802.1Q)
-tails, flops              65 x (2 x 11 + 1)                E1, read and written in    E1
+tails, flops              65 x (2 x 12 + 1)                E1, read and written in    E1
                                                            one cycle
-queued bits, flops        ``SLOTS``                        E2 set, take clear         E0, at the slot (flop)
-class table, flops        65 x 76 (count, strand,          write-back and E2          load, at the FIFO head (flop)
+queued bits, flops        ``2 * SLOTS``                    E2 set, take clear         E0, at the slot (flop), both
+                                                                                      generations
+class table, flops        65 x 79 (count, strand,          write-back and E2          load, at the FIFO head (flop)
                           deficit, two strand heads with
                           charges), active bit
-serve sets, flops         2 x about 110                    every cycle                the decision
+serve sets, flops         2 x about 115                    every cycle                the decision
 active FIFO, flops        65 x 7, two write ports          re-append and E2           load
 offer queue, flops        4 x about 410                    capture                    offer
 backlog bits, flops       65 + 1                           E2, decision, detach       result port take
@@ -1183,29 +1188,32 @@ and replies from the pool, are linked at most one a cycle:
 Stage Work
 ===== ======================================================================================
 E0    ``s_done_*`` is captured in the round done register, unless the idle bypass took
-      it. The port and ``R_DIRECT`` are compared after it, and the slot's queued bit is
-      read at the registered slot and masked with the registered takes and discards of
-      this cycle. A reply is written into the reply RAM and its side table and pushed into
+      it. The port and ``R_DIRECT`` are compared after it. The queued bits of both
+      generations of the slot are read at the registered slot and masked with the
+      registered takes and discards of this cycle, and the owner RAM is read there. A reply is written into the reply RAM and its side table and pushed into
       the reply queue.
-E1    The round done register goes ahead. Its queued bit is masked again with the
-      registered takes and discards of this cycle. The reply queue head goes ahead in a cycle
+E1    The round done register goes ahead. Its queued bits are masked again with the
+      registered takes and discards of this cycle, and the owner word arrives. The reply queue head goes ahead in a cycle
       without a record, so a reply waits while records arrive back to back and is never
       lost, because the queue holds every pool entry at most once. The class is the job,
       or 64 for a NACK whose tag is ``JOBS`` or above (the reply request's job field is
       only the tag's low bits). ``job_frame`` of the class gives the length:
       ``F_RESULT``, ``F_PARTIAL``, the requester's header for a NACK, or that header plus
       ``F_PAYLOAD`` for a replay (one 12-bit add). Class 64 has ``NOJOB_CREDIT``. The
-      record is dropped if its job is tearing down, and it rewrites in place if its slot
-      is queued (see Rewrites). Otherwise the tail of strand ``enq`` of the class is read, replaced by the
-      descriptor's id, and ``enq`` flips, all in this stage.
+      record is dropped if its job is tearing down. It rewrites in place if a
+      generation of its slot is queued for its own job, it is dropped if both are queued
+      for other jobs, and it takes a free generation otherwise (see Rewrites). A
+      descriptor to link has the tail of strand ``enq`` of its class read and replaced
+      by its id, and ``enq`` flips, all in this stage.
 E2    The descriptor is written. With ``n`` at least 2, the three link RAM copies are
       written at the old tail (a flop from E1) with the id and charge. With ``n`` at most 1 the
       descriptor becomes the head of its strand. ``n`` grows by one, in the class table
       or in the serve set that holds the class. A class whose ``n`` was 0 and that is
       not active is made active: it is loaded straight into a free serve set when the
-      FIFO is empty, and pushed into the FIFO otherwise. A result's slot is marked queued
-      as the record enters E2, so E0 sees the mark from then on. The descriptor is
-      visible to the decision in the next cycle.
+      FIFO is empty, and pushed into the FIFO otherwise. A result's id is marked queued
+      as the record enters E2, so E0 sees the mark from then on, and the owner RAM is
+      written with the record's job in its generation. The descriptor is visible to the
+      decision in the next cycle.
 ===== ======================================================================================
 
 ``n`` at E2 is read where the class is, before a pop of the class in the same
@@ -1343,40 +1351,56 @@ Two FIFO pushes in one cycle                    Two write ports. A class is in t
 Rewrites
 """"""""
 
-A round done record whose slot has a queued result rewrites that result in
-place. It writes the result RAM at the slot in E2 and counts the older round in
-``DISCARDS``. The descriptor keeps its place and its charge in the list, so no
-link word changes, but ``offer_bytes`` is the new record's own length, which is
-what the builder compares. A partial rewritten by an overwrite's result is
-charged the partial's length and sent as a result.
+A slot has two generations, and each has a queued bit and, in the owner RAM,
+the job whose result it holds. A round done record compares its job with the
+owner of each queued generation of its slot:
+
+- A queued generation of its own job is rewritten in place. This is the usual
+  case of a newer round of a waiting slot. The result RAM is written at that id
+  in E2 and the older round is counted in ``DISCARDS``. The descriptor keeps
+  its place and its charge in the list, so no link word changes, but
+  ``offer_bytes`` is the new record's own length, which is what the builder
+  compares. A partial rewritten by an overwrite's result is charged the
+  partial's length and sent as a result.
+- With no such generation, the record is linked in its own class under a free
+  generation, generation 0 when both are free.
+- With both generations queued for other jobs, the record is dropped and
+  counted in its job's ``DISCARDS``.
+
+A TEARDOWN frees its slots only after the purge, so a result of a slot's old
+job can still wait when another job takes the slot only after a MODIFY has
+released it. The new job's record then finds the old job's result queued and
+is linked under the other generation. That result stays in the old job's
+list and is not touched. It fails its check at the builder, because the slot
+no longer holds that round of that job, or it is discarded by the old job's
+purge walk, and either way it is counted in the old job's ``DISCARDS``. Its
+queued bit clears on that take or discard like any other. Both generations
+are queued for other jobs only when the slot has changed owner twice while the
+first result waited, which needs a port held through two release delays, and
+only then is a result lost. The idle bypass never meets a queued generation,
+because it runs only when the scheduler is empty.
 
 The queued bit is set as the record enters E2 and cleared when the descriptor
-is taken or discarded, one cycle late from a registered take or discard. A
-record reads the bit in E0 and masks it there and again in E1 with the
-registered clears of each cycle, so a take in the cycle of the E0 read or in the
-cycle before it is always seen. E1 also adds a link of the same slot in E2, so
-two records of one slot in consecutive cycles link once and rewrite once. A
-decided descriptor is still waiting, so a rewrite also reaches it:
+is taken or discarded, one cycle late from a registered take or discard of its
+id. A record reads both bits in E0 and masks them there and again in E1 with
+the registered clears of each cycle, so a take in the cycle of the E0 read or
+in the cycle before it is always seen. E1 also adds a link of the same slot in
+E2. The owner RAM is read in E0 and written in E2, so a word written in the
+cycle of the read is kept in E0 and a word written in the cycle of E1 is taken
+from E2. Two records of one slot in consecutive cycles therefore link once and
+rewrite once. The owner word reaches E1 late in the cycle from the RAM, so the
+purge walk and the dead entries wait for every record that finds a generation
+of its slot queued, whether it then rewrites or not. A decided descriptor is
+still waiting, so a rewrite also reaches it:
 
 - The offer is held back (``offer_valid`` low) in a cycle in which the offered
   descriptor is a result whose slot equals that of the record in E1 or E2, so a
-  rewrite never loses its frame to a take in the same cycle.
-- E2 compares the slot with D1, D2 and the offer queue entries, and
-  rewrites the matching entry's fields and length. A rewrite in the cycle of the
-  D1 read returns the old word, so it is marked in D1 and the record's fields are
-  taken at D2.
-
-A slot can pass to another job while a result of its old job still waits, when
-a MODIFY moves the old job off the slot and a new job takes it. The record of
-the new job must then not rewrite the old job's descriptor, which sits in the
-old job's list. The fix is a generation bit for results: a result's id is its
-slot and a generation, the link and result RAMs grow to ``2 * SLOTS + 32`` and
-``2 * SLOTS`` words, and the job of each queued generation is kept with its
-queued bit. A record whose job differs from the queued one leaves the old
-descriptor as a tombstone, discarded and counted to the old job when it is
-decided or walked, and is linked in its own class under the other generation.
-The RTL does not have this yet, and the unit test of the case
-(``unit-egress_reuse``) fails and is in the known-failing list.
+  rewrite never loses its frame to a take in the same cycle. The compare is of
+  the slot alone, so a result of the other generation may wait a cycle.
+- E2 compares the id (generation and slot) with D1, D2 and the offer queue
+  entries, and rewrites the matching entry's fields and length. A rewrite in
+  the cycle of the D1 read returns the old word, so it is marked in D1 and the
+  record's fields are taken at D2.
 
 Purge
 """""
@@ -1402,7 +1426,7 @@ the reply queue is held and the cycle of the detach. It proceeds as follows:
 - The walk reads the detached list through link copy 2, alternating between the
   strands in list order, so it visits one descriptor a cycle while the serve
   sets go on deciding for the other classes. A result or partial is
-  discarded and its queued bit cleared, a replay or resend-up is discarded and
+  discarded and the queued bit of its id cleared, a replay or resend-up is discarded and
   its pool entry returned (``rel_valid``), and a NACK goes back into the reply
   queue to be linked again. The walk waits in a cycle in which ``enq_valid``
   meets a NACK, in which another discard or pool return is made, or in which the
@@ -1410,7 +1434,8 @@ the reply queue is held and the cycle of the detach. It proceeds as follows:
 - ``purge_busy`` falls once the walk has ended, no dead entry is left and the
   reply queue holds no reply of the job other than NACKs.
 
-Discard events of E1 (a job tearing down, a rewrite, a drop in a purge), of the
+Discard events of E1 (a job tearing down, a rewrite, a record that finds both
+generations taken, a drop in a purge), of the
 walk and of dead entries go through the four-entry discard queue, and the
 builder's discards (``bld_discard_*``) go first on ``discard_valid``, as before.
 Class 64 is never purged.
@@ -1418,7 +1443,7 @@ Class 64 is never purged.
 Reset clears the stage valids, the sets, the FIFO, the active bits, every count,
 deficit and strand bit, the queued bits, the reply queue, the offer queue and the
 purge state. RAM contents are not cleared, and a word is read only where a count
-says it was written.
+or a queued bit says it was written.
 
 Idle bypass
 """""""""""
@@ -1540,16 +1565,21 @@ each about the same. No RAM address comes from logic other than a multiplexer of
 flops by flops.
 
 ``make synth-unit UNIT=bbk_egress_sched`` synthesizes one port's scheduler at
-full size and times it at the slow corner. With the backlog bits it meets
-575 MHz with a worst slack of 109.8 ps and no failing endpoint, in 115,863
-cells and 27,090 um2, of which the class table, serve sets and FIFO
-(``bbk_egress_drr``) are 69,286 cells. The backlog bits, their clears from the
-decision and the tree of ``backlog_multi`` add about 1,200 cells, and
-``backlog_multi`` has 427 ps of slack although its clear follows the decision.
-The worst path runs from the reply queue head through the side table and the
-purge compare of E1 into the walk count of the purge. The decision itself is
-not among the ten worst paths. The estimate of 30,000 cells was low, because every class table
-entry has four writers and three 65:1 read ports.
+full size and times it at the slow corner. It meets 575 MHz with a worst slack
+of 153.6 ps and no failing endpoint, in 127,511 cells and 41,805 um2. Of these,
+91 ``fakeregfile_128x64`` macros take about 25,000 um2 (51 for the three link
+RAM copies, 32 for the result RAM and 8 for the owner RAM), and the class
+table, serve sets and FIFO (``bbk_egress_drr``) are 71,890 cells. The backlog
+bits, their clears from the decision and the tree of ``backlog_multi`` add
+about 1,200 cells. The worst path runs from the reply queue head through the
+side table and the purge compare of E1 into the walk count of the purge. The
+decision itself is not among the ten worst paths.
+
+The result and link RAM write data and the owner RAM addresses come from
+registers of their own, because a register that drove both the serve sets'
+head words and the write data of all 51 link macros would be slowed past the
+cycle by that load. The estimate of 30,000 cells was low, because
+every class table entry has four writers and three 65:1 read ports.
 
 Result pipeline
 ^^^^^^^^^^^^^^^
@@ -2301,6 +2331,7 @@ frame records        a port 16 x 434                                 egress
 job templates        1      64 x 416                                 job table
 counters             14     one 64 x 160, nine 64 x 32, four 16 x 32 csr
 descriptor links     1      result and reply descriptors             egress
+slot owners          a port 1,024 x 12 (job of each generation)      egress
 descriptor queue     a port 32 x 352                                 ingress
 ==================== ====== ======================================== ==========
 

@@ -1,4 +1,4 @@
-// Bound checks of the egress scheduler: active FIFO, serve sets, list counts, offer queue and purge.
+// Bound checks of the egress scheduler: active FIFO, serve sets, list counts, offer queue, purge and queued results.
 /* verilator lint_off DECLFILENAME */
 module bbk_egress_drr_sva #(
     parameter CLASSES = 65,
@@ -184,10 +184,22 @@ module bbk_egress_sched_sva #(
     input logic [1:0] set_valid,
     input logic [2*CLASS_W-1:0] set_class,
     input logic [2*LIST_COUNT_W-1:0] set_count,
-    input logic [LIST_COUNT_W-1:0] table_count[CLASSES]
+    input logic [LIST_COUNT_W-1:0] table_count[CLASSES],
+    input logic d2_result,
+    input logic [JOB_W-1:0] d2_job,
+    input logic [CLASS_W-1:0] d2_class,
+    input logic crowded
 );
 
   localparam [KIND_W-1:0] NACK = 3'd4;
+
+  // RESULTS IN THEIR OWN CLASS
+  // A result is decided from its job's list and carries that job's fields, also
+  // after a rewrite and when its slot has passed to another job.
+  a_result_own_class :
+  assert property (@(posedge clk) disable iff (rst) d2_result |-> int'(d2_job) == int'(d2_class));
+  c_three_owners :
+  cover property (@(posedge clk) disable iff (rst) crowded);
 
   // OFFER QUEUE
   a_queue_bound :
@@ -249,7 +261,6 @@ module bbk_egress_sched_sva #(
   )-1:0]] && offer_valid && offer_job == purged_job |-> offer_kind == NACK);
 
 endmodule
-/* verilator lint_on DECLFILENAME */
 
 bind bbk_egress_sched bbk_egress_sched_sva #(
     .JOBS        (JOBS),
@@ -280,5 +291,61 @@ bind bbk_egress_sched bbk_egress_sched_sva #(
     .set_valid        (u_drr.set_valid_reg),
     .set_class        ({u_drr.set_class_reg[1], u_drr.set_class_reg[0]}),
     .set_count        ({u_drr.set_count_reg[1], u_drr.set_count_reg[0]}),
-    .table_count      (u_drr.table_count_reg)
+    .table_count      (u_drr.table_count_reg),
+    .d2_result        (u_offer.d2_valid_reg && !u_offer.d2_reply),
+    .d2_job           (u_offer.d2_fields[JOB_W-1:0]),
+    .d2_class         (u_offer.d2_class_reg),
+    .crowded          (u_enq.e1_crowded)
 );
+
+// Bound check of the enqueue side: the queued bits that a record sees in E1.
+module bbk_egress_enq_sva #(
+    parameter RESULT_ID_W = 11
+) (
+    input logic clk,
+    input logic rst,
+    input logic e1_valid,
+    input logic [RESULT_ID_W-2:0] e1_slot,
+    input logic [1:0] e1_queued,
+    input logic [1:0] queued_now,
+    input logic take_clear,
+    input logic [RESULT_ID_W-1:0] take_clear_id,
+    input logic gone_clear,
+    input logic [RESULT_ID_W-1:0] gone_clear_id,
+    input logic link,
+    input logic link_generation
+);
+
+  logic [1:0] clearing;
+
+  always_comb begin
+    for (int g = 0; g < 2; g++)
+    clearing[g] = (take_clear && take_clear_id == {1'(g), e1_slot}) || (gone_clear && gone_clear_id == {1'(g), e1_slot});
+  end
+
+  // The registered and forwarded bits equal the queued bits of this cycle less
+  // the clears that land at its end.
+  a_e1_queued :
+  assert property (@(posedge clk) disable iff (rst) e1_valid |-> e1_queued == (queued_now & ~clearing));
+  a_link_free :
+  assert property (@(posedge clk) disable iff (rst) link |-> !e1_queued[link_generation]);
+
+endmodule
+
+bind bbk_egress_enq bbk_egress_enq_sva #(
+    .RESULT_ID_W(RESULT_ID_W)
+) u_enq_sva (
+    .clk            (clk),
+    .rst            (rst),
+    .e1_valid       (e1_valid_reg),
+    .e1_slot        (e1_record_slot),
+    .e1_queued      (e1_queued),
+    .queued_now     ({queued_reg[{1'b1, e1_record_slot}], queued_reg[{1'b0, e1_record_slot}]}),
+    .take_clear     (take_clear_reg),
+    .take_clear_id  (take_clear_id_reg),
+    .gone_clear     (gone_clear_reg),
+    .gone_clear_id  (gone_clear_id_reg),
+    .link           (e1_link_record),
+    .link_generation(e1_generation)
+);
+/* verilator lint_on DECLFILENAME */

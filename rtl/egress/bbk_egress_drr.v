@@ -41,8 +41,8 @@ module bbk_egress_drr #(
   localparam CLASSES = JOBS + 1;
   localparam CLASS_W = $clog2(CLASSES);
   localparam [CLASS_W-1:0] NOJOB_CLASS = JOBS[CLASS_W-1:0];
-  localparam ID_W = SLOT_IDX_W + 1;
-  localparam LIST_COUNT_W = $clog2(SLOTS + 32 + 1);
+  localparam ID_W = SLOT_IDX_W + 2;
+  localparam LIST_COUNT_W = $clog2(2 * SLOTS + 32 + 1);
   localparam DEF_W = QUANTUM_W + 2;
   localparam FIFO_W = $clog2(CLASSES + 1);
   localparam [FIFO_W-1:0] FIFO_LAST = CLASSES[FIFO_W-1:0] - 1'b1;

@@ -23,11 +23,18 @@ module bbk_egress_enq #(
     walk_requeue_index,
     reply_nack,
     take_clear,
-    take_clear_slot,
+    take_clear_id,
     gone_clear,
-    gone_clear_slot,
+    gone_clear_id,
+    owner_rd_en,
+    owner_rd_slot,
+    owner_rd_data,
+    owner_wr_en,
+    owner_wr_slot,
+    owner_wr_data,
     e1_record_valid,
     e1_slot,
+    e1_event,
     e1_discard,
     e1_discard_job,
     e1_release,
@@ -42,7 +49,10 @@ module bbk_egress_enq #(
     e2_record_valid,
     e2_rewrite,
     e2_slot,
+    e2_generation,
     e2_fields,
+    e2_link_word,
+    e2_result_id,
     enq_idle
 );
 
@@ -56,7 +66,9 @@ module bbk_egress_enq #(
   localparam [CLASS_W-1:0] NOJOB_CLASS = JOBS[CLASS_W-1:0];
   localparam ENTRIES = 32;
   localparam INDEX_W = 5;
-  localparam ID_W = SLOT_IDX_W + 1;  // [SLOT_IDX_W] set for a reply
+  localparam RESULT_ID_W = SLOT_IDX_W + 1;  // generation and slot
+  localparam ID_W = RESULT_ID_W + 1;  // [RESULT_ID_W] set for a reply
+  localparam OWNER_W = 2 * JOB_IDX_W;  // job of each generation
   localparam FIELDS_W = JOB_W + KIND_W + EPOCH_W + SEQ_W + 1 + FLEN_W;
 
   input wire clk;
@@ -78,11 +90,18 @@ module bbk_egress_enq #(
   input wire [INDEX_W-1:0] walk_requeue_index;
   output wire [ENTRIES-1:0] reply_nack;
   input wire take_clear;
-  input wire [SLOT_IDX_W-1:0] take_clear_slot;
+  input wire [RESULT_ID_W-1:0] take_clear_id;
   input wire gone_clear;  // a result discarded by the walk or as a dead entry
-  input wire [SLOT_IDX_W-1:0] gone_clear_slot;
+  input wire [RESULT_ID_W-1:0] gone_clear_id;
+  output wire owner_rd_en;
+  output wire [SLOT_IDX_W-1:0] owner_rd_slot;
+  input wire [OWNER_W-1:0] owner_rd_data;
+  output wire owner_wr_en;
+  output wire [SLOT_IDX_W-1:0] owner_wr_slot;
+  output wire [OWNER_W-1:0] owner_wr_data;
   output wire e1_record_valid;
   output wire [SLOT_IDX_W-1:0] e1_slot;
+  output wire e1_event;  // a discard or pool return may be made in E1
   output wire e1_discard;
   output wire [JOB_W-1:0] e1_discard_job;
   output wire e1_release;
@@ -97,21 +116,24 @@ module bbk_egress_enq #(
   output reg e2_record_valid;  // link or rewrite of a result
   output reg e2_rewrite;
   output reg [SLOT_IDX_W-1:0] e2_slot;
+  output reg e2_generation;
   output reg [FIELDS_W-1:0] e2_fields;
+  output reg [ID_W+FLEN_W-1:0] e2_link_word;  // link RAM write data
+  output reg [RESULT_ID_W-1:0] e2_result_id;  // result RAM write address
   output wire enq_idle;
 
   integer queue_entry;
   integer side_entry;
   integer strand_class;
-  integer queued_slot;
+  integer queued_id;
 
-  // QUEUED SLOT CLEARS
-  // Takes and discards clear a slot's queued bit a cycle late. A record reads
-  // the bit in E0 and again in E1 against the clears of both cycles.
+  // QUEUED CLEARS
+  // Takes and discards clear a result's queued bit a cycle late. A record reads
+  // the bits in E0 and again in E1 against the clears of both cycles.
   reg take_clear_reg;
-  reg [SLOT_IDX_W-1:0] take_clear_slot_reg;
+  reg [RESULT_ID_W-1:0] take_clear_id_reg;
   reg gone_clear_reg;
-  reg [SLOT_IDX_W-1:0] gone_clear_slot_reg;
+  reg [RESULT_ID_W-1:0] gone_clear_id_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -121,14 +143,14 @@ module bbk_egress_enq #(
       take_clear_reg <= take_clear;
       gone_clear_reg <= gone_clear;
     end
-    take_clear_slot_reg <= take_clear_slot;
-    gone_clear_slot_reg <= gone_clear_slot;
+    take_clear_id_reg <= take_clear_id;
+    gone_clear_id_reg <= gone_clear_id;
   end
 
   function cleared;
-    input [SLOT_IDX_W-1:0] slot;
+    input [RESULT_ID_W-1:0] id;
     begin
-      cleared = (take_clear_reg && (take_clear_slot_reg == slot)) || (gone_clear_reg && (gone_clear_slot_reg == slot));
+      cleared = (take_clear_reg && (take_clear_id_reg == id)) || (gone_clear_reg && (gone_clear_id_reg == id));
     end
   endfunction
 
@@ -136,7 +158,7 @@ module bbk_egress_enq #(
   reg done0_valid_reg;
   reg done0_taken_reg;
   reg [DONE_W-1:0] done0_data_reg;
-  reg [SLOTS-1:0] queued_reg;
+  reg [2*SLOTS-1:0] queued_reg;  // [generation * SLOTS + slot]
 
   always @(posedge clk) begin
     if (rst) begin
@@ -152,11 +174,34 @@ module bbk_egress_enq #(
   wire [SLOT_IDX_W-1:0] done0_slot = done0_data_reg[R_SLOT+:SLOT_IDX_W];
   wire done0_hit = done0_valid_reg & ~done0_taken_reg & ~done0_data_reg[R_DIRECT] &
       (done0_data_reg[R_OUT_PORT+:PORT_W] == PORT[PORT_W-1:0]);
-  wire done0_queued = queued_reg[done0_slot] & ~cleared(done0_slot);
+  wire [1:0] done0_queued;
+  assign done0_queued[0] = queued_reg[{1'b0, done0_slot}] & ~cleared({1'b0, done0_slot});
+  assign done0_queued[1] = queued_reg[{1'b1, done0_slot}] & ~cleared({1'b1, done0_slot});
+
+  // OWNER READ
+  // The owner RAM holds the job of each generation of a slot and is read at the
+  // registered slot. E2 writes it in the cycle of this read, which returns the
+  // old word, so that write is kept for E1.
+  reg e2_owner_write;
+  reg [OWNER_W-1:0] e2_owner;
+  reg [SLOT_IDX_W-1:0] e2_owner_slot;
+  reg [SLOT_IDX_W-1:0] owner_rd_slot_reg;
+
+  // a register of its own for the RAM address, as for the write data below
+  (* keep *)
+  always @(posedge clk) begin
+    owner_rd_slot_reg <= s_done_data[R_SLOT+:SLOT_IDX_W];
+  end
+  wire done0_owner_forward = e2_owner_write & (e2_slot == done0_slot);
+
+  assign owner_rd_en   = done0_valid_reg;
+  assign owner_rd_slot = owner_rd_slot_reg;
 
   // E1 REGISTER
   reg e1_valid_reg;
-  reg e1_queued_reg;
+  reg [1:0] e1_queued_reg;
+  reg e1_forward_reg;
+  reg [OWNER_W-1:0] e1_forward_owner_reg;
   reg [DONE_W-1:0] e1_data_reg;
 
   always @(posedge clk) begin
@@ -166,7 +211,9 @@ module bbk_egress_enq #(
       e1_valid_reg <= done0_hit;
     end
     e1_queued_reg <= done0_queued;
-    e1_data_reg   <= done0_data_reg;
+    e1_forward_reg <= done0_owner_forward;
+    e1_forward_owner_reg <= e2_owner;
+    e1_data_reg <= done0_data_reg;
   end
 
   // REPLY QUEUE
@@ -245,14 +292,34 @@ module bbk_egress_enq #(
   assign purge_reply_pending = |(purged_entry & in_queue_reg);
 
   // E1 SELECT
+  // A record rewrites the queued result of its own job, whichever generation
+  // holds it. Otherwise it is linked under a free generation, so a result of
+  // the slot's earlier owner stays in that owner's list and fails its check
+  // or its purge. With both generations queued for other jobs it is dropped.
   wire [JOB_IDX_W-1:0] e1_job_index = e1_data_reg[R_JOB+:JOB_IDX_W];
   wire [SLOT_IDX_W-1:0] e1_record_slot = e1_data_reg[R_SLOT+:SLOT_IDX_W];
   wire e1_drop = e1_valid_reg & job_down[e1_job_index];
-  wire e1_queued = (e1_queued_reg & ~cleared(
-      e1_record_slot
-  )) | (e2_valid & e2_record_valid & ~e2_rewrite & (e2_slot == e1_record_slot));
-  wire e1_rewrite = e1_valid_reg & ~e1_drop & e1_queued;
-  wire e1_link_record = e1_valid_reg & ~e1_drop & ~e1_queued;
+  wire e2_same_slot = e2_owner_write & (e2_slot == e1_record_slot);
+  wire [OWNER_W-1:0] e1_owner = e2_same_slot ? e2_owner : (e1_forward_reg ? e1_forward_owner_reg : owner_rd_data);
+  wire [1:0] e1_queued;
+  wire [1:0] e1_match;
+  genvar generation;
+  generate
+    for (generation = 0; generation < 2; generation = generation + 1) begin : g_generation
+      localparam [0:0] GENERATION = generation;
+      assign e1_queued[generation] = (e1_queued_reg[generation] & ~cleared(
+          {GENERATION, e1_record_slot}
+      )) | (e2_same_slot & (e2_generation == GENERATION));
+      assign e1_match[generation] = e1_queued[generation] & (e1_owner[JOB_IDX_W*generation+:JOB_IDX_W] == e1_job_index);
+    end
+  endgenerate
+
+  wire e1_own = |e1_match;
+  wire e1_full = &e1_queued;
+  wire e1_rewrite = e1_valid_reg & ~e1_drop & e1_own;
+  wire e1_link_record = e1_valid_reg & ~e1_drop & ~e1_own & ~e1_full;
+  wire e1_crowded = e1_valid_reg & ~e1_drop & ~e1_own & e1_full;
+  wire e1_generation = e1_own ? ~e1_match[0] : e1_queued[0];
 
   wire [CLASS_W-1:0] rq_class = side_class_reg[rq_head];
   wire [KIND_W-1:0] rq_kind = side_kind_reg[rq_head];
@@ -262,10 +329,15 @@ module bbk_egress_enq #(
 
   assign e1_record_valid = e1_valid_reg;
   assign e1_slot = e1_record_slot;
-  assign e1_discard = e1_drop | e1_rewrite | (rq_pop & rq_purged);
+  assign e1_discard = e1_drop | e1_rewrite | e1_crowded | (rq_pop & rq_purged);
   assign e1_discard_job = e1_valid_reg ? e1_data_reg[R_JOB+:JOB_W] : {{(JOB_W - JOB_IDX_W) {1'b0}}, rq_job_index};
   assign e1_release = rq_pop & rq_purged;
   assign e1_release_index = rq_head;
+
+  // The purge walk and dead entries wait for every record that finds its slot
+  // queued, which is known from flops, because the owner compare comes late
+  // from the RAM.
+  assign e1_event = e1_drop | (e1_valid_reg & (|e1_queued)) | (rq_pop & rq_purged);
 
   // FRAME LENGTH AND CREDIT
   wire [JOB_IDX_W-1:0] length_job = e1_valid_reg ? e1_job_index : rq_job_index;
@@ -291,7 +363,8 @@ module bbk_egress_enq #(
   reg [CLASSES-1:0] enq_strand_reg;
   wire link_go = e1_link_record | rq_link;
   wire link_strand = enq_strand_reg[link_class];
-  wire [ID_W-1:0] link_id = e1_valid_reg ? {1'b0, e1_record_slot} : {1'b1, {(SLOT_IDX_W - INDEX_W) {1'b0}}, rq_head};
+  wire [ID_W-1:0] link_id = e1_valid_reg ? {1'b0, e1_generation, e1_record_slot} :
+      {1'b1, {(RESULT_ID_W - INDEX_W) {1'b0}}, rq_head};
 
   always @(posedge clk) begin
     if (link_go) begin
@@ -313,23 +386,40 @@ module bbk_egress_enq #(
 
   assign purge_enq_strand = enq_strand_reg[purge_class];
 
-  // QUEUED SLOTS
-  // A linked result marks its slot as it enters E2, so that E0 sees the mark
-  // from that cycle on.
+  // QUEUED RESULTS
+  // A linked result marks its generation of the slot as it enters E2, so that
+  // E0 sees the mark from that cycle on.
   always @(posedge clk) begin
     if (rst) begin
-      queued_reg <= {SLOTS{1'b0}};
+      queued_reg <= {(2 * SLOTS) {1'b0}};
     end else begin
-      for (queued_slot = 0; queued_slot < SLOTS; queued_slot = queued_slot + 1) begin
-        if (e1_link_record && (e1_record_slot == queued_slot[SLOT_IDX_W-1:0])) begin
-          queued_reg[queued_slot] <= 1'b1;
-        end else if ((take_clear_reg && (take_clear_slot_reg == queued_slot[SLOT_IDX_W-1:0])) ||
-                     (gone_clear_reg && (gone_clear_slot_reg == queued_slot[SLOT_IDX_W-1:0]))) begin
-          queued_reg[queued_slot] <= 1'b0;
+      for (queued_id = 0; queued_id < 2 * SLOTS; queued_id = queued_id + 1) begin
+        if (e1_link_record && ({e1_generation, e1_record_slot} == queued_id[RESULT_ID_W-1:0])) begin
+          queued_reg[queued_id] <= 1'b1;
+        end else if ((take_clear_reg && (take_clear_id_reg == queued_id[RESULT_ID_W-1:0])) ||
+                     (gone_clear_reg && (gone_clear_id_reg == queued_id[RESULT_ID_W-1:0]))) begin
+          queued_reg[queued_id] <= 1'b0;
         end
       end
     end
   end
+
+  // OWNER WRITE
+  wire [OWNER_W-1:0] link_owner = e1_generation ? {e1_job_index, e1_owner[0+:JOB_IDX_W]} :
+      {e1_owner[JOB_IDX_W+:JOB_IDX_W], e1_job_index};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      e2_owner_write <= 1'b0;
+    end else begin
+      e2_owner_write <= e1_link_record;
+    end
+    e2_owner <= link_owner;
+  end
+
+  assign owner_wr_en   = e2_owner_write;
+  assign owner_wr_slot = e2_owner_slot;
+  assign owner_wr_data = e2_owner;
 
   // E2 REGISTER
   always @(posedge clk) begin
@@ -349,6 +439,15 @@ module bbk_egress_enq #(
     e2_tail <= tail_reg[{link_class, link_strand}];
     e2_credit <= link_credit;
     e2_slot <= e1_record_slot;
+    e2_generation <= e1_generation;
+  end
+
+  // RAM WRITE DATA
+  // The result and link RAM write data have registers of their own, apart from
+  // the id and length that the serve sets load, because each drives a column
+  // of macros. The keep stops them being merged back into one register.
+  (* keep *)
+  always @(posedge clk) begin
     e2_fields <= {
       link_length,
       e1_data_reg[R_COPY],
@@ -357,6 +456,9 @@ module bbk_egress_enq #(
       e1_data_reg[R_KIND+:KIND_W],
       e1_data_reg[R_JOB+:JOB_W]
     };
+    e2_link_word <= {link_id, link_length};
+    e2_result_id <= {e1_generation, e1_record_slot};
+    e2_owner_slot <= e1_record_slot;
   end
 
   assign enq_idle = ~done0_hit & ~e1_valid_reg & ~e2_valid & ~e2_record_valid & ~rq_valid;

@@ -19,6 +19,7 @@ module bbk_egress_offer #(
     e2_record_valid,
     e2_rewrite,
     e2_slot,
+    e2_generation,
     e2_fields,
     s_done_valid,
     s_done_data,
@@ -33,10 +34,10 @@ module bbk_egress_offer #(
     dead_job,
     dead_reply,
     dead_index,
-    dead_slot,
+    dead_id,
     dead_pending,
     take_clear,
-    take_clear_slot,
+    take_clear_id,
     room,
     offer_idle,
     offer_valid,
@@ -59,7 +60,8 @@ module bbk_egress_offer #(
   localparam JOB_IDX_W = $clog2(JOBS);
   localparam CLASS_W = $clog2(JOBS + 1);
   localparam INDEX_W = 5;
-  localparam ID_W = SLOT_IDX_W + 1;
+  localparam RESULT_ID_W = SLOT_IDX_W + 1;  // generation and slot
+  localparam ID_W = RESULT_ID_W + 1;  // [RESULT_ID_W] set for a reply
   localparam FIELDS_W = JOB_W + KIND_W + EPOCH_W + SEQ_W + 1 + FLEN_W;
   localparam DEPTH = 4;
   localparam ENTRY_W = ID_W + CLASS_W + FIELDS_W + REPLY_W;
@@ -93,6 +95,7 @@ module bbk_egress_offer #(
   input wire e2_record_valid;
   input wire e2_rewrite;
   input wire [SLOT_IDX_W-1:0] e2_slot;
+  input wire e2_generation;
   input wire [FIELDS_W-1:0] e2_fields;
   input wire s_done_valid;
   input wire [DONE_W-1:0] s_done_data;
@@ -107,10 +110,10 @@ module bbk_egress_offer #(
   output wire [JOB_W-1:0] dead_job;
   output wire dead_reply;
   output wire [INDEX_W-1:0] dead_index;
-  output wire [SLOT_IDX_W-1:0] dead_slot;
+  output wire [RESULT_ID_W-1:0] dead_id;
   output wire dead_pending;
   output wire take_clear;
-  output wire [SLOT_IDX_W-1:0] take_clear_slot;
+  output wire [RESULT_ID_W-1:0] take_clear_id;
   output wire room;
   output wire offer_idle;
   output wire offer_valid;
@@ -152,7 +155,8 @@ module bbk_egress_offer #(
 
   // A rewrite in the cycle of the read returns the old word, so its fields are
   // kept for D2.
-  wire d1_rewritten = e2_rewrite & d1_valid_reg & ~d1_id_reg[SLOT_IDX_W] & (d1_id_reg[SLOT_IDX_W-1:0] == e2_slot);
+  wire [ID_W-1:0] rewrite_id = {1'b0, e2_generation, e2_slot};
+  wire d1_rewritten = e2_rewrite & d1_valid_reg & (d1_id_reg == rewrite_id);
 
   // D2 CAPTURE
   reg d2_valid_reg;
@@ -175,8 +179,8 @@ module bbk_egress_offer #(
     d2_rewrite_reg <= e2_fields;
   end
 
-  wire d2_reply = d2_id_reg[SLOT_IDX_W];
-  wire d2_rewrite_now = e2_rewrite & ~d2_reply & (d2_id_reg[SLOT_IDX_W-1:0] == e2_slot);
+  wire d2_reply = d2_id_reg[RESULT_ID_W];
+  wire d2_rewrite_now = e2_rewrite & (d2_id_reg == rewrite_id);
   wire [FIELDS_W-1:0] d2_reply_fields = {
     d2_length_reg,
     1'b0,
@@ -217,7 +221,7 @@ module bbk_egress_offer #(
     s_done_data[R_JOB+:JOB_W]
   };
   wire [ENTRY_W-1:0] bypass_entry = {
-    1'b0, s_done_data[R_SLOT+:SLOT_IDX_W], {(CLASS_W - JOB_IDX_W) {1'b0}}, bypass_job, bypass_fields, reply_rd_data
+    2'b00, s_done_data[R_SLOT+:SLOT_IDX_W], {(CLASS_W - JOB_IDX_W) {1'b0}}, bypass_job, bypass_fields, reply_rd_data
   };
 
   // OFFER SELECT
@@ -227,7 +231,7 @@ module bbk_egress_offer #(
   wire select_valid = queue_has | d2_valid_reg | bypass_valid;
   wire [ENTRY_W-1:0] select = from_queue ? head_entry : (from_d2 ? d2_entry : bypass_entry);
   wire [ID_W-1:0] select_id = select[N_ID+:ID_W];
-  wire select_reply = select_id[SLOT_IDX_W];
+  wire select_reply = select_id[RESULT_ID_W];
   wire [SLOT_IDX_W-1:0] select_slot = select_id[SLOT_IDX_W-1:0];
   wire [FIELDS_W-1:0] select_fields = select[N_FIELDS+:FIELDS_W];
   wire select_nack = (select_fields[L_KIND+:KIND_W] == KIND_NACK);
@@ -252,7 +256,7 @@ module bbk_egress_offer #(
   wire taken_listed = taken & ~from_bypass;
   assign bypass_taken = taken & from_bypass;
   assign take_clear = taken_listed & ~select_reply;
-  assign take_clear_slot = select_slot;
+  assign take_clear_id = select_id[RESULT_ID_W-1:0];
 
   wire queue_push = d2_valid_reg & ~(from_d2 & taken);
 
@@ -289,9 +293,9 @@ module bbk_egress_offer #(
   wire [ENTRY_W-1:0] dead_word = queue_reg[dead_entry];
   assign dead_leave = dead_found & dead_allow;
   assign dead_job = dead_word[N_FIELDS+L_JOB+:JOB_W];
-  assign dead_reply = dead_word[N_ID+SLOT_IDX_W];
+  assign dead_reply = dead_word[N_ID+RESULT_ID_W];
   assign dead_index = dead_word[N_ID+:INDEX_W];
-  assign dead_slot = dead_word[N_ID+:SLOT_IDX_W];
+  assign dead_id = dead_word[N_ID+:RESULT_ID_W];
   assign dead_pending = purge_running & ((d1_valid_reg & (d1_class_reg == purge_class)) |
       (d2_valid_reg & (d2_class_reg == purge_class)) | (|entry_dead));
 
@@ -318,8 +322,7 @@ module bbk_egress_offer #(
     for (store_entry = 0; store_entry < DEPTH; store_entry = store_entry + 1) begin
       if (queue_push && (queue_tail_reg == store_entry[1:0])) begin
         queue_reg[store_entry] <= d2_entry;
-      end else if (e2_rewrite && !queue_reg[store_entry][N_ID+SLOT_IDX_W] &&
-                   (queue_reg[store_entry][N_ID+:SLOT_IDX_W] == e2_slot)) begin
+      end else if (e2_rewrite && (queue_reg[store_entry][N_ID+:ID_W] == rewrite_id)) begin
         queue_reg[store_entry][N_FIELDS+:FIELDS_W] <= e2_fields;
       end
     end

@@ -25,7 +25,8 @@ module bbk_egress_purge #(
     walk_requeue,
     walk_requeue_index,
     gone_clear,
-    gone_clear_slot,
+    gone_clear_id,
+    e1_event,
     e1_discard,
     e1_discard_job,
     e1_release,
@@ -35,7 +36,7 @@ module bbk_egress_purge #(
     dead_job,
     dead_reply,
     dead_index,
-    dead_slot,
+    dead_id,
     dead_pending,
     bld_discard_valid,
     bld_discard_job,
@@ -52,8 +53,9 @@ module bbk_egress_purge #(
   localparam CLASS_W = $clog2(JOBS + 1);
   localparam ENTRIES = 32;
   localparam INDEX_W = 5;
-  localparam ID_W = SLOT_IDX_W + 1;
-  localparam LIST_COUNT_W = $clog2(SLOTS + 32 + 1);
+  localparam RESULT_ID_W = SLOT_IDX_W + 1;
+  localparam ID_W = RESULT_ID_W + 1;
+  localparam LIST_COUNT_W = $clog2(2 * SLOTS + 32 + 1);
 
   // PURGE PHASES
   localparam PHASE_W = 3;
@@ -85,7 +87,8 @@ module bbk_egress_purge #(
   output wire walk_requeue;
   output wire [INDEX_W-1:0] walk_requeue_index;
   output wire gone_clear;
-  output wire [SLOT_IDX_W-1:0] gone_clear_slot;
+  output wire [RESULT_ID_W-1:0] gone_clear_id;
+  input wire e1_event;
   input wire e1_discard;
   input wire [JOB_W-1:0] e1_discard_job;
   input wire e1_release;
@@ -95,7 +98,7 @@ module bbk_egress_purge #(
   input wire [JOB_W-1:0] dead_job;
   input wire dead_reply;
   input wire [INDEX_W-1:0] dead_index;
-  input wire [SLOT_IDX_W-1:0] dead_slot;
+  input wire [RESULT_ID_W-1:0] dead_id;
   input wire dead_pending;
   input wire bld_discard_valid;
   input wire [JOB_W-1:0] bld_discard_job;
@@ -123,7 +126,7 @@ module bbk_egress_purge #(
   assign detach = (phase_reg == PHASE_DETACH);
 
   wire [ID_W-1:0] visit_id = walk_head_reg[walk_deq_reg];
-  wire visit_reply = visit_id[SLOT_IDX_W];
+  wire visit_reply = visit_id[RESULT_ID_W];
   wire visit_nack = visit_reply & reply_nack[visit_id[INDEX_W-1:0]];
   wire walking = (phase_reg == PHASE_WALK) & (walk_left_reg != {LIST_COUNT_W{1'b0}});
 
@@ -134,7 +137,6 @@ module bbk_egress_purge #(
   // while the discard queue has two free entries.
   wire [2:0] discard_count;
   wire discard_room = (discard_count <= 3'd2);
-  wire e1_event = e1_discard | e1_release;
   assign dead_allow = ~e1_event & discard_room;
   wire walk_free = ~e1_event & ~dead_leave;
   wire visit = walking & (visit_nack ? ~enq_valid : (walk_free & discard_room));
@@ -143,7 +145,7 @@ module bbk_egress_purge #(
   assign walk_requeue = visit & visit_nack;
   assign walk_requeue_index = visit_id[INDEX_W-1:0];
   assign gone_clear = (visit_discard & ~visit_reply) | (dead_leave & ~dead_reply);
-  assign gone_clear_slot = (visit_discard & ~visit_reply) ? visit_id[SLOT_IDX_W-1:0] : dead_slot;
+  assign gone_clear_id = (visit_discard & ~visit_reply) ? visit_id[RESULT_ID_W-1:0] : dead_id;
 
   // POOL RETURNS
   // Registered, because the E1 drop decides late in its cycle.

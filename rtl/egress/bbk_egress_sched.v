@@ -46,10 +46,13 @@ module bbk_egress_sched #(
   localparam TREE_LEAVES = 1 << CLASS_W;
   localparam ENTRIES = 32;
   localparam INDEX_W = 5;
-  localparam ID_W = SLOT_IDX_W + 1;  // [SLOT_IDX_W] set for a reply, whose link word is at SLOTS + index
-  localparam LINK_DEPTH = SLOTS + ENTRIES;
+  localparam JOB_IDX_W = $clog2(JOBS);
+  localparam RESULT_ID_W = SLOT_IDX_W + 1;  // generation and slot
+  localparam ID_W = RESULT_ID_W + 1;  // [RESULT_ID_W] set for a reply, whose link word is at 2 * SLOTS + index
+  localparam LINK_DEPTH = 2 * SLOTS + ENTRIES;
   localparam LINK_W = ID_W + FLEN_W;
-  localparam LIST_COUNT_W = $clog2(SLOTS + ENTRIES + 1);
+  localparam LIST_COUNT_W = $clog2(2 * SLOTS + ENTRIES + 1);
+  localparam OWNER_W = 2 * JOB_IDX_W;
   localparam FIELDS_W = JOB_W + KIND_W + EPOCH_W + SEQ_W + 1 + FLEN_W;
 
   input wire clk;
@@ -96,11 +99,18 @@ module bbk_egress_sched #(
   wire [INDEX_W-1:0] walk_requeue_index;
   wire [ENTRIES-1:0] reply_nack;
   wire take_clear;
-  wire [SLOT_IDX_W-1:0] take_clear_slot;
+  wire [RESULT_ID_W-1:0] take_clear_id;
   wire gone_clear;
-  wire [SLOT_IDX_W-1:0] gone_clear_slot;
+  wire [RESULT_ID_W-1:0] gone_clear_id;
+  wire owner_rd_en;
+  wire [SLOT_IDX_W-1:0] owner_rd_slot;
+  wire [OWNER_W-1:0] owner_rd_data;
+  wire owner_wr_en;
+  wire [SLOT_IDX_W-1:0] owner_wr_slot;
+  wire [OWNER_W-1:0] owner_wr_data;
   wire e1_record_valid;
   wire [SLOT_IDX_W-1:0] e1_slot;
+  wire e1_event;
   wire e1_discard;
   wire [JOB_W-1:0] e1_discard_job;
   wire e1_release;
@@ -115,7 +125,10 @@ module bbk_egress_sched #(
   wire e2_record_valid;
   wire e2_rewrite;
   wire [SLOT_IDX_W-1:0] e2_slot;
+  wire e2_generation;
   wire [FIELDS_W-1:0] e2_fields;
+  wire [LINK_W-1:0] e2_link_word;
+  wire [RESULT_ID_W-1:0] e2_result_id;
   wire enq_idle;
 
   bbk_egress_enq #(
@@ -142,11 +155,18 @@ module bbk_egress_sched #(
       .walk_requeue_index (walk_requeue_index),
       .reply_nack         (reply_nack),
       .take_clear         (take_clear),
-      .take_clear_slot    (take_clear_slot),
+      .take_clear_id      (take_clear_id),
       .gone_clear         (gone_clear),
-      .gone_clear_slot    (gone_clear_slot),
+      .gone_clear_id      (gone_clear_id),
+      .owner_rd_en        (owner_rd_en),
+      .owner_rd_slot      (owner_rd_slot),
+      .owner_rd_data      (owner_rd_data),
+      .owner_wr_en        (owner_wr_en),
+      .owner_wr_slot      (owner_wr_slot),
+      .owner_wr_data      (owner_wr_data),
       .e1_record_valid    (e1_record_valid),
       .e1_slot            (e1_slot),
+      .e1_event           (e1_event),
       .e1_discard         (e1_discard),
       .e1_discard_job     (e1_discard_job),
       .e1_release         (e1_release),
@@ -161,7 +181,10 @@ module bbk_egress_sched #(
       .e2_record_valid    (e2_record_valid),
       .e2_rewrite         (e2_rewrite),
       .e2_slot            (e2_slot),
+      .e2_generation      (e2_generation),
       .e2_fields          (e2_fields),
+      .e2_link_word       (e2_link_word),
+      .e2_result_id       (e2_result_id),
       .enq_idle           (enq_idle)
   );
 
@@ -170,20 +193,36 @@ module bbk_egress_sched #(
   wire [ID_W-1:0] rd_id;
   wire [FIELDS_W-1:0] result_rd_data;
   wire [REPLY_W-1:0] reply_rd_data;
-  wire rd_reply_unused = rd_id[SLOT_IDX_W];  // both RAMs are read, and D2 picks by this bit
+  wire rd_reply_unused = rd_id[RESULT_ID_W];  // both RAMs are read, and D2 picks by this bit
 
   bbk_ram_1r1w #(
       .WIDTH (FIELDS_W),
-      .DEPTH (SLOTS),
-      .ADDR_W(SLOT_IDX_W)
+      .DEPTH (2 * SLOTS),
+      .ADDR_W(RESULT_ID_W)
   ) u_result_ram (
       .clk    (clk),
       .wr_en  (e2_record_valid),
-      .wr_addr(e2_slot),
+      .wr_addr(e2_result_id),
       .wr_data(e2_fields),
       .rd_en  (rd_en),
-      .rd_addr(rd_id[SLOT_IDX_W-1:0]),
+      .rd_addr(rd_id[RESULT_ID_W-1:0]),
       .rd_data(result_rd_data)
+  );
+
+  // OWNER RAM
+  // The job of each generation of a slot, read by E0 and written by E2.
+  bbk_ram_1r1w #(
+      .WIDTH (OWNER_W),
+      .DEPTH (SLOTS),
+      .ADDR_W(SLOT_IDX_W)
+  ) u_owner_ram (
+      .clk    (clk),
+      .wr_en  (owner_wr_en),
+      .wr_addr(owner_wr_slot),
+      .wr_data(owner_wr_data),
+      .rd_en  (owner_rd_en),
+      .rd_addr(owner_rd_slot),
+      .rd_data(owner_rd_data)
   );
 
   bbk_ram_1r1w #(
@@ -210,7 +249,7 @@ module bbk_egress_sched #(
   wire [LINK_W-1:0] link0_rd_data;
   wire [LINK_W-1:0] link1_rd_data;
   wire [LINK_W-1:0] link2_rd_data;
-  wire [LINK_W-1:0] link_wr_data = {e2_id, e2_length};
+  wire [LINK_W-1:0] link_wr_data = e2_link_word;
 
   bbk_ram_1r1w #(
       .WIDTH (LINK_W),
@@ -367,7 +406,7 @@ module bbk_egress_sched #(
   wire [JOB_W-1:0] dead_job;
   wire dead_reply;
   wire [INDEX_W-1:0] dead_index;
-  wire [SLOT_IDX_W-1:0] dead_slot;
+  wire [RESULT_ID_W-1:0] dead_id;
   wire dead_pending;
   wire offer_idle;
   wire bypass_allow = enq_idle & drr_idle & offer_idle & ~purge_running;
@@ -392,6 +431,7 @@ module bbk_egress_sched #(
       .e2_record_valid(e2_record_valid),
       .e2_rewrite     (e2_rewrite),
       .e2_slot        (e2_slot),
+      .e2_generation  (e2_generation),
       .e2_fields      (e2_fields),
       .s_done_valid   (s_done_valid),
       .s_done_data    (s_done_data),
@@ -406,10 +446,10 @@ module bbk_egress_sched #(
       .dead_job       (dead_job),
       .dead_reply     (dead_reply),
       .dead_index     (dead_index),
-      .dead_slot      (dead_slot),
+      .dead_id        (dead_id),
       .dead_pending   (dead_pending),
       .take_clear     (take_clear),
-      .take_clear_slot(take_clear_slot),
+      .take_clear_id  (take_clear_id),
       .room           (room),
       .offer_idle     (offer_idle),
       .offer_valid    (offer_valid),
@@ -455,7 +495,8 @@ module bbk_egress_sched #(
       .walk_requeue       (walk_requeue),
       .walk_requeue_index (walk_requeue_index),
       .gone_clear         (gone_clear),
-      .gone_clear_slot    (gone_clear_slot),
+      .gone_clear_id      (gone_clear_id),
+      .e1_event           (e1_event),
       .e1_discard         (e1_discard),
       .e1_discard_job     (e1_discard_job),
       .e1_release         (e1_release),
@@ -465,7 +506,7 @@ module bbk_egress_sched #(
       .dead_job           (dead_job),
       .dead_reply         (dead_reply),
       .dead_index         (dead_index),
-      .dead_slot          (dead_slot),
+      .dead_id            (dead_id),
       .dead_pending       (dead_pending),
       .bld_discard_valid  (bld_discard_valid),
       .bld_discard_job    (bld_discard_job),

@@ -235,8 +235,13 @@ module tb_egress_drr #(
   endfunction
 
   // TRACKER MODEL
-  // Every check passes, in order, two to five cycles after it is taken.
+  // Checks are answered in order, two to five cycles after they are taken. Every
+  // check passes, except that with slot owners kept a check of a job that no
+  // longer owns the slot fails, as after the slot passed to another job.
   int chk_due[PORTS][$];
+  bit chk_pass[PORTS][$];
+  bit owners_kept = 1'b0;
+  int slot_owner[SLOTS];
 
   always @(posedge clk) begin
     for (int p = 0; p < PORTS; p++) begin
@@ -247,11 +252,13 @@ module tb_egress_drr #(
         due = cycle + 2 + ($urandom % 4);
         if (chk_due[p].size() > 0 && chk_due[p][$] >= due) due = chk_due[p][$] + 1;
         chk_due[p].push_back(due);
+        chk_pass[p].push_back(!owners_kept ||
+                              slot_owner[chk_slot[SLOT_W*p+:SLOT_W] % SLOTS] == int'(chk_job[JOB_W*p+:JOB_W]));
       end
       if (chk_due[p].size() > 0 && chk_due[p][0] <= cycle) begin
         void'(chk_due[p].pop_front());
         chk_resp_valid[p] <= 1'b1;
-        chk_ok[p] <= 1'b1;
+        chk_ok[p] <= chk_pass[p].pop_front();
       end
     end
   end
@@ -1071,6 +1078,179 @@ module tb_egress_drr #(
                     discards_seen[2]));
   endtask
 
+  // A round of the job that owns the slot completes.
+  task automatic complete(input int job, input int slot, input int seq);
+    logic [DONE_W-1:0] r;
+    r = result_record(job, slot);
+    r[R_SEQ+:SEQ_W] = 32'(seq);
+    slot_owner[slot] = job;
+    done_queue.push_back(r);
+  endtask
+
+  // Expects the sends and discards of each job since the case began.
+  task automatic expect_outcome(input string name, input int job, input int sends, input int discards);
+    check(sent_results[job] == sends && discards_seen[job] == discards,
+          $sformatf("%s: job %0d sent %0d results and had %0d discarded, expected %0d and %0d", name, job,
+                    sent_results[job], discards_seen[job], sends, discards));
+  endtask
+
+  // Starts a case with owners kept: job 3 (one element a result) fills the held
+  // port with rounds of slots 8 to 27, so 16 of its frames are started and four
+  // wait, and job 1's round of slot 1 waits behind them.
+  task automatic reuse_start();
+    clear_case();
+    for (int k = 0; k < SLOTS; k++) slot_owner[k] = 0;
+    owners_kept = 1'b1;
+    setup_job(1, 8, 1500);
+    setup_job(2, 8, 1500);
+    setup_job(3, 1, 1500);
+    setup_job(4, 8, 1500);
+    ready_percent = 0;
+    repeat (20) @(posedge clk);
+    for (int k = 0; k < 20; k++) complete(3, 8 + k, k);
+    complete(1, 1, 1);
+    repeat (60) @(posedge clk);
+  endtask
+
+  task automatic reuse_run();
+    ready_percent = 100;
+    repeat (800) @(posedge clk);
+    expect_outcome("slot reuse", 3, 20, 0);
+  endtask
+
+  // SLOT REUSED, THEN ITS OLD JOB TORN DOWN
+  // The case of a quota change: job 1 moves off slot 1 while its round of the
+  // slot waits, job 2 takes the slot and completes a round there, and job 1 is
+  // torn down before the port runs. Job 1's result is discarded and counted to
+  // job 1, and job 2's is sent.
+  task automatic test_reuse_teardown();
+    reuse_start();
+    complete(2, 1, 0);
+    repeat (20) @(posedge clk);
+    purge_and_wait(1, "reuse and teardown: purge done");
+    reuse_run();
+    job_down[1] <= 1'b0;
+    expect_outcome("reuse and teardown", 1, 0, 1);
+    expect_outcome("reuse and teardown", 2, 1, 0);
+  endtask
+
+  // SLOT REUSED, OLD JOB LIVE
+  // Job 1's result of slot 1 waits when job 2 takes the slot. Job 2 completes
+  // two rounds there, so the second takes the place of the first, and job 1's
+  // result fails its check once the port runs. In a second variant the slot
+  // goes back to job 1, whose new round takes the place of its old one, and
+  // job 2's result fails its check.
+  task automatic test_reuse_owners();
+    reuse_start();
+    complete(2, 1, 0);
+    repeat (10) @(posedge clk);
+    complete(2, 1, 1);
+    repeat (10) @(posedge clk);
+    reuse_run();
+    expect_outcome("reuse, newer round of the new job", 1, 0, 1);
+    expect_outcome("reuse, newer round of the new job", 2, 1, 1);
+
+    reuse_start();
+    complete(2, 1, 0);
+    repeat (10) @(posedge clk);
+    complete(1, 1, 5);
+    repeat (10) @(posedge clk);
+    reuse_run();
+    expect_outcome("reuse, slot back to the old job", 1, 1, 1);
+    expect_outcome("reuse, slot back to the old job", 2, 0, 1);
+  endtask
+
+  // THREE OWNERS OF ONE SLOT ON A HELD PORT
+  // Slot 1 passes from job 1 to job 2 and then to job 4 while the results of
+  // jobs 1 and 2 still wait, so both generations of the slot are taken by other
+  // jobs when job 4's round completes. That round's result is discarded and
+  // counted to job 4, and the older results fail their checks. Job 4's next
+  // round is sent.
+  task automatic test_reuse_three_owners();
+    reuse_start();
+    complete(2, 1, 0);
+    repeat (10) @(posedge clk);
+    complete(4, 1, 0);
+    repeat (10) @(posedge clk);
+    reuse_run();
+    expect_outcome("three owners", 1, 0, 1);
+    expect_outcome("three owners", 2, 0, 1);
+    expect_outcome("three owners", 4, 0, 1);
+    complete(4, 1, 1);
+    repeat (200) @(posedge clk);
+    expect_outcome("three owners, next round", 4, 1, 1);
+  endtask
+
+  // SLOT REUSED AROUND THE OLD RESULT'S TAKE
+  // Job 1's result of slot 20 waits behind 18 others of job 1 on a held port.
+  // The port runs and job 2's round of slot 20 arrives at a sweep of offsets
+  // around the take of job 1's result. Job 2's result is always sent, and job
+  // 1's is either sent before the slot changed owner or discarded.
+  task automatic test_reuse_race();
+    for (int k = 0; k < 16; k++) begin
+      clear_case();
+      for (int n = 0; n < SLOTS; n++) slot_owner[n] = 0;
+      owners_kept = 1'b1;
+      setup_job(1, 4, 1500);
+      setup_job(2, 4, 1500);
+      ready_percent = 0;
+      repeat (20) @(posedge clk);
+      for (int n = 0; n < 18; n++) complete(1, n, n);
+      complete(1, 20, 1000 + k);
+      repeat (100) @(posedge clk);
+      ready_percent = 100;
+      repeat (k) @(posedge clk);
+      complete(2, 20, 2000 + k);
+      repeat (400) @(posedge clk);
+      check(sent_results[2] == 1 && discards_seen[2] == 0,
+            $sformatf("reuse at offset %0d: job 2 sent %0d results and had %0d discarded", k, sent_results[2],
+                      discards_seen[2]));
+      check(sent_results[1] + discards_seen[1] == 19 && discards_seen[1] <= 1,
+            $sformatf("reuse at offset %0d: job 1 sent %0d results and had %0d discarded", k, sent_results[1],
+                      discards_seen[1]));
+    end
+  endtask
+
+  // NEWER ROUND OF A REUSED SLOT
+  // Job 1's result of slot 20 waits on a held port behind 18 others of job 1,
+  // and job 2 takes the slot and completes a round there, which waits under
+  // the other generation. The port runs and job 2's newer round of the slot
+  // arrives at a sweep of offsets, so that it meets job 2's older result in its
+  // list, in D1, D2, the offer queue or at its take. The newer round is always
+  // sent, the older one is sent or discarded, and job 1's result of the slot
+  // fails its check.
+  task automatic test_reuse_newer_race();
+    for (int k = 0; k < 24; k++) begin
+      int older_sent, newer_sent;
+      clear_case();
+      for (int n = 0; n < SLOTS; n++) slot_owner[n] = 0;
+      owners_kept = 1'b1;
+      setup_job(1, 4, 1500);
+      setup_job(2, 4, 1500);
+      ready_percent = 0;
+      repeat (20) @(posedge clk);
+      for (int n = 0; n < 18; n++) complete(1, n, n);
+      complete(1, 20, 1000 + k);
+      repeat (40) @(posedge clk);
+      complete(2, 20, 2000 + k);
+      repeat (60) @(posedge clk);
+      ready_percent = 100;
+      repeat (k) @(posedge clk);
+      complete(2, 20, 3000 + k);
+      repeat (400) @(posedge clk);
+      older_sent = 0;
+      newer_sent = 0;
+      foreach (result_seq_log[n]) begin
+        if (result_seq_log[n] == 2000 + k) older_sent++;
+        if (result_seq_log[n] == 3000 + k) newer_sent++;
+      end
+      check(newer_sent == 1 && older_sent + discards_seen[2] == 1,
+            $sformatf("newer round of a reused slot at offset %0d: newer sent %0d times, older sent %0d times, %0d discards of job 2",
+                      k, newer_sent, older_sent, discards_seen[2]));
+      expect_outcome($sformatf("newer round of a reused slot at offset %0d", k), 1, 18, 1);
+    end
+  endtask
+
   // PURGE OF A CLASS IN SERVE SET 1 WHILE ITS NACKS ARRIVE
   // On a held port, job 1's results fill one serve set and job 3's NACKs the
   // other, with job 3 arriving so that it sits in set 1. Job 2 waits in the
@@ -1359,6 +1539,12 @@ module tb_egress_drr #(
 
     if (REUSE_ONLY != 0) begin
       test_slot_reuse();
+      test_reuse_teardown();
+      test_reuse_owners();
+      test_reuse_three_owners();
+      test_reuse_race();
+      test_reuse_newer_race();
+      owners_kept = 1'b0;
     end else begin
       test_bypass_backlog("bypass, 1,090 and 130 byte frames", 8, 256, 16, 1500);
       test_bypass_backlog("bypass, 2,114 and 98 byte frames", 512, 512, 8, 3000);

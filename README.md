@@ -355,7 +355,7 @@ run times are only a guide.
 | `bbk_acc_plan` (merged, part of `bbk_acc_sched`) | 1 | 53,294 | 6,352 | | | +118.3 ps | 0 |
 | `bbk_ingress_port` (merged, part of `bbk_ingress`) | 4 | 37,080 | | | | +207.0 ps | 0 |
 | `bbk_acc_free` (earlier release) | 1 | 5,796 | 850 | 0.6 min | 0.29 GB | +925.7 ps | 0 |
-| `bbk_egress_sched` (with the class backlog bits) | 4 | 115,863 | 27,090 | | | +109.8 ps | 0 |
+| `bbk_egress_sched` (with the result generations) | 4 | 127,511 | 41,805 | 7.2 min | 0.58 GB | +153.6 ps | 0 |
 | `bbk_result_port` (merged, with the share refusal) | 4 | 237,021 | 33,493 | | | +164.9 ps | 0 |
 | `bbk_egress_buffer` | 4 | 46,247 | 16,216 | 0.9 min | 0.39 GB | +132.0 ps | 0 |
 | `bbk_reply_pool` (earlier release) | 1 | 1,087 | 205 | 0.3 min | 0.28 GB | +595.3 ps | 0 |
@@ -363,13 +363,14 @@ run times are only a guide.
 | `bbk_job_table` | 1 | 52,742 | 23,058 | | | +363.6 ps | 0 |
 | `bbk_reconfig` | 1 | 41,893 | 5,551 | 4.0 min | 0.37 GB | +637.1 ps | 0 |
 | `bbk_timebase` | 1 | 270 | 41 | 0.7 min | 0.28 GB | +1,283.7 ps | 0 |
-| Sum over the units | | 4,665,249 | 2,065,314 | | | +58.5 ps | |
+| Sum over the units | | 4,711,841 | 2,124,174 | | | +58.5 ps | |
 
 The rows of `bbk_acc_sched`, `bbk_acc_done`, `bbk_acc_plan`, `bbk_result_port`,
 `bbk_egress_sched`, `bbk_egress_buffer` and `bbk_job_table` were run on this
 release's RTL beside simulator builds; the run times and memory of some were
-not kept. The result port and the scheduler were run again after the share
-refusal was added, with the job entry read in the take cycle, and the job table
+not kept. The result port was run again after the share refusal was added,
+with the job entry read in the take cycle, the scheduler after the generation
+bit of its results was added, and the job table
 before its parent epoch read port was added. The sum multiplies each row by its instances. It leaves out the two parts
 (`bbk_acc_plan` and `bbk_ingress_port`), which are inside units of the table,
 and the glue of `bbk_accumulator`, `bbk_egress` and `bbk_top`.
@@ -430,7 +431,7 @@ installs).
 
 | Figure | Result | Target |
 |---|---|---|
-| Unit tests | lanes 807,000 checks, ingress 9,609, tracker 497,200, accumulator 100,283, control 479,431, egress 1,430, egress burst 4 (no idle cycle between beats), deficit round robin 3,899, direct result share 2, result port 64, queue 1,227,848, none failed; the same-line pace and slot reuse tests fail and are listed in `dv/known_failing.txt` | `make test` |
+| Unit tests | lanes 807,000 checks, ingress 9,609, tracker 497,200, accumulator 100,283, control 479,431, egress 1,430, egress burst 4 (no idle cycle between beats), deficit round robin 3,893, slot reuse 990, direct result share 2, result port 64, queue 1,227,848, none failed; the same-line pace test fails and is listed in `dv/known_failing.txt` | `make test` |
 | Top-level tests, every unit checker bound | 100 tests; the ones in `dv/known_failing.txt` fail with their reasons (see Known issues), the rest pass; each compares every result with the reference model bit for bit (count of the last `.ci/run`) | `make test` |
 | Ingress verdict and tracker | verdict 3 cycles after `tlast`, tracker 8 cycles from descriptor to work item | `make unit-ingress`, `make unit-tracker` |
 | Throughput, four ports of 512-element BF16 to 16-member groups | no drops, ingress buffer peak 24 beats (3,072 bytes, target under 4 KB) on every port, worst latency 52 cycles | `make top-throughput_bf16` |
@@ -617,11 +618,12 @@ cases below. Each item gives its best figure and reason.
   which a refused round asks again and re-reads each line once it is final,
   were drafted and are not in this release. A run of one-beat re-read results
   needs 20 buffer frames against 16, so the port idles 4 cycles in 20.
-- A job's waiting result is rewritten in place by a round of another job that
-  reuses its slot after a quota change and a CREATE, so a teardown of the first
-  job discards the second job's result (`make unit-egress_reuse`, design review
-  D10). It needs a port to hold a result for more than one job timeout; the
-  generation bit that fixes it is designed and not built.
+- A port keeps waiting results of at most two jobs for one slot. A slot that
+  passes to a second and then a third job by quota changes while the port
+  holds a result of its first job loses the third job's round: it is discarded
+  and counted in that job's `DISCARDS`, as the specification states, and the
+  slot still holds it for a replay (`make unit-egress_reuse`, the three owners
+  case, design review D10). It needs a port held through two release delays.
 - A request for a frame from a job that is backlogged on its port while
   another class is backlogged there gets no grant, so frames taken outside
   the scheduler keep the share bound (`make unit-egress_share`, design review
