@@ -1367,18 +1367,19 @@ owner of each queued generation of its slot:
 - With both generations queued for other jobs, the record is dropped and
   counted in its job's ``DISCARDS``.
 
-A TEARDOWN frees its slots only after the purge, so a result of a slot's old
-job can still wait when another job takes the slot only after a MODIFY has
-released it. The new job's record then finds the old job's result queued and
-is linked under the other generation. That result stays in the old job's
+A TEARDOWN frees its slots only after its purge, so only a MODIFY can release a
+slot while a result of its old job still waits. When another job takes such a
+slot, its record finds the old job's result queued and is linked under the
+other generation. That result stays in the old job's
 list and is not touched. It fails its check at the builder, because the slot
 no longer holds that round of that job, or it is discarded by the old job's
 purge walk, and either way it is counted in the old job's ``DISCARDS``. Its
-queued bit clears on that take or discard like any other. Both generations
+queued bit clears on that take or discard like any other. A record of the old
+job, after the slot has come back to it, rewrites its own generation. Both generations
 are queued for other jobs only when the slot has changed owner twice while the
 first result waited, which needs a port held through two release delays, and
-only then is a result lost. The idle bypass never meets a queued generation,
-because it runs only when the scheduler is empty.
+only then is a result lost. A record that the idle bypass takes is never
+linked, so it takes no generation.
 
 The queued bit is set as the record enters E2 and cleared when the descriptor
 is taken or discarded, one cycle late from a registered take or discard of its

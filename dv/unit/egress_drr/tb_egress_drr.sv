@@ -1139,7 +1139,8 @@ module tb_egress_drr #(
   // two rounds there, so the second takes the place of the first, and job 1's
   // result fails its check once the port runs. In a second variant the slot
   // goes back to job 1, whose new round takes the place of its old one, and
-  // job 2's result fails its check.
+  // job 2's result fails its check. The first variant is repeated with job 2's
+  // two records one and two cycles apart.
   task automatic test_reuse_owners();
     reuse_start();
     complete(2, 1, 0);
@@ -1158,6 +1159,26 @@ module tb_egress_drr #(
     reuse_run();
     expect_outcome("reuse, slot back to the old job", 1, 1, 1);
     expect_outcome("reuse, slot back to the old job", 2, 0, 1);
+
+    // records in consecutive cycles: each finds the owner word of the one
+    // before it in E2, or that of the one two before it written in the cycle of
+    // its own read, and job 2's newer round must be the one sent
+    for (int gap = 0; gap < 2; gap++) begin
+      int newer_sent;
+      reuse_start();
+      complete(2, 1, 700);
+      if (gap != 0) complete(4, 40, 0);
+      complete(2, 1, 701);
+      repeat (10) @(posedge clk);
+      reuse_run();
+      newer_sent = 0;
+      foreach (result_seq_log[n]) if (result_seq_log[n] == 701) newer_sent++;
+      check(newer_sent == 1, $sformatf("reuse, records %0d apart: job 2's newer round sent %0d times", gap + 1,
+                                       newer_sent));
+      expect_outcome("reuse, records in consecutive cycles", 1, 0, 1);
+      expect_outcome("reuse, records in consecutive cycles", 2, 1, 1);
+      expect_outcome("reuse, records in consecutive cycles", 4, gap, 0);
+    end
   endtask
 
   // THREE OWNERS OF ONE SLOT ON A HELD PORT
