@@ -70,6 +70,13 @@ module bbk_acc_done_sva #(
     end
   endgenerate
 
+  // RESET HISTORY
+  // A property that compares with the previous cycle waits one cycle after
+  // reset, so it never takes a value from before a reset of one cycle.
+  logic past_valid;
+
+  always_ff @(posedge clk) past_valid <= !rst;
+
   // FRAME REQUESTS
   // One request a cycle, exactly RSV_AT cycles after a record was allocated
   // for a round on its result port's direct channel, and answered in the next
@@ -102,7 +109,7 @@ module bbk_acc_done_sva #(
   p_one_request : assert property (@(posedge clk) disable iff (rst) $onehot0(rsv_valid));
   p_request_at : assert property (@(posedge clk) disable iff (rst)
     since_reset > RSV_AT |-> (rsv_valid != '0) == alloc_seen[RSV_AT-1]);
-  p_grant_answers : assert property (@(posedge clk) disable iff (rst)
+  p_grant_answers : assert property (@(posedge clk) disable iff (rst || !past_valid)
     (rsv_grant & ~$past(rsv_valid)) == '0);
   p_direct_granted : assert property (@(posedge clk) disable iff (rst)
     (rec_valid_reg & rec_direct_reg & ~granted) == '0);

@@ -71,10 +71,17 @@ module bbk_csr_regs_sva (
     input logic [31:0] timeout_lost_reg
 );
 
+  // RESET HISTORY
+  // A property that compares with the previous cycle waits one cycle after
+  // reset, so it never takes a value from before a reset of one cycle.
+  logic past_valid;
+
+  always_ff @(posedge clk) past_valid <= !rst;
+
   a_queue_bound :
   assert property (@(posedge clk) disable iff (rst) queue_count <= 5'd16);
   a_lost_only_when_full :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !past_valid)
       timeout_lost_reg != $past(timeout_lost_reg) |-> $past(ev_timeout_reg && !queue_ready));
   a_full_event_counted :
   assert property (@(posedge clk) disable iff (rst)
@@ -104,6 +111,14 @@ module bbk_csr_count_bank_sva #(
     input logic [ROWS-1:0] valid_reg
 );
 
+  // RESET HISTORY
+  // Bit k is set once the last k + 1 cycles were out of reset. A property that
+  // looks n cycles back waits for bit n - 1, so it never takes a value from
+  // before a short reset.
+  logic [1:0] past_valid;
+
+  always_ff @(posedge clk) past_valid <= rst ? '0 : {past_valid[0], 1'b1};
+
   // A read takes the port only from a bank that can defer its event.
   a_grant_only_on_yield :
   assert property (@(posedge clk) disable iff (rst) rd_grant |-> rd_yield);
@@ -118,7 +133,7 @@ module bbk_csr_count_bank_sva #(
   a_read_latency :
   assert property (@(posedge clk) disable iff (rst) rd_grant |-> ##2 rd_valid);
   a_read_answered :
-  assert property (@(posedge clk) disable iff (rst) rd_valid |-> $past(rd_grant, 2));
+  assert property (@(posedge clk) disable iff (rst || !past_valid[1]) rd_valid |-> $past(rd_grant, 2));
 
   // A write marks its row valid, and a clear of the row in the same cycle wins.
   a_write_marks_row :

@@ -30,13 +30,20 @@ module bbk_egress_sva #(
   a_no_valid_in_reset :
   assert property (@(posedge clk) rst |-> m_axis_tvalid == '0);
 
+  // RESET HISTORY
+  // A property that compares with the previous cycle waits one cycle after
+  // reset, so it never takes a value from before a reset of one cycle.
+  logic past_valid;
+
+  always_ff @(posedge clk) past_valid <= !rst;
+
   // REPLY POOL
   a_pool_bound :
   assert property (@(posedge clk) disable iff (rst) pool_occupancy <= 6'd32);
   a_drop_only_when_full :
-  assert property (@(posedge clk) disable iff (rst) reply_drop |-> $past(pool_occupancy) == 6'd32);
+  assert property (@(posedge clk) disable iff (rst || !past_valid) reply_drop |-> $past(pool_occupancy) == 6'd32);
   a_drop_after_request :
-  assert property (@(posedge clk) disable iff (rst) reply_drop |-> $past(s_reply_valid));
+  assert property (@(posedge clk) disable iff (rst || !past_valid) reply_drop |-> $past(s_reply_valid));
 
   // RE-READ BANKS
   // A port owns bank read_phase + port, an owned request is on that bank, and

@@ -115,6 +115,14 @@ module bbk_ingress_sva #(
   assert property (@(posedge clk) disable iff (rst)
       m_close_valid && !m_close_ready |=> m_close_valid && $stable(m_close_window));
 
+  // RESET HISTORY
+  // Bit k is set once the last k + 1 cycles were out of reset. A property that
+  // looks n cycles back waits for bit n - 1, so it never takes a value from
+  // before a short reset.
+  logic [PUSH_DELAY-1:0] past_valid;
+
+  always_ff @(posedge clk) past_valid <= rst ? '0 : {past_valid[PUSH_DELAY-2:0], 1'b1};
+
   genvar p;
   generate
     for (p = 0; p < PORTS; p = p + 1) begin : g_port
@@ -139,7 +147,7 @@ module bbk_ingress_sva #(
           s_axis_tvalid[p] && s_axis_tready[p] && s_axis_tlast[p] |-> ##PUSH_DELAY head_push[p]);
 
       a_push_only_after_tlast :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (rst || !past_valid[PUSH_DELAY-1])
           head_push[p] |-> $past(s_axis_tvalid[p] && s_axis_tready[p] && s_axis_tlast[p], PUSH_DELAY));
 
       // DESCRIPTOR QUEUE

@@ -24,12 +24,23 @@ module bbk_lane_alu_sva (
   a_mode_known :
   assert property (@(posedge clk) disable iff (rst) in_valid |-> !$isunknown(in_mode));
 
+  // RESET HISTORY
+  // Bit k is set once the last k + 1 cycles were out of reset. A property that
+  // looks n cycles back waits for bit n - 1, so it never takes a value from
+  // before a short reset.
+  logic [ALU_LATENCY-1:0] past_valid;
+
+  always_ff @(posedge clk) past_valid <= rst ? '0 : {past_valid[ALU_LATENCY-2:0], 1'b1};
+
   // FIXED LATENCY
   a_valid_latency :
   assert property (@(posedge clk) disable iff (rst) in_valid |-> ##ALU_LATENCY out_valid);
 
   a_valid_source :
-  assert property (@(posedge clk) disable iff (rst) out_valid |-> $past(in_valid, ALU_LATENCY));
+  assert property (@(posedge clk) disable iff (rst || !past_valid[ALU_LATENCY-1])
+      out_valid |-> $past(
+      in_valid, ALU_LATENCY
+  ));
 
   // RESET FLUSH
   a_reset_clears :

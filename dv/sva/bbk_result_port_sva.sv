@@ -80,6 +80,13 @@ module bbk_result_port_sva #(
     input logic purge_open
 );
 
+  // RESET HISTORY
+  // A property that compares with the previous cycle waits one cycle after
+  // reset, so it never takes a value from before a reset of one cycle.
+  logic past_valid;
+
+  always_ff @(posedge clk) past_valid <= !rst;
+
   // FREE FRAMES
   // A frame is taken only while free, and is free again after its last beat
   // was read or after it failed at the commit stage.
@@ -142,9 +149,9 @@ module bbk_result_port_sva #(
   a_take_of_request :
   assert property (@(posedge clk) disable iff (rst) take_direct |-> rsv_valid);
   a_grant_of_take :
-  assert property (@(posedge clk) disable iff (rst) rsv_grant == $past(take_direct));
+  assert property (@(posedge clk) disable iff (rst || !past_valid) rsv_grant == $past(take_direct));
   a_grant_frame :
-  assert property (@(posedge clk) disable iff (rst) rsv_grant |-> rsv_frame == $past(take_frame));
+  assert property (@(posedge clk) disable iff (rst || !past_valid) rsv_grant |-> rsv_frame == $past(take_frame));
   a_request_free_frame :
   assert property (@(posedge clk) disable iff (rst) take_direct |-> !direct_open[take_frame]);
   a_line_to_granted_frame :
@@ -166,7 +173,7 @@ module bbk_result_port_sva #(
   a_entry_read_job :
   assert property (@(posedge clk) disable iff (rst) egr_rd_en |-> egr_rd_job == take_job);
   a_epoch_read_job :
-  assert property (@(posedge clk) disable iff (rst) $past(late_read) |-> egr_pe_job == $past(late_job));
+  assert property (@(posedge clk) disable iff (rst || !past_valid) $past(late_read) |-> egr_pe_job == $past(late_job));
   a_epoch_answer :
   assert property (@(posedge clk) disable iff (rst) late_read |-> ##3 late_valid);
 
@@ -228,7 +235,7 @@ module bbk_result_port_sva #(
 
   for (genvar pin = 0; pin < PINS; pin++) begin : g_pin_stable
     a_pin_stable :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !past_valid)
         pin_valid[pin] && $past(pin_valid[pin]) |->
         $stable(pin_slot[SLOT_W*pin+:SLOT_W]) && $stable(pin_copy[pin]));
   end
@@ -284,7 +291,7 @@ module bbk_result_port_sva #(
   a_purge_covers :
   assert property (@(posedge clk) disable iff (rst) purge_expected |-> purge_open);
   a_purge_exact :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !past_valid)
       purge_open && purge_job == $past(purge_job) |-> purge_expected);
 
 endmodule

@@ -129,6 +129,14 @@ module bbk_tracker_sva #(
     end
   end
 
+  // RESET HISTORY
+  // Bit k is set once the last k + 1 cycles were out of reset. A property that
+  // looks n cycles back waits for bit n - 1, so it never takes a value from
+  // before a short reset.
+  logic [MAP_TO_DECIDE-1:0] past_valid;
+
+  always_ff @(posedge clk) past_valid <= rst ? '0 : {past_valid[MAP_TO_DECIDE-2:0], 1'b1};
+
   // HANDSHAKES
   a_work_stable :
   assert property (@(posedge clk) disable iff (rst) m_work_valid && !m_work_ready |=> m_work_valid && $stable(
@@ -173,7 +181,7 @@ module bbk_tracker_sva #(
 
   // NO SLOT LEAKS
   a_valid_owner :
-  assert property (@(posedge clk) disable iff (rst) is_desc && set_valid |-> job_state == JOB_LIVE && int'(slot) >=
+  assert property (@(posedge clk) disable iff (rst || !past_valid[MAP_TO_DECIDE-1]) is_desc && set_valid |-> job_state == JOB_LIVE && int'(slot) >=
       int'($past(
       map_base, MAP_TO_DECIDE
   )) && int'(slot) < int'($past(
@@ -188,7 +196,7 @@ module bbk_tracker_sva #(
   int clear_end_reg[3];
 
   always_ff @(posedge clk) begin
-    clear_reg <= {clear_reg[1:0], clr_valid};
+    clear_reg <= rst ? '0 : {clear_reg[1:0], clr_valid};
     clear_first_reg[0] <= int'(clr_base);
     clear_end_reg[0] <= int'(clr_base) + int'(clr_range);
     clear_first_reg[1] <= clear_first_reg[0];
