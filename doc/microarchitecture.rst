@@ -2267,6 +2267,25 @@ and the add stage takes zero for a row that is not valid, so the RAM is never
 swept. A clear also kills every operation on its row that is in the pipeline,
 including the event that arrives in the same cycle, so the clear wins.
 
+The clear of a CREATE must fall between the tracker events of the decisions
+on the old entry and those on the new one. The job table lands a commit one
+cycle after ``commit_valid``, so a tracker read in the cycle after the commit
+still returns the old entry, and the tracker sends a decision's ``m_stat``
+eight cycles after its table read. ``bbk_reconfig`` therefore raises
+``stat_clear_valid`` nine cycles after ``commit_valid``, in the cycle of the
+last event decided on the old entry, which the clear removes. The first event
+decided on the new entry comes one cycle later and is kept. The command stays
+in its commit state until the clear and raises ``cmd_done`` in the next cycle,
+so a read after ``CMD_DONE`` includes the clear, and a CREATE takes nine cycles
+longer than a MODIFY.
+
+The other sources count nothing of the job between the commit and the clear.
+Its timeouts, results and discards after the commit come from rounds decided
+on the new entry, which take longer than nine cycles. Those of its earlier life
+are all counted within a few cycles of the end of its teardown (the last are
+egress discards of the purge, which wait in a queue of four), and a CREATE
+spends at least ``RECIP_SHIFT + 1`` cycles in the divider before it commits.
+
 Updates need the RAM read port in every cycle at full rate, so a register read
 takes it from them:
 

@@ -50,8 +50,12 @@ module bbk_reconfig #(
   localparam REM_W = RANGE_W - 1;  // remainder below a valid range
   localparam QUOT_STEPS = RECIP_SHIFT + 1;
   localparam STEP_W = 6;
-  localparam WAIT_W = 3;
+  localparam WAIT_W = 4;
   localparam [PORT_W:0] PORT_LIMIT = PORTS[PORT_W:0];
+  // Commit to the counter clear of a CREATE: one cycle for the job table to
+  // land the commit and eight from the tracker's table read to its counter event.
+  localparam CLEAR_DELAY = 9;
+  localparam [WAIT_W-1:0] CLEAR_WAIT = CLEAR_DELAY - 1;  // last commit cycle of a CREATE
 
   // COMMAND STATES
   localparam [2:0] C_IDLE = 3'd0;
@@ -325,14 +329,23 @@ module bbk_reconfig #(
               cstate_reg <= C_DONE;
             end else begin
               commit_reg <= 1'b1;
-              clear_stat_reg <= (op_reg == CMD_CREATE);
+              wait_reg   <= {WAIT_W{1'b0}};
               result_reg <= CMD_OK;
               cstate_reg <= C_COMMIT;
             end
           end
         end
+        // The clear of a CREATE waits until the counter events of decisions
+        // on the old entry have left the tracker, so it falls just before the
+        // first event decided on the new entry. CMD_DONE follows the clear.
         C_COMMIT: begin
-          cstate_reg <= C_DONE;
+          wait_reg <= wait_reg + 1'b1;
+          if (op_reg != CMD_CREATE) begin
+            cstate_reg <= C_DONE;
+          end else if (wait_reg == CLEAR_WAIT) begin
+            clear_stat_reg <= 1'b1;
+            cstate_reg <= C_DONE;
+          end
         end
         C_DOWN: begin
           cstate_reg <= C_DONE;

@@ -511,9 +511,43 @@ module tb_control;
   // Random readers on the tracker and egress ports keep the atomicity
   // checkers busy through the whole run.
   bit readers_on = 1'b0;
+
+  // TRACKER DECISIONS
+  // While decide_on is set, the tracker port reads decide_job in every cycle,
+  // as the tracker does when it takes a descriptor a cycle. Each read is
+  // decided on the entry it returns, JT_RD_LATENCY cycles later, and its
+  // counter event is sent TRACKER_STAT_CYCLES cycles after the read, as the
+  // tracker sends it: NACKS for a job that is not live, FRAMES otherwise.
+  localparam TRACKER_STAT_CYCLES = 8;
+  bit decide_on = 1'b0;
+  bit decide_drive = 1'b0;
+  int decide_job = 0;
+  bit decide_read[TRACKER_STAT_CYCLES+1];  // index d: a read made d cycles ago
+  bit decide_live[TRACKER_STAT_CYCLES+1];
+  int decided_frames = 0;
+  int decided_nacks = 0;
+
   always @(negedge clk) begin
-    trk_rd_en = readers_on && ($urandom_range(0, 1) == 1);
-    trk_rd_job = ($urandom_range(0, 3) == 0) ? JOB_W'($urandom()) : JOB_W'($urandom_range(0, 7));
+    for (int d = TRACKER_STAT_CYCLES; d > 0; d--) begin
+      decide_read[d] = decide_read[d-1];
+      decide_live[d] = decide_live[d-1];
+    end
+    decide_read[0] = decide_on;
+    decide_live[0] = 1'b0;
+    if (decide_read[JT_RD_LATENCY]) begin
+      decide_live[JT_RD_LATENCY] = (trk_rd_entry[J_STATE+:2] == JOB_LIVE);
+    end
+    if (decide_drive) begin
+      stat_valid = decide_read[TRACKER_STAT_CYCLES];
+      stat_job = JOB_W'(decide_job);
+      stat_kind = decide_live[TRACKER_STAT_CYCLES] ? STAT_FRAMES : STAT_NACKS;
+      if (stat_valid && decide_live[TRACKER_STAT_CYCLES]) decided_frames++;
+      if (stat_valid && !decide_live[TRACKER_STAT_CYCLES]) decided_nacks++;
+    end
+
+    trk_rd_en = decide_on || (readers_on && ($urandom_range(0, 1) == 1));
+    trk_rd_job = decide_on ? JOB_W'(decide_job)
+        : ($urandom_range(0, 3) == 0) ? JOB_W'($urandom()) : JOB_W'($urandom_range(0, 7));
     for (int p = 0; p < PORTS; p++) begin
       egr_rd_en[p] = readers_on && ($urandom_range(0, 2) == 0);
       egr_rd_job[p*JOB_W+:JOB_W] = JOB_W'($urandom_range(0, 7));
@@ -1826,6 +1860,95 @@ module tb_control;
     expect_read(H("BBK_JOB_LIVE_LO"), 0, "reset freed every job");
   endtask
 
+  // RESET OF ONE CYCLE
+  // A reset of one cycle comes with the timeout queue full and events lost,
+  // first with the events stopped and then with an event in the reset cycle
+  // itself. The queue and its lost count must start again from zero and fill
+  // again.
+  task automatic fill_timeouts(int events, int first_slot);
+    for (int i = 0; i < events; i++) begin
+      @(negedge clk);
+      timeout_valid = 1'b1;
+      timeout_job = JOB_W'(i);
+      timeout_slot = SLOT_W'(first_slot + i);
+    end
+  endtask
+
+  task automatic test_short_reset();
+    axi_read(H("BBK_TIMEOUT_LOST"), data);
+    check(data != 0, "the full-rate test leaves timeout events lost");
+    do_reset(1);
+    expect_read(H("BBK_TIMEOUT_LOST"), 0, "reset of one cycle clears the lost count");
+    fill_timeouts(20, 100);
+    @(negedge clk);
+    timeout_valid = 1'b0;
+    repeat (3) @(posedge clk);
+    expect_read(H("BBK_TIMEOUT_LOST"), 4, "four events lost before a reset of one cycle");
+    do_reset(1);
+    expect_read(H("BBK_TIMEOUT_LOST"), 0, "reset of one cycle clears the lost count");
+    expect_read(H("BBK_TIMEOUT_EVENT"), 0, "reset of one cycle empties the timeout queue");
+
+    fill_timeouts(18, 200);
+    @(negedge clk);
+    timeout_valid = 1'b0;
+    repeat (3) @(posedge clk);
+    expect_read(H("BBK_TIMEOUT_LOST"), 2, "two events lost after a reset of one cycle");
+    expect_read(H("BBK_TIMEOUT_EVENT"), (1 << 31) | 200, "first event after a reset of one cycle");
+
+    // events up to and in the reset cycle
+    fill_timeouts(20, 300);
+    @(negedge clk);
+    rst = 1'b1;
+    @(negedge clk);
+    rst = 1'b0;
+    timeout_valid = 1'b0;
+    repeat (3) @(posedge clk);
+    expect_read(H("BBK_TIMEOUT_LOST"), 0, "events up to a reset of one cycle are gone");
+    expect_read(H("BBK_TIMEOUT_EVENT"), 0, "queue empty after events up to a reset");
+    expect_read(job_reg(1, STAT_TIMEOUTS), 0, "reset of one cycle clears the per-job counters");
+  endtask
+
+  // CREATE UNDER TRAFFIC
+  // Eight members of job 20 on four ports offer two one-beat frames a cycle,
+  // so the tracker takes one and reads the entry of job 20 in every cycle for
+  // 160 cycles, while CREATE of job 20 is written halfway. Every NO_JOB NACK
+  // was decided on the entry before the commit, so the CREATE's clear removes
+  // it, and every decision on the new entry is counted.
+  task automatic test_create_under_traffic();
+    job_t c;
+    int result;
+    c = good_job(300, 8);
+    write_shadow(c);
+    decided_frames = 0;
+    decided_nacks = 0;
+    decide_job = 20;
+    @(negedge clk);
+    decide_drive = 1'b1;
+    decide_on = 1'b1;
+    fork
+      begin
+        repeat (160) @(negedge clk);
+        decide_on = 1'b0;
+      end
+      begin
+        repeat (80) @(negedge clk);
+        run_cmd(H("BBK_CMD_CREATE"), 20, result);
+        check(result == H("BBK_RESULT_OK"), "CREATE of job 20 under traffic");
+        expect_read(job_reg(20, STAT_NACKS), 0, "NACKS of job 20 right after CMD_DONE");
+      end
+    join
+    repeat (TRACKER_STAT_CYCLES + 4) @(negedge clk);
+    decide_drive = 1'b0;
+    stat_valid = 1'b0;
+    repeat (4) @(posedge clk);
+    check(decided_nacks > 0 && decided_frames > 0, $sformatf(
+          "decisions on both entries of job 20: %0d NACKs, %0d frames", decided_nacks,
+          decided_frames));
+    expect_read(job_reg(20, STAT_NACKS), 0, "NACKS of job 20 after the CREATE");
+    expect_read(job_reg(20, STAT_FRAMES), decided_frames, "FRAMES of job 20 decided on the new entry");
+    teardown(20, "job 20");
+  endtask
+
   // LOAD OF A JOB NEVER CREATED
   // Every shadow register is first written with ones, and LOAD must then fill
   // the entry and both templates with zeros.
@@ -1891,6 +2014,8 @@ module tb_control;
     check(job_frame == '0, "reset clears every frame record");
     test_modify_after_reset();
     test_counters_full_rate();
+    test_short_reset();
+    test_create_under_traffic();
     check(decide_worst <= DECIDE_BOUND, $sformatf("worst decision %0d cycles", decide_worst));
     check(frame_mismatches == 0, $sformatf(
           "frame records of every job against the reference in every cycle, %0d landings (%0d mismatches)",
