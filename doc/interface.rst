@@ -887,12 +887,12 @@ read while its events still occur returns a value between the counts at the read
 address acceptance and at the read data.
 
 A job's counters also clear when the job is created. The clear falls in the
-order of decisions exactly at the CREATE's commit. It removes every count from
-the job's life before the CREATE, including that of every frame decided on the
+order of decisions at the CREATE's commit. It removes every count from the
+job's life before the CREATE, including that of every frame decided on the
 entry before the commit (a ``NO_JOB`` NACK, for example), and keeps every count
 that follows from a frame decided on the new entry. A frame decided in the
-commit cycle is kept exactly when its decision saw the commit. A counter read
-accepted after ``CMD_DONE`` of the CREATE includes the clear.
+commit cycle is kept if its decision saw the commit and removed if not. A
+counter read accepted after ``CMD_DONE`` of the CREATE includes the clear.
 
 Per-port drop counters are at ``0x0400 + 0x40 * port + 4 * reason`` for the
 reason codes 1 to 10 of Ingress checks. The register at

@@ -2197,7 +2197,7 @@ Signal                    Dir   Width                        Meaning
 ``cmd_done_next``         >csr  1                            ``cmd_done`` of the next cycle
 ``cmd_result``            >csr  3
 ``load_valid``            >csr  1                            pulse: fill the shadow from ``load_entry``, ``load_tpl``
-``stat_clear_valid/job``  >csr                               pulse: clear a job's counters (CREATE)
+``stat_clear_valid/job``  >csr                               pulse: a CREATE's counter clear, 9 cycles after commit
 ``teardown_done``         >csr  1                            pulse
 ========================= ===== ============================ ==========================================================
 
