@@ -409,6 +409,7 @@ Notes on the table:
   sent, carries the new epoch.
 - Result and NACK frames are mapped to a slot with the job's current base and
   range, because their epoch is the parent's.
+- A contribution's ERROR and SAT flags join its round's flags.
 - An overwrite (row 2) takes the frame's ``ERROR`` and ``SAT`` flags, together
   with any saturation of its own conversion, as the round's flags. The round
   leaves partial-sent, so its partial or a resend-up that still waits to be built

@@ -329,7 +329,7 @@ first write or overwrite into the checked copy that is decided after the check
 always sees the pin (see Egress).
 
 Work items carry the frame's ``ERROR`` and ``SAT`` flags (``W_ERROR``,
-``W_SAT``), which only an overwrite uses.
+``W_SAT``), which join the flags of the frame's round (see Accumulator).
 
 Accumulator
 ~~~~~~~~~~~
@@ -379,14 +379,13 @@ Signal                       Dir   Width                        Meaning
 ``job_busy``                 out   ``JOBS``                     the job has groups waiting or in flight
 ============================ ===== ============================ ==========================================================
 
-The round flags of a copy restart at the first line write of each round. An
-overwrite's round restarts them from the ``W_ERROR`` and ``W_SAT`` of its work
-item, which are kept for the copy from acceptance until then, and a first
-group's work item clears them. This relies on the tracker issuing an overwrite
-only after the round done of the round it overwrites (row 2 needs
-result-ready), so no older round of the copy is still to start, and on no
-first group of the copy being accepted before the overwrite starts, which the
-members' rules of the Decision table ensure.
+A group keeps the ``W_ERROR`` and ``W_SAT`` of its members' work items, ORed
+as they join, and every line that the group writes carries them beside the
+line's own saturation and uncorrectable error. The round flags of a copy
+restart at the first line write of each round with the flags of that write,
+and every later write of the round adds its own. A round's first frame, a
+frame that joins a group and a later group all reach the round flags this
+way, and an overwrite's round starts from the flags of the parent's frame.
 
 Every buffer frame of an egress port is a build context. A completing group
 asks its result port for a buffer frame ``RSV_AT`` (19) cycles after it issues
@@ -482,7 +481,8 @@ Registered state
 
 - Group table, one entry a group: valid, open, newest, started, complete,
   kind, member ports with their payload addresses and free tokens, slot and
-  copy, job, element type, mode, scale, line count, elements in the last
+  copy, job, the element type of each member's frame, the ORed ``ERROR`` and
+  ``SAT`` of the members' frames, mode, scale, line count, elements in the last
   line, lines left, the next line to issue on each bank, the preferred bank, the round record, the record
   index, the channel flag (started on its result port's direct channel), and
   the matrices ``older[g][h]`` (``h`` was in the
@@ -596,6 +596,14 @@ the elements in the round's last line. Each group's line count and its
 members' payload addresses (frame address plus the line's beat) are worked out
 for the bank that the group wants, beside the bank arbitration, so only a
 select by the winners follows it.
+
+A group can mix element types, because in exact mode a ``FIX32`` partial of a
+child switch joins a group of floating-point frames of the same window. Each
+member port therefore takes the line place and the converter type of its own
+frame: a 16-bit frame holds a line in half the payload bits of a 32-bit one,
+a ``FIX32`` element passes the converter unchanged, and a floating-point
+element is converted with the job's scale. The group's mode, scale and exact
+bit are the job's and are kept once.
 
 Hazards of the pipelined decision
 """""""""""""""""""""""""""""""""
@@ -715,7 +723,6 @@ flop.
 Storage                                  Bits                                  Full size
 ======================================== ===================================== =========
 round flags (``error_reg``, ``sat_reg``) ``4 * SLOTS``                         4,096
-frame flags (``frame_*_reg``)            ``4 * SLOTS``                         4,096
 completion records                       ``32 * (DONE_W + NLINE_W + 1)``       2,624
 direct bits and frames of the records    ``32 * (1 + CTX_W)``                  160
 frame request delay line and registers   ``18 * (REC_W + 1) + DONE_W +         204
@@ -724,11 +731,11 @@ emit registers                           ``38 + SC_W``                         4
 direct line registers                    ``PORTS * (LINE_W + LINE_IDX_W + 2)`` 8,212
 ======================================== ===================================== =========
 
-The four flags of a copy are kept in ``bbk_acc_flags`` slices of 128 copies
+The two flags of a copy are kept in ``bbk_acc_flags`` slices of 128 copies
 each, 16 slices at full size. With fewer than 128 slots there are two slices of
 ``SLOTS`` copies. A slice takes its number as an input, not as a parameter, so
 all slices are the same module and synthesis maps it once. Each slice decodes
-the work item and the four bank write ports for its own copies, and it returns
+the four bank write ports for its own copies, and it returns
 the flags of the copy on ``rd_sc``, or zero when that copy is in another slice.
 The slices' outputs are ORed into ``m_done_data``.
 

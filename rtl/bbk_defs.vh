@@ -266,7 +266,7 @@ localparam W_RES_KIND = W_COMPLETE + 1;
 localparam W_EPOCH = W_RES_KIND + KIND_W;
 localparam W_SEQ = W_EPOCH + EPOCH_W;
 localparam W_OUT_PORT = W_SEQ + SEQ_W;
-localparam W_ERROR = W_OUT_PORT + PORT_W;  // frame flags, taken by an overwrite
+localparam W_ERROR = W_OUT_PORT + PORT_W;  // frame flags, joined to the round flags
 localparam W_SAT = W_ERROR + 1;
 localparam WORK_ITEM_W = W_SAT + 1;
 

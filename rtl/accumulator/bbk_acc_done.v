@@ -14,11 +14,6 @@ module bbk_acc_done #(
     alloc_index,
     alloc_data,
     alloc_lines,
-    work_valid,
-    work_kind,
-    work_sc,
-    work_error,
-    work_sat,
     wr_valid,
     wr_line,
     wr_value,
@@ -62,16 +57,11 @@ module bbk_acc_done #(
   input wire [REC_W-1:0] alloc_index;
   input wire [DONE_W-1:0] alloc_data;
   input wire [NLINE_W-1:0] alloc_lines;
-  input wire work_valid;  // work item accepted
-  input wire [WORK_W-1:0] work_kind;
-  input wire [SC_W-1:0] work_sc;
-  input wire work_error;  // flags of the frame
-  input wire work_sat;
   input wire [BANKS-1:0] wr_valid;
   input wire [BANKS*LINE_IDX_W-1:0] wr_line;
   input wire [BANKS*LINE_W-1:0] wr_value;
-  input wire [BANKS-1:0] wr_sat;
-  input wire [BANKS-1:0] wr_err;
+  input wire [BANKS-1:0] wr_sat;  // the line saturated, or SAT of its group's frames
+  input wire [BANKS-1:0] wr_err;  // an uncorrectable read, or ERROR of its group's frames
   input wire [BANKS*SC_W-1:0] wr_sc;
   input wire [BANKS-1:0] wr_start;  // first line of a round: flags restart
   input wire [BANKS-1:0] wr_rec_valid;
@@ -98,9 +88,6 @@ module bbk_acc_done #(
   localparam FLAG_HIGH_W = SC_W - FLAG_LOW_W;
   localparam FLAG_SLICES = (COPIES + (1 << FLAG_LOW_W) - 1) >> FLAG_LOW_W;
 
-  wire work_overwrite = work_valid & (work_kind == WORK_OVERWRITE);
-  wire work_first = work_valid & (work_kind == WORK_FIRST);
-
   reg [SC_W-1:0] emit_sc_reg;
   wire [FLAG_SLICES-1:0] slice_error;
   wire [FLAG_SLICES-1:0] slice_sat;
@@ -115,21 +102,16 @@ module bbk_acc_done #(
           .SC_W (SC_W),
           .LOW_W(FLAG_LOW_W)
       ) u_flags (
-          .clk           (clk),
-          .slice         (NUMBER),
-          .work_overwrite(work_overwrite),
-          .work_first    (work_first),
-          .work_sc       (work_sc),
-          .work_error    (work_error),
-          .work_sat      (work_sat),
-          .wr_valid      (wr_valid),
-          .wr_sc         (wr_sc),
-          .wr_start      (wr_start),
-          .wr_err        (wr_err),
-          .wr_sat        (wr_sat),
-          .rd_sc         (emit_sc_reg),
-          .rd_error      (slice_error[slice]),
-          .rd_sat        (slice_sat[slice])
+          .clk     (clk),
+          .slice   (NUMBER),
+          .wr_valid(wr_valid),
+          .wr_sc   (wr_sc),
+          .wr_start(wr_start),
+          .wr_err  (wr_err),
+          .wr_sat  (wr_sat),
+          .rd_sc   (emit_sc_reg),
+          .rd_error(slice_error[slice]),
+          .rd_sat  (slice_sat[slice])
       );
     end
   endgenerate

@@ -36,6 +36,7 @@ module bbk_acc_fields #(
   localparam SOURCES = PORTS + 3;
   localparam SRC_W = $clog2(SOURCES);
   localparam GROUPS = 24;
+  localparam PORT_SLOTS = 1 << PORT_W;
   localparam CNT_FULL_W = CNT_W + 1;
   localparam LANE_COUNT_W = $clog2(LANES + 1);
   localparam [LANE_COUNT_W-1:0] FULL_LINE = LANES;
@@ -47,7 +48,7 @@ module bbk_acc_fields #(
   localparam [SRC_W-1:0] SRC_C = SOURCE_C[SRC_W-1:0];
 
   input wire [GROUPS*PORTS-1:0] ports;
-  input wire [GROUPS*TYPE_W-1:0] elem_type;
+  input wire [GROUPS*PORT_SLOTS*TYPE_W-1:0] elem_type;
   input wire [GROUPS*ALU_MODE_W-1:0] mode;
   input wire [GROUPS*NLINE_W-1:0] lines;
   input wire [GROUPS*LANE_COUNT_W-1:0] tail;
@@ -56,7 +57,7 @@ module bbk_acc_fields #(
 
   output reg [GROUPS*LINE_IDX_W-1:0] issue_line;
   output reg [GROUPS*LANE_COUNT_W-1:0] issue_count;
-  output reg [GROUPS-1:0] half_line;
+  output reg [GROUPS*PORT_SLOTS-1:0] half_line;  // the member's frame holds 16-bit elements
   output reg [GROUPS*SRC_W-1:0] source;
   output reg [GROUPS-1:0] uses_a;
   output reg [GROUPS-1:0] uses_b;
@@ -89,11 +90,14 @@ module bbk_acc_fields #(
         line_bank = line_bank | ({BANK_W{choice_bank[BANKS*g+b]}} & b[BANK_W-1:0]);
       end
       issue_line[LINE_IDX_W*g+:LINE_IDX_W] = {line_cnt, line_bank};
-      half_line[g] = (elem_type[TYPE_W*g+:TYPE_W] == BBK_TYPE_BF16) | (elem_type[TYPE_W*g+:TYPE_W] == BBK_TYPE_FP16);
+      for (p = 0; p < PORT_SLOTS; p = p + 1) begin
+        half_line[g*PORT_SLOTS+p] = (elem_type[TYPE_W*(g*PORT_SLOTS+p)+:TYPE_W] == BBK_TYPE_BF16) |
+            (elem_type[TYPE_W*(g*PORT_SLOTS+p)+:TYPE_W] == BBK_TYPE_FP16);
+      end
 
       // Tree resources follow from the member set alone.
-      members = 3'd0;
-      low_port = {PORT_W{1'b0}};
+      members   = 3'd0;
+      low_port  = {PORT_W{1'b0}};
       high_port = {PORT_W{1'b0}};
       for (p = PORTS - 1; p >= 0; p = p - 1) begin
         if (ports[PORTS*g+p]) begin

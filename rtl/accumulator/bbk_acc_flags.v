@@ -6,11 +6,6 @@ module bbk_acc_flags #(
 ) (
     clk,
     slice,
-    work_overwrite,
-    work_first,
-    work_sc,
-    work_error,
-    work_sat,
     wr_valid,
     wr_sc,
     wr_start,
@@ -26,11 +21,6 @@ module bbk_acc_flags #(
 
   input wire clk;
   input wire [HIGH_W-1:0] slice;  // copies slice * COPIES and up
-  input wire work_overwrite;
-  input wire work_first;
-  input wire [SC_W-1:0] work_sc;
-  input wire work_error;
-  input wire work_sat;
   input wire [BANKS-1:0] wr_valid;
   input wire [BANKS*SC_W-1:0] wr_sc;
   input wire [BANKS-1:0] wr_start;
@@ -39,27 +29,6 @@ module bbk_acc_flags #(
   input wire [SC_W-1:0] rd_sc;
   output wire rd_error;  // low when rd_sc is outside the slice
   output wire rd_sat;
-
-  // FRAME FLAGS
-  // An overwrite starts its round with the ERROR and SAT flags of the parent's
-  // frame. They are kept by copy from the work item until the round starts,
-  // and a first group of the copy drops them, because no round can start in a
-  // copy before the older round in it is done.
-  reg [COPIES-1:0] frame_error_reg;
-  reg [COPIES-1:0] frame_sat_reg;
-
-  wire work_here = work_sc[SC_W-1:LOW_W] == slice;
-  wire [LOW_W-1:0] work_copy = work_sc[LOW_W-1:0];
-
-  always @(posedge clk) begin
-    if (work_here && work_overwrite) begin
-      frame_error_reg[work_copy] <= work_error;
-      frame_sat_reg[work_copy]   <= work_sat;
-    end else if (work_here && work_first) begin
-      frame_error_reg[work_copy] <= 1'b0;
-      frame_sat_reg[work_copy]   <= 1'b0;
-    end
-  end
 
   // BANK WRITES
   reg [COPIES-1:0] hit_start;
@@ -82,12 +51,14 @@ module bbk_acc_flags #(
   end
 
   // ROUND FLAGS
+  // Every line write carries its group's frame flags, so the first line of a
+  // round starts the flags with those of its first group.
   reg [COPIES-1:0] error_reg;
   reg [COPIES-1:0] sat_reg;
 
   always @(posedge clk) begin
-    error_reg <= (error_reg & ~hit_start) | (frame_error_reg & hit_start) | hit_error;
-    sat_reg   <= (sat_reg & ~hit_start) | (frame_sat_reg & hit_start) | hit_sat;
+    error_reg <= (error_reg & ~hit_start) | hit_error;
+    sat_reg   <= (sat_reg & ~hit_start) | hit_sat;
   end
 
   // READ

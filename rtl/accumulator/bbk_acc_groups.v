@@ -44,6 +44,8 @@ module bbk_acc_groups #(
     sc,
     job,
     elem_type,
+    error,
+    sat,
     exact,
     scale,
     mode,
@@ -123,7 +125,9 @@ module bbk_acc_groups #(
   output wire [GROUPS*PORT_SLOTS*TOKEN_W-1:0] token;
   output wire [GROUPS*SC_W-1:0] sc;
   output wire [GROUPS*JOB_W-1:0] job;
-  output wire [GROUPS*TYPE_W-1:0] elem_type;
+  output wire [GROUPS*PORT_SLOTS*TYPE_W-1:0] elem_type;  // element type of each member's frame
+  output wire [GROUPS-1:0] error;  // ERROR and SAT of the members' frames
+  output wire [GROUPS-1:0] sat;
   output wire [GROUPS-1:0] exact;
   output wire [GROUPS*SCALE_W-1:0] scale;
   output wire [GROUPS*ALU_MODE_W-1:0] mode;
@@ -146,6 +150,8 @@ module bbk_acc_groups #(
   wire w_copy = s_work_data[W_COPY];
   wire [JOB_W-1:0] w_job = s_work_data[W_JOB+:JOB_W];
   wire [TYPE_W-1:0] w_type = s_work_data[W_TYPE+:TYPE_W];
+  wire w_error = s_work_data[W_ERROR];
+  wire w_sat = s_work_data[W_SAT];
   wire [OP_W-1:0] w_op = s_work_data[W_OP+:OP_W];
   wire [SCALE_W-1:0] w_scale = s_work_data[W_SCALE+:SCALE_W];
   wire [COUNT_W-1:0] w_count = s_work_data[W_COUNT+:COUNT_W];
@@ -190,7 +196,9 @@ module bbk_acc_groups #(
   reg [TOKEN_W-1:0] token_reg[0:GROUPS*PORT_SLOTS-1];
   reg [SC_W-1:0] sc_reg[0:GROUPS-1];
   reg [JOB_W-1:0] job_reg[0:GROUPS-1];
-  reg [TYPE_W-1:0] type_reg[0:GROUPS-1];
+  reg [TYPE_W-1:0] type_reg[0:GROUPS*PORT_SLOTS-1];
+  reg [GROUPS-1:0] error_reg;
+  reg [GROUPS-1:0] sat_reg;
   reg [GROUPS-1:0] exact_reg;
   reg [SCALE_W-1:0] scale_reg[0:GROUPS-1];
   reg [ALU_MODE_W-1:0] mode_reg[0:GROUPS-1];
@@ -337,6 +345,9 @@ module bbk_acc_groups #(
       ports_reg[join_index]           <= ports_reg[join_index] | form_port;
       addr_reg[{join_index, w_port}]  <= w_addr;
       token_reg[{join_index, w_port}] <= token_tail[TOKEN_W*w_port+:TOKEN_W];
+      type_reg[{join_index, w_port}]  <= w_type;
+      error_reg[join_index]           <= error_reg[join_index] | w_error;
+      sat_reg[join_index]             <= sat_reg[join_index] | w_sat;
       if (w_complete) begin
         record_reg[join_index][R_KIND+:KIND_W] <= s_work_data[W_RES_KIND+:KIND_W];
         record_reg[join_index][R_EPOCH+:EPOCH_W] <= s_work_data[W_EPOCH+:EPOCH_W];
@@ -351,7 +362,9 @@ module bbk_acc_groups #(
       token_reg[{free_index, w_port}] <= token_tail[TOKEN_W*w_port+:TOKEN_W];
       sc_reg[free_index] <= w_sc;
       job_reg[free_index] <= w_job;
-      type_reg[free_index] <= w_type;
+      type_reg[{free_index, w_port}] <= w_type;
+      error_reg[free_index] <= w_error;
+      sat_reg[free_index] <= w_sat;
       exact_reg[free_index] <= (w_op == BBK_OP_EXACT);
       scale_reg[free_index] <= w_scale;
       mode_reg[free_index] <= w_mode;
@@ -395,6 +408,8 @@ module bbk_acc_groups #(
   assign started = started_reg;
   assign complete = complete_reg;
   assign channel = channel_reg;
+  assign error = error_reg;
+  assign sat = sat_reg;
 
   genvar entry;
   genvar port;
@@ -405,7 +420,6 @@ module bbk_acc_groups #(
       assign ports[PORTS*entry+:PORTS] = ports_reg[entry];
       assign sc[SC_W*entry+:SC_W] = sc_reg[entry];
       assign job[JOB_W*entry+:JOB_W] = job_reg[entry];
-      assign elem_type[TYPE_W*entry+:TYPE_W] = type_reg[entry];
       assign exact[entry] = exact_reg[entry];
       assign scale[SCALE_W*entry+:SCALE_W] = scale_reg[entry];
       assign mode[ALU_MODE_W*entry+:ALU_MODE_W] = mode_reg[entry];
@@ -420,6 +434,7 @@ module bbk_acc_groups #(
       for (port = 0; port < PORT_SLOTS; port = port + 1) begin : g_port
         assign addr[BEAT_ADDR_W*(entry*PORT_SLOTS+port)+:BEAT_ADDR_W] = addr_reg[entry*PORT_SLOTS+port];
         assign token[TOKEN_W*(entry*PORT_SLOTS+port)+:TOKEN_W] = token_reg[entry*PORT_SLOTS+port];
+        assign elem_type[TYPE_W*(entry*PORT_SLOTS+port)+:TYPE_W] = type_reg[entry*PORT_SLOTS+port];
       end
       for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
         assign cnt[CNT_FULL_W*(entry*BANKS+bank)+:CNT_FULL_W] = cnt_reg[entry*BANKS+bank];

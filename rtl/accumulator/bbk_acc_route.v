@@ -18,6 +18,8 @@ module bbk_acc_route #(
     sc,
     job,
     elem_type,
+    error,
+    sat,
     exact,
     scale,
     mode,
@@ -70,6 +72,8 @@ module bbk_acc_route #(
     bank_src,
     bank_line,
     bank_start,
+    bank_error,
+    bank_sat,
     bank_rec_valid,
     bank_rec,
     bank_rr,
@@ -117,7 +121,9 @@ module bbk_acc_route #(
   input wire [GROUPS*PORT_SLOTS*TOKEN_W-1:0] token;
   input wire [GROUPS*SC_W-1:0] sc;
   input wire [GROUPS*JOB_W-1:0] job;
-  input wire [GROUPS*TYPE_W-1:0] elem_type;
+  input wire [GROUPS*PORT_SLOTS*TYPE_W-1:0] elem_type;
+  input wire [GROUPS-1:0] error;
+  input wire [GROUPS-1:0] sat;
   input wire [GROUPS-1:0] exact;
   input wire [GROUPS*SCALE_W-1:0] scale;
   input wire [GROUPS*ALU_MODE_W-1:0] mode;
@@ -177,6 +183,8 @@ module bbk_acc_route #(
   output reg [BANKS*SRC_W-1:0] bank_src;
   output reg [BANKS*LINE_IDX_W-1:0] bank_line;
   output reg [BANKS-1:0] bank_start;
+  output reg [BANKS-1:0] bank_error;  // frame flags of the group writing the line
+  output reg [BANKS-1:0] bank_sat;
   output reg [BANKS-1:0] bank_rec_valid;
   output reg [BANKS*REC_W-1:0] bank_rec;
   output reg [BANKS-1:0] bank_rr;
@@ -227,7 +235,7 @@ module bbk_acc_route #(
   // PER-GROUP ISSUE FIELDS
   wire [GROUPS*LINE_IDX_W-1:0] issue_line;
   wire [GROUPS*LANE_COUNT_W-1:0] issue_count;
-  wire [GROUPS-1:0] half_line;
+  wire [GROUPS*PORT_SLOTS-1:0] half_line;
   wire [GROUPS*SRC_W-1:0] source;
   wire [GROUPS-1:0] uses_a;
   wire [GROUPS-1:0] uses_b;
@@ -266,20 +274,25 @@ module bbk_acc_route #(
       .b_mode     (b_mode)
   );
 
-  // PAYLOAD ADDRESS OF EACH GROUP'S LINE
+  // PAYLOAD ADDRESS OF EACH MEMBER'S LINE
   // The line's beat is added to every member's frame address beside the bank
-  // arbitration, so only a select follows the win.
+  // arbitration, so only a select follows the win. Members of one group can
+  // hold elements of different widths, so each takes the place of its own.
   reg [GROUPS*PORT_SLOTS*BEAT_ADDR_W-1:0] line_addr;
-  reg [GROUPS*SLICE_W-1:0] line_slice;
+  reg [GROUPS*PORT_SLOTS*SLICE_W-1:0] line_slice;
+  reg [BEAT_ADDR_W+SLICE_W-1:0] place_full;
+  reg [BEAT_ADDR_W+SLICE_W-1:0] place_half;
   reg [BEAT_ADDR_W+SLICE_W-1:0] place;
 
   always @(*) begin : line_place
     integer g;
     integer p;
     for (g = 0; g < GROUPS; g = g + 1) begin
-      place = payload_place(issue_line[LINE_IDX_W*g+:LINE_IDX_W], half_line[g]);
-      line_slice[SLICE_W*g+:SLICE_W] = place[SLICE_W-1:0];
+      place_full = payload_place(issue_line[LINE_IDX_W*g+:LINE_IDX_W], 1'b0);
+      place_half = payload_place(issue_line[LINE_IDX_W*g+:LINE_IDX_W], 1'b1);
       for (p = 0; p < PORT_SLOTS; p = p + 1) begin
+        place = half_line[g*PORT_SLOTS+p] ? place_half : place_full;
+        line_slice[SLICE_W*(g*PORT_SLOTS+p)+:SLICE_W] = place[SLICE_W-1:0];
         line_addr[BEAT_ADDR_W*(g*PORT_SLOTS+p)+:BEAT_ADDR_W] =
             addr[BEAT_ADDR_W*(g*PORT_SLOTS+p)+:BEAT_ADDR_W] + place[SLICE_W+:BEAT_ADDR_W];
       end
@@ -312,6 +325,8 @@ module bbk_acc_route #(
   reg [BANKS*SRC_W-1:0] bank_src_next;
   reg [BANKS*LINE_IDX_W-1:0] bank_line_next;
   reg [BANKS-1:0] bank_start_next;
+  reg [BANKS-1:0] bank_error_next;
+  reg [BANKS-1:0] bank_sat_next;
   reg [BANKS-1:0] bank_rec_valid_next;
   reg [BANKS*REC_W-1:0] bank_rec_next;
   reg [BANKS-1:0] bank_rr_next;
@@ -358,6 +373,8 @@ module bbk_acc_route #(
     bank_src_next = {BANKS * SRC_W{1'b0}};
     bank_line_next = {BANKS * LINE_IDX_W{1'b0}};
     bank_start_next = {BANKS{1'b0}};
+    bank_error_next = {BANKS{1'b0}};
+    bank_sat_next = {BANKS{1'b0}};
     bank_rec_valid_next = {BANKS{1'b0}};
     bank_rec_next = {BANKS * REC_W{1'b0}};
     bank_rr_next = {BANKS{1'b0}};
@@ -401,6 +418,8 @@ module bbk_acc_route #(
         bank_line_next[LINE_IDX_W*b+:LINE_IDX_W] = bank_line_next[LINE_IDX_W*b+:LINE_IDX_W] |
             ({LINE_IDX_W{on_bank}} & issue_line[LINE_IDX_W*g+:LINE_IDX_W]);
         bank_start_next[b] = bank_start_next[b] | (on_bank & ~started[g] & ~add_group);
+        bank_error_next[b] = bank_error_next[b] | (on_bank & error[g]);
+        bank_sat_next[b] = bank_sat_next[b] | (on_bank & sat[g]);
         bank_rec_valid_next[b] = bank_rec_valid_next[b] | (on_bank & complete[g]);
         bank_rec_next[REC_W*b+:REC_W] = bank_rec_next[REC_W*b+:REC_W] |
             ({REC_W{on_bank}} & (started[g] ? rec[REC_W*g+:REC_W] : start_rec));
@@ -443,9 +462,9 @@ module bbk_acc_route #(
         port_addr_next[BEAT_ADDR_W*p+:BEAT_ADDR_W] = port_addr_next[BEAT_ADDR_W*p+:BEAT_ADDR_W] |
             ({BEAT_ADDR_W{on_port}} & line_addr[BEAT_ADDR_W*(g*PORT_SLOTS+p)+:BEAT_ADDR_W]);
         port_slice_next[SLICE_W*p+:SLICE_W] = port_slice_next[SLICE_W*p+:SLICE_W] |
-            ({SLICE_W{on_port}} & line_slice[SLICE_W*g+:SLICE_W]);
+            ({SLICE_W{on_port}} & line_slice[SLICE_W*(g*PORT_SLOTS+p)+:SLICE_W]);
         port_type_next[TYPE_W*p+:TYPE_W] = port_type_next[TYPE_W*p+:TYPE_W] |
-            ({TYPE_W{on_port}} & elem_type[TYPE_W*g+:TYPE_W]);
+            ({TYPE_W{on_port}} & elem_type[TYPE_W*(g*PORT_SLOTS+p)+:TYPE_W]);
         port_exact_next[p] = port_exact_next[p] | (on_port & exact[g]);
         port_scale_next[SCALE_W*p+:SCALE_W] = port_scale_next[SCALE_W*p+:SCALE_W] |
             ({SCALE_W{on_port}} & scale[SCALE_W*g+:SCALE_W]);
@@ -541,6 +560,8 @@ module bbk_acc_route #(
     bank_src <= bank_src_next;
     bank_line <= bank_line_next;
     bank_start <= bank_start_next;
+    bank_error <= bank_error_next;
+    bank_sat <= bank_sat_next;
     bank_rec_valid <= bank_rec_valid_next;
     bank_rec <= bank_rec_next;
     bank_rr_port <= bank_rr_port_next;

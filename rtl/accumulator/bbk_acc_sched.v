@@ -59,6 +59,8 @@ module bbk_acc_sched #(
     bank_src,
     bank_line,
     bank_start,
+    bank_error,
+    bank_sat,
     bank_rec_valid,
     bank_rec,
     bank_rr,
@@ -155,6 +157,8 @@ module bbk_acc_sched #(
   output wire [BANKS*SRC_W-1:0] bank_src;
   output wire [BANKS*LINE_IDX_W-1:0] bank_line;
   output wire [BANKS-1:0] bank_start;
+  output wire [BANKS-1:0] bank_error;
+  output wire [BANKS-1:0] bank_sat;
   output wire [BANKS-1:0] bank_rec_valid;
   output wire [BANKS*REC_W-1:0] bank_rec;
   output wire [BANKS-1:0] bank_rr;
@@ -179,7 +183,9 @@ module bbk_acc_sched #(
   wire [GROUPS*PORT_SLOTS*TOKEN_W-1:0] token;
   wire [GROUPS*SC_W-1:0] sc;
   wire [GROUPS*JOB_W-1:0] job;
-  wire [GROUPS*TYPE_W-1:0] elem_type;
+  wire [GROUPS*PORT_SLOTS*TYPE_W-1:0] elem_type;
+  wire [GROUPS-1:0] error;
+  wire [GROUPS-1:0] sat;
   wire [GROUPS-1:0] exact;
   wire [GROUPS*SCALE_W-1:0] scale;
   wire [GROUPS*ALU_MODE_W-1:0] mode;
@@ -287,6 +293,8 @@ module bbk_acc_sched #(
       .sc            (sc),
       .job           (job),
       .elem_type     (elem_type),
+      .error         (error),
+      .sat           (sat),
       .exact         (exact),
       .scale         (scale),
       .mode          (mode),
@@ -428,6 +436,8 @@ module bbk_acc_sched #(
       .sc             (sc),
       .job            (job),
       .elem_type      (elem_type),
+      .error          (error),
+      .sat            (sat),
       .exact          (exact),
       .scale          (scale),
       .mode           (mode),
@@ -480,6 +490,8 @@ module bbk_acc_sched #(
       .bank_src       (bank_src),
       .bank_line      (bank_line),
       .bank_start     (bank_start),
+      .bank_error     (bank_error),
+      .bank_sat       (bank_sat),
       .bank_rec_valid (bank_rec_valid),
       .bank_rec       (bank_rec),
       .bank_rr        (bank_rr),

@@ -84,7 +84,9 @@ module bbk_accumulator #(
   localparam S_LINE = 0;
   localparam S_SC = S_LINE + LINE_IDX_W;
   localparam S_START = S_SC + SC_W;
-  localparam S_REC_VALID = S_START + 1;
+  localparam S_ERROR = S_START + 1;  // frame flags of the writing group
+  localparam S_SAT = S_ERROR + 1;
+  localparam S_REC_VALID = S_SAT + 1;
   localparam S_REC = S_REC_VALID + 1;
   localparam S_RR = S_REC + REC_W;
   localparam S_RR_PORT = S_RR + 1;
@@ -177,6 +179,8 @@ module bbk_accumulator #(
   wire [BANKS*SRC_W-1:0] bank_src;
   wire [BANKS*LINE_IDX_W-1:0] bank_line;
   wire [BANKS-1:0] bank_start;
+  wire [BANKS-1:0] bank_error;
+  wire [BANKS-1:0] bank_sat;
   wire [BANKS-1:0] bank_rec_valid;
   wire [BANKS*REC_W-1:0] bank_rec;
   wire [BANKS-1:0] bank_rr;
@@ -251,6 +255,8 @@ module bbk_accumulator #(
       .bank_src       (bank_src),
       .bank_line      (bank_line),
       .bank_start     (bank_start),
+      .bank_error     (bank_error),
+      .bank_sat       (bank_sat),
       .bank_rec_valid (bank_rec_valid),
       .bank_rec       (bank_rec),
       .bank_rr        (bank_rr),
@@ -371,6 +377,8 @@ module bbk_accumulator #(
   wire [BANKS*LINE_W-1:0] wr_value;
   wire [BANKS-1:0] wr_sat;
   wire [BANKS-1:0] wr_err;
+  wire [BANKS-1:0] wr_frame_sat;
+  wire [BANKS-1:0] wr_frame_err;
   wire [BANKS*SIDE_W-1:0] wr_side;
   wire [BANKS*LINE_IDX_W-1:0] wr_line;
   wire [BANKS*SC_W-1:0] wr_sc;
@@ -384,6 +392,8 @@ module bbk_accumulator #(
       assign side_issue[S_LINE+:LINE_IDX_W] = bank_line[LINE_IDX_W*bank+:LINE_IDX_W];
       assign side_issue[S_SC+:SC_W] = bank_addr[BANK_ADDR_W*bank+CNT_W+:SC_W];
       assign side_issue[S_START] = bank_start[bank];
+      assign side_issue[S_ERROR] = bank_error[bank];
+      assign side_issue[S_SAT] = bank_sat[bank];
       assign side_issue[S_REC_VALID] = bank_rec_valid[bank];
       assign side_issue[S_REC+:REC_W] = bank_rec[REC_W*bank+:REC_W];
       assign side_issue[S_RR] = 1'b0;
@@ -453,6 +463,8 @@ module bbk_accumulator #(
       assign side_reread[S_LINE+:LINE_IDX_W] = rr_in_line_reg;
       assign side_reread[S_SC+:SC_W] = rr_in_addr_reg[CNT_W+:SC_W];
       assign side_reread[S_START] = 1'b0;
+      assign side_reread[S_ERROR] = 1'b0;
+      assign side_reread[S_SAT] = 1'b0;
       assign side_reread[S_REC_VALID] = 1'b0;
       assign side_reread[S_REC+:REC_W] = {REC_W{1'b0}};
       assign side_reread[S_RR] = 1'b1;
@@ -511,6 +523,8 @@ module bbk_accumulator #(
       assign wr_line[LINE_IDX_W*bank+:LINE_IDX_W] = wr_side[SIDE_W*bank+S_LINE+:LINE_IDX_W];
       assign wr_sc[SC_W*bank+:SC_W] = wr_side[SIDE_W*bank+S_SC+:SC_W];
       assign wr_start[bank] = wr_side[SIDE_W*bank+S_START];
+      assign wr_frame_err[bank] = wr_side[SIDE_W*bank+S_ERROR];
+      assign wr_frame_sat[bank] = wr_side[SIDE_W*bank+S_SAT];
       assign wr_rec_valid[bank] = wr_side[SIDE_W*bank+S_REC_VALID];
       assign wr_rec[REC_W*bank+:REC_W] = wr_side[SIDE_W*bank+S_REC+:REC_W];
     end
@@ -579,16 +593,11 @@ module bbk_accumulator #(
       .alloc_index (alloc_index),
       .alloc_data  (alloc_data),
       .alloc_lines (alloc_lines),
-      .work_valid  (s_work_valid & s_work_ready),
-      .work_kind   (s_work_data[W_KIND+:WORK_W]),
-      .work_sc     ({s_work_data[W_SLOT+:SLOT_IDX_W], s_work_data[W_COPY]}),
-      .work_error  (s_work_data[W_ERROR]),
-      .work_sat    (s_work_data[W_SAT]),
       .wr_valid    (wr_valid),
       .wr_line     (wr_line),
       .wr_value    (wr_value),
-      .wr_sat      (wr_sat),
-      .wr_err      (wr_err),
+      .wr_sat      (wr_sat | wr_frame_sat),
+      .wr_err      (wr_err | wr_frame_err),
       .wr_sc       (wr_sc),
       .wr_start    (wr_start),
       .wr_rec_valid(wr_rec_valid),

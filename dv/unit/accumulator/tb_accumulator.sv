@@ -292,6 +292,9 @@ module tb_accumulator #(
     return (bytes + BEAT_BYTES - 1) / BEAT_BYTES;
   endfunction
 
+  // Elements of the next frames, taken before random ones
+  bit [31:0] preset_elems[$];
+
   // Writes a frame into its port's payload buffer; returns the frame id, or -1 if full.
   function automatic int make_frame(int port, int job, int elem_type, output int addr,
                                     output int nbeats);
@@ -304,7 +307,8 @@ module tb_accumulator #(
     id = frame_base.size();
     frame_base.push_back(elem_store.size());
     frame_type.push_back(elem_type);
-    for (int i = 0; i < count; i++) elem_store.push_back(random_element(job, elem_type));
+    for (int i = 0; i < count; i++)
+      elem_store.push_back(preset_elems.size() ? preset_elems.pop_front() : random_element(job, elem_type));
     for (int k = 0; k < nbeats; k++) begin
       logic [BEAT_BITS-1:0] beat = '0;
       int slot_index = (addr + k) % BUFFER_BEATS;
@@ -363,7 +367,8 @@ module tb_accumulator #(
   // Like the tracker, overwrite only a held round whose round done is in, and
   // start no round in a slot whose overwrite is still outstanding.
   bit held_ready[SLOTS];
-  int forced_flags = -1;  // flags of the next overwrite, when set
+  int forced_flags = -1;  // ERROR and SAT of the next frame, when set
+  int forced_type = -1;  // element type of the next frame, when set
   bit overwrite_wait[SLOTS];
   bit discard_job[JOBS];
 
@@ -374,7 +379,9 @@ module tb_accumulator #(
     int addr;
     int nbeats;
     it.elem_type = job_type[job];
-    if (overwrite && job_op[job] == BBK_OP_EXACT) it.elem_type = BBK_TYPE_FIX32;
+    // Exact jobs take FIX32 partials of child switches beside their input type.
+    if (job_op[job] == BBK_OP_EXACT && (overwrite || $urandom_range(0, 3) == 0)) it.elem_type = BBK_TYPE_FIX32;
+    if (forced_type >= 0) it.elem_type = forced_type;
     it.frame = make_frame(port, job, it.elem_type, addr, nbeats);
     if (it.frame < 0) return 0;
     it.release_at = cyc + ADMIT_DELAY;
@@ -388,9 +395,9 @@ module tb_accumulator #(
     it.res_kind = $urandom_range(0, 1);
     it.copy = 0;
     it.seq = 0;
-    // Every frame carries random flags, and only an overwrite may take them.
-    it.frame_err = 1'($urandom);
-    it.frame_sat = 1'($urandom);
+    // Flags are rare on contributions, because an ERROR round's lines go unchecked.
+    it.frame_err = overwrite ? 1'($urandom) : ($urandom_range(0, 31) == 0);
+    it.frame_sat = overwrite ? 1'($urandom) : ($urandom_range(0, 15) == 0);
     if (forced_flags >= 0) {it.frame_err, it.frame_sat} = 2'(forced_flags);
     if (free_only) begin
       it.kind = WORK_FREE;
@@ -549,16 +556,15 @@ module tb_accumulator #(
         end
       end
     end
+    // The members' frame flags join the round's flags.
     if (grp.kind == WORK_ADD) begin
-      mflag_sat[grp.slot][grp.copy] |= group_sat;
-    end else if (grp.kind == WORK_OVERWRITE) begin
+      mflag_sat[grp.slot][grp.copy] |= group_sat | grp.frame_sat;
+      mflag_err[grp.slot][grp.copy] |= grp.frame_err;
+    end else begin
       mflag_sat[grp.slot][grp.copy] = group_sat | grp.frame_sat;
       mflag_err[grp.slot][grp.copy] = grp.frame_err;
-      overwrite_flags[{grp.frame_err, grp.frame_sat}]++;
-    end else begin
-      mflag_sat[grp.slot][grp.copy] = group_sat;
-      mflag_err[grp.slot][grp.copy] = 0;
     end
+    if (grp.kind == WORK_OVERWRITE) overwrite_flags[{grp.frame_err, grp.frame_sat}]++;
     if (grp.complete) begin
       d.slot = grp.slot;
       d.copy = grp.copy;
@@ -605,6 +611,8 @@ module tb_accumulator #(
     if (found >= 0) begin
       open_groups[found].ports[it.port] = 1;
       open_groups[found].frame[it.port] = it.frame;
+      open_groups[found].frame_err |= it.frame_err;
+      open_groups[found].frame_sat |= it.frame_sat;
       if (it.complete) begin
         open_groups[found].complete = 1;
         open_groups[found].res_kind = it.res_kind;
@@ -730,7 +738,9 @@ module tb_accumulator #(
     int port;
     int slot;
     int members;
-    int flags;  // an overwrite with these ERROR and SAT flags, or -1 for a contribution
+    bit overwrite;
+    int flags;  // ERROR and SAT of the frame
+    int elem_type;  // the job's input type when negative
   } plan_t;
 
   plan_t plan_q[$];
@@ -744,7 +754,21 @@ module tb_accumulator #(
     p.port = port;
     p.slot = slot;
     p.members = members;
-    p.flags = -1;
+    p.overwrite = 0;
+    p.flags = 0;
+    p.elem_type = -1;
+    plan_q.push_back(p);
+  endfunction
+
+  function automatic void plan_frame(int at, int port, int slot, int members, int elem_type, int flags);
+    plan_t p;
+    p.at = at;
+    p.port = port;
+    p.slot = slot;
+    p.members = members;
+    p.overwrite = 0;
+    p.flags = flags;
+    p.elem_type = elem_type;
     plan_q.push_back(p);
   endfunction
 
@@ -754,7 +778,9 @@ module tb_accumulator #(
     p.port = port;
     p.slot = slot;
     p.members = 1;
+    p.overwrite = 1;
     p.flags = flags;
+    p.elem_type = -1;
     plan_q.push_back(p);
   endfunction
 
@@ -1101,8 +1127,11 @@ module tb_accumulator #(
         foreach (plan_q[i]) begin
           if (plan_q[i].at == cyc && plan_q[i].port == p) begin
             forced_flags = plan_q[i].flags;
-            void'(new_frame(p, plan_q[i].slot, plan_q[i].members, 0, plan_q[i].flags >= 0));
+            forced_type = plan_q[i].elem_type;
+            if (forced_type < 0 && !plan_q[i].overwrite) forced_type = job_type[slot_job[plan_q[i].slot]];
+            void'(new_frame(p, plan_q[i].slot, plan_q[i].members, 0, plan_q[i].overwrite));
             forced_flags = -1;
+            forced_type = -1;
           end
         end
         if (random_on && admit_q.size() < 24 && $urandom_range(0, 99) < rate_percent) begin
@@ -1540,6 +1569,12 @@ module tb_accumulator #(
     for (int j = 8; j < 12; j++) job_in_range[j] = 1;
     // One-line rounds of a single member
     job_type[12] = BBK_TYPE_BF16;  job_op[12] = BBK_OP_SUM;   job_count[12] = LANES;
+    // Exact jobs whose groups mix FIX32 partials with floating-point frames
+    job_type[13] = BBK_TYPE_FP32;  job_op[13] = BBK_OP_EXACT; job_count[13] = 4;  job_scale[13] = 0;
+    job_type[14] = BBK_TYPE_FP16;  job_op[14] = BBK_OP_EXACT; job_count[14] = 40; job_scale[14] = 2;
+    job_type[15] = BBK_TYPE_BF16;  job_op[15] = BBK_OP_EXACT; job_count[15] = 21; job_scale[15] = 4;
+    job_in_range[14] = 1;
+    job_in_range[15] = 1;
     for (int s = 0; s < SLOTS; s++) begin
       slot_job[s] = s % 7;
       round_open[s] = 0;
@@ -1838,6 +1873,100 @@ module tb_accumulator #(
                in_range_rounds, in_range_clear, direct_lines + rereads_checked - lines_before);
       check(in_range_rounds == 8 && in_range_clear == 8, "every in-range exact round done with SAT clear");
       check(direct_lines + rereads_checked - lines_before >= lines_expected, "every line of the exact rounds checked");
+    end
+
+    // Mixed element types in one group: each member converts with its own type,
+    // a FIX32 partial unconverted, in both port orders
+    begin
+      automatic int fails_before;
+      automatic int copy;
+      automatic bit [31:0] fix_elems[4] = '{32'h1122_3344, 32'hFFFF_FFFE, 32'h0000_0005, 32'h8000_0001};
+      automatic bit [31:0] float_elems[4] = '{32'h3F80_0000, 32'h4000_0000, 32'h4040_0000, 32'h4080_0000};
+      automatic bit [31:0] sum_elems[4] = '{32'h1122_3345, 32'h0000_0000, 32'h0000_0008, 32'h8000_0005};
+      // 1e9 and a NaN saturate in conversion, 2.5 rounds to 2 and -0.5 to zero.
+      automatic bit [31:0] sat_elems[4] = '{32'h4E6E_6B28, 32'h4020_0000, 32'hBF00_0000, 32'h7FC0_0000};
+      automatic bit [31:0] sat_sum[4] = '{32'h0300_0000, 32'h0000_0007, 32'hFFFF_FFF9, 32'h0000_0000};
+      automatic bit [31:0] sat_fix[4] = '{32'h0100_0001, 32'h0000_0005, 32'hFFFF_FFF9, 32'h0000_0000};
+      slot_job[4] = 13;
+      slot_job[5] = 14;
+      slot_job[6] = 15;
+      for (int order = 0; order < 2; order++) begin
+        automatic int fix_port = order;
+        fails_before = failed;
+        for (int p = 0; p < 2; p++)
+          for (int k = 0; k < 4; k++) preset_elems.push_back((p == fix_port) ? fix_elems[k] : float_elems[k]);
+        t0 = next_window_start(cyc + 2);
+        plan_frame(t0, fix_port, 4, 2, BBK_TYPE_FIX32, 0);
+        plan_frame(t0, 1 - fix_port, 4, 2, BBK_TYPE_FP32, 0);
+        drain($sformatf("FIX32 on port %0d beside FP32", fix_port));
+        copy = round_copy[4];
+        for (int k = 0; k < 4; k++)
+          check(mline[4][copy][0][k] == sum_elems[k], $sformatf("model sum of FIX32 and FP32, element %0d", k));
+        check(!mflag_sat[4][copy], "FIX32 beside FP32 in range, no SAT");
+        $display("mixed types: FIX32 on port %0d and FP32 in one group, %0d failures", fix_port, failed - fails_before);
+
+        fails_before = failed;
+        for (int p = 0; p < 2; p++)
+          for (int k = 0; k < 4; k++) preset_elems.push_back((p == fix_port) ? sat_fix[k] : sat_elems[k]);
+        t0 = next_window_start(cyc + 2);
+        plan_frame(t0, fix_port, 4, 2, BBK_TYPE_FIX32, 0);
+        plan_frame(t0, 1 - fix_port, 4, 2, BBK_TYPE_FP32, 0);
+        drain($sformatf("FIX32 on port %0d beside saturating FP32", fix_port));
+        copy = round_copy[4];
+        for (int k = 0; k < 4; k++)
+          check(mline[4][copy][0][k] == sat_sum[k], $sformatf("model sum of FIX32 and saturating FP32, element %0d", k));
+        check(mflag_sat[4][copy], "FP32 conversion beside FIX32 saturates");
+        $display("mixed types: FIX32 on port %0d and saturating FP32 in one group, %0d failures", fix_port,
+                 failed - fails_before);
+
+        for (int s = 5; s < 7; s++) begin
+          fails_before = failed;
+          t0 = next_window_start(cyc + 2);
+          plan_frame(t0, fix_port, s, 2, BBK_TYPE_FIX32, 0);
+          plan_frame(t0, 1 - fix_port, s, 2, job_type[slot_job[s]], 0);
+          drain($sformatf("FIX32 on port %0d beside job %0d", fix_port, slot_job[s]));
+          $display("mixed types: FIX32 on port %0d and %s in one group, %0d lines, %0d failures", fix_port,
+                   (job_type[slot_job[s]] == BBK_TYPE_FP16) ? "FP16" : "BF16", lines_of(slot_job[s]),
+                   failed - fails_before);
+        end
+      end
+
+      // Four members, FIX32 on ports 0 and 3 and floating point on 1 and 2
+      for (int s = 5; s < 7; s++) begin
+        fails_before = failed;
+        t0 = next_window_start(cyc + 2);
+        for (int p = 0; p < PORTS; p++)
+          plan_frame(t0, p, s, 4, (p == 0 || p == 3) ? BBK_TYPE_FIX32 : job_type[slot_job[s]], 0);
+        drain($sformatf("four members of two types, job %0d", slot_job[s]));
+        $display("mixed types: four members of FIX32 and %s, %0d failures",
+                 (job_type[slot_job[s]] == BBK_TYPE_FP16) ? "FP16" : "BF16", failed - fails_before);
+      end
+    end
+
+    // A contribution's ERROR and SAT join its round's flags, whether it opens
+    // the round, joins an open group or makes a later group
+    begin
+      automatic bit [31:0] float_elems[4] = '{32'h3F80_0000, 32'h4000_0000, 32'h4040_0000, 32'h4080_0000};
+      automatic string where[3] = '{"first frame", "joining frame", "later group"};
+      automatic string which[2] = '{"SAT", "ERROR"};
+      for (int f = 0; f < 2; f++) begin
+        for (int w = 0; w < 3; w++) begin
+          automatic int flags = (f == 0) ? 1 : 2;
+          automatic int fails_before = failed;
+          automatic int dones_before = done_seen;
+          automatic int copy;
+          for (int k = 0; k < 8; k++) preset_elems.push_back(float_elems[k%4]);
+          t0 = next_window_start(cyc + 2);
+          plan_frame(t0, 0, 4, 2, BBK_TYPE_FP32, (w == 0) ? flags : 0);
+          plan_frame((w == 1) ? t0 : t0 + WINDOW_CYCLES, 1, 4, 2, BBK_TYPE_FP32, (w == 0) ? 0 : flags);
+          drain($sformatf("%s on a %s", which[f], where[w]));
+          copy = round_copy[4];
+          check(done_seen == dones_before + 1, "one round done");
+          check(mflag_sat[4][copy] == (f == 0) && mflag_err[4][copy] == (f == 1),
+                $sformatf("model round flags for %s on a %s", which[f], where[w]));
+          $display("frame flags: %s on a %s, %0d failures", which[f], where[w], failed - fails_before);
+        end
+      end
     end
 
     // One-line stream: port 0 sends single-member rounds with a tlast every
