@@ -735,8 +735,8 @@ The two flags of a copy are kept in ``bbk_acc_flags`` slices of 128 copies
 each, 16 slices at full size. With fewer than 128 slots there are two slices of
 ``SLOTS`` copies. A slice takes its number as an input, not as a parameter, so
 all slices are the same module and synthesis maps it once. Each slice decodes
-the four bank write ports for its own copies, and it returns
-the flags of the copy on ``rd_sc``, or zero when that copy is in another slice.
+the four bank write ports for its own copies, and it returns the flags of the
+copy on ``rd_sc``, or zero when that copy is in another slice.
 The slices' outputs are ORed into ``m_done_data``.
 
 The record to emit is picked one cycle ahead, from the state that every record

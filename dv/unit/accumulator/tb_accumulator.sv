@@ -1575,6 +1575,7 @@ module tb_accumulator #(
     job_type[15] = BBK_TYPE_BF16;  job_op[15] = BBK_OP_EXACT; job_count[15] = 21; job_scale[15] = 4;
     job_in_range[14] = 1;
     job_in_range[15] = 1;
+    job_type[16] = BBK_TYPE_FP32;  job_op[16] = BBK_OP_SUM;   job_count[16] = 4;
     for (int s = 0; s < SLOTS; s++) begin
       slot_job[s] = s % 7;
       round_open[s] = 0;
@@ -1948,8 +1949,9 @@ module tb_accumulator #(
     begin
       automatic bit [31:0] float_elems[4] = '{32'h3F80_0000, 32'h4000_0000, 32'h4040_0000, 32'h4080_0000};
       automatic string where[3] = '{"first frame", "joining frame", "later group"};
-      automatic string which[2] = '{"SAT", "ERROR"};
-      for (int f = 0; f < 2; f++) begin
+      automatic string which[3] = '{"SAT", "ERROR", "ERROR in a sum"};
+      for (int f = 0; f < 3; f++) begin
+        slot_job[4] = (f == 2) ? 16 : 13;
         for (int w = 0; w < 3; w++) begin
           automatic int flags = (f == 0) ? 1 : 2;
           automatic int fails_before = failed;
@@ -1962,7 +1964,7 @@ module tb_accumulator #(
           drain($sformatf("%s on a %s", which[f], where[w]));
           copy = round_copy[4];
           check(done_seen == dones_before + 1, "one round done");
-          check(mflag_sat[4][copy] == (f == 0) && mflag_err[4][copy] == (f == 1),
+          check(mflag_sat[4][copy] == (f == 0) && mflag_err[4][copy] == (f != 0),
                 $sformatf("model round flags for %s on a %s", which[f], where[w]));
           $display("frame flags: %s on a %s, %0d failures", which[f], where[w], failed - fails_before);
         end
