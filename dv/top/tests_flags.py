@@ -105,10 +105,15 @@ def flag_test(stim, op, flag, label):
                 checks.check(clean == 0, f"{label}: job {job} sequence {seq}, a contribution with {name} as the "
                              f"{place}.\n  expected: every {kind} with {name}\n"
                              f"  seen: {clean} without it")
+        # The parent's result follows the resend-up closely, so the model may mark the resend-up
+        # optional. The case needs it sent, so it must be predicted and seen with the flag.
         model = result["models"][0]
-        predicted = Counter(item["kind"] for item in model.egress if not item["optional"])
-        print(f"{label}: model predicted {dict(predicted)}")
+        predicted = Counter(item["kind"] for item in model.egress)
+        print(f"{label}: model predicted {dict(predicted)}, optional frames included")
         checks.check(predicted["resend-up"] == 1, f"{label}: model predicted {predicted['resend-up']} resend-ups")
+        checks.check(kinds[(4, "partial", 0, True)] == 2,
+                     f"{label}: expected the partial of sequence 0 and its resend-up with {name}\n"
+                     f"  seen: {kinds[(4, 'partial', 0, True)]} of them")
 
     stim.post_checks.append(post)
 
