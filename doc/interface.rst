@@ -506,10 +506,10 @@ Arithmetic
   NaN returns the canonical NaN.
 - ``INT32`` sum is two's complement modulo 2^32, and ``INT32`` minimum and
   maximum are signed. They are order-free.
-- Results convert to the job's output type: FP32 unchanged, BF16 and FP16 by
-  round to nearest even with overflow to infinity, subnormals kept, and the
-  canonical NaN (0x7FC0 for BF16, 0x7E00 for FP16). ``INT32`` results stay
-  ``INT32``.
+- Results convert to the output type of their round's format (see Egress
+  frames): FP32 unchanged, BF16 and FP16 by round to nearest even with overflow
+  to infinity, subnormals kept, and the canonical NaN (0x7FC0 for BF16, 0x7E00
+  for FP16). ``INT32`` results stay ``INT32``.
 
 Exact mode
 ~~~~~~~~~~
@@ -532,10 +532,10 @@ the last two swap ports). ``SAT`` is sticky for the
 round and every frame that carries the round carries it.
 
 A ``FIX32`` element is already fixed point and is not converted. Partials sent
-up to a parent always carry ``FIX32``. Result frames carry the job's output
-type: ``FIX32`` when the job's members are switches, or FP32, BF16 or FP16 for
-leaf workers, converted from the fixed value ``v`` to ``v * 2^-SCALE`` rounded
-once to nearest even.
+up to a parent always carry ``FIX32``. Result frames carry the output type of
+their round's format: ``FIX32`` when the job's members are switches, or FP32,
+BF16 or FP16 for leaf workers, converted from the fixed value ``v`` to
+``v * 2^-SCALE`` with the round's ``SCALE``, rounded once to nearest even.
 
 Poisoned rounds
 ~~~~~~~~~~~~~~~
@@ -604,9 +604,25 @@ NACK         rows 3 and 7                the requester                    ``NACK
 
 A result, partial, replay or resend-up carries the job tag, epoch and sequence of
 the round (for a partial and a resend-up, the parent's tag and the job's parent
-epoch as it stands when the frame starts to be built), the job's output type
-(``FIX32`` for a partial in exact mode), the job's operation, the job's element
-count, and the round's ``ERROR`` and ``SAT`` flags.
+epoch as it stands when the frame starts to be built), the output type
+(``FIX32`` for a partial or resend-up in exact mode), operation and element
+count of the round's format, and the round's ``ERROR`` and ``SAT`` flags.
+
+The format of a round is the output type, operation, ``COUNT`` and ``SCALE``
+that the job had in the round's epoch, and its payload is converted with them.
+A job keeps the format of its current epoch and of its previous epoch (see
+Reconfiguration). Every frame that carries a round is built in the round's
+format, so a replay or resend-up of the previous epoch's round after a MODIFY
+carries the round as its members received it. These frames are discarded when
+they start to be built instead, and counted in the job's ``DISCARDS``:
+
+- A result, partial, replay or resend-up of a round of any older epoch, whose
+  format the job no longer keeps.
+- A result or partial of a round of the previous epoch that waits for a read of
+  its lines, when the job's current format differs from that epoch's. One that
+  is built from its lines as they are written is sent in the round's format, and
+  which of the two happens is free.
+
 A NACK carries the request's tag, type, operation and sequence, and the job's
 current epoch for ``STALE_EPOCH`` or the request's epoch otherwise. Replies and
 NACKs use DSCP 0 and a TTL or hop limit of 64. Every IPv6 frame has flow label
@@ -647,31 +663,33 @@ by the latency and back-to-back rules of Performance, which hold whatever the
 order.
 
 A frame waits on a port from its round done record or reply until it starts to
-be built. Its length is its byte count on the egress bus, taken from the job
-entry as it stands when the frame begins to wait. A header is 66 bytes, plus 4
-with 802.1Q and plus 20 for IPv6.
+be built. Its length is its byte count on the egress bus in its round's format,
+with the header of the job's ``SH_ENCAP`` as it stands when the frame begins to
+wait. A header is 66 bytes, plus 4 with 802.1Q and plus 20 for IPv6.
 
 =========== ====================================================================
 Frame       Length
 =========== ====================================================================
-result      the header of ``SH_ENCAP``, then ``COUNT`` elements of the output
-            type
-partial,    the header of ``SH_ENCAP``, then ``COUNT`` elements of the output
-resend-up   type, or of ``FIX32`` when the operation is ``EXACT``
-replay      the requester's header, then ``COUNT`` elements of the output type
+result      the header of ``SH_ENCAP``, then the round's ``COUNT`` elements of
+            its output type
+partial,    the header of ``SH_ENCAP``, then the round's ``COUNT`` elements of
+resend-up   its output type, or of ``FIX32`` when its operation is ``EXACT``
+replay      the requester's header, then the round's ``COUNT`` elements of its
+            output type
 NACK        the requester's header alone
 =========== ====================================================================
 
 A frame is charged the length it had when it began to wait. A frame that takes
 the place of an older frame of its slot is charged the older frame's length.
-When a frame starts to be built, its length is computed again from the job entry
-as it stands then. If the two differ, because a commit changed the job's
-``COUNT``, output type, operation or ``SH_ENCAP`` in between, the frame is
-discarded: it reads no lines, is never sent, and is counted in the job's
-``DISCARDS``. A NACK's length depends only on its request, so a NACK is never
+When a frame starts to be built, its length is computed again in the same way.
+If the two differ, because a commit changed the job's ``SH_ENCAP`` in between,
+the frame is discarded: it reads no lines, is never sent, and is counted in the
+job's ``DISCARDS``. A commit that changes the format discards a waiting result
+or partial of the old epoch by the rule of Egress frames, and leaves the length
+of a replay or resend-up as it was. A NACK's length depends only on its request, so a NACK is never
 discarded this way. A frame whose job is committed with such a change between the
-frame's trigger and its first beat is either sent, built from one of the two
-entries, or discarded, and which one is free.
+frame's trigger and its first beat is either sent, built with one of the two
+encapsulations, or discarded, and which one is free.
 
 Each port serves classes by deficit round robin. Every job is a class, and the
 NACKs whose tag is ``JOBS`` or above form one more class of their own, so they
@@ -689,15 +707,15 @@ frames waits there. The rules are:
   list and keeps its deficit. A class that is no longer backlogged leaves the
   list and loses its deficit.
 - A job's credit is its ``QUANTUM``, raised to ``90 + 4 * COUNT`` where it is
-  smaller. That is the longest frame the job can have, so every turn starts at
-  least one frame. A job whose ``QUANTUM`` is zero has a credit of zero and
-  starts exactly one frame a turn. The class of NACKs without a job has a credit
-  of 90 bytes, the longest NACK.
+  smaller. That is the longest frame of the job's current format. A job whose
+  ``QUANTUM`` is zero has a credit of zero and starts exactly one frame a turn.
+  The class of NACKs without a job has a credit of 90 bytes, the longest NACK.
 
 The first-frame rule matters only for a frame longer than its class's credit,
-which needs a commit while the frame waited. Because every turn starts a frame,
-a port never leaves a cycle idle for want of credit, whatever quanta software
-writes.
+which needs a commit while the frame waited, or a frame of the previous epoch's
+round after a commit that shortened the job's frames. Because every turn starts
+a frame, a port never leaves a cycle idle for want of credit, whatever quanta
+software writes.
 
 Let classes A and B, with non-zero credits ``CA`` and ``CB``, both be backlogged
 on a port throughout an interval in which neither job is committed, and let
@@ -731,12 +749,14 @@ of ``CMD`` while it is busy gets SLVERR and has no effect.
 Command    Action
 ========== ==========================================================================
 CREATE     The job must be free. Its range must overlap no slot owned by another job.
-           The shadow entry becomes the job's entry, its previous-epoch mapping is
-           set equal to the new one, and its counters are cleared.
+           The shadow entry becomes the job's entry, its previous-epoch mapping and
+           format are set equal to the new ones, and its counters are cleared.
 MODIFY     The job must be live and the shadow epoch newer than its epoch. The range
            check is the same. The old base and range become the previous-epoch
-           mapping. Slots that leave the job stay owned by it, and replayable, until
-           ``max(TIMEOUT, 1)`` time units after the commit, and are then released.
+           mapping, and the old format becomes the previous epoch's format (see
+           Egress frames). Slots that leave the job stay owned by it, and
+           replayable, until ``max(TIMEOUT, 1)`` time units after the commit, and
+           are then released.
            A MODIFY that changes the base or range while released slots are still
            pending is refused with ``PENDING``. Released slots become free between
            ``max(TIMEOUT, 1)`` and ``max(TIMEOUT, 1) + 1`` units after the commit.

@@ -166,8 +166,14 @@ Signal                     Dir   Width                        Meaning
 ``trk_rd_en``, ``_job``    in    1, ``JOB_W``                 tracker read
 ``trk_rd_entry``           out   ``JOB_ENTRY_W``              ``JT_RD_LATENCY`` cycles later
 ``egr_rd_en``, ``_job``    in    ``PORTS``, ``PORTS*JOB_W``   one read port a builder
-``egr_rd_entry``           out   ``PORTS*JOB_ENTRY_W``        ``JT_RD_LATENCY`` cycles later
+``egr_rd_epoch``           in    ``PORTS*EPOCH_W``            epoch of the round that the frame carries
+``egr_rd_entry``           out   ``PORTS*JOB_ENTRY_W``        ``JT_RD_LATENCY`` cycles later, with the format of the
+                                                              round's epoch
 ``egr_rd_tpl``             out   ``PORTS*TPL_W``
+``egr_rd_lost``            out   ``PORTS``                    the round's epoch is neither the job's epoch nor its
+                                                              previous one
+``egr_rd_changed``         out   ``PORTS``                    the round's epoch is the previous one, and the format
+                                                              has changed since
 ``egr_pe_job``             in    ``PORTS*JOB_W``              one parent epoch read port a builder, read every cycle
 ``egr_pe_epoch``           out   ``PORTS*EPOCH_W``            the job's parent epoch ``JT_RD_LATENCY`` cycles later
 ``cfg_rd_en``, ``_job``    in    1, ``JOB_W``                 reconfiguration read (LOAD)
@@ -188,6 +194,8 @@ Signal                     Dir   Width                        Meaning
 ``job_quantum``            out   ``JOBS*QUANTUM_W``
 ``job_frame``              out   ``JOBS*JOB_FRAME_W``         frame lengths and turn credit of each job (``F_*``
                                                               layout), flops written with each commit
+``job_prev_frame``         out   ``JOBS*JOB_PREV_FRAME_W``    replay and resend-up lengths of the previous epoch's
+                                                              rounds (``P_*`` layout), flops written with each commit
 ========================== ===== ============================ ==========================================================
 
 ``job_frame`` gives, for each job, the bytes on the egress bus of its result
@@ -198,6 +206,42 @@ which a replay adds its requester's header, and the turn credit
 it is smaller, and zero for a quantum of zero. A header is 66 bytes, plus 4
 with 802.1Q and 20 for IPv6. The lengths are written in the cycle in which the
 commit lands, so a scheduler that reads them sees the entry's own lengths.
+
+A round is built in the format of its own epoch. Each entry keeps, beside the
+previous epoch's base, range and reciprocal, that epoch's operation, output
+type, ``COUNT`` and ``SCALE`` (``J_PREV_FORMAT``, ``FMT_*`` layout). A MODIFY
+copies the old entry's format there and a CREATE copies the new one, so a job
+never committed twice has one format for both epochs. The egress read ports
+use it as follows:
+
+- A read names the epoch of the round that its frame carries
+  (``egr_rd_epoch``), which is the round's own epoch also for a partial or
+  resend-up, whose header carries the parent epoch.
+- When that epoch equals ``J_PREV_EPOCH``, the entry comes back with the
+  previous format in ``J_OP``, ``J_OUT_TYPE``, ``J_COUNT`` and ``J_SCALE``.
+  Every other field is the current one.
+- When it is neither ``J_EPOCH`` nor ``J_PREV_EPOCH``, the format is no longer
+  kept and ``egr_rd_lost`` is set.
+- When it is ``J_PREV_EPOCH`` and the previous format differs from the current
+  one, ``egr_rd_changed`` is set.
+
+The builder fails a charged frame with ``egr_rd_lost``, and a waiting result or
+partial with ``egr_rd_changed``, as it fails a length mismatch (see Egress). A
+waiting result or partial is charged from ``job_frame``, in the current format,
+so it is never sent in another one. A replay or resend-up is built in its
+round's format.
+
+The compare and the field multiplexer sit between the RAM word and the second
+read register, so the builder's parameter stage sees registered fields as
+before. The tracker and configuration reads return the entry as stored.
+
+``job_prev_frame`` gives the lengths of a resend-up (``P_PARTIAL``, behind the
+current header) and of a replay's payload (``P_PAYLOAD``) in the previous
+format, and the epoch they belong to (``P_EPOCH``). A replay or resend-up whose
+round epoch equals ``P_EPOCH`` has these lengths. The scheduler reads only
+``job_frame`` so far, so it charges such a frame the current format's length,
+and the builder then fails the frame on its length check when the two formats
+differ in length.
 
 Commits and state writes are registered at the table's input and land one cycle
 after ``bbk_reconfig`` issues them. The controller's job register fans out to
@@ -1115,10 +1159,12 @@ Signal                       Dir   Width                      Meaning
 ``offer_bytes`` is the length computed when the descriptor was written. It
 equals the charge except for a result that took the place of an older one of
 its slot (see Rewrites). The builder computes the frame's length from the job
-entry and template at its parameters stage and, when it differs from
-``offer_bytes``, fails the frame as it fails a build-start check. The frame
-reads no lines and is counted in ``DISCARDS`` at the commit stage. A NACK always
-agrees.
+entry, in the format of the round's epoch, and the template at its parameters
+stage and, when it differs from ``offer_bytes`` or the job table refuses the
+format (``egr_rd_lost``, or ``egr_rd_changed`` for a result or partial), fails
+the frame as it fails a build-start check.
+The frame reads no lines and is counted in ``DISCARDS`` at the commit stage. A
+NACK always agrees.
 
 Storage
 """""""
@@ -1563,11 +1609,12 @@ Stage       Cycle              Work
 take        ``A``              a request (``rsv_valid``) or a scheduler descriptor gets
                                buffer frame ``f``, the job entry read is issued and the
                                descriptor fields are stored for ``f``
-parameters  ``A + 2``          job entry and template arrive, and the line parameters of
-                               ``f`` (output type, exact mode, scale, lines, bytes of the
-                               last line), the header fields and the frame length are
-                               registered, and a length that differs from ``offer_bytes``
-                               fails the frame
+parameters  ``A + 2``          job entry (in the format of the round's epoch) and template
+                               arrive, and the line parameters of ``f`` (output type, exact
+                               mode, scale, lines, bytes of the last line), the header
+                               fields and the frame length are registered, and a length
+                               that differs from ``offer_bytes`` or a refused format fails
+                               the frame
 header sums ``A + 3``,         address, field and IPv4 header sums, then the header record
             ``A + 4``          of ``f`` is written to the frame record RAM
 copy hint   from ``A + 1``     replays and resend-ups only: a build-start check whose

@@ -123,8 +123,11 @@ module bbk_top #(
   wire [JOB_ENTRY_W-1:0] trk_rd_entry;
   wire [PORTS-1:0] egr_rd_en;
   wire [PORTS*JOB_W-1:0] egr_rd_job;
+  wire [PORTS*EPOCH_W-1:0] egr_rd_epoch;
   wire [PORTS*JOB_ENTRY_W-1:0] egr_rd_entry;
   wire [PORTS*TPL_W-1:0] egr_rd_tpl;
+  wire [PORTS-1:0] egr_rd_lost;
+  wire [PORTS-1:0] egr_rd_changed;
   wire [PORTS*JOB_W-1:0] egr_pe_job;
   wire [PORTS*EPOCH_W-1:0] egr_pe_epoch;
   wire cfg_rd_en;
@@ -146,6 +149,7 @@ module bbk_top #(
   wire [JOBS*TIMEOUT_W-1:0] job_timeout;
   wire [JOBS*QUANTUM_W-1:0] job_quantum_unused;  // folded into the credit of job_frame
   wire [JOBS*JOB_FRAME_W-1:0] job_frame;
+  wire [JOBS*JOB_PREV_FRAME_W-1:0] job_prev_frame_unused;  // the scheduler charges from job_frame
 
   // TRACKER TO ACCUMULATOR
   wire work_valid;
@@ -283,36 +287,40 @@ module bbk_top #(
       .PORTS(PORTS),
       .JOBS (JOBS)
   ) u_job_table (
-      .clk         (clk),
-      .rst         (rst),
-      .trk_rd_en   (trk_rd_en),
-      .trk_rd_job  (trk_rd_job),
-      .trk_rd_entry(trk_rd_entry),
-      .egr_rd_en   (egr_rd_en),
-      .egr_rd_job  (egr_rd_job),
-      .egr_rd_entry(egr_rd_entry),
-      .egr_rd_tpl  (egr_rd_tpl),
-      .egr_pe_job  (egr_pe_job),
-      .egr_pe_epoch(egr_pe_epoch),
-      .cfg_rd_en   (cfg_rd_en),
-      .cfg_rd_job  (cfg_rd_job),
-      .cfg_rd_entry(cfg_rd_entry),
-      .cfg_rd_tpl  (cfg_rd_tpl),
-      .commit_valid(commit_valid),
-      .commit_job  (commit_job),
-      .commit_entry(commit_entry),
-      .commit_tpl  (commit_tpl),
-      .state_valid (state_valid),
-      .state_job   (state_job),
-      .state_value (state_value),
-      .pe_valid    (pe_valid),
-      .pe_job      (pe_job),
-      .pe_epoch    (pe_epoch),
-      .job_live    (job_live),
-      .job_down    (job_down),
-      .job_timeout (job_timeout),
-      .job_quantum (job_quantum_unused),
-      .job_frame   (job_frame)
+      .clk           (clk),
+      .rst           (rst),
+      .trk_rd_en     (trk_rd_en),
+      .trk_rd_job    (trk_rd_job),
+      .trk_rd_entry  (trk_rd_entry),
+      .egr_rd_en     (egr_rd_en),
+      .egr_rd_job    (egr_rd_job),
+      .egr_rd_epoch  (egr_rd_epoch),
+      .egr_rd_entry  (egr_rd_entry),
+      .egr_rd_tpl    (egr_rd_tpl),
+      .egr_rd_lost   (egr_rd_lost),
+      .egr_rd_changed(egr_rd_changed),
+      .egr_pe_job    (egr_pe_job),
+      .egr_pe_epoch  (egr_pe_epoch),
+      .cfg_rd_en     (cfg_rd_en),
+      .cfg_rd_job    (cfg_rd_job),
+      .cfg_rd_entry  (cfg_rd_entry),
+      .cfg_rd_tpl    (cfg_rd_tpl),
+      .commit_valid  (commit_valid),
+      .commit_job    (commit_job),
+      .commit_entry  (commit_entry),
+      .commit_tpl    (commit_tpl),
+      .state_valid   (state_valid),
+      .state_job     (state_job),
+      .state_value   (state_value),
+      .pe_valid      (pe_valid),
+      .pe_job        (pe_job),
+      .pe_epoch      (pe_epoch),
+      .job_live      (job_live),
+      .job_down      (job_down),
+      .job_timeout   (job_timeout),
+      .job_quantum   (job_quantum_unused),
+      .job_frame     (job_frame),
+      .job_prev_frame(job_prev_frame_unused)
   );
 
   bbk_slot_tracker #(
@@ -477,8 +485,11 @@ module bbk_top #(
       .chk_partial   (chk_partial),
       .egr_rd_en     (egr_rd_en),
       .egr_rd_job    (egr_rd_job),
+      .egr_rd_epoch  (egr_rd_epoch),
       .egr_rd_entry  (egr_rd_entry),
       .egr_rd_tpl    (egr_rd_tpl),
+      .egr_rd_lost   (egr_rd_lost),
+      .egr_rd_changed(egr_rd_changed),
       .egr_pe_job    (egr_pe_job),
       .egr_pe_epoch  (egr_pe_epoch),
       .job_down      (job_down),

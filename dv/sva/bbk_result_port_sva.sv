@@ -5,6 +5,7 @@ module bbk_result_port_sva #(
     parameter PINS = 4,
     parameter SLOT_W = 10,
     parameter JOB_W = 6,
+    parameter EPOCH_W = 16,
     parameter KIND_W = 3,
     parameter [KIND_W-1:0] NACK_KIND = 3'd4
 ) (
@@ -30,6 +31,8 @@ module bbk_result_port_sva #(
     input logic [JOB_W-1:0] late_job,
     input logic egr_rd_en,
     input logic [JOB_W-1:0] egr_rd_job,
+    input logic [EPOCH_W-1:0] egr_rd_epoch,
+    input logic [EPOCH_W-1:0] take_epoch,
     input logic [JOB_W-1:0] egr_pe_job,
     input logic late_valid,
     input logic backlog,
@@ -165,6 +168,8 @@ module bbk_result_port_sva #(
   assert property (@(posedge clk) disable iff (rst) egr_rd_en == take);
   a_entry_read_job :
   assert property (@(posedge clk) disable iff (rst) egr_rd_en |-> egr_rd_job == take_job);
+  a_entry_read_epoch :
+  assert property (@(posedge clk) disable iff (rst) egr_rd_en |-> egr_rd_epoch == take_epoch);
   a_epoch_read_job :
   assert property (@(posedge clk) disable iff (rst) $past(late_read) |-> egr_pe_job == $past(late_job));
   a_epoch_answer :
@@ -295,6 +300,7 @@ bind bbk_result_port bbk_result_port_sva #(
     .PINS     (PINS),
     .SLOT_W   (SLOT_W),
     .JOB_W    (JOB_W),
+    .EPOCH_W  (EPOCH_W),
     .KIND_W   (KIND_W),
     .NACK_KIND(KIND_NACK)
 ) u_result_port_sva (
@@ -320,6 +326,8 @@ bind bbk_result_port bbk_result_port_sva #(
     .late_job       (job_reg[late_frame]),
     .egr_rd_en      (egr_rd_en),
     .egr_rd_job     (egr_rd_job),
+    .egr_rd_epoch   (egr_rd_epoch),
+    .take_epoch     (take_epoch),
     .egr_pe_job     (egr_pe_job),
     .late_valid     (late_valid),
     .backlog        (u_take.backlog_reg),

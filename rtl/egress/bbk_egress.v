@@ -55,8 +55,11 @@ module bbk_egress #(
     chk_partial,
     egr_rd_en,
     egr_rd_job,
+    egr_rd_epoch,
     egr_rd_entry,
     egr_rd_tpl,
+    egr_rd_lost,
+    egr_rd_changed,
     egr_pe_job,
     egr_pe_epoch,
     job_down,
@@ -147,8 +150,11 @@ module bbk_egress #(
   // JOB TABLE
   output wire [PORTS-1:0] egr_rd_en;
   output wire [PORTS*JOB_W-1:0] egr_rd_job;
+  output wire [PORTS*EPOCH_W-1:0] egr_rd_epoch;
   input wire [PORTS*JOB_ENTRY_W-1:0] egr_rd_entry;
   input wire [PORTS*TPL_W-1:0] egr_rd_tpl;
+  input wire [PORTS-1:0] egr_rd_lost;
+  input wire [PORTS-1:0] egr_rd_changed;
   output wire [PORTS*JOB_W-1:0] egr_pe_job;
   input wire [PORTS*EPOCH_W-1:0] egr_pe_epoch;
   input wire [JOBS-1:0] job_down;
@@ -362,8 +368,11 @@ module bbk_egress #(
           .chk_partial   (chk_partial[p]),
           .egr_rd_en     (egr_rd_en[p]),
           .egr_rd_job    (egr_rd_job[JOB_W*p+:JOB_W]),
+          .egr_rd_epoch  (egr_rd_epoch[EPOCH_W*p+:EPOCH_W]),
           .egr_rd_entry  (egr_rd_entry[JOB_ENTRY_W*p+:JOB_ENTRY_W]),
           .egr_rd_tpl    (egr_rd_tpl[TPL_W*p+:TPL_W]),
+          .egr_rd_lost   (egr_rd_lost[p]),
+          .egr_rd_changed(egr_rd_changed[p]),
           .egr_pe_job    (egr_pe_job[JOB_W*p+:JOB_W]),
           .egr_pe_epoch  (egr_pe_epoch[EPOCH_W*p+:EPOCH_W]),
           .offer_valid   (offer_valid),

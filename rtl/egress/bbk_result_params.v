@@ -19,6 +19,8 @@ module bbk_result_params #(
     take_reply,
     egr_rd_entry,
     egr_rd_tpl,
+    egr_rd_lost,
+    egr_rd_changed,
     param_valid,
     param_frame,
     param_type,
@@ -29,6 +31,7 @@ module bbk_result_params #(
     param_last_bytes,
     param_epoch,
     param_mismatch,
+    param_refused,
     record_valid,
     record_frame,
     record_data,
@@ -74,6 +77,8 @@ module bbk_result_params #(
   input wire [REPLY_W-1:0] take_reply;
   input wire [JOB_ENTRY_W-1:0] egr_rd_entry;
   input wire [TPL_W-1:0] egr_rd_tpl;
+  input wire egr_rd_lost;  // the entry no longer keeps the format of the round's epoch
+  input wire egr_rd_changed;  // the round is of the previous epoch, and the format has changed since
   output wire param_valid;
   output wire [FRAME_W-1:0] param_frame;
   output wire [TYPE_W-1:0] param_type;
@@ -84,6 +89,7 @@ module bbk_result_params #(
   output wire [LAST_W-1:0] param_last_bytes;
   output wire [EPOCH_W-1:0] param_epoch;
   output wire param_mismatch;
+  output wire param_refused;
   output wire record_valid;
   output wire [FRAME_W-1:0] record_frame;
   output wire [REC_W-1:0] record_data;
@@ -210,9 +216,12 @@ module bbk_result_params #(
     fields[H_SEQ+:SEQ_W] = e2_seq_reg;
   end
 
-  // LENGTH CHECK
+  // LENGTH AND FORMAT CHECKS
   // A commit between the frame's link and this read can change its length, and
-  // the frame then fails as a failed build-start check does.
+  // the frame then fails as a failed build-start check does. The entry keeps the
+  // format of the current and previous epochs only, so a round of any older
+  // epoch fails the same way. A waiting result or partial of the previous epoch
+  // was charged in the current format, so it fails once a MODIFY has changed it.
   reg [FLEN_W-1:0] e1_bytes_reg;
   reg [FLEN_W-1:0] e2_bytes_reg;
 
@@ -222,6 +231,9 @@ module bbk_result_params #(
   end
 
   assign param_mismatch = e2_charge_reg & (p_bytes != e2_bytes_reg);
+  wire own_round = is_result | (e2_kind_reg == KIND_PARTIAL);
+
+  assign param_refused = e2_charge_reg & (egr_rd_lost | (egr_rd_changed & own_round));
 
   // HEADER SUMS
   // The UDP sum over everything but the payload, the epoch and the ERROR and SAT

@@ -49,8 +49,11 @@ module bbk_result_port #(
     chk_partial,
     egr_rd_en,
     egr_rd_job,
+    egr_rd_epoch,
     egr_rd_entry,
     egr_rd_tpl,
+    egr_rd_lost,
+    egr_rd_changed,
     egr_pe_job,
     egr_pe_epoch,
     offer_valid,
@@ -152,8 +155,11 @@ module bbk_result_port #(
   input wire chk_partial;
   output wire egr_rd_en;
   output wire [JOB_W-1:0] egr_rd_job;
+  output wire [EPOCH_W-1:0] egr_rd_epoch;  // the entry read returns this epoch's round format
   input wire [JOB_ENTRY_W-1:0] egr_rd_entry;
   input wire [TPL_W-1:0] egr_rd_tpl;
+  input wire egr_rd_lost;
+  input wire egr_rd_changed;
   output wire [JOB_W-1:0] egr_pe_job;
   input wire [EPOCH_W-1:0] egr_pe_epoch;
   input wire offer_valid;
@@ -293,6 +299,8 @@ module bbk_result_port #(
       .egr_pe_job      (egr_pe_job)
   );
 
+  assign egr_rd_epoch = take_epoch;
+
   always @(posedge clk) begin
     if (take) begin
       kind_reg[take_frame]  <= take_kind;
@@ -314,6 +322,7 @@ module bbk_result_port #(
   wire [LAST_W-1:0] param_last_bytes;
   wire [EPOCH_W-1:0] param_epoch;
   wire param_mismatch;
+  wire param_refused;
   wire record_valid;
   wire [FRAME_W-1:0] record_frame;
   wire [REC_W-1:0] record_wr;
@@ -340,6 +349,8 @@ module bbk_result_port #(
       .take_reply       (offer_data),
       .egr_rd_entry     (egr_rd_entry),
       .egr_rd_tpl       (egr_rd_tpl),
+      .egr_rd_lost      (egr_rd_lost),
+      .egr_rd_changed   (egr_rd_changed),
       .param_valid      (param_valid),
       .param_frame      (param_frame),
       .param_type       (param_type),
@@ -350,6 +361,7 @@ module bbk_result_port #(
       .param_last_bytes (param_last_bytes),
       .param_epoch      (param_epoch),
       .param_mismatch   (param_mismatch),
+      .param_refused    (param_refused),
       .record_valid     (record_valid),
       .record_frame     (record_frame),
       .record_data      (record_wr),
@@ -518,6 +530,8 @@ module bbk_result_port #(
   wire [31:0] c1_payload_sum;
   wire [23:0] c1_line_sum;
 
+  wire param_fail = param_mismatch | param_refused;
+
   bbk_result_status #(
       .FRAMES (FRAMES),
       .FRAME_W(FRAME_W)
@@ -533,7 +547,7 @@ module bbk_result_port #(
       .take_copy       (offer_copy),
       .param_valid     (param_valid),
       .param_frame     (param_frame),
-      .param_mismatch  (param_mismatch),
+      .param_mismatch  (param_fail),
       .late_read       (late_read),
       .late_frame      (late_frame),
       .late_valid      (late_valid),

@@ -68,7 +68,7 @@ module bbk_result_status #(
   input wire take_copy;
   input wire param_valid;
   input wire [FRAME_W-1:0] param_frame;
-  input wire param_mismatch;  // the frame's length differs from its offer
+  input wire param_mismatch;  // the frame's length differs from its offer, or its format is refused
   input wire late_read;
   input wire [FRAME_W-1:0] late_frame;
   input wire late_valid;

@@ -63,6 +63,7 @@ module tb_egress_drr #(
   reg [PORTS-1:0] chk_ok = '0;
   wire [PORTS-1:0] egr_rd_en;
   wire [PORTS*JOB_W-1:0] egr_rd_job;
+  wire [PORTS*EPOCH_W-1:0] egr_rd_epoch;  // the model table keeps one format a job
   reg [PORTS*JOB_ENTRY_W-1:0] egr_rd_entry = '0;
   reg [PORTS*TPL_W-1:0] egr_rd_tpl = '0;
   reg [JOBS*JOB_FRAME_W-1:0] job_frame = '0;
@@ -133,8 +134,11 @@ module tb_egress_drr #(
       .chk_partial   ('0),
       .egr_rd_en     (egr_rd_en),
       .egr_rd_job    (egr_rd_job),
+      .egr_rd_epoch  (egr_rd_epoch),
       .egr_rd_entry  (egr_rd_entry),
       .egr_rd_tpl    (egr_rd_tpl),
+      .egr_rd_lost   ({PORTS{1'b0}}),
+      .egr_rd_changed({PORTS{1'b0}}),
       .egr_pe_job    (egr_pe_job),
       .egr_pe_epoch  (egr_pe_epoch),
       .job_down      (job_down),

@@ -49,6 +49,9 @@ module tb_result_port;
   wire [JOB_W-1:0] egr_rd_job;
   reg [JOB_ENTRY_W-1:0] egr_rd_entry = '0;
   reg [TPL_W-1:0] egr_rd_tpl = '0;
+  wire [EPOCH_W-1:0] egr_rd_epoch;
+  reg egr_rd_lost = 1'b0;
+  reg egr_rd_changed = 1'b0;
   wire [JOB_W-1:0] egr_pe_job;
   reg [EPOCH_W-1:0] egr_pe_epoch = '0;
   reg offer_valid = 1'b0;
@@ -134,8 +137,11 @@ module tb_result_port;
       .chk_partial   (1'b0),
       .egr_rd_en     (egr_rd_en),
       .egr_rd_job    (egr_rd_job),
+      .egr_rd_epoch  (egr_rd_epoch),
       .egr_rd_entry  (egr_rd_entry),
       .egr_rd_tpl    (egr_rd_tpl),
+      .egr_rd_lost   (egr_rd_lost),
+      .egr_rd_changed(egr_rd_changed),
       .egr_pe_job    (egr_pe_job),
       .egr_pe_epoch  (egr_pe_epoch),
       .offer_valid   (offer_valid),
@@ -255,11 +261,27 @@ module tb_result_port;
   endtask
 
   // JOB TABLE
-  // A NACK takes every field from its descriptor, so the entry read returns noise.
+  // A NACK takes every field from its descriptor, so the entry read returns
+  // noise, unless a case sets the entry. A read that names the case's epoch is
+  // answered with the case's format flags.
+  bit entry_fixed = 1'b0;
+  logic [JOB_ENTRY_W-1:0] fixed_entry;
+  logic [EPOCH_W-1:0] flag_epoch = 16'hFFFF;
+  bit flag_lost = 1'b0;
+  bit flag_changed = 1'b0;
+  integer flag_reads = 0;
+  logic [1:0] lost_pipe = 2'b00;
+  logic [1:0] changed_pipe = 2'b00;
+
   always @(posedge clk) begin
-    egr_rd_entry <= {JOB_ENTRY_W / 32 + 1{$urandom}};
-    egr_rd_tpl   <= {TPL_W / 32 + 1{$urandom}};
+    egr_rd_entry <= entry_fixed ? fixed_entry : {JOB_ENTRY_W / 32 + 1{$urandom}};
+    egr_rd_tpl <= entry_fixed ? '0 : {TPL_W / 32 + 1{$urandom}};
     egr_pe_epoch <= EPOCH_W'($urandom);
+    lost_pipe <= {lost_pipe[0], egr_rd_en && egr_rd_epoch == flag_epoch && flag_lost};
+    changed_pipe <= {changed_pipe[0], egr_rd_en && egr_rd_epoch == flag_epoch && flag_changed};
+    egr_rd_lost <= lost_pipe[0];
+    egr_rd_changed <= changed_pipe[0];
+    if (egr_rd_en && entry_fixed && egr_rd_epoch == flag_epoch) flag_reads <= flag_reads + 1;
   end
 
   // TAKES
@@ -411,6 +433,75 @@ module tb_result_port;
     check(u_dut.used_reg == 0, $sformatf("length mismatch: %0d frames still held", u_dut.used_reg));
   endtask
 
+  // ROUND FORMAT
+  // A frame is offered with the length that the entry gives, so only the
+  // table's format flags can fail it. A frame whose round is two epochs old
+  // (format lost) and a waiting result of the previous epoch whose format has
+  // changed fail like a length mismatch. A replay of the previous epoch is
+  // built in that epoch's format, which the entry read gives, and does not
+  // fail. A failed result is discarded at once, and a failed replay waits for
+  // its copy hint, which this bench never answers.
+  task automatic format_case(input int kind, input bit lost, input bit changed, input int job);
+    logic [REPLY_W-1:0] record;
+    int start_discards, start_frames, start_activity, start_reads, start_used;
+    int frame;
+    bit fail;
+    fail = lost || (changed && kind == KIND_RESULT);
+    start_used = u_dut.used_reg;
+    start_discards = discards;
+    start_frames = frames_rx;
+    start_activity = builder_activity;
+    start_reads = flag_reads;
+    fixed_entry = '0;
+    fixed_entry[J_OUT_TYPE+:TYPE_W] = BBK_TYPE_FP32;
+    fixed_entry[J_OP+:OP_W] = BBK_OP_SUM;
+    fixed_entry[J_COUNT+:COUNT_W] = COUNT_W'(8);
+    fixed_entry[J_EPOCH+:EPOCH_W] = 16'd3;
+    fixed_entry[J_PREV_EPOCH+:EPOCH_W] = 16'd2;
+    entry_fixed = 1'b1;
+    flag_epoch = lost ? 16'd1 : 16'd2;
+    flag_lost = lost;
+    flag_changed = changed;
+    record = '0;
+    record[Q_KIND+:KIND_W] = KIND_W'(kind);
+    record[Q_JOB+:JOB_W] = JOB_W'(job);
+    record[Q_SLOT+:SLOT_W] = SLOT_W'(11);
+    record[Q_EPOCH+:EPOCH_W] = flag_epoch;
+    record[Q_SEQ+:SEQ_W] = 32'd2;
+    offer_reply <= (kind == KIND_REPLAY);
+    offer_bytes <= FLEN_W'(66 + 8 * 4);
+    offer_valid <= 1'b1;
+    offer_data  <= record;
+    @(negedge clk);
+    while (!offer_take) @(negedge clk);
+    frame = int'(u_dut.take_frame);
+    @(posedge clk);
+    offer_valid <= 1'b0;
+    offer_reply <= 1'b1;
+    repeat (40) @(posedge clk);
+    check(flag_reads == start_reads + 1, "the entry read names the round's epoch");
+    check(u_dut.failed_reg[frame] == fail, $sformatf("kind %0d, format lost %0d changed %0d: failed %0d",
+                                                     kind, lost, changed, u_dut.failed_reg[frame]));
+    if (fail && kind == KIND_RESULT) begin
+      check(discards == start_discards + 1 && discard_last_job == job,
+            $sformatf("kind %0d, format lost %0d changed %0d: %0d discards counted (job %0d), expected 1",
+                      kind, lost, changed, discards - start_discards, discard_last_job));
+      check(builder_activity == start_activity,
+            $sformatf("kind %0d, format lost %0d changed %0d: %0d cycles of pins, line requests or checks",
+                      kind, lost, changed, builder_activity - start_activity));
+      check(u_dut.used_reg == start_used, $sformatf(
+            "kind %0d, format lost %0d changed %0d: %0d frames held, expected %0d", kind, lost, changed,
+            u_dut.used_reg, start_used));
+    end else begin
+      check(discards == start_discards, $sformatf(
+            "kind %0d, format lost %0d changed %0d: nothing discarded yet", kind, lost, changed));
+    end
+    check(frames_rx == start_frames, "no frame sent");
+    entry_fixed = 1'b0;
+    flag_epoch = 16'hFFFF;
+    offer_bytes <= '0;
+  endtask
+
   // FRAME REQUESTS
   // A request made in the cycle before the edge is answered one cycle later.
   // Returns whether it was granted, and the frame.
@@ -505,6 +596,21 @@ module tb_result_port;
     offer_run(2);
     wait_drained();
     mismatch_case(62);
+    format_case(KIND_RESULT, 1'b1, 1'b0, 17);
+    format_case(KIND_RESULT, 1'b0, 1'b1, 18);
+    format_case(KIND_REPLAY, 1'b0, 1'b1, 19);
+    format_case(KIND_REPLAY, 1'b1, 1'b0, 20);
+
+    // the replays wait for check answers that never come, so a reset frees them
+    rst <= 1'b1;
+    repeat (2) @(posedge clk);
+    expected.delete();
+    rst <= 1'b0;
+    repeat (4) @(posedge clk);
+    check(u_dut.used_reg == 0, "reset frees the waiting replay");
+    for (int k = 0; k < 2; k++) expected.push_back(next_nack + k);
+    offer_run(2);
+    wait_drained();
     check(next_nack <= nnacks, "enough vectors");
     $display("result port: %0d NACKs taken, %0d frames received", takes, frames_rx);
     $display("%0d passed, %0d failed", passed, failed);
