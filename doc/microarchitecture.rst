@@ -1687,11 +1687,10 @@ linked the job is backlogged and the second rule holds it. The refusals read
 only flops (the backlog bit of the take stage, the scheduler's ``backlog`` and
 ``backlog_multi``), so the share rule adds one 64:1 select by the request's job
 ahead of the grant. ``make synth-unit UNIT=bbk_result_port`` meets 575 MHz
-with a worst slack of 164.9 ps in 237,021 cells and 33,493 um2, and the worst
-path from ``share_hold`` has 592 ps of slack. The same bit of ``share_hold`` must hold back every frame
-that is given to a round outside the scheduler. The port decides alone and in
-the cycle of the request, so a request never races a scheduler take for the
-last frame. A scheduler descriptor is taken in a cycle without a granted
+with a worst slack of 232.9 ps in 240,013 cells and 34,145 um2. The same bit
+of ``share_hold`` must hold back every frame that is given to a round outside
+the scheduler. The port decides alone and in the cycle of the request, so a
+request never races a scheduler take for the last frame. A scheduler descriptor is taken in a cycle without a granted
 request and with a free frame.
 
 A request comes ``RSV_AT`` (19) cycles after the round's first issue, so a
