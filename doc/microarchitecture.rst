@@ -238,10 +238,9 @@ before. The tracker and configuration reads return the entry as stored.
 ``job_prev_frame`` gives the lengths of a resend-up (``P_PARTIAL``, behind the
 current header) and of a replay's payload (``P_PAYLOAD``) in the previous
 format, and the epoch they belong to (``P_EPOCH``). A replay or resend-up whose
-round epoch equals ``P_EPOCH`` has these lengths. The scheduler reads only
-``job_frame`` so far, so it charges such a frame the current format's length,
-and the builder then fails the frame on its length check when the two formats
-differ in length.
+round epoch equals ``P_EPOCH`` has these lengths, and the scheduler charges it
+them at enqueue. A reply keeps its round's epoch in the scheduler's side table
+for that compare, and a record carries it in ``R_EPOCH``.
 
 Commits and state writes are registered at the table's input and land one cycle
 after ``bbk_reconfig`` issues them. The controller's job register fans out to

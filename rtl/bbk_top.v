@@ -149,7 +149,7 @@ module bbk_top #(
   wire [JOBS*TIMEOUT_W-1:0] job_timeout;
   wire [JOBS*QUANTUM_W-1:0] job_quantum_unused;  // folded into the credit of job_frame
   wire [JOBS*JOB_FRAME_W-1:0] job_frame;
-  wire [JOBS*JOB_PREV_FRAME_W-1:0] job_prev_frame_unused;  // the scheduler charges from job_frame
+  wire [JOBS*JOB_PREV_FRAME_W-1:0] job_prev_frame;
 
   // TRACKER TO ACCUMULATOR
   wire work_valid;
@@ -320,7 +320,7 @@ module bbk_top #(
       .job_timeout   (job_timeout),
       .job_quantum   (job_quantum_unused),
       .job_frame     (job_frame),
-      .job_prev_frame(job_prev_frame_unused)
+      .job_prev_frame(job_prev_frame)
   );
 
   bbk_slot_tracker #(
@@ -494,6 +494,7 @@ module bbk_top #(
       .egr_pe_epoch  (egr_pe_epoch),
       .job_down      (job_down),
       .job_frame     (job_frame),
+      .job_prev_frame(job_prev_frame),
       .purge_valid   (purge_valid),
       .purge_job     (purge_job),
       .purge_done    (purge_done),

@@ -64,6 +64,7 @@ module bbk_egress #(
     egr_pe_epoch,
     job_down,
     job_frame,
+    job_prev_frame,
     purge_valid,
     purge_job,
     purge_done,
@@ -159,6 +160,7 @@ module bbk_egress #(
   input wire [PORTS*EPOCH_W-1:0] egr_pe_epoch;
   input wire [JOBS-1:0] job_down;
   input wire [JOBS*JOB_FRAME_W-1:0] job_frame;
+  input wire [JOBS*JOB_PREV_FRAME_W-1:0] job_prev_frame;
 
   // TEARDOWN AND COUNTERS
   input wire purge_valid;
@@ -293,6 +295,7 @@ module bbk_egress #(
           .enq_data         (enq_data),
           .job_down         (job_down),
           .job_frame        (job_frame),
+          .job_prev_frame   (job_prev_frame),
           .purge_valid      (purge_valid),
           .purge_job        (purge_job),
           .purge_busy       (purge_lists_busy[p]),

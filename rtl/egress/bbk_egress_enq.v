@@ -14,6 +14,7 @@ module bbk_egress_enq #(
     enq_data,
     job_down,
     job_frame,
+    job_prev_frame,
     rq_hold,
     purge_running,
     purge_class,
@@ -81,6 +82,7 @@ module bbk_egress_enq #(
   input wire [REPLY_W-1:0] enq_data;
   input wire [JOBS-1:0] job_down;
   input wire [JOBS*JOB_FRAME_W-1:0] job_frame;
+  input wire [JOBS*JOB_PREV_FRAME_W-1:0] job_prev_frame;
   input wire rq_hold;
   input wire purge_running;
   input wire [CLASS_W-1:0] purge_class;
@@ -248,6 +250,7 @@ module bbk_egress_enq #(
   reg [JOB_IDX_W-1:0] side_job_reg[0:ENTRIES-1];
   reg [ENTRIES-1:0] side_ipv6_reg;
   reg [ENTRIES-1:0] side_vlan_reg;
+  reg [EPOCH_W-1:0] side_epoch_reg[0:ENTRIES-1];  // epoch of the round asked for
   reg [ENTRIES-1:0] in_queue_reg;
 
   wire [KIND_W-1:0] enq_kind = enq_data[Q_KIND+:KIND_W];
@@ -261,6 +264,7 @@ module bbk_egress_enq #(
       side_job_reg[enq_index]   <= enq_data[Q_JOB+:JOB_IDX_W];
       side_ipv6_reg[enq_index]  <= enq_data[Q_ADDR];
       side_vlan_reg[enq_index]  <= enq_data[Q_ADDR+D_VLAN-D_IPV6];
+      side_epoch_reg[enq_index] <= enq_data[Q_EPOCH+:EPOCH_W];
     end
   end
 
@@ -347,11 +351,21 @@ module bbk_egress_enq #(
   wire [CLASS_W-1:0] link_class = e1_valid_reg ? {{(CLASS_W - JOB_IDX_W) {1'b0}}, e1_job_index} : rq_class;
   reg [FLEN_W-1:0] link_length;
 
+  // A replay or resend-up of the previous epoch's round is built in that
+  // epoch's format, so it is charged that format's lengths. After a CREATE the
+  // previous epoch is the current one with the same format.
+  wire [JOB_PREV_FRAME_W-1:0] prev_frame = job_prev_frame[JOB_PREV_FRAME_W*length_job+:JOB_PREV_FRAME_W];
+  wire [EPOCH_W-1:0] link_epoch = e1_valid_reg ? e1_data_reg[R_EPOCH+:EPOCH_W] : side_epoch_reg[rq_head];
+  wire link_prev = (link_epoch == prev_frame[P_EPOCH+:EPOCH_W]);
+  wire [FLEN_W-1:0] resend_length = link_prev ? prev_frame[P_PARTIAL+:FLEN_W] : frame[F_PARTIAL+:FLEN_W];
+  wire [FLEN_W-1:0] replay_payload = link_prev ? prev_frame[P_PAYLOAD+:FLEN_W] : frame[F_PAYLOAD+:FLEN_W];
+
   always @(*) begin
     case (link_kind)
       KIND_RESULT: link_length = frame[F_RESULT+:FLEN_W];
-      KIND_PARTIAL, KIND_RESEND: link_length = frame[F_PARTIAL+:FLEN_W];
-      KIND_REPLAY: link_length = reply_header + frame[F_PAYLOAD+:FLEN_W];
+      KIND_PARTIAL: link_length = frame[F_PARTIAL+:FLEN_W];
+      KIND_RESEND: link_length = resend_length;
+      KIND_REPLAY: link_length = reply_header + replay_payload;
       default: link_length = reply_header;
     endcase
   end

@@ -13,6 +13,7 @@ module bbk_egress_sched #(
     enq_data,
     job_down,
     job_frame,
+    job_prev_frame,
     purge_valid,
     purge_job,
     purge_busy,
@@ -64,6 +65,7 @@ module bbk_egress_sched #(
   input wire [REPLY_W-1:0] enq_data;
   input wire [JOBS-1:0] job_down;
   input wire [JOBS*JOB_FRAME_W-1:0] job_frame;
+  input wire [JOBS*JOB_PREV_FRAME_W-1:0] job_prev_frame;
   input wire purge_valid;
   input wire [JOB_W-1:0] purge_job;
   output wire purge_busy;
@@ -146,6 +148,7 @@ module bbk_egress_sched #(
       .enq_data           (enq_data),
       .job_down           (job_down),
       .job_frame          (job_frame),
+      .job_prev_frame     (job_prev_frame),
       .rq_hold            (rq_hold),
       .purge_running      (purge_running),
       .purge_class        (purge_class),

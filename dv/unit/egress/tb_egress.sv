@@ -104,6 +104,13 @@ module tb_egress #(
   reg [PORTS*EPOCH_W-1:0] egr_pe_epoch = '0;
   reg [JOBS-1:0] job_down = '0;
   reg [JOBS*JOB_FRAME_W-1:0] job_frame = '0;
+  // One format a job, so the previous epoch's lengths are the current ones.
+  wire [JOBS*JOB_PREV_FRAME_W-1:0] job_prev_frame;
+  for (genvar j = 0; j < JOBS; j++) begin : g_prev_frame
+    assign job_prev_frame[j*JOB_PREV_FRAME_W+:JOB_PREV_FRAME_W] = {
+      job_frame[j*JOB_FRAME_W+F_PAYLOAD+:FLEN_W], job_frame[j*JOB_FRAME_W+F_PARTIAL+:FLEN_W], EPOCH_W'(0)
+    };
+  end
   reg purge_valid = 1'b0;
   reg [JOB_W-1:0] purge_job = '0;
   wire purge_done;
@@ -177,6 +184,7 @@ module tb_egress #(
       .egr_pe_epoch  (egr_pe_epoch),
       .job_down      (job_down),
       .job_frame     (job_frame),
+      .job_prev_frame(job_prev_frame),
       .purge_valid   (purge_valid),
       .purge_job     (purge_job),
       .purge_done    (purge_done),

@@ -315,6 +315,31 @@ path and not a fix of it.
 The changes to the result port and the egress scheduler made after this
 commit were timed with `make synth-unit` only (see Units alone).
 
+The fourth run is of commit c77194c, the RTL of the third run with the share
+refusal (the scheduler's class backlog bits and the result port's refusal of a
+frame request), and the first with port loads in `syn/constraint.sdc`: every
+input is driven by the platform's smallest flop (`DFFHQNx1_ASAP7_75t_R`) and
+every output drives 4 fF, a flop's data pin and 20 um of wire. It took 66
+minutes to the netlist (front end and merge 9 minutes, Yosys and ABC 50) and
+gives 4,648,467 cells and 2,063,182 um2, 12.9 % of it sequential, with the same
+macros. No path from an input or to an output fails. It misses 575 MHz by
+389.3 ps on 1,383 endpoints (total negative slack -82,183.8 ps):
+
+| From | To | Failing endpoints | Worst slack |
+|---|---|---|---|
+| `u_egress` scheduler of ports 1 and 2 (`e1_record_valid` of `bbk_egress_enq`, through the idle bypass into the offer) | result port of the same port (state written on a take, in `bbk_result_status` and `bbk_result_commit`) | 1,378 | -389.3 ps |
+| `u_egress` scheduler of ports 1 and 2 | `u_job_table` (parent epoch read) | 2 | -8.1 ps |
+| `u_slot_tracker` (`bbk_slot_out`) | `u_accumulator` (`bbk_acc_plan`) | 3 | -3.6 ps |
+
+The worst path leaves the record register at 196 ps, spends 265 ps in its
+buffer tree (about 1,000 loads) and 430 ps in the bypass conditions, reaches
+the result port at 935 ps and then drives the take to every per-frame register
+of the port, through a two-input NAND driving 23 loads (445 ps) and a buffer
+driving 10 (320 ps). Ports 0 and 3 have the same RTL and no failing endpoint,
+because ABC mapped their copies of the module otherwise. The units alone do
+not see this path, because `make synth-unit` gives each input 80 % of the
+cycle.
+
 ### Units alone
 
 `make synth-unit` synthesizes one unit, or one part of the accumulator or the
@@ -368,18 +393,18 @@ run times are only a guide.
 | `bbk_egress_buffer` | 4 | 46,247 | 16,216 | 0.9 min | 0.39 GB | +132.0 ps | 0 |
 | `bbk_reply_pool` (earlier release) | 1 | 1,087 | 205 | 0.3 min | 0.28 GB | +595.3 ps | 0 |
 | `bbk_csr` | 1 | 141,957 | 21,124 | 19 min | 0.62 GB | +564.4 ps | 0 |
-| `bbk_job_table` | 1 | 52,742 | 23,058 | | | +363.6 ps | 0 |
+| `bbk_job_table` (with the previous epoch's format) | 1 | 72,508 | 25,680 | | | +359.2 ps | 0 |
 | `bbk_reconfig` | 1 | 41,893 | 5,551 | 4.0 min | 0.37 GB | +637.1 ps | 0 |
 | `bbk_timebase` | 1 | 270 | 41 | 0.7 min | 0.28 GB | +1,283.7 ps | 0 |
-| Sum over the units | | 4,711,841 | 2,124,174 | | | +58.5 ps | |
+| Sum over the units | | 4,731,607 | 2,126,796 | | | +58.5 ps | |
 
 The rows of `bbk_acc_sched`, `bbk_acc_done`, `bbk_acc_plan`, `bbk_result_port`,
 `bbk_egress_sched`, `bbk_egress_buffer` and `bbk_job_table` were run on this
 release's RTL beside simulator builds; the run times and memory of some were
 not kept. The result port was run again after the share refusal was added,
 with the job entry read in the take cycle, the scheduler after the generation
-bit of its results was added, and the job table
-before its parent epoch read port was added. The sum multiplies each row by its instances. It leaves out the two parts
+bit of its results was added, and the job table after it kept the previous
+epoch's format. The sum multiplies each row by its instances. It leaves out the two parts
 (`bbk_acc_plan` and `bbk_ingress_port`), which are inside units of the table,
 and the glue of `bbk_accumulator`, `bbk_egress` and `bbk_top`.
 
