@@ -346,9 +346,16 @@ synth-lane-alu:
 	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/lane_alu/config.mk WORK_HOME=$(CURDIR)/build/lane_alu cts
 	@cat build/lane_alu/reports/asap7/bbk_lane_alu/base/synth_stat.txt
 
+# The whole block at the layout sizes. Both this and pnr-unit write the corner
+# report from the config's final report hook, and syn/pnr_report.py fails on an
+# unrouted net, a router DRC violation, negative setup or hold slack at either
+# corner, or a port without a minimum and a maximum delay of its own.
+PNR_NICKNAME := $(shell sed -n 's/^export DESIGN_NICKNAME *= *//p' syn/pnr/config.mk)
+
 pnr:
 	@[ -f rtl/bbk_syn.f ] || { echo "pnr: FAILED, rtl/bbk_syn.f does not exist"; exit 1; }
 	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(CURDIR)/build/pnr
+	@$(PYTHON_SYS) syn/pnr_report.py $(CURDIR)/build/pnr $(PNR_NICKNAME) bbk_top
 
 # One unit alone through the whole layout flow at the layout sizes, with the
 # block's SDC retargeted as for synth-unit, and the sign-off figures read back.
@@ -366,7 +373,7 @@ pnr-unit:
 # GATE LEVEL
 # The netlist of the layout build: the routed one once make pnr has finished,
 # otherwise the synthesized one of the same config. Its sizes come from that config.
-PNR_RESULTS = build/pnr/results/asap7/bbk_top_pnr/base
+PNR_RESULTS = build/pnr/results/asap7/$(PNR_NICKNAME)/base
 GATE_NETLIST ?= $(firstword $(wildcard $(PNR_RESULTS)/6_final.v $(PNR_RESULTS)/1_2_yosys.v $(PNR_RESULTS)/1_synth.v))
 GATE_SIZES = $(shell sed -n 's/^export VERILOG_TOP_PARAMS *= *//p' syn/pnr/config.mk | awk '{ for (i = 1; i < NF; i += 2) printf "%s=%s ", $$i, $$(i + 1) }')
 GATE_PORTS = $(patsubst PORTS=%,%,$(filter PORTS=%,$(GATE_SIZES)))

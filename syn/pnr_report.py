@@ -10,7 +10,7 @@ PHYSICAL_CELLS = ("Fill cell", "Tap cell")
 
 
 def fail(message):
-    sys.exit(f"pnr-unit: FAILED, {message}")
+    sys.exit(f"pnr: FAILED, {message}")
 
 
 def read(path):
@@ -123,12 +123,13 @@ def port_delays(netlist, sdc, unit, netlist_path):
 
 
 def main():
-    if len(sys.argv) != 3:
-        sys.exit("usage: pnr_report.py WORK_HOME UNIT")
-    home, unit = sys.argv[1:]
-    logs = f"{home}/logs/{PLATFORM}/{unit}/base"
-    reports = f"{home}/reports/{PLATFORM}/{unit}/base"
-    results = f"{home}/results/{PLATFORM}/{unit}/base"
+    if len(sys.argv) not in (3, 4):
+        sys.exit("usage: pnr_report.py WORK_HOME DESIGN_NICKNAME [DESIGN_NAME]")
+    home, nickname = sys.argv[1:3]
+    unit = sys.argv[3] if len(sys.argv) == 4 else nickname
+    logs = f"{home}/logs/{PLATFORM}/{nickname}/base"
+    reports = f"{home}/reports/{PLATFORM}/{nickname}/base"
+    results = f"{home}/results/{PLATFORM}/{nickname}/base"
 
     # FIGURES
     final_log = read(f"{logs}/6_report.log")
@@ -163,10 +164,10 @@ def main():
     if separate != ports or not ports:
         failures.append(f"{ports - separate} ports without separate minimum and maximum delays")
     for failure in failures:
-        print(f"pnr-unit: FAILED, {unit}: {failure}")
+        print(f"pnr: FAILED, {unit}: {failure}")
     if failures:
         sys.exit(1)
-    print(f"pnr-unit: {unit} passed")
+    print(f"pnr: {unit} passed")
 
 
 if __name__ == "__main__":

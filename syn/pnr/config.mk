@@ -8,3 +8,8 @@ export VERILOG_TOP_PARAMS = PORTS 2 SLOTS 64 LANES 8
 
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.50
+
+# SIGN-OFF REPORT
+# Worst slack at both corners and the unrouted net count, which
+# syn/pnr_report.py checks after the flow.
+export POST_FINAL_REPORT_TCL = $(BBK_ROOT)/syn/pnr/corners.tcl

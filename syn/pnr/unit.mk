@@ -15,6 +15,3 @@ export VERILOG_TOP_PARAMS := $(shell echo $(BBK_DEFAULT_SIZES) $(BBK_LAYOUT_SIZE
 
 # The block's SDC with the unit as current design, written by the Makefile.
 export SDC_FILE = $(WORK_HOME)/constraint.sdc
-
-# SIGN-OFF REPORT
-export POST_FINAL_REPORT_TCL = $(BBK_ROOT)/syn/pnr/corners.tcl

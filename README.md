@@ -207,13 +207,19 @@ equivalent by eqy (M006, M025 and M034) and one waived (M017).
 
 `make synth` synthesizes the full-size design for ASAP7, `make pnr` runs the
 layout flow on the whole block at two ports, 64 slots and eight lanes,
-`make pnr-unit UNIT=<module>` runs it on one unit at those sizes and checks its
-reports (`syn/pnr_report.py`), and `make model` runs the protocol models.
-These are not part of `make ci`.
+`make pnr-unit UNIT=<module>` runs it on one unit at those sizes, and
+`make model` runs the protocol models. These are not part of `make ci`. Both
+layout targets take the final report hook of `syn/pnr/config.mk`, which writes
+the worst setup and hold slack at the slow and fast corners and the number of
+unrouted nets. `syn/pnr_report.py` then reads these with the router's DRC
+count and the final SDC, and fails the target on an unrouted net, a router DRC
+violation, negative setup or hold slack at either corner, or a port without
+both a minimum and a maximum delay of its own.
 
-`make gate` runs the netlist of the layout build, the routed one once
-`make pnr` has finished and otherwise the one that the flow's `synth` step
-writes for `syn/pnr/config.mk` under `build/pnr`, and prints which one it took.
+`make gate` runs the netlist of the layout build, the routed one once the flow
+of `make pnr` has written it, whether or not its checks passed, and otherwise
+the one that the flow's `synth` step writes for `syn/pnr/config.mk` under
+`build/pnr`, and prints which one it took.
 Icarus starts the netlist with every flop and macro word at X, holds reset for
 eight cycles with the inputs idle, and fails if a ready, valid or interrupt
 output is unknown in any of the 400 cycles after reset. Verilator then runs the
@@ -465,16 +471,16 @@ slack at both corners. These units pass:
 
 | Unit | Cells | Area (um2) | Setup WC / BC | Hold WC / BC | Flow time | Peak memory |
 |---|---|---|---|---|---|---|
-| `bbk_timebase` | 308 | 46 | +1,084.4 / +1,204.2 ps | +85.6 / +9.3 ps | 5.3 min | 1.50 GB |
+| `bbk_timebase` | 309 | 47 | +1,069.0 / +1,199.9 ps | +97.5 / +15.8 ps | 5.3 min | 1.49 GB |
 | `bbk_reply_pool` | 1,596 | 249 | +510.0 / +1,034.5 ps | +6.7 / +28.2 ps | 8.5 min | 2.53 GB |
 | `bbk_acc_free` | 2,815 | 438 | +856.9 / +1,126.4 ps | +29.8 / +28.7 ps | 12.3 min | 3.28 GB |
 | `bbk_cvt_in_line` | 10,298 | 1,322 | +96.6 / +757.2 ps | +52.3 / +38.9 ps | 27.5 min | 5.45 GB |
 | `bbk_acc_done` | 33,471 | 4,236 | +102.5 / +761.7 ps | +48.6 / +43.1 ps | 106.1 min | 13.08 GB |
 
-The first four units were laid out on the RTL before the ingress parser's
-long-frame and setting fixes, the re-read check turns and the one home of the
-RAM wrapper's flop limit. The first two are not in these units, and the last
-maps the same arrays. `bbk_acc_done` was laid out on the RTL before this
+`bbk_timebase` was laid out on this release's RTL. The next three units were
+laid out on the RTL before the ingress parser's long-frame and setting fixes,
+the re-read check turns and the one home of the RAM wrapper's flop limit. The
+first two are not in these units, and the last maps the same arrays. `bbk_acc_done` was laid out on the RTL before this
 release's scheduler rework and unit boundary registers, none of which is in it.
 Its run shared the machine with simulator builds, so its flow time is only a
 guide, and its detailed route peaked at 13.08 GB. One clock tree estimate
