@@ -27,6 +27,7 @@ SHELL := /bin/bash
 UNITS := $(foreach dir,$(wildcard rtl/*/),$(if $(wildcard $(dir)$(notdir $(dir:/=)).f),$(notdir $(dir:/=))))
 TB_UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 TOP_TESTS := $(shell [ -f dv/top/tests.list ] && awk '!/^[ \t]*(\#|$$)/ {print $$1}' dv/top/tests.list)
+SYN_TESTS := $(shell [ -f dv/top/syn.list ] && awk '!/^[ \t]*(\#|$$)/ {print $$1}' dv/top/syn.list)
 HAVE_TOP := $(and $(wildcard rtl/bbk_top.v),$(wildcard rtl/bbk_sim.f))
 
 # Prints the source files of a file list, following nested -f lines.
@@ -40,14 +41,14 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall +incdir+rtl rtl/lint.vlt
 SLANG_WAIVERS := $(shell sed -n 's|^// slang: *||p' rtl/lint.vlt)
 SLANG_LINT := $(SLANG) -q --std 1364-2005 -Wextra -Werror $(SLANG_WAIVERS) +incdir+rtl
 
-.PHONY: all ci lint test top-build coverage elab mutants formal model synth synth-timing synth-unit synth-lane-alu pnr pnr-unit clean
+.PHONY: all ci lint test top-build top-syn-build coverage elab mutants formal model synth synth-timing synth-unit synth-lane-alu pnr pnr-unit clean
 all: ci
 
 # CI
 # The targets run side by side, each into a log of its own under build/ci, and every
 # log is printed whole once all have ended. Formal and mutants run at a lower
-# priority, because the top-level build and tests set the length of a run. Mutants
-# wait for the top-level build to end, so that its memory peak and theirs do not meet.
+# priority, because the top-level builds and tests set the length of a run. Mutants
+# wait for both top-level builds to end, so that their memory peaks do not meet.
 CI_TARGETS := lint test elab formal mutants coverage
 
 ci:
@@ -62,7 +63,8 @@ ci:
 	step elab $(MAKE) --no-print-directory elab & \
 	step formal nice -n 10 $(MAKE) --no-print-directory formal & \
 	{ step test $(MAKE) --no-print-directory test; $(if $(filter coverage,$(CI_TARGETS)),step coverage $(MAKE) --no-print-directory coverage;) } & \
-	{ $(PYTHON) dv/top/run.py build > /dev/null 2>&1; step mutants nice -n 10 $(MAKE) --no-print-directory mutants; } & \
+	{ $(PYTHON) dv/top/run.py build > /dev/null 2>&1; $(SYN_ENV) $(PYTHON) dv/top/run.py build > /dev/null 2>&1; \
+	  step mutants nice -n 10 $(MAKE) --no-print-directory mutants; } & \
 	wait; \
 	failed=; \
 	for target in $(CI_TARGETS); do \
@@ -129,15 +131,19 @@ UNIT_COVERAGE_FLAGS := $(if $(filter-out 0,$(BBK_COVERAGE)),--coverage-line dv/c
 # Testbenches are compiled at -O1 with long functions split, as the top-level one is
 # in dv/top/run.py, because g++ at -Os spends minutes on a few very long functions.
 UNIT_COMPILE_FLAGS := --output-split 5000 --output-split-cfuncs 1000 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
-TEST_RUNS := $(addprefix unit-,$(TB_UNITS)) $(addprefix top-,$(TOP_TESTS))
+TEST_RUNS := $(addprefix unit-,$(TB_UNITS)) $(addprefix top-,$(TOP_TESTS)) $(addprefix top-syn-,$(SYN_TESTS))
 RESULT_FILES := $(patsubst unit-%,build/unit/%.result,$(patsubst top-%,build/top/%.result,$(TEST_RUNS)))
+TOP_BUILD_OUTPUTS := $(if $(TOP_TESTS),build/top/build.out) $(if $(SYN_TESTS),build/top/syn-build.out)
 
 test:
 	@[ -f dv/top/tests.list ] || echo "test: dv/top/tests.list does not exist yet, so only unit tests run"
 	@if [ -z "$(strip $(TEST_RUNS))" ]; then echo "0 passed, 0 failed"; echo "test: FAILED, no unit or top-level test found"; exit 1; fi
-	@rm -f $(RESULT_FILES)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_RUNS) SUMMARY_ONLY=1
+	@rm -f $(RESULT_FILES) $(TOP_BUILD_OUTPUTS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(if $(SYN_TESTS),top-syn-build) $(TEST_RUNS) SUMMARY_ONLY=1
 	@passed=0; failed=0; known=0; \
+	for output in $(TOP_BUILD_OUTPUTS); do \
+	  grep -q '^built ' $$output 2>/dev/null || { failed=$$((failed + 1)); echo "$$output: simulator build FAILED"; }; \
+	done; \
 	for run in $(TEST_RUNS); do \
 	  result=build/$${run%%-*}/$${run#*-}.result; \
 	  reason=$$(awk -v run=$$run '$$1 == run { $$1 = ""; sub(/^ /, ""); print }' $(KNOWN_FAILING) 2>/dev/null); \
@@ -170,36 +176,58 @@ unit-%:
 	fi; \
 	echo "$$result" > $$out.result; echo "unit-$*: $$result"; [[ "$$result" == PASS* || -n "$(SUMMARY_ONLY)" ]]
 
-# The top-level simulator is built once before the top-level tests and beside
-# the unit tests, because its build takes longer than one test's time limit. A
-# failed build is reported here and again by every top-level test.
+# The top-level simulators are built once before the top-level tests and beside
+# the unit tests, because a build takes longer than one test's time limit. One
+# build reads rtl/bbk_sim.f with the behavioural RAM model. The other reads
+# rtl/bbk_syn.f, whose RAM wrapper maps large arrays onto the register-file
+# macros, simulated from rtl/ram/models, and runs the tests of dv/top/syn.list.
+# A failed build is reported here, again by every test that runs on it, and by
+# make test.
+SYN_ENV := BBK_DUT_F=rtl/bbk_syn.f BBK_TOP_BUILD=$(CURDIR)/build/top/_build_syn
+
 top-build:
 	@mkdir -p build/top; rm -f $${BBK_TOP_BUILD:-build/top/_build}/failed
 	@timeout $(BUILD_TIMEOUT) $(PYTHON) dv/top/run.py build > build/top/build.out 2>&1 < /dev/null \
 	  && echo "top-build: $$(tail -n 1 build/top/build.out)" \
 	  || echo "top-build: FAILED (exit $$?, see build/top/build.out)"
 
-top-%: | top-build
-	@out=build/top/$*; rm -f $$out.result; mkdir -p $$out; \
-	line=$$(awk '$$1 == "$*"' dv/top/tests.list 2>/dev/null | head -n1); \
-	if [ -z "$$line" ]; then result="FAIL build (no test $* in dv/top/tests.list)"; \
+top-syn-build:
+	@mkdir -p build/top; rm -f build/top/_build_syn/failed
+	@$(SYN_ENV) timeout $(BUILD_TIMEOUT) $(PYTHON) dv/top/run.py build > build/top/syn-build.out 2>&1 < /dev/null \
+	  && echo "top-syn-build: $$(tail -n 1 build/top/syn-build.out)" \
+	  || echo "top-syn-build: FAILED (exit $$?, see build/top/syn-build.out)"
+
+# One test of dv/top/tests.list with its seed and plusargs: $(1) is the test,
+# $(2) the run's name under build/top and $(3) the build's environment.
+define top_test
+	@out=build/top/$(2); rm -f $$out.result; mkdir -p $$out; \
+	line=$$(awk '$$1 == "$(1)"' dv/top/tests.list 2>/dev/null | head -n1); \
+	if [ -z "$$line" ]; then result="FAIL build (no test $(1) in dv/top/tests.list)"; \
 	else \
 	  set -- $$line; seed=$$2; shift 2; \
-	  timeout $(TIMEOUT) $(PYTHON) dv/top/run.py $* $$seed $$out "$$@" \
+	  $(3) timeout $(TIMEOUT) $(PYTHON) dv/top/run.py $(1) $$seed $$out "$$@" \
 	    > $$out.log 2>&1 < /dev/null; status=$$?; \
 	  if [ $$status -eq 124 ]; then result="FAIL timeout ($(TIMEOUT) s, see $$out.log)"; \
 	  elif [ $$status -ne 0 ]; then result="FAIL check (exit $$status, see $$out.log)"; \
 	  else result="PASS"; fi; \
 	fi; \
-	echo "$$result" > $$out.result; echo "top-$*: $$result"; [[ "$$result" == PASS* || -n "$(SUMMARY_ONLY)" ]]
+	echo "$$result" > $$out.result; echo "top-$(2): $$result"; [[ "$$result" == PASS* || -n "$(SUMMARY_ONLY)" ]]
+endef
+
+top-syn-%: | top-syn-build
+	$(call top_test,$*,syn-$*,$(SYN_ENV))
+
+top-%: | top-build
+	$(call top_test,$*,$*,)
 
 # COVERAGE
 # Merges the counts that the last make test left, and fails on a run that left none.
+# The RTL is every file of both builds, so both RAM wrappers are counted.
 COVERAGE_TARGET := 90
 
 coverage:
 	@$(PYTHON_SYS) dv/coverage/report.py --target $(COVERAGE_TARGET) --exclusions dv/coverage/exclusions.txt \
-	  --known-failing $(KNOWN_FAILING) --filelist rtl/bbk_sim.f --outdir build/coverage $(TEST_RUNS)
+	  --known-failing $(KNOWN_FAILING) --filelist rtl/bbk_sim.f --filelist rtl/bbk_syn.f --outdir build/coverage $(TEST_RUNS)
 
 # ELABORATION
 ifneq ($(HAVE_TOP),)

@@ -169,7 +169,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--target", type=float, required=True)
     parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--filelist", required=True)
+    parser.add_argument("--filelist", required=True, action="append")
     parser.add_argument("--outdir", required=True)
     parser.add_argument("--known-failing", required=True)
     parser.add_argument("runs", nargs="+")
@@ -177,7 +177,7 @@ def main():
     os.makedirs(args.outdir, exist_ok=True)
     failures = []
 
-    rtl = set(listed_files(args.filelist))
+    rtl = {source for filelist in args.filelist for source in listed_files(filelist)}
     excluded = read_exclusions(args.exclusions, rtl)
     files = data_files(args.runs, known_failing(args.known_failing))
     print(f"coverage: {len(files['unit'])} unit and {len(files['top'])} top-level data files")

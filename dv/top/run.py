@@ -38,6 +38,8 @@ SIZES = {name: int(value) for name, value in (item.split("=") for item in os.env
 SIZE_FLAGS = [f"-G{name}={value}" for name, value in SIZES.items()]
 GATE = os.environ.get("BBK_GATE", "0") != "0"
 GATE_FLAGS = ["+define+BBK_GATE"] if GATE else []
+# The macro wrapper of the synthesis list has no array for the error injection backdoor.
+GATE_FLAGS += ["+define+BBK_RAM_MACROS"] if DUT_LIST == "rtl/bbk_syn.f" else []
 SIM_TIMEOUT = int(os.environ.get("BBK_SIM_TIMEOUT", "600"))
 PORTS = SIZES.get("PORTS", 4)
 LATENCY_TARGET = 64
@@ -56,6 +58,9 @@ def build():
     sources = [os.path.join(ROOT, "dv", "top", "tb_top.sv")]
     if not GATE:
         sources += sorted(glob.glob(os.path.join(ROOT, "dv", "sva", "*.sv")))
+    # The synthesis list names the register-file macros, which simulate from their models.
+    if DUT_LIST == "rtl/bbk_syn.f":
+        sources += sorted(glob.glob(os.path.join(ROOT, "rtl", "ram", "models", "*.v")))
     dut_list = os.path.join(ROOT, DUT_LIST)
     digest = hashlib.sha256(" ".join(COMPILE_FLAGS + COVERAGE_FLAGS + SIZE_FLAGS + GATE_FLAGS).encode())
     try:
@@ -82,7 +87,7 @@ def build():
                    "--top-module", "tb_top", "-Mdir", BUILD_DIR, "-j", BUILD_JOBS] + COMPILE_FLAGS + COVERAGE_FLAGS
         command += SIZE_FLAGS + GATE_FLAGS
         lint_waivers = os.path.join(ROOT, "rtl", "lint.vlt")
-        if os.path.exists(lint_waivers) and DUT_LIST == "rtl/bbk_sim.f":
+        if os.path.exists(lint_waivers) and DUT_LIST in ("rtl/bbk_sim.f", "rtl/bbk_syn.f"):
             command.insert(1, lint_waivers)
         for path in (stamp, failed, binary):
             if os.path.exists(path):

@@ -509,6 +509,8 @@ module tb_top;
   task automatic flip_bit(int bank, int row, int bit_index);
 `ifdef BBK_GATE
     $fatal(1, "no backdoor into the bank RAMs of a netlist");
+`elsif BBK_RAM_MACROS
+    $fatal(1, "no backdoor into the bank RAMs of the macro wrapper");
 `else
     case (bank)
       0: dut.u_accumulator.g_bank[0].u_bank.u_ram.mem[row][bit_index] ^= 1'b1;

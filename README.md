@@ -67,14 +67,33 @@ and `make coverage` side by side, each into its own log under `build/ci`. When
 all have ended, every log is printed with a closing line that says whether its
 target passed, and the last line names every target that failed. `make ci`
 fails if any target fails. Formal and mutants run at a lower priority, because
-the top-level build and tests set the length of a run. Mutants start when the
-top-level build has ended, so that the memory peaks of the two builds do not
-meet, and `make coverage` starts when `make test` has ended.
+the top-level builds and tests set the length of a run. Mutants start when
+both top-level builds have ended, so that their memory peaks and those of the
+mutant builds do not meet, and `make coverage` starts when `make test` has
+ended.
 
-`make test` builds the top-level simulator once (`make top-build`) beside the
-unit tests and then runs the top-level tests in parallel, `JOBS` at a time.
-Every simulator counts the lines and branches of the RTL and the cover points
-of the top-level testbench, so the tests and `make coverage` share one build.
+`make test` builds two top-level simulators beside the unit tests and then runs
+the top-level tests in parallel, `JOBS` at a time:
+
+- `make top-build` reads `rtl/bbk_sim.f`, in which every RAM is the
+  behavioural model `rtl/ram/bbk_ram_1r1w.v`. Every test of
+  `dv/top/tests.list` runs on it as `make top-<test>`.
+- `make top-syn-build` reads `rtl/bbk_syn.f`, the list that is synthesized.
+  Its RAM wrapper `rtl/ram/syn/bbk_ram_1r1w.v` keeps arrays of up to 4,096
+  bits in flops and maps larger ones onto the register-file macros, which are
+  simulated from the models in `rtl/ram/models`. The tests of
+  `dv/top/syn.list` run on it as `make top-syn-<test>`, with their seeds and
+  plusargs from `dv/top/tests.list`. Together they write and read every RAM
+  instance of the block (see Measured results). The error injection tests
+  are not among them, because their backdoor flips bits in the behavioural
+  model's array.
+
+The unit tests build from their own file lists with the behavioural model. A
+failed build of either top-level simulator fails `make test`, as does a failed
+test unless `dv/known_failing.txt` lists it (a test of the synthesis build as
+`top-syn-<test>`). Every simulator counts the lines and branches of the RTL and
+the cover points of the top-level testbench, so the tests and `make coverage`
+share the builds.
 The testbench's own lines are not counted (`dv/coverage/coverage.vlt`).
 `BBK_COVERAGE=0` builds the simulators without counts. The generated C++ is
 compiled at -O1 with long functions split (`--output-split-cfuncs`), because
@@ -82,11 +101,13 @@ g++ at Verilator's default of -Os spent most of a top-level build on a few
 functions of about 20,000 lines.
 
 `make coverage` merges the counts with `verilator_coverage` and fails when the
-RTL of `rtl/bbk_sim.f` has less than 90 % of its lines or of its branches
-covered over the unit and top-level tests together, when a cover point of the
-top-level testbench was never hit, or when a test that ran left no counts. The
-exclusions, each with its reason, are in `dv/coverage/exclusions.txt`, and the
-lines and branches that no test reaches are listed in
+RTL of `rtl/bbk_sim.f` and `rtl/bbk_syn.f` has less than 90 % of its lines or
+of its branches covered over the unit and top-level tests together, when a
+cover point of the top-level testbench was never hit, or when a test that ran
+left no counts. Both RAM wrappers are counted. The macro models are not,
+because they stand in for the platform's macros. Exclusions, each with its
+reason, go in `dv/coverage/exclusions.txt`, which holds none at present, and
+the lines and branches that no test reaches are listed in
 `build/coverage/holes.txt`. The cover points are covergroups and a cover
 property in `dv/top/tb_top.sv`, sampled at the ports and the register bus:
 
