@@ -105,7 +105,9 @@ RTL of `rtl/bbk_sim.f` and `rtl/bbk_syn.f` has less than 90 % of its lines or
 of its branches covered over the unit and top-level tests together, when a
 cover point of the top-level testbench was never hit, or when a test that ran
 left no counts. Both RAM wrappers are counted. The macro models are not,
-because they stand in for the platform's macros. Exclusions, each with its
+because they stand in for the platform's macros. Verilator counts only the
+generate branches that the full-size design elaborates, so the wrapper's flop
+form with registered inputs, which no RAM of the block uses, has no points. Exclusions, each with its
 reason, go in `dv/coverage/exclusions.txt`, which holds none at present, and
 the lines and branches that no test reaches are listed in
 `build/coverage/holes.txt`. The cover points are covergroups and a cover
@@ -465,7 +467,8 @@ installs).
 | Latency, one FP32 job on one port | 49 cycles worst (target 64) | `make top-fp32_single_port` |
 | Latency, four results of four element types completing in one cycle on four ports | 52 cycles worst over 8 batches (target 64) | `make top-result_four_types` |
 | Re-read paths, queued results beside direct ones | `exact_saturation` 46 cycles worst, `sequence_wrap` 46, `inner_parent_lost` 48, each with no idle egress cycle while a frame waited (target 64) | `make top-exact_saturation`, `make top-sequence_wrap`, `make top-inner_parent_lost` |
-| Line and branch coverage, unit and top-level tests merged | 2,196 of 2,209 line points (99.4 %) and 1,276 of 1,288 branch points (99.1 %) of Verilator's coverage over the RTL of `rtl/bbk_sim.f`, with the RAM simulation model excluded; all 141 cover points of the test plan hit | `make coverage` |
+| Line and branch coverage, unit and top-level tests merged | 2,225 of 2,236 line points (99.5 %) and 1,295 of 1,304 branch points (99.3 %) of Verilator's coverage over the RTL of `rtl/bbk_sim.f` and `rtl/bbk_syn.f`, with no exclusion; the behavioural RAM model 7 of 7 lines and 4 of 4 branches, the macro wrapper 16 of 16 lines and 6 of 6 branches; all 141 cover points of the test plan hit | `make coverage` |
+| Top-level tests on the synthesis file list, 5,369 RAM macros | the 12 tests of `dv/top/syn.list` pass, bit-exact with the model; together they write and read all 82 RAM instances of the block (69 mapped onto macros, 13 in flops), every macro row of the four accumulator banks included, counted for one run of the 12 by write and read counters added to copies of the macro models and of the flop form; build 3.1 min with four compile jobs and the shared compiler cache, 1.7 GB for its largest process and 1.9 GB in all, against 4.3 min and 1.5 GB for the largest process of the behavioural build | `make top-syn-build`, `make top-syn-<test>` |
 | Egress burst, four bursts of 12 or more rounds with partials, replays, resend-ups and NACKs on one port | 51 cycles worst, not counting other frames' beats (target 64), 0 idle cycles while a frame waited (target 0) | `make top-egress_burst` |
 | Egress unit burst, 24 one-beat results held on one port, then 24 NACKs one a cycle | 0 idle cycles between beats, 16 frames in flight at the peak, no cycle without an offer | `make unit-egress_burst` |
 | Admission, two-beat frames from four ports to one line | 1.00 frame a cycle decided (target 1); result latency 61 cycles worst from the admission cycle of the last contribution (target 64), 0 idle egress cycles | `make top-frames_admission_rate` |
