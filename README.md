@@ -67,14 +67,33 @@ and `make coverage` side by side, each into its own log under `build/ci`. When
 all have ended, every log is printed with a closing line that says whether its
 target passed, and the last line names every target that failed. `make ci`
 fails if any target fails. Formal and mutants run at a lower priority, because
-the top-level build and tests set the length of a run. Mutants start when the
-top-level build has ended, so that the memory peaks of the two builds do not
-meet, and `make coverage` starts when `make test` has ended.
+the top-level builds and tests set the length of a run. Mutants start when
+both top-level builds have ended, so that their memory peaks and those of the
+mutant builds do not meet, and `make coverage` starts when `make test` has
+ended.
 
-`make test` builds the top-level simulator once (`make top-build`) beside the
-unit tests and then runs the top-level tests in parallel, `JOBS` at a time.
-Every simulator counts the lines and branches of the RTL and the cover points
-of the top-level testbench, so the tests and `make coverage` share one build.
+`make test` builds two top-level simulators beside the unit tests and then runs
+the top-level tests in parallel, `JOBS` at a time:
+
+- `make top-build` reads `rtl/bbk_sim.f`, in which every RAM is the
+  behavioural model `rtl/ram/bbk_ram_1r1w.v`. Every test of
+  `dv/top/tests.list` runs on it as `make top-<test>`.
+- `make top-syn-build` reads `rtl/bbk_syn.f`, the list that is synthesized.
+  Its RAM wrapper `rtl/ram/syn/bbk_ram_1r1w.v` keeps arrays of up to 4,096
+  bits in flops and maps larger ones onto the register-file macros, which are
+  simulated from the models in `rtl/ram/models`. The tests of
+  `dv/top/syn.list` run on it as `make top-syn-<test>`, with their seeds and
+  plusargs from `dv/top/tests.list`. Together they write and read every RAM
+  instance of the block (see Measured results). The error injection tests
+  are not among them, because their backdoor flips bits in the behavioural
+  model's array.
+
+The unit tests build from their own file lists with the behavioural model. A
+failed build of either top-level simulator fails `make test`, as does a failed
+test unless `dv/known_failing.txt` lists it (a test of the synthesis build as
+`top-syn-<test>`). Every simulator counts the lines and branches of the RTL and
+the cover points of the top-level testbench, so the tests and `make coverage`
+share the builds.
 The testbench's own lines are not counted (`dv/coverage/coverage.vlt`).
 `BBK_COVERAGE=0` builds the simulators without counts. The generated C++ is
 compiled at -O1 with long functions split (`--output-split-cfuncs`), because
@@ -82,11 +101,15 @@ g++ at Verilator's default of -Os spent most of a top-level build on a few
 functions of about 20,000 lines.
 
 `make coverage` merges the counts with `verilator_coverage` and fails when the
-RTL of `rtl/bbk_sim.f` has less than 90 % of its lines or of its branches
-covered over the unit and top-level tests together, when a cover point of the
-top-level testbench was never hit, or when a test that ran left no counts. The
-exclusions, each with its reason, are in `dv/coverage/exclusions.txt`, and the
-lines and branches that no test reaches are listed in
+RTL of `rtl/bbk_sim.f` and `rtl/bbk_syn.f` has less than 90 % of its lines or
+of its branches covered over the unit and top-level tests together, when a
+cover point of the top-level testbench was never hit, or when a test that ran
+left no counts. Both RAM wrappers are counted. The macro models are not,
+because they stand in for the platform's macros. Verilator counts only the
+generate branches that the full-size design elaborates, so the wrapper's flop
+form with registered inputs, which no RAM of the block uses, has no points. Exclusions, each with its
+reason, go in `dv/coverage/exclusions.txt`, which holds none at present, and
+the lines and branches that no test reaches are listed in
 `build/coverage/holes.txt`. The cover points are covergroups and a cover
 property in `dv/top/tb_top.sv`, sampled at the ports and the register bus:
 
@@ -207,13 +230,19 @@ equivalent by eqy (M006, M025 and M034) and one waived (M017).
 
 `make synth` synthesizes the full-size design for ASAP7, `make pnr` runs the
 layout flow on the whole block at two ports, 64 slots and eight lanes,
-`make pnr-unit UNIT=<module>` runs it on one unit at those sizes and checks its
-reports (`syn/pnr_report.py`), and `make model` runs the protocol models.
-These are not part of `make ci`.
+`make pnr-unit UNIT=<module>` runs it on one unit at those sizes, and
+`make model` runs the protocol models. These are not part of `make ci`. Both
+layout targets take the final report hook of `syn/pnr/config.mk`, which writes
+the worst setup and hold slack at the slow and fast corners and the number of
+unrouted nets. `syn/pnr_report.py` then reads these with the router's DRC
+count and the final SDC, and fails the target on an unrouted net, a router DRC
+violation, negative setup or hold slack at either corner, or a port without
+both a minimum and a maximum delay of its own.
 
-`make gate` runs the netlist of the layout build, the routed one once
-`make pnr` has finished and otherwise the one that the flow's `synth` step
-writes for `syn/pnr/config.mk` under `build/pnr`, and prints which one it took.
+`make gate` runs the netlist of the layout build, the routed one once the flow
+of `make pnr` has written it, whether or not its checks passed, and otherwise
+the one that the flow's `synth` step writes for `syn/pnr/config.mk` under
+`build/pnr`, and prints which one it took.
 Icarus starts the netlist with every flop and macro word at X, holds reset for
 eight cycles with the inputs idle, and fails if a ready, valid or interrupt
 output is unknown in any of the 400 cycles after reset. Verilator then runs the
@@ -472,7 +501,8 @@ installs).
 | Latency, one FP32 job on one port | 49 cycles worst (target 64) | `make top-fp32_single_port` |
 | Latency, four results of four element types completing in one cycle on four ports | 55 cycles worst over 8 batches (target 64) | `make top-result_four_types` |
 | Re-read paths, queued results beside direct ones | `exact_saturation` 48 cycles worst, `sequence_wrap` 47, `inner_parent_lost` 50, each with no idle egress cycle while a frame waited (target 64) | `make top-exact_saturation`, `make top-sequence_wrap`, `make top-inner_parent_lost` |
-| Line and branch coverage, unit and top-level tests merged | 2,196 of 2,209 line points (99.4 %) and 1,276 of 1,288 branch points (99.1 %) of Verilator's coverage over the RTL of `rtl/bbk_sim.f`, with the RAM simulation model excluded; all 141 cover points of the test plan hit | `make coverage` |
+| Line and branch coverage, unit and top-level tests merged | 2,225 of 2,236 line points (99.5 %) and 1,295 of 1,304 branch points (99.3 %) of Verilator's coverage over the RTL of `rtl/bbk_sim.f` and `rtl/bbk_syn.f`, with no exclusion; the behavioural RAM model 7 of 7 lines and 4 of 4 branches, the macro wrapper 16 of 16 lines and 6 of 6 branches; all 141 cover points of the test plan hit | `make coverage` |
+| Top-level tests on the synthesis file list, 5,369 RAM macros | the 12 tests of `dv/top/syn.list` pass, bit-exact with the model; together they write and read all 82 RAM instances of the block (69 mapped onto macros, 13 in flops), every macro row of the four accumulator banks included, counted for one run of the 12 by write and read counters added to copies of the macro models and of the flop form; build 3.1 min with four compile jobs and the shared compiler cache, 1.7 GB for its largest process and 1.9 GB in all, against 4.3 min and 1.5 GB for the largest process of the behavioural build | `make top-syn-build`, `make top-syn-<test>` |
 | Egress burst, four bursts of 12 or more rounds with partials, replays, resend-ups and NACKs on one port | 51 cycles worst, not counting other frames' beats (target 64), 0 idle cycles while a frame waited (target 0) | `make top-egress_burst` |
 | Egress unit burst, 24 one-beat results held on one port, then 24 NACKs one a cycle | 0 idle cycles between beats, 16 frames in flight at the peak, no cycle without an offer | `make unit-egress_burst` |
 | Admission, two-beat frames from four ports to one line | 1.00 frame a cycle decided (target 1), 0 idle egress cycles; result latency 94 cycles worst (target 64), which fails (see Known issues) | `make top-frames_admission_rate` |
@@ -499,16 +529,16 @@ slack at both corners. These units pass:
 
 | Unit | Cells | Area (um2) | Setup WC / BC | Hold WC / BC | Flow time | Peak memory |
 |---|---|---|---|---|---|---|
-| `bbk_timebase` | 308 | 46 | +1,084.4 / +1,204.2 ps | +85.6 / +9.3 ps | 5.3 min | 1.50 GB |
+| `bbk_timebase` | 309 | 47 | +1,069.0 / +1,199.9 ps | +97.5 / +15.8 ps | 5.3 min | 1.49 GB |
 | `bbk_reply_pool` | 1,596 | 249 | +510.0 / +1,034.5 ps | +6.7 / +28.2 ps | 8.5 min | 2.53 GB |
 | `bbk_acc_free` | 2,815 | 438 | +856.9 / +1,126.4 ps | +29.8 / +28.7 ps | 12.3 min | 3.28 GB |
 | `bbk_cvt_in_line` | 10,298 | 1,322 | +96.6 / +757.2 ps | +52.3 / +38.9 ps | 27.5 min | 5.45 GB |
 | `bbk_acc_done` | 33,471 | 4,236 | +102.5 / +761.7 ps | +48.6 / +43.1 ps | 106.1 min | 13.08 GB |
 
-The first four units were laid out on the RTL before the ingress parser's
-long-frame and setting fixes, the re-read check turns and the one home of the
-RAM wrapper's flop limit. The first two are not in these units, and the last
-maps the same arrays. `bbk_acc_done` was laid out on the RTL before this
+`bbk_timebase` was laid out on this release's RTL. The next three units were
+laid out on the RTL before the ingress parser's long-frame and setting fixes,
+the re-read check turns and the one home of the RAM wrapper's flop limit. The
+first two are not in these units, and the last maps the same arrays. `bbk_acc_done` was laid out on the RTL before this
 release's scheduler rework and unit boundary registers, none of which is in it.
 Its run shared the machine with simulator builds, so its flow time is only a
 guide, and its detailed route peaked at 13.08 GB. One clock tree estimate
