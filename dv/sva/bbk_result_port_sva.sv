@@ -77,7 +77,15 @@ module bbk_result_port_sva #(
     input logic discard_valid,
     input logic [JOB_W-1:0] discard_job,
     input logic [JOB_W-1:0] purge_job,
-    input logic purge_open
+    input logic purge_open,
+    input logic [FRAMES-1:0] complete,
+    input logic record_valid,
+    input logic [FRAME_W-1:0] record_frame,
+    input logic sum_valid,
+    input logic [FRAME_W-1:0] sum_frame,
+    input logic [FRAME_W-1:0] late_frame,
+    input logic rq_valid,
+    input logic [FRAME_W-1:0] answer_frame
 );
 
   // FREE FRAMES
@@ -264,6 +272,29 @@ module bbk_result_port_sva #(
   a_no_take_of_committed :
   assert property (@(posedge clk) disable iff (rst) take |-> !committed[take_frame]);
 
+  // STATE WRITTEN AFTER THE TAKE
+  // The age matrix, the header ready bits and the payload sum of a frame are
+  // written in the cycle after its take, so nothing may use them in that
+  // cycle. The fields of a free frame are overwritten at will, so only taken
+  // frames may be read.
+  a_fresh_not_complete :
+  assert property (@(posedge clk) disable iff (rst) take |=> !complete[$past(take_frame)]);
+  a_fresh_no_record :
+  assert property (@(posedge clk) disable iff (rst)
+      take |=> !(record_valid && record_frame == $past(take_frame)));
+  a_fresh_no_sum :
+  assert property (@(posedge clk) disable iff (rst) take |=> !(sum_valid && sum_frame == $past(take_frame)));
+  a_fresh_no_commit :
+  assert property (@(posedge clk) disable iff (rst) take |=> !(c1_valid && c1_frame == $past(take_frame)));
+  a_check_taken :
+  assert property (@(posedge clk) disable iff (rst) chk_valid |-> taken[chk_frame]);
+  a_answer_taken :
+  assert property (@(posedge clk) disable iff (rst) chk_resp_valid |-> taken[answer_frame]);
+  a_late_read_taken :
+  assert property (@(posedge clk) disable iff (rst) late_read |-> taken[late_frame]);
+  a_reread_order_taken :
+  assert property (@(posedge clk) disable iff (rst) rq_valid |-> taken[rq_frame]);
+
   // PURGE
   // purge_open is raised while a taken frame of purge_job other than a NACK
   // has not yet passed the commit stage or its count has not yet left. It may
@@ -367,7 +398,15 @@ bind bbk_result_port bbk_result_port_sva #(
     .discard_valid  (discard_valid),
     .discard_job    (discard_job),
     .purge_job      (purge_job),
-    .purge_open     (purge_open)
+    .purge_open     (purge_open),
+    .complete       (complete),
+    .record_valid   (record_valid),
+    .record_frame   (record_frame),
+    .sum_valid      (sum_valid),
+    .sum_frame      (sum_frame),
+    .late_frame     (late_frame),
+    .rq_valid       (u_reread.rq_valid),
+    .answer_frame   (answer_frame)
 );
 
 // Line stage valid bits after reset

@@ -134,17 +134,35 @@ module bbk_result_commit #(
 
   // AGE ORDER
   // older_reg[FRAMES * i + j] is set when frame i was taken before frame j.
+  // The late take writes the matrix and the header ready bits one cycle on,
+  // from a registered copy. A frame is never ready in the cycle after its take,
+  // because its epoch is not ready before its parameters, so the pick cannot
+  // tell.
   reg [FRAMES*FRAMES-1:0] older_reg;
+  reg taken_reg;
+  reg [FRAME_W-1:0] taken_frame_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      taken_reg <= 1'b0;
+    end else begin
+      taken_reg <= take;
+    end
+  end
+
+  always @(posedge clk) begin
+    taken_frame_reg <= take_frame;
+  end
 
   always @(posedge clk) begin
     if (rst) begin
       older_reg <= {(FRAMES * FRAMES) {1'b0}};
-    end else if (take) begin
+    end else if (taken_reg) begin
       for (age_row = 0; age_row < FRAMES; age_row = age_row + 1) begin
         for (age_column = 0; age_column < FRAMES; age_column = age_column + 1) begin
-          if (take_frame == age_row[FRAME_W-1:0]) begin
+          if (taken_frame_reg == age_row[FRAME_W-1:0]) begin
             older_reg[FRAMES*age_row+age_column] <= 1'b0;
-          end else if (take_frame == age_column[FRAME_W-1:0]) begin
+          end else if (taken_frame_reg == age_column[FRAME_W-1:0]) begin
             older_reg[FRAMES*age_row+age_column] <= 1'b1;
           end
         end
@@ -185,15 +203,14 @@ module bbk_result_commit #(
     end else begin
       for (open_frame = 0; open_frame < FRAMES; open_frame = open_frame + 1) begin
         if (take && (take_frame == open_frame[FRAME_W-1:0])) begin
-          open_frames[open_frame]   <= 1'b1;
+          open_frames[open_frame] <= 1'b1;
+        end else if (pick_onehot[open_frame]) begin
+          open_frames[open_frame] <= 1'b0;
+        end
+        if (taken_reg && (taken_frame_reg == open_frame[FRAME_W-1:0])) begin
           hdr_ready_reg[open_frame] <= 1'b0;
-        end else begin
-          if (pick_onehot[open_frame]) begin
-            open_frames[open_frame] <= 1'b0;
-          end
-          if (record_now[open_frame]) begin
-            hdr_ready_reg[open_frame] <= 1'b1;
-          end
+        end else if (record_now[open_frame]) begin
+          hdr_ready_reg[open_frame] <= 1'b1;
         end
       end
     end

@@ -293,8 +293,13 @@ module bbk_result_port #(
       .egr_pe_job      (egr_pe_job)
   );
 
+  // The fields of the next free frame are written in every cycle, taken or
+  // not, so that the late take does not gate them. A free frame's fields are
+  // never read.
+  wire frame_free = (free_count != {COUNT_F_W{1'b0}});
+
   always @(posedge clk) begin
-    if (take) begin
+    if (frame_free) begin
       kind_reg[take_frame]  <= take_kind;
       job_reg[take_frame]   <= take_job;
       slot_reg[take_frame]  <= take_slot;
@@ -671,7 +676,7 @@ module bbk_result_port #(
 
   always @(posedge clk) begin
     for (match_frame = 0; match_frame < FRAMES; match_frame = match_frame + 1) begin
-      if (take && (take_frame == match_frame[FRAME_W-1:0])) begin
+      if (frame_free && (take_frame == match_frame[FRAME_W-1:0])) begin
         job_match_reg[match_frame] <= (take_job == purge_job);
       end else begin
         job_match_reg[match_frame] <= (job_reg[match_frame] == purge_job);

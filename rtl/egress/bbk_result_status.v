@@ -92,14 +92,14 @@ module bbk_result_status #(
   input wire sum_valid;
   input wire [FRAME_W-1:0] sum_frame;
   input wire [23:0] sum_value;
-  output reg [FRAMES-1:0] params_ready;
-  output reg [FRAMES-1:0] copy_known;
-  output reg [FRAMES-1:0] copy;
-  output reg [FRAMES-1:0] lines_done;
-  output reg [FRAMES-1:0] decided;
-  output reg [FRAMES-1:0] failed;
-  output reg [FRAMES-1:0] error;
-  output reg [FRAMES-1:0] sat;
+  output wire [FRAMES-1:0] params_ready;
+  output wire [FRAMES-1:0] copy_known;
+  output wire [FRAMES-1:0] copy;
+  output wire [FRAMES-1:0] lines_done;
+  output wire [FRAMES-1:0] decided;
+  output wire [FRAMES-1:0] failed;
+  output wire [FRAMES-1:0] error;
+  output wire [FRAMES-1:0] sat;
   output wire [FRAMES-1:0] late_eligible;
   output wire [FRAMES-1:0] complete;  // every part but the header record
   input wire [FRAME_W-1:0] c1_frame;
@@ -110,6 +110,14 @@ module bbk_result_status #(
   integer sum_frame_index;
   integer stage;
 
+  reg [FRAMES-1:0] params_ready_reg;
+  reg [FRAMES-1:0] copy_known_reg;
+  reg [FRAMES-1:0] copy_reg;
+  reg [FRAMES-1:0] lines_done_reg;
+  reg [FRAMES-1:0] decided_reg;
+  reg [FRAMES-1:0] failed_reg;
+  reg [FRAMES-1:0] error_reg;
+  reg [FRAMES-1:0] sat_reg;
   reg [FRAMES-1:0] direct_reg;
   reg [FRAMES-1:0] epoch_ready_reg;
   reg [FRAMES-1:0] epoch_wait_reg;  // a partial that reads its parent epoch again
@@ -117,10 +125,52 @@ module bbk_result_status #(
   reg [FRAMES-1:0] epoch_asked_reg;  // its late read is on the way
   reg [31:0] payload_sum_reg[0:FRAMES-1];
 
+  // TAKEN LAST CYCLE
+  // The take arrives late in its cycle, so it is only registered here. The
+  // status of the frame taken in the last cycle is read as its take values,
+  // and every update of that cycle starts from them, which gives exactly the
+  // status of a frame written on the take itself.
+  reg [FRAMES-1:0] fresh_reg;
+  reg fresh_direct_reg;
+  reg fresh_nack_reg;
+  reg fresh_hint_reg;
+  reg fresh_partial_reg;
+  reg fresh_copy_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fresh_reg <= {FRAMES{1'b0}};
+    end else begin
+      fresh_reg <= {{(FRAMES - 1) {1'b0}}, take} << take_frame;
+    end
+  end
+
+  always @(posedge clk) begin
+    fresh_direct_reg  <= take_direct;
+    fresh_nack_reg    <= take_nack;
+    fresh_hint_reg    <= take_hint;
+    fresh_partial_reg <= take_partial;
+    fresh_copy_reg    <= take_copy;
+  end
+
+  assign params_ready = params_ready_reg & ~fresh_reg;
+  assign copy_known = fresh_reg & {FRAMES{~fresh_hint_reg}} | copy_known_reg & ~fresh_reg;
+  assign copy = fresh_reg & {FRAMES{fresh_copy_reg}} | copy_reg & ~fresh_reg;
+  assign lines_done = fresh_reg & {FRAMES{fresh_nack_reg}} | lines_done_reg & ~fresh_reg;
+  assign decided = fresh_reg & {FRAMES{fresh_nack_reg}} | decided_reg & ~fresh_reg;
+  assign failed = failed_reg & ~fresh_reg;
+  assign error = error_reg & ~fresh_reg;
+  assign sat = sat_reg & ~fresh_reg;
+  wire [FRAMES-1:0] direct = fresh_reg & {FRAMES{fresh_direct_reg}} | direct_reg & ~fresh_reg;
+  wire [FRAMES-1:0] epoch_ready = epoch_ready_reg & ~fresh_reg;
+  wire [FRAMES-1:0] epoch_wait = fresh_reg & {FRAMES{fresh_partial_reg}} | epoch_wait_reg & ~fresh_reg;
+  wire [FRAMES-1:0] epoch_armed = epoch_armed_reg & ~fresh_reg;
+  wire [FRAMES-1:0] epoch_asked = epoch_asked_reg & ~fresh_reg;
+
   // The parameter stage comes after the late read of a partial taken from its
   // round done record, so a partial waits for the late read's answer and not
   // only for the read.
-  assign late_eligible = epoch_wait_reg & epoch_armed_reg & ~epoch_asked_reg;
+  assign late_eligible = epoch_wait & epoch_armed & ~epoch_asked;
 
   // ROUND DONE MARKER
   // The round done of a context marks its frame complete once every line the
@@ -155,7 +205,7 @@ module bbk_result_status #(
   wire [FRAMES-1:0] group_last_now = {{(FRAMES - 1) {1'b0}}, group_valid & group_last} << group_frame;
   wire [FRAMES-1:0] mark_now = {{(FRAMES - 1) {1'b0}}, mark_out} << mark_out_frame;
 
-  assign complete = (lines_done | group_last_now | mark_now) & decided & epoch_ready_reg;
+  assign complete = (lines_done | group_last_now | mark_now) & decided & epoch_ready;
 
   // LENGTH FAILURES
   // A frame whose length no longer matches sends no check of its own. Its copy
@@ -167,95 +217,95 @@ module bbk_result_status #(
   // STATUS UPDATES
   always @(posedge clk) begin
     if (rst) begin
-      params_ready <= {FRAMES{1'b0}};
-      copy_known <= {FRAMES{1'b0}};
-      lines_done <= {FRAMES{1'b0}};
-      decided <= {FRAMES{1'b0}};
-      failed <= {FRAMES{1'b0}};
-      error <= {FRAMES{1'b0}};
-      sat <= {FRAMES{1'b0}};
-      copy <= {FRAMES{1'b0}};
+      params_ready_reg <= {FRAMES{1'b0}};
+      copy_known_reg <= {FRAMES{1'b0}};
+      lines_done_reg <= {FRAMES{1'b0}};
+      decided_reg <= {FRAMES{1'b0}};
+      failed_reg <= {FRAMES{1'b0}};
+      error_reg <= {FRAMES{1'b0}};
+      sat_reg <= {FRAMES{1'b0}};
+      copy_reg <= {FRAMES{1'b0}};
       direct_reg <= {FRAMES{1'b0}};
       epoch_ready_reg <= {FRAMES{1'b0}};
       epoch_wait_reg <= {FRAMES{1'b0}};
       epoch_armed_reg <= {FRAMES{1'b0}};
       epoch_asked_reg <= {FRAMES{1'b0}};
     end else begin
+      params_ready_reg <= params_ready;
+      copy_known_reg <= copy_known;
+      lines_done_reg <= lines_done;
+      decided_reg <= decided;
+      failed_reg <= failed;
+      error_reg <= error;
+      sat_reg <= sat;
+      copy_reg <= copy;
+      direct_reg <= direct;
+      epoch_ready_reg <= epoch_ready;
+      epoch_wait_reg <= epoch_wait;
+      epoch_armed_reg <= epoch_armed;
+      epoch_asked_reg <= epoch_asked;
       for (status_frame = 0; status_frame < FRAMES; status_frame = status_frame + 1) begin
-        if (take && (take_frame == status_frame[FRAME_W-1:0])) begin
-          params_ready[status_frame] <= 1'b0;
-          copy_known[status_frame] <= ~take_hint;
-          lines_done[status_frame] <= take_nack;
-          decided[status_frame] <= take_nack;
-          failed[status_frame] <= 1'b0;
-          error[status_frame] <= 1'b0;
-          sat[status_frame] <= 1'b0;
-          copy[status_frame] <= take_copy;
-          direct_reg[status_frame] <= take_direct;
-          epoch_ready_reg[status_frame] <= 1'b0;
-          epoch_wait_reg[status_frame] <= take_partial;
-          epoch_armed_reg[status_frame] <= 1'b0;
-          epoch_asked_reg[status_frame] <= 1'b0;
-        end else begin
-          if (param_valid && (param_frame == status_frame[FRAME_W-1:0]) && !epoch_wait_reg[status_frame]) begin
-            epoch_ready_reg[status_frame] <= 1'b1;
-          end
-          if (late_valid && (late_valid_frame == status_frame[FRAME_W-1:0])) begin
-            epoch_ready_reg[status_frame] <= 1'b1;
-            epoch_wait_reg[status_frame]  <= 1'b0;
-          end
-          if (late_read && (late_frame == status_frame[FRAME_W-1:0])) begin
-            epoch_asked_reg[status_frame] <= 1'b1;
-          end
-          if (epoch_wait_reg[status_frame] && (decided[status_frame] || !direct_reg[status_frame])) begin
-            epoch_armed_reg[status_frame] <= 1'b1;
-          end
-          if (param_valid && (param_frame == status_frame[FRAME_W-1:0])) begin
-            params_ready[status_frame] <= 1'b1;
-          end
-          if (hint_pass && (answer_frame == status_frame[FRAME_W-1:0])) begin
-            copy_known[status_frame] <= 1'b1;
-            copy[status_frame] <= chk_copy;
-          end
-          if ((group_valid && group_last && (group_frame == status_frame[FRAME_W-1:0])) ||
-              (mark_out && (mark_out_frame == status_frame[FRAME_W-1:0])) ||
-              (rq_skip && (rq_frame == status_frame[FRAME_W-1:0]))) begin
-            lines_done[status_frame] <= 1'b1;
-          end
-          if ((check_pass || answer_fail) && (answer_frame == status_frame[FRAME_W-1:0])) begin
-            decided[status_frame] <= 1'b1;
-          end
-          if (done_mine && (done_frame == status_frame[FRAME_W-1:0])) begin
-            decided[status_frame] <= 1'b1;
-          end
-          if (answer_fail && (answer_frame == status_frame[FRAME_W-1:0])) begin
-            failed[status_frame] <= 1'b1;
-          end
-          if (length_fail[status_frame]) begin
-            failed[status_frame] <= 1'b1;
-          end
-          if ((length_fail[status_frame] && (copy_known[status_frame] || hint_now[status_frame])) ||
-              (hint_now[status_frame] && failed[status_frame])) begin
-            decided[status_frame] <= 1'b1;
-          end
-          if ((check_pass && (answer_frame == status_frame[FRAME_W-1:0]) && chk_flags[0]) ||
-              (done_mine && (done_frame == status_frame[FRAME_W-1:0]) && done_error) ||
-              (group_valid && group_err && (group_frame == status_frame[FRAME_W-1:0]))) begin
-            error[status_frame] <= 1'b1;
-          end
-          if ((check_pass && (answer_frame == status_frame[FRAME_W-1:0]) && chk_flags[1]) ||
-              (done_mine && (done_frame == status_frame[FRAME_W-1:0]) && done_sat)) begin
-            sat[status_frame] <= 1'b1;
-          end
+        if (param_valid && (param_frame == status_frame[FRAME_W-1:0]) && !epoch_wait[status_frame]) begin
+          epoch_ready_reg[status_frame] <= 1'b1;
+        end
+        if (late_valid && (late_valid_frame == status_frame[FRAME_W-1:0])) begin
+          epoch_ready_reg[status_frame] <= 1'b1;
+          epoch_wait_reg[status_frame]  <= 1'b0;
+        end
+        if (late_read && (late_frame == status_frame[FRAME_W-1:0])) begin
+          epoch_asked_reg[status_frame] <= 1'b1;
+        end
+        if (epoch_wait[status_frame] && (decided[status_frame] || !direct[status_frame])) begin
+          epoch_armed_reg[status_frame] <= 1'b1;
+        end
+        if (param_valid && (param_frame == status_frame[FRAME_W-1:0])) begin
+          params_ready_reg[status_frame] <= 1'b1;
+        end
+        if (hint_pass && (answer_frame == status_frame[FRAME_W-1:0])) begin
+          copy_known_reg[status_frame] <= 1'b1;
+          copy_reg[status_frame] <= chk_copy;
+        end
+        if ((group_valid && group_last && (group_frame == status_frame[FRAME_W-1:0])) ||
+            (mark_out && (mark_out_frame == status_frame[FRAME_W-1:0])) ||
+            (rq_skip && (rq_frame == status_frame[FRAME_W-1:0]))) begin
+          lines_done_reg[status_frame] <= 1'b1;
+        end
+        if ((check_pass || answer_fail) && (answer_frame == status_frame[FRAME_W-1:0])) begin
+          decided_reg[status_frame] <= 1'b1;
+        end
+        if (done_mine && (done_frame == status_frame[FRAME_W-1:0])) begin
+          decided_reg[status_frame] <= 1'b1;
+        end
+        if (answer_fail && (answer_frame == status_frame[FRAME_W-1:0])) begin
+          failed_reg[status_frame] <= 1'b1;
+        end
+        if (length_fail[status_frame]) begin
+          failed_reg[status_frame] <= 1'b1;
+        end
+        if ((length_fail[status_frame] && (copy_known[status_frame] || hint_now[status_frame])) ||
+            (hint_now[status_frame] && failed[status_frame])) begin
+          decided_reg[status_frame] <= 1'b1;
+        end
+        if ((check_pass && (answer_frame == status_frame[FRAME_W-1:0]) && chk_flags[0]) ||
+            (done_mine && (done_frame == status_frame[FRAME_W-1:0]) && done_error) ||
+            (group_valid && group_err && (group_frame == status_frame[FRAME_W-1:0]))) begin
+          error_reg[status_frame] <= 1'b1;
+        end
+        if ((check_pass && (answer_frame == status_frame[FRAME_W-1:0]) && chk_flags[1]) ||
+            (done_mine && (done_frame == status_frame[FRAME_W-1:0]) && done_sat)) begin
+          sat_reg[status_frame] <= 1'b1;
         end
       end
     end
   end
 
   // PAYLOAD SUMS
+  // A sum is cleared in the cycle after its take. No line sum reaches a frame
+  // and c1 reads none in that cycle, because the first line of a frame comes
+  // after its parameters, two cycles after the take.
   always @(posedge clk) begin
     for (sum_frame_index = 0; sum_frame_index < FRAMES; sum_frame_index = sum_frame_index + 1) begin
-      if (take && (take_frame == sum_frame_index[FRAME_W-1:0])) begin
+      if (fresh_reg[sum_frame_index]) begin
         payload_sum_reg[sum_frame_index] <= 32'd0;
       end else if (sum_valid && (sum_frame == sum_frame_index[FRAME_W-1:0])) begin
         payload_sum_reg[sum_frame_index] <= payload_sum_reg[sum_frame_index] + {8'd0, sum_value};
