@@ -1679,6 +1679,30 @@ never taken while it is still streaming or waiting in the output queue. An age
 matrix (one bit for each ordered pair of frames, set at take) records which of
 two frames in flight was taken first.
 
+A scheduler take is decided late in its cycle, because the offer can come
+through the scheduler's idle bypass. The take itself drives only the free
+frames, the frame count, the open bits, the purge counts, the grant, the job
+entry read, the scheduler's ``offer_take`` and the registers of the stages that
+follow. The rest of frame ``f``'s state is written from a
+registered copy of the take in ``A + 1``:
+
+- The status bits of ``f`` are stored in ``A + 1``. In that cycle they are read
+  as their take values, and every update of the cycle starts from those values,
+  so the bits are exactly those that a write at the take would give.
+- The age matrix, the header ready bits and the payload sum of ``f`` are
+  written in ``A + 1``. Nothing uses them for ``f`` in that cycle, because ``f``
+  cannot be complete before its epoch is ready in ``A + 3``, its header record
+  is written in ``A + 4``, and its first line sum follows its line parameters.
+- The descriptor fields of the lowest free frame are written in every cycle,
+  taken or not. A free frame's fields are never read.
+
+The port's bound checker asserts each of these conditions. ``make synth-unit
+UNIT=bbk_egress``, which holds the scheduler-to-port path of all four ports,
+meets 575 MHz with +43.2 ps in 1,650,105 cells and 311,958 um2. Its worst path
+is in the line converter, and the worst path through an offer (from
+``s_done_data`` through the idle bypass and the take to the frame count) has
++243.5 ps.
+
 A direct frame is free again like any other frame, when the switch takes its
 last beat, and not at its round done record. Direct results do not wait for
 queued ones. The specification leaves the order of frames on a port
