@@ -6,9 +6,10 @@ of a tensor as UDP frames. The engine sums (or takes the minimum or maximum of)
 the contributions of every member of the job's group in one of 1,024 slots, and
 sends one result frame to the group's multicast group. It has one 575 MHz
 clock, four 1,024-bit AXI4-Stream ingress and egress ports (1.6 Tb/s), an
-AXI4-Lite control port and one interrupt. The last full-size synthesis meets
-575 MHz with 50.4 ps of slack at the slow corner, before placement (see
-Synthesis).
+AXI4-Lite control port and one interrupt. The last full-size synthesis, the
+first with port loads, misses 575 MHz by 389.3 ps at the slow corner, before
+placement, on the path from the egress scheduler's idle bypass into the result
+port's take (see Synthesis and Known issues).
 
 ```
  s_axis[0..3] -> ingress (parse, check, realign, payload buffers, merge)
@@ -418,20 +419,20 @@ run times are only a guide.
 | `bbk_ingress_port` (merged, part of `bbk_ingress`) | 4 | 37,080 | | | | +207.0 ps | 0 |
 | `bbk_acc_free` (earlier release) | 1 | 5,796 | 850 | 0.6 min | 0.29 GB | +925.7 ps | 0 |
 | `bbk_egress_sched` (with the result generations) | 4 | 127,511 | 41,805 | 7.2 min | 0.58 GB | +153.6 ps | 0 |
-| `bbk_result_port` (merged, with the share refusal) | 4 | 237,021 | 33,493 | | | +164.9 ps | 0 |
+| `bbk_result_port` (merged, with the take registered for per-frame state) | 4 | 241,842 | 34,107 | | | +160.4 ps | 0 |
 | `bbk_egress_buffer` | 4 | 46,247 | 16,216 | 0.9 min | 0.39 GB | +132.0 ps | 0 |
 | `bbk_reply_pool` (earlier release) | 1 | 1,087 | 205 | 0.3 min | 0.28 GB | +595.3 ps | 0 |
 | `bbk_csr` | 1 | 141,957 | 21,124 | 19 min | 0.62 GB | +564.4 ps | 0 |
 | `bbk_job_table` (with the previous epoch's format) | 1 | 72,508 | 25,680 | | | +359.2 ps | 0 |
 | `bbk_reconfig` | 1 | 41,893 | 5,551 | 4.0 min | 0.37 GB | +637.1 ps | 0 |
 | `bbk_timebase` | 1 | 270 | 41 | 0.7 min | 0.28 GB | +1,283.7 ps | 0 |
-| Sum over the units | | 4,731,607 | 2,126,796 | | | +58.5 ps | |
+| Sum over the units | | 4,750,891 | 2,129,252 | | | +58.5 ps | |
 
 The rows of `bbk_acc_sched`, `bbk_acc_done`, `bbk_acc_plan`, `bbk_result_port`,
 `bbk_egress_sched`, `bbk_egress_buffer` and `bbk_job_table` were run on this
 release's RTL beside simulator builds; the run times and memory of some were
-not kept. The result port was run again after the share refusal was added,
-with the job entry read in the take cycle, the scheduler after the generation
+not kept. The result port was run again after the per-frame state written on a take
+was moved to the cycle after it, before the round format's job table read, the scheduler after the generation
 bit of its results was added, and the job table after it kept the previous
 epoch's format. The sum multiplies each row by its instances. It leaves out the two parts
 (`bbk_acc_plan` and `bbk_ingress_port`), which are inside units of the table,
@@ -513,14 +514,14 @@ installs).
 | Mutants | 38 deliberate one-line bugs, every row's test passing first on an unchanged copy: 34 killed, M006, M025 and M034 proved equivalent with eqy, M017 waived with its reason | `make mutants` |
 | Proofs, twelve tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps), the queue's RAM form equal to its flop form at depths 1 to 5 and 8 (unbounded, six tasks); 1 s to 1,174 s a task at low priority beside the tests | `make formal` |
 | Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | every unit meets 575 MHz, the closest the accumulator scheduler at +58.5 ps (see Units alone) | `make synth-unit` |
-| Whole block at full size, ASAP7 slow corner, 575 MHz, before placement | 4,645,184 cells, 2,063,061 um2, worst slack +50.4 ps, no failing endpoint, 74 min (third run of this release, commit 6a94f2e; the second run, before the job entry read was taken back, missed by 6.8 ps) | `make synth` |
+| Whole block at full size, ASAP7 slow corner, 575 MHz, before placement, with port loads | 4,648,467 cells, 2,063,182 um2, worst slack -389.3 ps on 1,383 endpoints, 1,378 of them on the take path of two egress ports, 66 min to the netlist (fourth run of this release, commit c77194c; the third, on commit 6a94f2e without the share refusal and without port loads, met with +50.4 ps) | `make synth` |
 | Units laid out alone at two ports, 64 slots and eight lanes | `bbk_timebase`, `bbk_reply_pool`, `bbk_acc_free`, `bbk_cvt_in_line` and `bbk_acc_done` pass with every net routed, no DRC violation and positive setup and hold slack at both corners; `bbk_job_table` fails hold repair in clock tree synthesis; the rest not run (see Known issues) | `make pnr-unit` |
 | Gate level, synthesized netlist of the layout config | Icarus from X: every control output known in the 400 cycles after reset, 4,070 checks; Verilator `fp32_single_port`: not built (see Known issues) | `make gate` |
 | One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis (measured on an earlier release) | the flow on `syn/lane_alu/config.mk`, which `make synth-lane-alu` runs |
 | Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error (measured on an earlier release) | `make model` |
 
-`make synth` at full size gives 4,645,184 cells, 2,063,061 um2 and a worst
-slack of +50.4 ps at 575 MHz on commit 6a94f2e (see Synthesis).
+`make synth` at full size gives 4,648,467 cells, 2,063,182 um2 and a worst
+slack of -389.3 ps at 575 MHz on commit c77194c (see Synthesis).
 
 `make pnr` has no layout of the whole block (see Known issues).
 `make pnr-unit` lays out one unit through route at the layout sizes and passes
@@ -637,10 +638,21 @@ requirement. The layout of the whole block and the gate-level Verilator run
 are missed after two attempts each. The latency and idle-cycle targets are missed in the
 cases below. Each item gives its best figure and reason.
 
-- `make synth` meets 575 MHz at full size on commit 6a94f2e (+50.4 ps), but
-  the result port, scheduler and accumulator changes made after it were timed
-  with `make synth-unit` alone, and the slot tracker to group plan path has
-  varied between -6.8 ps and +50.4 ps on unchanged RTL across runs.
+- `make synth` misses 575 MHz at full size by 389.3 ps on commit c77194c,
+  the first run with port loads, on 1,378 endpoints of the path from the
+  scheduler's idle bypass into the take of the result ports of ports 1 and 2
+  (see Synthesis), with -8.1 ps into the job table's parent epoch read and
+  -3.6 ps on the slot tracker to group plan path, which has varied between
+  -6.8 ps and +50.4 ps on unchanged RTL across runs. The result port now
+  writes its per-frame state a cycle after a take, which cuts the take's
+  loads in the result port from about 2,286 to 241. That change, the
+  scheduler's result generations and the round format were timed only with
+  `make synth-unit`: the whole egress unit (`UNIT=bbk_egress`) meets 575 MHz
+  with +43.2 ps, but it also met on the RTL that failed in the block
+  (+21.8 ps), so it does not show that the block now meets. The largest
+  remaining load on the take is the scheduler's offer queue (1,652 endpoints),
+  and a low-fanout copy of the record valid for the bypass would shorten the
+  path ahead of the take. No full-size run was made after these changes.
 - `make pnr` has no layout of the whole block. At two ports, 64 slots and
   eight lanes the flow's synthesis gives 1,115,113 cells and 287,317 um2
   (measured before the ingress descriptor queues moved into RAM macros), and
