@@ -2231,7 +2231,12 @@ left, so at least two beats, and an eight-line round queued behind a two-line
 round of its port could take 69 counted cycles when nothing else is sent. This
 figure is worked from the design and has not been run.
 
-These top-level tests measured the buffer frame contexts:
+These top-level tests measured the buffer frame contexts. Their latencies were
+counted from the admission cycle of the last contribution, as the testbench
+counted them then. The testbench now counts from the last contribution's
+``tlast``, and the README gives the figures of the tests that miss 64 cycles
+that way.
+
 
 =============================== =============================== ========================
 Test                            Worst result latency            Idle cycles while a frame
