@@ -690,9 +690,10 @@ cases below. Each item gives its best figure and reason.
   with issue, and while contributions issue in most cycles a port's owned
   requests alternate about 12 cycles refused and 12 granted, so its 16 frames
   sit pinned or waiting for a pin and the port idles:
-  `make top-drain_two_jobs` 62 idle cycles at its listed seed and up to 109 at
+  `make top-drain_two_jobs` 109 idle cycles at its listed seed (62 before the
+  result port wrote its per-frame state a cycle after a take) and 84 to 109 at
   others, so that a result waits up to 110 cycles from its last beat (seeds 1
-  to 19 by `dv/top/run.py`, against 64), `make top-drain_overload` 154 (91 on
+  to 19 by `dv/top/run.py`, against 64), `make top-drain_overload` 140 at its listed seed (154 before that change, 91 on
   one port whose one-line rounds all read bank 0, which it owns one cycle in
   four), and `make top-drr_tiny_quanta` 2 (design review D12). A round that
   starts without its port's direct channel makes no frame request and is
