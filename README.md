@@ -495,7 +495,7 @@ installs).
 | Figure | Result | Target |
 |---|---|---|
 | Unit tests | lanes 807,000 checks, ingress 9,609, tracker 497,200, accumulator 100,283, control 479,431, egress 1,430, egress burst 4 (no idle cycle between beats), deficit round robin 3,893, slot reuse 1,041, direct result share 2, result port 64, queue 1,227,848, none failed; the same-line pace test fails and is listed in `dv/known_failing.txt` | `make test` |
-| Top-level tests, every unit checker bound | 100 tests; the ones in `dv/known_failing.txt` fail with their reasons (see Known issues), the rest pass; each compares every result with the reference model bit for bit (count of the last `.ci/run`) | `make test` |
+| Top-level tests, every unit checker bound | 113 tests; the 12 in `dv/known_failing.txt` fail with their reasons (see Known issues), the rest pass; each compares every result with the reference model bit for bit (count of the last `.ci/run`) | `make test` |
 | Ingress verdict and tracker | verdict 3 cycles after `tlast`, tracker 8 cycles from descriptor to work item | `make unit-ingress`, `make unit-tracker` |
 | Throughput, four ports of 512-element BF16 to 16-member groups | no drops, ingress buffer peak 24 beats (3,072 bytes, target under 4 KB) on every port, worst latency 55 cycles | `make top-throughput_bf16` |
 | Latency, four rounds completing together on four ports | 55 cycles worst (target 64) | `make top-latency_four_ports` |
