@@ -355,7 +355,7 @@ Row  Frame                                           Action                     
                                                      answered.
 2    ``RESULT`` set                                  On a live inner-node job whose held round (same ``FRAMES``
                                                      job tag) has that sequence, is partial-sent and (or
-                                                     result-ready, and whose element count matches:  ``DROPS``)
+                                                     result-ready, and whose count is the round's:   ``DROPS``)
                                                      overwrite the held copy with the frame, the
                                                      state becomes done, result-ready is cleared
                                                      until the overwrite's lines are written, and
@@ -615,18 +615,11 @@ count of the round's format, and the round's ``ERROR`` and ``SAT`` flags.
 
 The format of a round is the output type, operation, ``COUNT`` and ``SCALE``
 that the job had in the round's epoch, and its payload is converted with them.
-A job keeps the format of its current epoch and of its previous epoch (see
-Reconfiguration). Every frame that carries a round is built in the round's
-format, so a replay or resend-up of the previous epoch's round after a MODIFY
-carries the round as its members received it. These frames are discarded when
-they start to be built instead, and counted in the job's ``DISCARDS``:
-
-- A result, partial, replay or resend-up of a round of any older epoch, whose
-  format the job no longer keeps.
-- A result or partial of a round of the previous epoch that waits for a read of
-  its lines, when the job's current format differs from that epoch's. One that
-  is built from its lines as they are written is sent in the round's format, and
-  which of the two happens is free.
+The block keeps the format with the round for as long as it holds the round.
+Every frame that carries a round is built in the round's format, whatever
+commits came since: a result or partial that waits through a MODIFY, and a
+replay or resend-up of a held round of any older epoch, carry the round as its
+members received it or would have received it.
 
 A NACK carries the request's tag, type, operation and sequence, and the job's
 current epoch for ``STALE_EPOCH`` or the request's epoch otherwise. Replies and
@@ -643,12 +636,11 @@ a partial.
 A port has at most one result or partial of each job waiting for a slot. When a
 newer round of the slot completes while the job's frame waits, the newer frame
 takes its place and the older one is discarded and counted in the job's
-``DISCARDS``. A frame of a job that has since lost the slot keeps waiting in its
-own job's turn, and the new owner's frame waits beside it in the new owner's
-turn. A port holds waiting frames of at most two jobs for one slot, so a round
-that completes while frames of two other jobs for its slot wait on its port is
-discarded and counted in its job's ``DISCARDS``. That takes a slot that has
-changed owner twice while the first frame waited. A replay,
+``DISCARDS``. A frame of a job that has since lost the slot is never sent. It is
+discarded and counted in its own job's ``DISCARDS``, at the latest when it would
+start to be built, and when that happens is free. It never costs a later owner
+of the slot a frame, however often the slot changes owner while the port holds,
+though a later owner's frame may wait on the port until it has been discarded. A replay,
 resend-up or NACK waits in a pool of 32 reply descriptors. A reply that finds
 the pool full is dropped and counted in ``REPLY_DROPS``. A descriptor leaves the
 pool when its frame starts to be built, and a port has at most 16 frames that
@@ -695,9 +687,8 @@ the place of an older frame of its slot is charged the older frame's length.
 When a frame starts to be built, its length is computed again in the same way.
 If the two differ, because a commit changed the job's ``SH_ENCAP`` in between,
 the frame is discarded: it reads no lines, is never sent, and is counted in the
-job's ``DISCARDS``. A commit that changes the format discards a waiting result
-or partial of the old epoch by the rule of Egress frames, and leaves the length
-of a replay or resend-up as it was. A NACK's length depends only on its request, so a NACK is never
+job's ``DISCARDS``. A commit that changes the format leaves the length of
+every waiting frame as it was. A NACK's length depends only on its request, so a NACK is never
 discarded this way. A frame whose job is committed with such a change between the
 frame's trigger and its first beat is either sent, built with one of the two
 encapsulations, or discarded, and which one is free.
@@ -760,14 +751,14 @@ of ``CMD`` while it is busy gets SLVERR and has no effect.
 Command    Action
 ========== ==========================================================================
 CREATE     The job must be free. Its range must overlap no slot owned by another job.
-           The shadow entry becomes the job's entry, its previous-epoch mapping and
-           format are set equal to the new ones, and its counters are cleared.
+           The shadow entry becomes the job's entry, its previous-epoch mapping is
+           set equal to the new one, and its counters are cleared.
 MODIFY     The job must be live and the shadow epoch newer than its epoch. The range
            check is the same. The old base and range become the previous-epoch
-           mapping, and the old format becomes the previous epoch's format (see
-           Egress frames). Slots that leave the job stay owned by it, and
-           replayable, until ``max(TIMEOUT, 1)`` time units after the commit, with
-           the ``TIMEOUT`` that the MODIFY commits, and are then released. A member
+           mapping. Held rounds keep their own format (see Egress frames). Slots
+           that leave the job stay owned by it, and replayable, until
+           ``max(TIMEOUT, 1)`` time units after the commit, with the ``TIMEOUT``
+           that the MODIFY commits, and are then released. A member
            resolves its old-epoch chunks in slots that leave the job within that
            time. While the job stays live and is not modified again, a later frame
            of such a chunk gets ``STALE_EPOCH``, and its result may be lost.
@@ -795,8 +786,7 @@ A job owns its slot range while it is live or tearing down, and its pending
 slots until they are released. A commit writes the whole entry in one cycle, so
 a frame decision never sees a mix of old and new fields. Commits never stall
 ingress, admission, the accumulator or egress, and the other jobs' results are
-unaffected. The one exception is a slot released twice while its port holds a
-frame of its first owner, as stated under Egress frames.
+unaffected.
 
 ============ ========= ====================================================
 Result code  Name      Meaning
@@ -955,9 +945,8 @@ Kind  Name              Counts
 6     ``RESULTS``       results and partials sent
 7     ``DISCARDS``      waiting descriptors discarded by the build-start check, by
                         a length that changed while they waited, by a newer
-                        round of their slot, or by a teardown, and rounds
-                        discarded because frames of two other jobs for their
-                        slot waited on their port
+                        round of their slot, by the loss of their slot, or by
+                        a teardown
 ===== ================= =====================================================
 
 Performance

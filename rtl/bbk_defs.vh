@@ -284,7 +284,8 @@ localparam W_SEQ = W_EPOCH + EPOCH_W;
 localparam W_OUT_PORT = W_SEQ + SEQ_W;
 localparam W_ERROR = W_OUT_PORT + PORT_W;  // frame flags, joined to the round flags
 localparam W_SAT = W_ERROR + 1;
-localparam WORK_ITEM_W = W_SAT + 1;
+localparam W_OUT_TYPE = W_SAT + 1;  // output type of the round
+localparam WORK_ITEM_W = W_OUT_TYPE + TYPE_W;
 
 // ROUND DONE RECORD LAYOUT
 localparam R_SLOT = 0;
@@ -298,7 +299,8 @@ localparam R_SEQ = R_EPOCH + EPOCH_W;
 localparam R_OUT_PORT = R_SEQ + SEQ_W;
 localparam R_DIRECT = R_OUT_PORT + PORT_W;
 localparam R_CTX = R_DIRECT + 1;
-localparam DONE_W = R_CTX + CTX_W;
+localparam R_FORMAT = R_CTX + CTX_W;  // format of the round (FMT_* layout)
+localparam DONE_W = R_FORMAT + FORMAT_W;
 
 // REPLY REQUEST LAYOUT
 localparam Q_KIND = 0;
@@ -313,7 +315,8 @@ localparam Q_TYPE = Q_RANK + RANK_W;
 localparam Q_OP = Q_TYPE + TYPE_W;
 localparam Q_EGRESS = Q_OP + OP_W;
 localparam Q_ADDR = Q_EGRESS + PORT_W;
-localparam REPLY_W = Q_ADDR + ADDR_W;
+localparam Q_FORMAT = Q_ADDR + ADDR_W;  // format of the held round (FMT_* layout)
+localparam REPLY_W = Q_FORMAT + FORMAT_W;
 
 // LATENCIES BETWEEN UNITS
 localparam JT_RD_LATENCY = 2;
