@@ -63,6 +63,11 @@ DECIDE_CYCLES = 64
 # wholly sent or discarded.
 REPLY_POOL = 32
 STARTED_PER_PORT = 16
+
+# A frame of a job that lost its slot may be discarded as late as its port would start it, so
+# a discard that is certain joins the low bound of DISCARDS only once the port has drained: it
+# has been released and has moved no beat for this many cycles after the loss.
+DRAIN_QUIET = 200
 # An injected error must reach a line that no update of its slot has touched in
 # this many cycles, and a result or replay of the slot must not be on its way,
 # so that the read which finds it is the next one that the model predicts.
@@ -388,6 +393,12 @@ class Model:
         self.partial_starts = {}
         # first beats of every frame seen at egress, by compare key
         self.egress_starts = {}
+        # (cycle, mask) of every change of the m_axis_tready holds, and (first, last) beat cycles of
+        # the frames seen on each port
+        self.holds = [(0, 0)]
+        self.egress_spans = {}
+        # (port, latest loss cycle, job) of stale frames that will surely be discarded
+        self.stale = []
         self.deciding = None
         self.decide_due = 0
         self.deferred = []
@@ -543,6 +554,7 @@ class Model:
             for slot, due in list(row["pending"].items()):
                 if cycle >= due:
                     del row["pending"][slot]
+                    self._lose_slot(job, slot, due)
                     if self.slot[slot] is not None and self.slot[slot]["job"] == job:
                         self._close_round(self.slot[slot], slot, due + UNIT_CYCLES)
                         self._free_held(self.slot[slot], cycle)
@@ -649,6 +661,7 @@ class Model:
     def advance(self, cycle):
         """Close every teardown whose bound has passed and report rounds past their timeout."""
         self._settle_counts(cycle)
+        self._settle_stale(cycle)
         for slot, state, early, required in self._aging(cycle)[0]:
             state["acc"]["reported"] = True
             self.count(state["job"], "TIMEOUTS")
@@ -756,6 +769,7 @@ class Model:
             for kind in range(len(rm.COUNTER_KINDS)):
                 self.counters[job][kind] = [0, 0]
             self.deferred = [item for item in self.deferred if item[1] != job]
+            self.stale = [record for record in self.stale if record[2] != job]
             return rm.RES_OK
         # modify
         if row["state"] != JOB_LIVE:
@@ -1259,6 +1273,87 @@ class Model:
         cell = self.counters[job][index]
         cell[0] = max(0, cell[0] - 1)
 
+    # SLOT LOSS
+
+    def _lose_slot(self, job, slot, due):
+        """The job's results and partials of the slot that have not started are never sent. The
+        slot is released between due and one unit later. A frame seen to start by due is kept. One
+        that surely had not started is dropped from the predictions, so that a copy seen later
+        fails, and it is counted in DISCARDS once its port has drained. Any other may have started
+        and is optional."""
+        lost = due + UNIT_CYCLES
+        for item in list(self.egress):
+            if item.get("job") != job or item.get("slot") != slot or item["kind"] not in ("result", "partial") \
+                    or item.get("discardable"):
+                continue
+            key = compare_key(item["port"], item["tuser"], item["bytes"])
+            if any(first <= due for first in self.egress_starts.get(key, [])):
+                continue
+            item["optional"] = True
+            item["discardable"] = True
+            item["discarded"] = True
+            self._uncount(job, "RESULTS")
+            if self._surely_unstarted(item, lost):
+                self.egress.remove(item)
+                self.counters[job][rm.COUNTER_KINDS.index("RESULTS")][1] -= 1
+                self.count(job, "DISCARDS", 0, 1)
+                self.stale.append((item["port"], lost, job))
+                self.notes.append(f"job {job} lost slot {slot} by cycle {lost} with its {item['kind']} of cycle "
+                                  f"{item['trigger']} unstarted on port {item['port']}, which never sends it")
+            else:
+                self.count(job, "DISCARDS", 0, 1)
+                self.notes.append(f"job {job} lost slot {slot} by cycle {lost}, its {item['kind']} of cycle "
+                                  f"{item['trigger']} may have started and is optional")
+
+    def _held_since(self, port, start, end):
+        """Cycle from which port has been held without a break through start to end, or None."""
+        since = None
+        for cycle, mask in self.holds:
+            if cycle > end:
+                break
+            if not mask >> port & 1:
+                since = None
+            elif since is None:
+                since = cycle
+        return since if since is not None and since <= start else None
+
+    def _surely_unstarted(self, item, lost):
+        """A held port starts at most 16 frames. When 16 frames that are sent in the end were
+        waiting on it from more than REPLY_RACE cycles before the item, they have taken every
+        place, and the item cannot start before the port is released."""
+        since = self._held_since(item["port"], item["trigger"], lost)
+        if since is None:
+            return False
+        ahead = [other for other in self.egress if other is not item and other["port"] == item["port"]
+                 and not other["optional"] and other["trigger"] is not None
+                 and since <= other["trigger"] <= item["trigger"] - REPLY_RACE]
+        return len(ahead) >= STARTED_PER_PORT
+
+    def _settle_stale(self, cycle):
+        waiting = []
+        for port, lost, job in self.stale:
+            if self._drained(port, lost, cycle):
+                self.counters[job][rm.COUNTER_KINDS.index("DISCARDS")][0] += 1
+            else:
+                waiting.append((port, lost, job))
+        self.stale = waiting
+
+    def _drained(self, port, after, cycle):
+        start = cycle - DRAIN_QUIET
+        if start < after:
+            return False
+        held = 0
+        for change, mask in self.holds:
+            if change > cycle:
+                break
+            if change <= start:
+                held = mask >> port & 1
+            elif mask >> port & 1:
+                return False
+        if held:
+            return False
+        return not any(first <= cycle and last >= start for first, last in self.egress_spans.get(port, []))
+
     def _send_result(self, state, entry, cycle):
         held = state["held"]
         form = held["format"]
@@ -1268,6 +1363,7 @@ class Model:
                                      header + self._payload(held, form["out_type"]))
         self._emit("result", entry["out_port"], 1 << 24 | entry["group"] << 8, frame, trigger=cycle)
         self.egress[-1]["job"] = state["job"]
+        self.egress[-1]["slot"] = state["slot"]
 
     def _send_partial(self, state, entry, cycle, kind, read_error=0):
         held = state["held"]

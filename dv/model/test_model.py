@@ -487,12 +487,62 @@ def test_create_clears_earlier_nacks():
     assert counters(model, 20)["NACKS"] == (0, 0)
 
 
+def test_stale_frame_after_slot_loss():
+    # Port 0 holds 20 results of job 3 from cycle 0, and job 1's result of slot 1 waits there
+    # when a MODIFY takes the slot away. The result is never sent, and DISCARDS counts it for
+    # certain only once the port has been released and has drained.
+    model = configured(dict(JOB, members=1, base=8, range=24, count=1, out_port=0))
+    model.egress_held = True
+    model.holds = [(0, 0), (0, 1)]
+    for seq in range(20):
+        send(model, 10 + 10 * seq, 0, contribution(0, seq, [f32(1.0)]))
+    owner = dict(JOB, members=1, base=0, range=2, count=4, out_port=0, epoch=1, timeout=1)
+    for name, value in rm.shadow_values(owner).items():
+        model.write(300, rm.GLOBAL_REGS[name], value, 0xF)
+    model.write(301, rm.GLOBAL_REGS["CMD"], rm.CMD_CREATE | 1 << 16, 0xF)
+    send(model, 1000, 0, contribution(0, 1, [f32(2.0)] * 4, tag=1, epoch=1))
+    stale = model.egress[-1]
+    for name, value in rm.shadow_values(dict(owner, range=1, epoch=2)).items():
+        model.write(1100, rm.GLOBAL_REGS[name], value, 0xF)
+    model.write(1101, rm.GLOBAL_REGS["CMD"], rm.CMD_MODIFY | 1 << 16, 0xF)
+    for name, value in rm.shadow_values(dict(owner, base=1, range=1)).items():
+        model.write(10000, rm.GLOBAL_REGS[name], value, 0xF)
+    model.write(10001, rm.GLOBAL_REGS["CMD"], rm.CMD_CREATE | 2 << 16, 0xF)
+    assert model.cmd_results[-1][3] == rm.RES_OK
+    assert stale not in model.egress
+    assert counters(model, 1)["DISCARDS"] == (0, 1) and counters(model, 1)["RESULTS"] == (0, 0)
+    send(model, 10100, 0, contribution(0, 0, [f32(3.0)] * 4, tag=2, epoch=1))
+    assert not model.egress[-1]["optional"] and fr.parse_agg(model.egress[-1]["bytes"])["job"] == 2
+    model.advance(12000)
+    assert counters(model, 1)["DISCARDS"] == (0, 1)
+    model.holds.append((12000, 0))
+    model.egress_spans[0] = [(12002, 12030)]
+    model.advance(12100)
+    assert counters(model, 1)["DISCARDS"] == (0, 1)
+    model.advance(12030 + bm.DRAIN_QUIET + 1)
+    assert counters(model, 1)["DISCARDS"] == (1, 1)
+    assert counters(model, 2)["DISCARDS"] == (0, 0)
+
+    # without 16 older frames ahead of it the stale result may have started, so it is optional
+    model = configured(dict(owner, base=0, range=2))
+    model.egress_held = True
+    model.holds = [(0, 0), (0, 1)]
+    send(model, 1000, 0, contribution(0, 1, [f32(2.0)] * 4, epoch=1))
+    for name, value in rm.shadow_values(dict(owner, range=1, epoch=2)).items():
+        model.write(1100, rm.GLOBAL_REGS[name], value, 0xF)
+    model.write(1101, rm.GLOBAL_REGS["CMD"], rm.CMD_MODIFY | 3 << 16, 0xF)
+    model.advance(20000)
+    send(model, 20000, 0, contribution(0, 0, [f32(2.0)] * 4, epoch=2))
+    assert model.egress[0]["optional"] and not model.stale
+    assert counters(model)["DISCARDS"] == (0, 1)
+
+
 TESTS = [test_fp32_add, test_timeouts, test_timeout_of_closed_rounds, test_min_max, test_widen_and_narrow, test_exact_conversion, test_group_shape,
          test_drop_reasons, test_sum_round_and_result_frame, test_nacks_and_epochs,
          test_result_lost_after_epoch_change, test_exact_round, test_inner_node, test_commands,
          test_counts_at_decision, test_parent_nack_before_ready, test_overwrite_discards_waiting_partial,
          test_epoch_rewrite_checksum, test_mixed_exact_group, test_contribution_flags, test_replay_keeps_round_format,
-         test_create_clears_earlier_nacks]
+         test_create_clears_earlier_nacks, test_stale_frame_after_slot_loss]
 
 
 def main():

@@ -1177,13 +1177,16 @@ class Checks:
 
 def new_segment():
     """The events of one reset segment, empty."""
-    return {"events": [], "egress": [], "cut_frames": [], "irq": [], "gaps": {}, "cut": False, "cut_at": None}
+    return {"events": [], "egress": [], "cut_frames": [], "irq": [], "gaps": {}, "cut": False, "cut_at": None,
+            "holds": []}
 
 
 def read_log(path):
     """Split the log into reset segments of events."""
     segments = [new_segment()]
     tail = {}
+    # a hold of m_axis_tready outlasts a reset
+    hold_mask = 0
     with open(path) as log:
         for line in log:
             parts = line.split()
@@ -1216,8 +1219,12 @@ def read_log(path):
             elif kind == "X":
                 current["cut"] = True
                 current["cut_at"] = int(parts[1])
+            elif kind == "K":
+                hold_mask = int(parts[2])
+                current["holds"].append((int(parts[1]), hold_mask))
             elif kind == "Z":
                 segments.append(new_segment())
+                segments[-1]["holds"].append((0, hold_mask))
             elif kind == "T":
                 tail["unresolved"] = int(parts[1])
             elif kind == "B":
@@ -1236,6 +1243,9 @@ def read_log(path):
 def run_model(stim, segment, checks, label):
     model = bm.Model(**{name.lower(): value for name, value in SIZES.items()})
     model.egress_held = getattr(stim, "egress_held", False)
+    model.holds = [(0, 0)] + segment.get("holds", [])
+    for seen in segment["egress"] + segment["cut_frames"]:
+        model.egress_spans.setdefault(seen["port"], []).append((seen["first"], seen["last"]))
     for seen in segment["egress"]:
         key = bm.compare_key(seen["port"], seen["tuser"], seen["bytes"])
         model.egress_starts.setdefault(key, []).append(seen["first"])
