@@ -68,6 +68,7 @@ STARTED_PER_PORT = 16
 # a discard that is certain joins the low bound of DISCARDS only once the port has drained: it
 # has been released and has moved no beat for this many cycles after the loss.
 DRAIN_QUIET = 200
+
 # An injected error must reach a line that no update of its slot has touched in
 # this many cycles, and a result or replay of the slot must not be on its way,
 # so that the read which finds it is the next one that the model predicts.
@@ -1284,7 +1285,7 @@ class Model:
         lost = due + UNIT_CYCLES
         for item in list(self.egress):
             if item.get("job") != job or item.get("slot") != slot or item["kind"] not in ("result", "partial") \
-                    or item.get("discardable"):
+                    or item.get("discardable") or item.get("discarded"):
                 continue
             key = compare_key(item["port"], item["tuser"], item["bytes"])
             if any(first <= due for first in self.egress_starts.get(key, [])):
