@@ -852,7 +852,7 @@ class Model:
                 if state is not None and state["job"] == job and state["held"] is not None \
                         and state["held"]["seq"] == fields["seq"] \
                         and state["held"]["state"] == HELD_PARTIAL_SENT \
-                        and fields["count"] == entry["count"] and cycle > state["held"]["ready"]:
+                        and fields["count"] == state["held"]["format"]["count"] and cycle > state["held"]["ready"]:
                     if not self._surely_ready(state["held"], job, fields["seq"], cycle):
                         self.problems.append(f"cycle {cycle}: a parent result for job {job} sequence "
                                              f"{fields['seq']} meets a round that may not be result-ready, "
@@ -1053,8 +1053,8 @@ class Model:
                 item.setdefault("alternates", []).append(renewed)
 
     def _overwrite(self, state, entry, fields, cycle):
-        values, sat = self._elements(entry, fields)
         held = state["held"]
+        values, sat = self._elements(held["format"], fields)
         self._drop_resend_ups(state, cycle)
         self._drop_partial(state, cycle)
         held["values"] = values
@@ -1063,8 +1063,7 @@ class Model:
         held["state"] = HELD_DONE
         held["ready"] = cycle
         held["admitted"] = self._admitted(cycle)
-        held["format"] = round_format(entry)
-        self._write_lines(state, state["held_label"], entry)
+        self._write_lines(state, state["held_label"], held["format"])
         self._send_result(state, entry, cycle)
         self._count_result(state["job"])
 
@@ -1268,6 +1267,7 @@ class Model:
                                      header + self._payload(held, form["out_type"]))
         self._emit("result", entry["out_port"], 1 << 24 | entry["group"] << 8, frame, trigger=cycle)
         self.egress[-1]["job"] = state["job"]
+        self.egress[-1]["format"] = form
 
     def _send_partial(self, state, entry, cycle, kind, read_error=0):
         held = state["held"]
@@ -1350,9 +1350,9 @@ class Model:
 
 def frame_length(item, entry):
     """The byte count of a waiting result, partial, replay or resend-up built under entry. A
-    replay keeps its requester's header, and the others take the template's. A replay and a
-    resend-up carry their held round in its own format."""
-    form = item["format"] if item["kind"] in ("replay", "resend-up") else entry
+    replay keeps its requester's header, and the others take the template's. Every one of them
+    carries its held round in the round's own format, so only the header follows the entry."""
+    form = item["format"]
     exact = item["kind"] in ("partial", "resend-up") and form["op"] == fr.OP_EXACT
     payload = form["count"] * fr.ELEMENT_BYTES[fr.TYPE_FIX32 if exact else form["out_type"]]
     if item["kind"] == "replay":

@@ -541,7 +541,9 @@ def commit_while_held(stim, label, changes):
 
     def post(checks, result):
         for tag in (25, 26):
-            resized = result_bytes(after[tag]) != result_bytes(jobs[tag])
+            # A waiting result keeps its round's format, so only a new header changes its length.
+            resized = HEADER_BYTES[(after[tag]["ipv6"], after[tag]["vlan"])] \
+                != HEADER_BYTES[(jobs[tag]["ipv6"], jobs[tag]["vlan"])]
             seen = [fields for segment in result["segments"] for frame in segment["egress"]
                     for fields in [fr.parse_agg(frame["bytes"]) or {}]
                     if fields.get("job") == tag and fields.get("flags", 0) & fr.FLAG_RESULT]
@@ -553,10 +555,10 @@ def commit_while_held(stim, label, changes):
             print(f"{label}: job {tag} result {result_bytes(jobs[tag])} B, then {result_bytes(after[tag])} B: "
                   f"epoch 1 rounds seen {old}, {new} epoch 2 results, DISCARDS {discards}, RESULTS {results}")
             expected_old = [] if resized else list(range(rounds))
-            change = f"changed their length to {result_bytes(after[tag])}" if resized else "left their length at"
+            change = "changed their header" if resized else f"committed {changes.get(tag) or 'only the epoch'}"
             checks.check(old == expected_old,
                          f"{label}: job {tag} had {rounds} results of {result_bytes(jobs[tag])} bytes waiting on "
-                         f"held port {DRR_PORT} when a commit {change} bytes.\n"
+                         f"held port {DRR_PORT} when a commit {change}.\n"
                          f"  expected: epoch 1 rounds sent {expected_old}\n"
                          f"  seen: {old}")
             checks.check(new == 4, f"{label}: job {tag} sent {new} of 4 results in epoch 2")
@@ -570,8 +572,8 @@ def commit_while_held(stim, label, changes):
 
 
 def test_drr_commit_length(stim):
-    """Job 25's COUNT goes from 100 to 120 and job 26's output type from FP32 to BF16, so every
-    waiting result of both changes length and is discarded."""
+    """Job 25's COUNT goes from 100 to 120 and job 26's output type from FP32 to BF16. Every
+    waiting result of both keeps its length and is sent in its round's format."""
     commit_while_held(stim, "drr commit length", {25: {"count": 120}, 26: {"out_type": fr.TYPE_BF16}})
 
 
