@@ -519,8 +519,7 @@ D10  Job J's result for slot X waits on a held port when a    medium   A generat
      it to J.                                                          generation. J's result stays in J's list,
                                                                        fails its check or is purged, and is counted
                                                                        to J. A record that finds both generations
-                                                                       held by other jobs is dropped and counted to
-                                                                       its own job, which the specification states.
+                                                                       held by other jobs is parked (see D13).
 D11  Jobs 1 and 2 have credits of 3,000 bytes and frames of   high     A turn that ends because the class has       unit egress_drr share checks, which
      2,114 and 98 bytes. Job 2's list empties at a decision            nothing ready clears its deficit, also when  failed this way on a copy without the
      in the cycle in which its next record is linked, so its           a link of the class lands in that cycle. A   idle bypass (found there, not by the
@@ -543,4 +542,12 @@ D12  Jobs 17, 18 and 19 with credits of 890, 490 and zero     medium   None in t
      every beat of payload, so the lag shrinks only by the
      spare beats of jobs 18 and 19, 3 in 18 cycles, and the
      port runs back to back only from cycle 1291.
+D13  Slot X passes from job 1 to job 2 and then to job 4 by   high     Both waiting results belong to jobs that     unit egress_reuse (three owners, four
+     quota changes while port 0 holds (tready low) a result            have lost the slot. The record is parked,    owners, five owners with the slot back
+     of job 1 and one of job 2 for X. Job 4's round done               one a slot in a parked record RAM, and is    to the first, a parked record rewritten
+     record finds both generations queued for other jobs and           injected into E0 once a generation of its    1, 2 and 10 cycles later, a parked
+     is dropped, so job 4 loses a result although both                 slot clears. A later record of the slot      record's job torn down and created
+     waiting results will fail their checks.                           takes its place and counts it to its own     again, the first owner torn down);
+                                                                       job. A purge sweeps every slot and drops the checkers a_park_behind_others,
+                                                                       purged job's parked records.                 a_parked_other_job and a_inject_parked
 ==== ======================================================== ======== ============================================ ========================================

@@ -1113,14 +1113,17 @@ the jobs and class 64 holds NACKs whose tag is ``JOBS`` or above, so
 ``CLASS_W`` is 7. A result or partial is named by its slot and a generation
 bit, and a reply by its pool index, so the link RAM has ``2 * SLOTS + 32``
 words and needs no free list. The two generations let a slot that has passed
-to another job hold a waiting result of each owner (see Rewrites).
+to another job hold a waiting result of each owner, and a round done record
+that finds both taken by jobs that have lost the slot is parked until one of
+them clears (see Rewrites).
 Every descriptor carries its charge, the exact frame length from ``job_frame``,
 from the cycle it is linked, and the builder returns nothing.
 
 The module is split as follows:
 
 - ``bbk_egress_enq``: the round done register, the reply queue, the enqueue
-  pipeline, the tails, the queued bit of each result id and the owner compare.
+  pipeline, the tails, the queued bit of each result id, the owner compare and
+  the parked records with their injection.
 - ``bbk_egress_drr``: the class table, the two serve sets, the active FIFO and
   the decision.
 - ``bbk_egress_offer``: the descriptor read, the offer queue, the rewrite of
@@ -1185,8 +1188,11 @@ link RAM, three copies    ``(2 * SLOTS + 32)`` x 24        E2, at the old tail (
                                                                                       walk at its visited id (flop)
 result RAM                ``2 * SLOTS`` x (job, kind,      E2, at the generation and  D1, at the decided id (flop)
                           epoch, seq, copy, length)        slot (flops)
-owner RAM                 ``SLOTS`` x 12 (job of each      E2, at the slot (flop)     E0, at the slot (flop)
-                          generation)
+owner RAM                 ``SLOTS`` x 18 (job of each      E2, at the slot (flop)     E0, at the slot (flop)
+                          generation and of the parked
+                          record)
+parked record RAM         ``SLOTS`` x ``DONE_W``           E2, at the slot (flop)     at the injection candidate
+                                                                                      (flop)
 reply RAM                 32 x ``REPLY_W``                 ``enq_*``, at the index    D1, at the decided id (flop)
                                                            (flop)
 reply side table, flops   32 x 12 (class, kind, IPv6,      ``enq_*``                  E1, at the reply queue head
@@ -1194,7 +1200,9 @@ reply side table, flops   32 x 12 (class, kind, IPv6,      ``enq_*``            
 tails, flops              65 x (2 x 12 + 1)                E1, read and written in    E1
                                                            one cycle
 queued bits, flops        ``2 * SLOTS``                    E2 set, take clear         E0, at the slot (flop), both
-                                                                                      generations
+                                                                                      generations, and the sweep
+parked bits, flops        ``SLOTS``, and a count           E1 set and clear,          E0, the clears, the sweep and
+                                                           injection clear            the candidate
 class table, flops        65 x 79 (count, strand,          write-back and E2          load, at the FIFO head (flop)
                           deficit, two strand heads with
                           charges), active bit
@@ -1242,8 +1250,10 @@ Stage Work
 E0    ``s_done_*`` is captured in the round done register, unless the idle bypass took
       it. The port and ``R_DIRECT`` are compared after it. The queued bits of both
       generations of the slot are read at the registered slot and masked with the
-      registered takes and discards of this cycle, and the owner RAM is read there. A reply is written into the reply RAM and its side table and pushed into
-      the reply queue.
+      registered takes and discards of this cycle, and the owner RAM and the parked bit
+      are read there. In a cycle in which no record of the port arrives, a parked record
+      may be injected into the register instead (see Rewrites). A reply is written into
+      the reply RAM and its side table and pushed into the reply queue.
 E1    The round done register goes ahead. Its queued bits are masked again with the
       registered takes and discards of this cycle, and the owner word arrives. The reply queue head goes ahead in a cycle
       without a record, so a reply waits while records arrive back to back and is never
@@ -1253,7 +1263,7 @@ E1    The round done register goes ahead. Its queued bits are masked again with 
       ``F_RESULT``, ``F_PARTIAL``, the requester's header for a NACK, or that header plus
       ``F_PAYLOAD`` for a replay (one 12-bit add). Class 64 has ``NOJOB_CREDIT``. The
       record is dropped if its job is tearing down. It rewrites in place if a
-      generation of its slot is queued for its own job, it is dropped if both are queued
+      generation of its slot is queued for its own job, it is parked if both are queued
       for other jobs, and it takes a free generation otherwise (see Rewrites). A
       descriptor to link has the tail of strand ``enq`` of its class read and replaced
       by its id, and ``enq`` flips, all in this stage.
@@ -1416,8 +1426,8 @@ owner of each queued generation of its slot:
   partial's length and sent as a result.
 - With no such generation, the record is linked in its own class under a free
   generation, generation 0 when both are free.
-- With both generations queued for other jobs, the record is dropped and
-  counted in its job's ``DISCARDS``.
+- With both generations queued for other jobs, the record is parked (see
+  Parked records).
 
 A TEARDOWN frees its slots only after its purge, so only a MODIFY can release a
 slot while a result of its old job still waits. When another job takes such a
@@ -1429,9 +1439,8 @@ purge walk, and either way it is counted in the old job's ``DISCARDS``. Its
 queued bit clears on that take or discard like any other. A record of the old
 job, after the slot has come back to it, rewrites its own generation. Both generations
 are queued for other jobs only when the slot has changed owner twice while the
-first result waited, which needs a port held through two release delays, and
-only then is a result lost. A record that the idle bypass takes is never
-linked, so it takes no generation.
+first result waited, which needs a port held through two release delays. A
+record that the idle bypass takes is never linked, so it takes no generation.
 
 The queued bit is set as the record enters E2 and cleared when the descriptor
 is taken or discarded, one cycle late from a registered take or discard of its
@@ -1454,6 +1463,45 @@ still waiting, so a rewrite also reaches it:
   entries, and rewrites the matching entry's fields and length. A rewrite in
   the cycle of the D1 read returns the old word, so it is marked in D1 and the
   record's fields are taken at D2.
+
+Parked records
+""""""""""""""
+
+Live jobs' ranges never overlap, so a record that finds both generations of its
+slot queued for other jobs finds two results that will fail their checks. We
+keep the record aside rather than drop it. It is written into the parked record
+RAM at its slot in E2, its job goes into the parked field of the owner word, and
+the slot's parked bit is set. A slot holds at most one parked record, so any
+number of owner changes while a port holds needs no more storage.
+
+A later record of the slot that links or parks takes the place of the parked
+one. The parked record is then an older round of the same job or a round of a
+job that has lost the slot, and it is counted in its own job's ``DISCARDS``
+(its job comes from the owner word). A record that rewrites leaves the parked
+record alone. Its job owns a queued generation, which the parked record's job
+cannot, because a record of that job linked after the park would have taken
+the parked record's place. One record therefore makes at most one discard.
+
+A parked record is injected into E0 once a generation of its slot has cleared,
+and then goes on as any record, so it takes the free generation. The injection
+uses one candidate register:
+
+- A registered take or discard of a parked slot loads the candidate at once
+  when the candidate is free.
+- A sweep pointer visits one slot a cycle while any record is parked, and loads
+  a parked slot with a free generation. It finds the slots that cleared while
+  the candidate was taken, within one turn of ``SLOTS`` cycles.
+- The candidate's word is read from the parked record RAM at its registered
+  slot. It is injected once the read has returned and the slot is still parked,
+  in a cycle in which no record of the port arrives, and when no record of its
+  slot is in E0 or E1, or parks in E2, in that cycle or the one before. This
+  keeps the word read fresh and keeps the injected record behind every record
+  of its slot.
+- The injection clears the parked bit, so the injected record finds none at E1.
+
+An injection waits while records of the port arrive back to back, as a reply
+does. The idle bypass is off while any record is parked, so that a newer round
+of a parked job is never sent ahead of it.
 
 Purge
 """""
@@ -1484,17 +1532,24 @@ the reply queue is held and the cycle of the detach. It proceeds as follows:
   queue to be linked again. The walk waits in a cycle in which ``enq_valid``
   meets a NACK, in which another discard or pool return is made, or in which the
   discard queue has fewer than two free entries.
-- ``purge_busy`` falls once the walk has ended, no dead entry is left and the
-  reply queue holds no reply of the job other than NACKs.
+- When a record is parked as the purge starts, the sweep visits every slot once
+  and injects every parked record, whatever its generations. Records of the
+  purged job are dropped at E1 and counted, and the others are linked or parked
+  again. The sweep runs beside the walk and takes ``SLOTS`` cycles plus its
+  injections.
+- ``purge_busy`` falls once the walk has ended, no dead entry is left, the
+  reply queue holds no reply of the job other than NACKs, and the sweep has
+  ended with its last injected record past E1.
 
-Discard events of E1 (a job tearing down, a rewrite, a record that finds both
-generations taken, a drop in a purge), of the
+Discard events of E1 (a job tearing down, a rewrite, a parked record whose
+place is taken, a drop in a purge), of the
 walk and of dead entries go through the four-entry discard queue, and the
 builder's discards (``bld_discard_*``) go first on ``discard_valid``, as before.
 Class 64 is never purged.
 
 Reset clears the stage valids, the sets, the FIFO, the active bits, every count,
-deficit and strand bit, the queued bits, the reply queue, the offer queue and the
+deficit and strand bit, the queued bits, the parked bits and their count, the
+injection candidate and the sweep, the reply queue, the offer queue and the
 purge state. RAM contents are not cleared, and a word is read only where a count
 or a queued bit says it was written.
 
@@ -2432,7 +2487,8 @@ frame records        a port 16 x 434                                 egress
 job templates        1      64 x 416                                 job table
 counters             14     one 64 x 160, nine 64 x 32, four 16 x 32 csr
 descriptor links     1      result and reply descriptors             egress
-slot owners          a port 1,024 x 12 (job of each generation)      egress
+slot owners          a port 1,024 x 18 (three jobs a slot)           egress
+parked records       a port 1,024 x 103 (one record a slot)          egress
 descriptor queue     a port 32 x 352                                 ingress
 ==================== ====== ======================================== ==========
 

@@ -187,8 +187,7 @@ module bbk_egress_sched_sva #(
     input logic [LIST_COUNT_W-1:0] table_count[CLASSES],
     input logic d2_result,
     input logic [JOB_W-1:0] d2_job,
-    input logic [CLASS_W-1:0] d2_class,
-    input logic crowded
+    input logic [CLASS_W-1:0] d2_class
 );
 
   localparam [KIND_W-1:0] NACK = 3'd4;
@@ -198,8 +197,6 @@ module bbk_egress_sched_sva #(
   // after a rewrite and when its slot has passed to another job.
   a_result_own_class :
   assert property (@(posedge clk) disable iff (rst) d2_result |-> int'(d2_job) == int'(d2_class));
-  c_three_owners :
-  cover property (@(posedge clk) disable iff (rst) crowded);
 
   // OFFER QUEUE
   a_queue_bound :
@@ -294,18 +291,20 @@ bind bbk_egress_sched bbk_egress_sched_sva #(
     .table_count      (u_drr.table_count_reg),
     .d2_result        (u_offer.d2_valid_reg && !u_offer.d2_reply),
     .d2_job           (u_offer.d2_fields[JOB_W-1:0]),
-    .d2_class         (u_offer.d2_class_reg),
-    .crowded          (u_enq.e1_crowded)
+    .d2_class         (u_offer.d2_class_reg)
 );
 
-// Bound check of the enqueue side: the queued bits that a record sees in E1.
+// Bound checks of the enqueue side: the queued bits that a record sees in E1, and parked records.
 module bbk_egress_enq_sva #(
-    parameter RESULT_ID_W = 11
+    parameter SLOTS = 1024,
+    parameter RESULT_ID_W = 11,
+    parameter JOB_IDX_W = 6
 ) (
     input logic clk,
     input logic rst,
     input logic e1_valid,
     input logic [RESULT_ID_W-2:0] e1_slot,
+    input logic [JOB_IDX_W-1:0] e1_job,
     input logic [1:0] e1_queued,
     input logic [1:0] queued_now,
     input logic take_clear,
@@ -313,7 +312,22 @@ module bbk_egress_enq_sva #(
     input logic gone_clear,
     input logic [RESULT_ID_W-1:0] gone_clear_id,
     input logic link,
-    input logic link_generation
+    input logic link_generation,
+    input logic live,
+    input logic own,
+    input logic park,
+    input logic supersede,
+    input logic parked,
+    input logic parked_now,
+    input logic [JOB_IDX_W-1:0] parked_job,
+    input logic [2*JOB_IDX_W-1:0] owners,
+    input logic [SLOTS-1:0] parked_bits,
+    input logic [RESULT_ID_W-1:0] parked_count,
+    input logic inject,
+    input logic [RESULT_ID_W-2:0] candidate_slot,
+    input logic record_arrives,
+    input logic done0_injected,
+    input logic [RESULT_ID_W-2:0] done0_slot
 );
 
   logic [1:0] clearing;
@@ -330,15 +344,52 @@ module bbk_egress_enq_sva #(
   a_link_free :
   assert property (@(posedge clk) disable iff (rst) link |-> !e1_queued[link_generation]);
 
+  // PARKED RECORDS
+  // A record parks only behind two results of other jobs, and its E1 view of
+  // the parked bit is the bit of this cycle. A rewrite never meets a parked
+  // record of its own job, which would then be older than the rewritten one.
+  a_e1_parked :
+  assert property (@(posedge clk) disable iff (rst) e1_valid |-> parked == parked_now);
+  a_park_behind_others :
+  assert property (@(posedge clk) disable iff (rst) park |-> e1_queued == 2'b11 &&
+      owners[0+:JOB_IDX_W] != e1_job && owners[JOB_IDX_W+:JOB_IDX_W] != e1_job);
+  a_parked_other_job :
+  assert property (@(posedge clk) disable iff (rst) live && own && parked |-> parked_job != e1_job);
+  a_supersede_parked :
+  assert property (@(posedge clk) disable iff (rst) supersede |-> parked);
+  a_parked_count :
+  assert property (@(posedge clk) disable iff (rst) int'(parked_count) == $countones(parked_bits));
+
+  // An injection takes a parked record, in a cycle in which no record of the
+  // port arrives, and the record enters E0 with the candidate's slot.
+  a_inject_parked :
+  assert property (@(posedge clk) disable iff (rst) inject |-> parked_bits[candidate_slot] && !record_arrives);
+  a_inject_slot :
+  assert property (@(posedge clk) disable iff (rst) inject |=> done0_injected && done0_slot == $past(candidate_slot));
+  a_inject_not_in_e1 :
+  assert property (@(posedge clk) disable iff (rst) inject |-> !(e1_valid && e1_slot == candidate_slot));
+
+  c_park :
+  cover property (@(posedge clk) disable iff (rst) park && !parked);
+  c_replace :
+  cover property (@(posedge clk) disable iff (rst) park && parked);
+  c_unpark :
+  cover property (@(posedge clk) disable iff (rst) supersede && !park);
+  c_inject :
+  cover property (@(posedge clk) disable iff (rst) inject);
+
 endmodule
 
 bind bbk_egress_enq bbk_egress_enq_sva #(
-    .RESULT_ID_W(RESULT_ID_W)
+    .SLOTS      (SLOTS),
+    .RESULT_ID_W(RESULT_ID_W),
+    .JOB_IDX_W  (JOB_IDX_W)
 ) u_enq_sva (
     .clk            (clk),
     .rst            (rst),
     .e1_valid       (e1_valid_reg),
     .e1_slot        (e1_record_slot),
+    .e1_job         (e1_job_index),
     .e1_queued      (e1_queued),
     .queued_now     ({queued_reg[{1'b1, e1_record_slot}], queued_reg[{1'b0, e1_record_slot}]}),
     .take_clear     (take_clear_reg),
@@ -346,6 +397,21 @@ bind bbk_egress_enq bbk_egress_enq_sva #(
     .gone_clear     (gone_clear_reg),
     .gone_clear_id  (gone_clear_id_reg),
     .link           (e1_link_record),
-    .link_generation(e1_generation)
+    .link_generation(e1_generation),
+    .live           (e1_live),
+    .own            (e1_own),
+    .park           (e1_park),
+    .supersede      (e1_supersede),
+    .parked         (e1_parked),
+    .parked_now     (parked_reg[e1_record_slot]),
+    .parked_job     (e1_parked_job),
+    .owners         (e1_owner[0+:2*JOB_IDX_W]),
+    .parked_bits    (parked_reg),
+    .parked_count   (parked_count_reg),
+    .inject         (inject),
+    .candidate_slot (candidate_slot_reg),
+    .record_arrives (s_done_ours),
+    .done0_injected (done0_injected_reg),
+    .done0_slot     (done0_slot)
 );
 /* verilator lint_on DECLFILENAME */

@@ -33,6 +33,14 @@ module bbk_egress_enq #(
     owner_wr_en,
     owner_wr_slot,
     owner_wr_data,
+    park_wr_en,
+    park_wr_slot,
+    park_wr_data,
+    park_rd_en,
+    park_rd_slot,
+    park_rd_data,
+    purge_valid,
+    sweep_busy,
     e1_record_valid,
     e1_slot,
     e1_event,
@@ -69,7 +77,7 @@ module bbk_egress_enq #(
   localparam INDEX_W = 5;
   localparam RESULT_ID_W = SLOT_IDX_W + 1;  // generation and slot
   localparam ID_W = RESULT_ID_W + 1;  // [RESULT_ID_W] set for a reply
-  localparam OWNER_W = 2 * JOB_IDX_W;  // job of each generation
+  localparam OWNER_W = 3 * JOB_IDX_W;  // job of the parked record and of each generation
   localparam FIELDS_W = JOB_W + KIND_W + EPOCH_W + SEQ_W + 1 + FLEN_W;
 
   input wire clk;
@@ -101,6 +109,14 @@ module bbk_egress_enq #(
   output wire owner_wr_en;
   output wire [SLOT_IDX_W-1:0] owner_wr_slot;
   output wire [OWNER_W-1:0] owner_wr_data;
+  output wire park_wr_en;
+  output wire [SLOT_IDX_W-1:0] park_wr_slot;
+  output wire [DONE_W-1:0] park_wr_data;
+  output wire park_rd_en;
+  output wire [SLOT_IDX_W-1:0] park_rd_slot;
+  input wire [DONE_W-1:0] park_rd_data;
+  input wire purge_valid;
+  output wire sweep_busy;  // the purge sweep of parked records has not finished
   output wire e1_record_valid;
   output wire [SLOT_IDX_W-1:0] e1_slot;
   output wire e1_event;  // a discard or pool return may be made in E1
@@ -128,6 +144,7 @@ module bbk_egress_enq #(
   integer side_entry;
   integer strand_class;
   integer queued_id;
+  integer parked_slot;
 
   // QUEUED CLEARS
   // Takes and discards clear a result's queued bit a cycle late. A record reads
@@ -157,20 +174,31 @@ module bbk_egress_enq #(
   endfunction
 
   // E0 ROUND DONE REGISTER
+  // A parked record is injected here in a cycle without a record of the port,
+  // and then goes on as any other record.
   reg done0_valid_reg;
   reg done0_taken_reg;
+  reg done0_injected_reg;
   reg [DONE_W-1:0] done0_data_reg;
   reg [2*SLOTS-1:0] queued_reg;  // [generation * SLOTS + slot]
+  reg [SLOTS-1:0] parked_reg;
+  wire inject;
+  reg [SLOT_IDX_W-1:0] candidate_slot_reg;
+
+  wire s_done_ours = s_done_valid & ~s_done_data[R_DIRECT] &
+      (s_done_data[R_OUT_PORT+:PORT_W] == PORT[PORT_W-1:0]);
 
   always @(posedge clk) begin
     if (rst) begin
       done0_valid_reg <= 1'b0;
       done0_taken_reg <= 1'b0;
+      done0_injected_reg <= 1'b0;
     end else begin
-      done0_valid_reg <= s_done_valid;
+      done0_valid_reg <= s_done_valid | inject;
       done0_taken_reg <= bypass_taken;
+      done0_injected_reg <= inject;
     end
-    done0_data_reg <= s_done_data;
+    done0_data_reg <= inject ? park_rd_data : s_done_data;
   end
 
   wire [SLOT_IDX_W-1:0] done0_slot = done0_data_reg[R_SLOT+:SLOT_IDX_W];
@@ -179,11 +207,13 @@ module bbk_egress_enq #(
   wire [1:0] done0_queued;
   assign done0_queued[0] = queued_reg[{1'b0, done0_slot}] & ~cleared({1'b0, done0_slot});
   assign done0_queued[1] = queued_reg[{1'b1, done0_slot}] & ~cleared({1'b1, done0_slot});
+  wire done0_parked = parked_reg[done0_slot];
 
   // OWNER READ
-  // The owner RAM holds the job of each generation of a slot and is read at the
-  // registered slot. E2 writes it in the cycle of this read, which returns the
-  // old word, so that write is kept for E1.
+  // The owner RAM holds the job of each generation of a slot, and that of its
+  // parked record, and is read at the registered slot. E2 writes it in the
+  // cycle of this read, which returns the old word, so that write is kept for
+  // E1.
   reg e2_owner_write;
   reg [OWNER_W-1:0] e2_owner;
   reg [SLOT_IDX_W-1:0] e2_owner_slot;
@@ -192,7 +222,7 @@ module bbk_egress_enq #(
   // a register of its own for the RAM address, as for the write data below
   (* keep *)
   always @(posedge clk) begin
-    owner_rd_slot_reg <= s_done_data[R_SLOT+:SLOT_IDX_W];
+    owner_rd_slot_reg <= inject ? candidate_slot_reg : s_done_data[R_SLOT+:SLOT_IDX_W];
   end
   wire done0_owner_forward = e2_owner_write & (e2_slot == done0_slot);
 
@@ -202,6 +232,8 @@ module bbk_egress_enq #(
   // E1 REGISTER
   reg e1_valid_reg;
   reg [1:0] e1_queued_reg;
+  reg e1_parked_reg;
+  reg e1_injected_reg;
   reg e1_forward_reg;
   reg [OWNER_W-1:0] e1_forward_owner_reg;
   reg [DONE_W-1:0] e1_data_reg;
@@ -209,13 +241,29 @@ module bbk_egress_enq #(
   always @(posedge clk) begin
     if (rst) begin
       e1_valid_reg <= 1'b0;
+      e1_injected_reg <= 1'b0;
     end else begin
       e1_valid_reg <= done0_hit;
+      e1_injected_reg <= done0_injected_reg;
     end
     e1_queued_reg <= done0_queued;
+    e1_parked_reg <= done0_parked;
     e1_forward_reg <= done0_owner_forward;
     e1_forward_owner_reg <= e2_owner;
     e1_data_reg <= done0_data_reg;
+  end
+
+  // A copy of the E1 valid for the parking logic, because the original
+  // already drives the frame length selects and the offer's bypass.
+  reg e1_park_valid_reg;
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (rst) begin
+      e1_park_valid_reg <= 1'b0;
+    end else begin
+      e1_park_valid_reg <= done0_hit;
+    end
   end
 
   // REPLY QUEUE
@@ -299,12 +347,17 @@ module bbk_egress_enq #(
   // A record rewrites the queued result of its own job, whichever generation
   // holds it. Otherwise it is linked under a free generation, so a result of
   // the slot's earlier owner stays in that owner's list and fails its check
-  // or its purge. With both generations queued for other jobs it is dropped.
+  // or its purge. With both generations queued for other jobs, both belong to
+  // jobs that have lost the slot, and the record is parked until one clears.
   wire [JOB_IDX_W-1:0] e1_job_index = e1_data_reg[R_JOB+:JOB_IDX_W];
   wire [SLOT_IDX_W-1:0] e1_record_slot = e1_data_reg[R_SLOT+:SLOT_IDX_W];
   wire e1_drop = e1_valid_reg & job_down[e1_job_index];
+  reg e2_linked_reg;
+  reg e2_park_reg;
   wire e2_same_slot = e2_owner_write & (e2_slot == e1_record_slot);
+  wire e2_link_same_slot = e2_linked_reg & (e2_slot == e1_record_slot);
   wire [OWNER_W-1:0] e1_owner = e2_same_slot ? e2_owner : (e1_forward_reg ? e1_forward_owner_reg : owner_rd_data);
+  wire [JOB_IDX_W-1:0] e1_parked_job = e1_owner[2*JOB_IDX_W+:JOB_IDX_W];
   wire [1:0] e1_queued;
   wire [1:0] e1_match;
   genvar generation;
@@ -313,7 +366,7 @@ module bbk_egress_enq #(
       localparam [0:0] GENERATION = generation;
       assign e1_queued[generation] = (e1_queued_reg[generation] & ~cleared(
           {GENERATION, e1_record_slot}
-      )) | (e2_same_slot & (e2_generation == GENERATION));
+      )) | (e2_link_same_slot & (e2_generation == GENERATION));
       assign e1_match[generation] = e1_queued[generation] & (e1_owner[JOB_IDX_W*generation+:JOB_IDX_W] == e1_job_index);
     end
   endgenerate
@@ -322,26 +375,38 @@ module bbk_egress_enq #(
   wire e1_full = &e1_queued;
   wire e1_rewrite = e1_valid_reg & ~e1_drop & e1_own;
   wire e1_link_record = e1_valid_reg & ~e1_drop & ~e1_own & ~e1_full;
-  wire e1_crowded = e1_valid_reg & ~e1_drop & ~e1_own & e1_full;
   wire e1_generation = e1_own ? ~e1_match[0] : e1_queued[0];
+
+  // PARKING
+  // A record that links or parks takes the place of a parked record of its
+  // slot, which is an older round of its job or a round of a job that has lost
+  // the slot, and that record is counted to its own job. A rewrite leaves the
+  // parked record alone, because it can only be of another job, so that one
+  // record never makes two discards.
+  wire e1_parked = (e2_same_slot & e2_park_reg) | (e1_parked_reg & ~(e2_same_slot & e2_linked_reg));
+  wire e1_live = e1_park_valid_reg & ~job_down[e1_job_index];
+  wire e1_park = e1_live & ~e1_own & e1_full;
+  wire e1_supersede = e1_live & ~e1_own & e1_parked;
+  wire e1_unpark = e1_supersede & ~e1_full;
 
   wire [CLASS_W-1:0] rq_class = side_class_reg[rq_head];
   wire [KIND_W-1:0] rq_kind = side_kind_reg[rq_head];
   wire [JOB_IDX_W-1:0] rq_job_index = side_job_reg[rq_head];
   wire rq_purged = purge_running & purged_entry[rq_head];
   wire rq_link = rq_pop & ~rq_purged;
+  wire [JOB_IDX_W-1:0] e1_counted_job = e1_supersede ? e1_parked_job : e1_job_index;
 
   assign e1_record_valid = e1_valid_reg;
   assign e1_slot = e1_record_slot;
-  assign e1_discard = e1_drop | e1_rewrite | e1_crowded | (rq_pop & rq_purged);
-  assign e1_discard_job = e1_valid_reg ? e1_data_reg[R_JOB+:JOB_W] : {{(JOB_W - JOB_IDX_W) {1'b0}}, rq_job_index};
+  assign e1_discard = e1_drop | e1_rewrite | e1_supersede | (rq_pop & rq_purged);
+  assign e1_discard_job = {{(JOB_W - JOB_IDX_W) {1'b0}}, e1_valid_reg ? e1_counted_job : rq_job_index};
   assign e1_release = rq_pop & rq_purged;
   assign e1_release_index = rq_head;
 
   // The purge walk and dead entries wait for every record that finds its slot
-  // queued, which is known from flops, because the owner compare comes late
-  // from the RAM.
-  assign e1_event = e1_drop | (e1_valid_reg & (|e1_queued)) | (rq_pop & rq_purged);
+  // queued or parked, which is known from flops, because the owner compare
+  // comes late from the RAM.
+  assign e1_event = e1_drop | (e1_valid_reg & ((|e1_queued) | e1_parked)) | (rq_pop & rq_purged);
 
   // FRAME LENGTH AND CREDIT
   wire [JOB_IDX_W-1:0] length_job = e1_valid_reg ? e1_job_index : rq_job_index;
@@ -419,14 +484,19 @@ module bbk_egress_enq #(
   end
 
   // OWNER WRITE
-  wire [OWNER_W-1:0] link_owner = e1_generation ? {e1_job_index, e1_owner[0+:JOB_IDX_W]} :
-      {e1_owner[JOB_IDX_W+:JOB_IDX_W], e1_job_index};
+  wire [OWNER_W-1:0] link_owner = e1_park ? {e1_job_index, e1_owner[0+:2*JOB_IDX_W]} :
+      (e1_generation ? {e1_parked_job, e1_job_index, e1_owner[0+:JOB_IDX_W]} :
+                       {e1_parked_job, e1_owner[JOB_IDX_W+:JOB_IDX_W], e1_job_index});
 
   always @(posedge clk) begin
     if (rst) begin
       e2_owner_write <= 1'b0;
+      e2_linked_reg <= 1'b0;
+      e2_park_reg <= 1'b0;
     end else begin
-      e2_owner_write <= e1_link_record;
+      e2_owner_write <= e1_link_record | e1_park;
+      e2_linked_reg <= e1_link_record;
+      e2_park_reg <= e1_park;
     end
     e2_owner <= link_owner;
   end
@@ -434,6 +504,118 @@ module bbk_egress_enq #(
   assign owner_wr_en   = e2_owner_write;
   assign owner_wr_slot = e2_owner_slot;
   assign owner_wr_data = e2_owner;
+
+  // PARKED RECORDS
+  // A slot holds at most one parked record, whose bit is set as it enters E2.
+  reg [SLOT_IDX_W:0] parked_count_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      parked_reg <= {SLOTS{1'b0}};
+    end else begin
+      for (parked_slot = 0; parked_slot < SLOTS; parked_slot = parked_slot + 1) begin
+        if (e1_park && (e1_record_slot == parked_slot[SLOT_IDX_W-1:0])) begin
+          parked_reg[parked_slot] <= 1'b1;
+        end else if ((e1_unpark && (e1_record_slot == parked_slot[SLOT_IDX_W-1:0])) ||
+                     (inject && (candidate_slot_reg == parked_slot[SLOT_IDX_W-1:0]))) begin
+          parked_reg[parked_slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  wire [SLOT_IDX_W:0] parked_added = {{SLOT_IDX_W{1'b0}}, e1_park & ~e1_parked};
+  wire [SLOT_IDX_W:0] parked_removed = {{SLOT_IDX_W{1'b0}}, e1_unpark} + {{SLOT_IDX_W{1'b0}}, inject};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      parked_count_reg <= {(SLOT_IDX_W + 1) {1'b0}};
+    end else begin
+      parked_count_reg <= parked_count_reg + parked_added - parked_removed;
+    end
+  end
+
+  wire parked_any = (parked_count_reg != {(SLOT_IDX_W + 1) {1'b0}});
+
+  // INJECTION CANDIDATE
+  // A parked record is injected once a generation of its slot has cleared. A
+  // clear of a parked slot makes it the candidate at once, and a sweep pointer
+  // that visits one slot a cycle finds those that came while the candidate was
+  // taken. During a purge the sweep visits every slot and injects every parked
+  // record, so that those of the purged job are dropped at E1 and counted.
+  reg candidate_valid_reg;
+  reg candidate_read_reg;  // the parked RAM output holds the candidate's word
+  reg candidate_parked_reg;
+  reg candidate_hazard_reg;
+  reg [SLOT_IDX_W-1:0] sweep_slot_reg;
+  reg [SLOT_IDX_W:0] sweep_left_reg;
+
+  wire [SLOT_IDX_W-1:0] take_slot = take_clear_id_reg[SLOT_IDX_W-1:0];
+  wire [SLOT_IDX_W-1:0] gone_slot = gone_clear_id_reg[SLOT_IDX_W-1:0];
+  wire take_parked = take_clear_reg & parked_reg[take_slot];
+  wire gone_parked = gone_clear_reg & parked_reg[gone_slot];
+  wire sweep_all = (sweep_left_reg != {(SLOT_IDX_W + 1) {1'b0}}) & parked_any;
+  wire sweep_freed = ~(queued_reg[{1'b0, sweep_slot_reg}] & queued_reg[{1'b1, sweep_slot_reg}]);
+  wire sweep_wanted = parked_reg[sweep_slot_reg] & (sweep_all | sweep_freed);
+  wire candidate_jump = ~candidate_valid_reg & (take_parked | gone_parked);
+  wire candidate_load = candidate_jump | (~candidate_valid_reg & sweep_wanted);
+  wire sweep_step = (parked_any | sweep_all) & (~sweep_wanted | (candidate_load & ~candidate_jump));
+  wire [SLOT_IDX_W-1:0] load_slot = candidate_jump ? (take_parked ? take_slot : gone_slot) : sweep_slot_reg;
+
+  // A record of the candidate's slot in E0, E1 or a park write in E2, in this
+  // cycle or the one before, may change the parked word or pass E1 ahead of
+  // the injected record, so the injection waits for it.
+  wire candidate_hazard = (done0_hit & (done0_slot == candidate_slot_reg)) |
+      (e1_park_valid_reg & (e1_record_slot == candidate_slot_reg)) |
+      (e2_park_reg & (e2_slot == candidate_slot_reg));
+  assign inject = candidate_valid_reg & candidate_read_reg & candidate_parked_reg & ~candidate_hazard &
+      ~candidate_hazard_reg & ~s_done_ours;
+  wire candidate_drop = candidate_read_reg & ~candidate_parked_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      candidate_valid_reg <= 1'b0;
+      candidate_read_reg  <= 1'b0;
+    end else if (candidate_load) begin
+      candidate_valid_reg <= 1'b1;
+      candidate_read_reg  <= 1'b0;
+    end else if (inject | candidate_drop) begin
+      candidate_valid_reg <= 1'b0;
+      candidate_read_reg  <= 1'b0;
+    end else begin
+      candidate_read_reg <= candidate_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (candidate_load) begin
+      candidate_slot_reg <= load_slot;
+    end
+    candidate_parked_reg <= parked_reg[candidate_slot_reg];
+    candidate_hazard_reg <= candidate_hazard;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sweep_slot_reg <= {SLOT_IDX_W{1'b0}};
+      sweep_left_reg <= {(SLOT_IDX_W + 1) {1'b0}};
+    end else begin
+      if (sweep_step) begin
+        sweep_slot_reg <= sweep_slot_reg + 1'b1;
+      end
+      if (purge_valid) begin
+        sweep_left_reg <= SLOTS[SLOT_IDX_W:0];
+      end else if (~parked_any) begin
+        sweep_left_reg <= {(SLOT_IDX_W + 1) {1'b0}};
+      end else if (sweep_step & sweep_all) begin
+        sweep_left_reg <= sweep_left_reg - 1'b1;
+      end
+    end
+  end
+
+  assign park_rd_en = candidate_valid_reg;
+  assign park_rd_slot = candidate_slot_reg;
+  assign sweep_busy = sweep_all | candidate_valid_reg | done0_injected_reg | e1_injected_reg;
 
   // E2 REGISTER
   always @(posedge clk) begin
@@ -460,6 +642,8 @@ module bbk_egress_enq #(
   // The result and link RAM write data have registers of their own, apart from
   // the id and length that the serve sets load, because each drives a column
   // of macros. The keep stops them being merged back into one register.
+  reg [DONE_W-1:0] e2_park_data;
+
   (* keep *)
   always @(posedge clk) begin
     e2_fields <= {
@@ -473,9 +657,18 @@ module bbk_egress_enq #(
     e2_link_word <= {link_id, link_length};
     e2_result_id <= {e1_generation, e1_record_slot};
     e2_owner_slot <= e1_record_slot;
+    e2_park_data <= e1_data_reg;
   end
 
-  assign enq_idle = ~done0_hit & ~e1_valid_reg & ~e2_valid & ~e2_record_valid & ~rq_valid;
+  assign park_wr_en = e2_park_reg;
+  assign park_wr_slot = e2_owner_slot;
+  assign park_wr_data = e2_park_data;
+
+  // The E1 valid meets the rest last, because it already has the longest path
+  // into the bypass. A parked record keeps the bypass off, so that a newer
+  // round of its job is never sent ahead of it.
+  wire enq_rest_idle = ~done0_hit & ~e2_valid & ~e2_record_valid & ~rq_valid & ~parked_any;
+  assign enq_idle = ~e1_valid_reg & enq_rest_idle;
 
   wire [DONE_W-1:0] done_unused = e1_data_reg;  // contexts and flags are the builder's
 

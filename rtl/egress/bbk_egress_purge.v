@@ -38,6 +38,7 @@ module bbk_egress_purge #(
     dead_index,
     dead_id,
     dead_pending,
+    sweep_busy,
     bld_discard_valid,
     bld_discard_job,
     discard_valid,
@@ -100,6 +101,7 @@ module bbk_egress_purge #(
   input wire [INDEX_W-1:0] dead_index;
   input wire [RESULT_ID_W-1:0] dead_id;
   input wire dead_pending;
+  input wire sweep_busy;  // parked records are still being injected
   input wire bld_discard_valid;
   input wire [JOB_W-1:0] bld_discard_job;
   output wire discard_valid;
@@ -159,7 +161,7 @@ module bbk_egress_purge #(
   end
 
   // PHASES
-  wire walk_done = (phase_reg == PHASE_WALK) & ~walking & ~dead_pending & ~purge_reply_pending;
+  wire walk_done = (phase_reg == PHASE_WALK) & ~walking & ~dead_pending & ~purge_reply_pending & ~sweep_busy;
 
   always @(posedge clk) begin
     if (rst) begin

@@ -53,7 +53,7 @@ module bbk_egress_sched #(
   localparam LINK_DEPTH = 2 * SLOTS + ENTRIES;
   localparam LINK_W = ID_W + FLEN_W;
   localparam LIST_COUNT_W = $clog2(2 * SLOTS + ENTRIES + 1);
-  localparam OWNER_W = 2 * JOB_IDX_W;
+  localparam OWNER_W = 3 * JOB_IDX_W;
   localparam FIELDS_W = JOB_W + KIND_W + EPOCH_W + SEQ_W + 1 + FLEN_W;
 
   input wire clk;
@@ -110,6 +110,13 @@ module bbk_egress_sched #(
   wire owner_wr_en;
   wire [SLOT_IDX_W-1:0] owner_wr_slot;
   wire [OWNER_W-1:0] owner_wr_data;
+  wire park_wr_en;
+  wire [SLOT_IDX_W-1:0] park_wr_slot;
+  wire [DONE_W-1:0] park_wr_data;
+  wire park_rd_en;
+  wire [SLOT_IDX_W-1:0] park_rd_slot;
+  wire [DONE_W-1:0] park_rd_data;
+  wire sweep_busy;
   wire e1_record_valid;
   wire [SLOT_IDX_W-1:0] e1_slot;
   wire e1_event;
@@ -167,6 +174,14 @@ module bbk_egress_sched #(
       .owner_wr_en        (owner_wr_en),
       .owner_wr_slot      (owner_wr_slot),
       .owner_wr_data      (owner_wr_data),
+      .park_wr_en         (park_wr_en),
+      .park_wr_slot       (park_wr_slot),
+      .park_wr_data       (park_wr_data),
+      .park_rd_en         (park_rd_en),
+      .park_rd_slot       (park_rd_slot),
+      .park_rd_data       (park_rd_data),
+      .purge_valid        (purge_valid),
+      .sweep_busy         (sweep_busy),
       .e1_record_valid    (e1_record_valid),
       .e1_slot            (e1_slot),
       .e1_event           (e1_event),
@@ -213,7 +228,8 @@ module bbk_egress_sched #(
   );
 
   // OWNER RAM
-  // The job of each generation of a slot, read by E0 and written by E2.
+  // The job of each generation of a slot and of its parked record, read by E0
+  // and written by E2.
   bbk_ram_1r1w #(
       .WIDTH (OWNER_W),
       .DEPTH (SLOTS),
@@ -226,6 +242,22 @@ module bbk_egress_sched #(
       .rd_en  (owner_rd_en),
       .rd_addr(owner_rd_slot),
       .rd_data(owner_rd_data)
+  );
+
+  // PARKED RECORD RAM
+  // Written by E2 as a record parks, read at the injection candidate.
+  bbk_ram_1r1w #(
+      .WIDTH (DONE_W),
+      .DEPTH (SLOTS),
+      .ADDR_W(SLOT_IDX_W)
+  ) u_park_ram (
+      .clk    (clk),
+      .wr_en  (park_wr_en),
+      .wr_addr(park_wr_slot),
+      .wr_data(park_wr_data),
+      .rd_en  (park_rd_en),
+      .rd_addr(park_rd_slot),
+      .rd_data(park_rd_data)
   );
 
   bbk_ram_1r1w #(
@@ -511,6 +543,7 @@ module bbk_egress_sched #(
       .dead_index         (dead_index),
       .dead_id            (dead_id),
       .dead_pending       (dead_pending),
+      .sweep_busy         (sweep_busy),
       .bld_discard_valid  (bld_discard_valid),
       .bld_discard_job    (bld_discard_job),
       .discard_valid      (discard_valid),

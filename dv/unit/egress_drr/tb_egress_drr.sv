@@ -1117,6 +1117,8 @@ module tb_egress_drr #(
     setup_job(2, 8, 1500);
     setup_job(3, 1, 1500);
     setup_job(4, 8, 1500);
+    setup_job(5, 8, 1500);
+    setup_job(6, 8, 1500);
     ready_percent = 0;
     repeat (20) @(posedge clk);
     for (int k = 0; k < 20; k++) complete(3, 8 + k, k);
@@ -1195,10 +1197,9 @@ module tb_egress_drr #(
 
   // THREE OWNERS OF ONE SLOT ON A HELD PORT
   // Slot 1 passes from job 1 to job 2 and then to job 4 while the results of
-  // jobs 1 and 2 still wait, so both generations of the slot are taken by other
-  // jobs when job 4's round completes. That round's result is discarded and
-  // counted to job 4, and the older results fail their checks. Job 4's next
-  // round is sent.
+  // jobs 1 and 2 still wait, so both generations of the slot are taken by jobs
+  // that have lost it when job 4's round completes. Job 4's result is sent once
+  // the older results have failed their checks, and its next round is sent.
   task automatic test_reuse_three_owners();
     reuse_start();
     complete(2, 1, 0);
@@ -1208,10 +1209,116 @@ module tb_egress_drr #(
     reuse_run();
     expect_outcome("three owners", 1, 0, 1);
     expect_outcome("three owners", 2, 0, 1);
-    expect_outcome("three owners", 4, 0, 1);
+    expect_outcome("three owners", 4, 1, 0);
     complete(4, 1, 1);
     repeat (200) @(posedge clk);
-    expect_outcome("three owners, next round", 4, 1, 1);
+    expect_outcome("three owners, next round", 4, 2, 0);
+  endtask
+
+  // Sends of one round, by its sequence.
+  function automatic int sent_seq(input int seq);
+    int n;
+    n = 0;
+    foreach (result_seq_log[k]) if (result_seq_log[k] == seq) n++;
+    return n;
+  endfunction
+
+  int newer_gaps[3] = '{1, 2, 10};  // cycles between two records of the parked job
+
+  // MORE OWNERS OF ONE SLOT ON A HELD PORT
+  // Slot 1 passes on to job 5 after job 4, whose result waits for a place, so
+  // job 4's result is discarded and counted to job 4, and job 5's is sent. In a
+  // second variant job 4 completes a newer round of the slot before the port
+  // runs, one, two or ten cycles after the first, and only the newer one is
+  // sent.
+  task automatic test_reuse_more_owners();
+    reuse_start();
+    complete(2, 1, 0);
+    repeat (10) @(posedge clk);
+    complete(4, 1, 0);
+    repeat (10) @(posedge clk);
+    complete(5, 1, 0);
+    repeat (10) @(posedge clk);
+    reuse_run();
+    expect_outcome("four owners", 1, 0, 1);
+    expect_outcome("four owners", 2, 0, 1);
+    expect_outcome("four owners", 4, 0, 1);
+    expect_outcome("four owners", 5, 1, 0);
+
+    reuse_start();
+    complete(2, 1, 0);
+    repeat (10) @(posedge clk);
+    complete(4, 1, 0);
+    repeat (10) @(posedge clk);
+    complete(5, 1, 0);
+    repeat (10) @(posedge clk);
+    complete(6, 1, 0);
+    repeat (10) @(posedge clk);
+    complete(1, 1, 909);
+    repeat (10) @(posedge clk);
+    reuse_run();
+    expect_outcome("five owners, slot back to the first", 1, 1, 1);
+    expect_outcome("five owners, slot back to the first", 2, 0, 1);
+    expect_outcome("five owners, slot back to the first", 4, 0, 1);
+    expect_outcome("five owners, slot back to the first", 5, 0, 1);
+    expect_outcome("five owners, slot back to the first", 6, 0, 1);
+    check(sent_seq(909) == 1, $sformatf("five owners: job 1's newest round sent %0d times", sent_seq(909)));
+
+    foreach (newer_gaps[g]) begin
+      reuse_start();
+      complete(2, 1, 0);
+      repeat (10) @(posedge clk);
+      complete(4, 1, 800);
+      for (int k = 1; k < newer_gaps[g]; k++) complete(3, 40 + k, 100 + k);
+      complete(4, 1, 801);
+      repeat (10) @(posedge clk);
+      ready_percent = 100;
+      repeat (800) @(posedge clk);
+      expect_outcome($sformatf("parked record rewritten %0d cycles later", newer_gaps[g]), 4, 1, 1);
+      check(sent_seq(801) == 1 && sent_seq(800) == 0,
+            $sformatf("parked record rewritten %0d cycles later: rounds 800 and 801 sent %0d and %0d times",
+                      newer_gaps[g], sent_seq(800), sent_seq(801)));
+    end
+  endtask
+
+  // PARKED RECORD OF A JOB TORN DOWN
+  // Job 4's result of slot 1 waits for a place behind those of jobs 1 and 2
+  // when job 4 is torn down. Its purge discards it and counts it to job 4, and
+  // after job 4 is created again its new round of the slot is the one sent. In
+  // a second variant job 1 is torn down instead, and its purge frees the place
+  // that job 4's result takes.
+  task automatic test_reuse_parked_teardown();
+    reuse_start();
+    complete(2, 1, 0);
+    repeat (10) @(posedge clk);
+    complete(4, 1, 600);
+    repeat (10) @(posedge clk);
+    purge_and_wait(4, "parked record, own job torn down: purge done");
+    repeat (10) @(posedge clk);
+    expect_outcome("parked record, own job torn down", 4, 0, 1);
+    job_down[4] <= 1'b0;
+    repeat (10) @(posedge clk);
+    complete(4, 1, 601);
+    repeat (10) @(posedge clk);
+    reuse_run();
+    expect_outcome("parked record, own job torn down", 1, 0, 1);
+    expect_outcome("parked record, own job torn down", 2, 0, 1);
+    expect_outcome("parked record, job created again", 4, 1, 1);
+    check(sent_seq(601) == 1 && sent_seq(600) == 0,
+          $sformatf("parked record, job created again: old round sent %0d times, new one %0d", sent_seq(600),
+                    sent_seq(601)));
+
+    reuse_start();
+    complete(2, 1, 0);
+    repeat (10) @(posedge clk);
+    complete(4, 1, 0);
+    repeat (10) @(posedge clk);
+    purge_and_wait(1, "parked record, first owner torn down: purge done");
+    job_down[1] <= 1'b0;
+    reuse_run();
+    expect_outcome("parked record, first owner torn down", 1, 0, 1);
+    expect_outcome("parked record, first owner torn down", 2, 0, 1);
+    expect_outcome("parked record, first owner torn down", 4, 1, 0);
   endtask
 
   // SLOT REUSED AROUND THE OLD RESULT'S TAKE
@@ -1575,6 +1682,8 @@ module tb_egress_drr #(
       test_reuse_teardown();
       test_reuse_owners();
       test_reuse_three_owners();
+      test_reuse_more_owners();
+      test_reuse_parked_teardown();
       test_reuse_race();
       test_reuse_newer_race();
       owners_kept = 1'b0;

@@ -745,12 +745,6 @@ cases below. Each item gives its best figure and reason.
   the job's current `COUNT`, and its overwrite takes the current `SCALE`, so
   after a MODIFY that changes them the parent's result is dropped and the
   members of that round get no result.
-- A port keeps waiting results of at most two jobs for one slot. A slot that
-  passes to a second and then a third job by quota changes while the port
-  holds a result of its first job loses the third job's round: it is discarded
-  and counted in that job's `DISCARDS`, as the specification states, and the
-  slot still holds it for a replay (`make unit-egress_reuse`, the three owners
-  case, design review D10). It needs a port held through two release delays.
 - A request for a frame from a job that is backlogged on its port while
   another class is backlogged there gets no grant, so frames taken outside
   the scheduler keep the share bound (`make unit-egress_share`, design review
