@@ -1674,10 +1674,11 @@ flops by flops.
 
 ``make synth-unit UNIT=bbk_egress_sched`` synthesizes one port's scheduler at
 full size and times it at the slow corner. It meets 575 MHz with a worst slack
-of 153.6 ps and no failing endpoint, in 127,511 cells and 41,805 um2. Of these,
-91 ``fakeregfile_128x64`` macros take about 25,000 um2 (51 for the three link
-RAM copies, 32 for the result RAM and 8 for the owner RAM), and the class
-table, serve sets and FIFO (``bbk_egress_drr``) are 71,890 cells. The backlog
+of 139.7 ps and no failing endpoint, in 155,446 cells and 49,587 um2. Of these,
+107 ``fakeregfile_128x64`` macros take about 29,400 um2 (51 for the three link
+RAM copies, 32 for the result RAM, 16 for the parked record RAM and 8 for the
+owner RAM), the enqueue side with its parked bits is 62,122 cells, and the class
+table, serve sets and FIFO (``bbk_egress_drr``) are 71,162 cells. The backlog
 bits, their clears from the decision and the tree of ``backlog_multi`` add
 about 1,200 cells. The worst path runs from the reply queue head through the
 side table and the purge compare of E1 into the walk count of the purge. The

@@ -418,7 +418,7 @@ run times are only a guide.
 | `bbk_acc_plan` (merged, part of `bbk_acc_sched`) | 1 | 53,294 | 6,352 | | | +118.3 ps | 0 |
 | `bbk_ingress_port` (merged, part of `bbk_ingress`) | 4 | 37,080 | | | | +207.0 ps | 0 |
 | `bbk_acc_free` (earlier release) | 1 | 5,796 | 850 | 0.6 min | 0.29 GB | +925.7 ps | 0 |
-| `bbk_egress_sched` (with the result generations) | 4 | 127,511 | 41,805 | 7.2 min | 0.58 GB | +153.6 ps | 0 |
+| `bbk_egress_sched` (with parked records) | 4 | 155,446 | 49,587 | 8.4 min | 0.59 GB | +139.7 ps | 0 |
 | `bbk_result_port` (merged, with the take registered for per-frame state) | 4 | 241,842 | 34,107 | | | +160.4 ps | 0 |
 | `bbk_egress_buffer` | 4 | 46,247 | 16,216 | 0.9 min | 0.39 GB | +132.0 ps | 0 |
 | `bbk_reply_pool` (earlier release) | 1 | 1,087 | 205 | 0.3 min | 0.28 GB | +595.3 ps | 0 |
@@ -426,14 +426,14 @@ run times are only a guide.
 | `bbk_job_table` (with the previous epoch's format) | 1 | 72,508 | 25,680 | | | +359.2 ps | 0 |
 | `bbk_reconfig` | 1 | 41,893 | 5,551 | 4.0 min | 0.37 GB | +637.1 ps | 0 |
 | `bbk_timebase` | 1 | 270 | 41 | 0.7 min | 0.28 GB | +1,283.7 ps | 0 |
-| Sum over the units | | 4,750,891 | 2,129,252 | | | +58.5 ps | |
+| Sum over the units | | 4,862,631 | 2,160,380 | | | +58.5 ps | |
 
 The rows of `bbk_acc_sched`, `bbk_acc_done`, `bbk_acc_plan`, `bbk_result_port`,
 `bbk_egress_sched`, `bbk_egress_buffer` and `bbk_job_table` were run on this
 release's RTL beside simulator builds; the run times and memory of some were
 not kept. The result port was run again after the per-frame state written on a take
-was moved to the cycle after it, before the round format's job table read, the scheduler after the generation
-bit of its results was added, and the job table after it kept the previous
+was moved to the cycle after it, before the round format's job table read, the scheduler after it parked the
+records that find both generations held by other jobs, and the job table after it kept the previous
 epoch's format. The sum multiplies each row by its instances. It leaves out the two parts
 (`bbk_acc_plan` and `bbk_ingress_port`), which are inside units of the table,
 and the glue of `bbk_accumulator`, `bbk_egress` and `bbk_top`.
