@@ -1452,7 +1452,7 @@ cycle of the read is kept in E0 and a word written in the cycle of E1 is taken
 from E2. Two records of one slot in consecutive cycles therefore link once and
 rewrite once. The owner word reaches E1 late in the cycle from the RAM, so the
 purge walk and the dead entries wait for every record that finds a generation
-of its slot queued, whether it then rewrites or not. A decided descriptor is
+of its slot queued or a record parked there, whatever it then does. A decided descriptor is
 still waiting, so a rewrite also reaches it:
 
 - The offer is held back (``offer_valid`` low) in a cycle in which the offered
@@ -1472,7 +1472,9 @@ slot queued for other jobs finds two results that will fail their checks. We
 keep the record aside rather than drop it. It is written into the parked record
 RAM at its slot in E2, its job goes into the parked field of the owner word, and
 the slot's parked bit is set. A slot holds at most one parked record, so any
-number of owner changes while a port holds needs no more storage.
+number of owner changes while a port holds needs no more storage. The parked
+bit is read in E0 beside the queued bits, and E1 takes a park or a link of the
+same slot in E2 into account, as it does for the owner word.
 
 A later record of the slot that links or parks takes the place of the parked
 one. The parked record is then an older round of the same job or a round of a
