@@ -725,7 +725,10 @@ on a port throughout an interval in which neither job is committed, and let
 class backlogged only from the fourth cycle after its round done record, or
 after its reply leaves the port's reply queue, until the scheduler picks it,
 which is at most four frames of the port before it starts. A reply waits in the
-reply queue while round done records for the port arrive back to back. The charges of the frames of each
+reply queue while round done records for the port arrive back to back. A frame
+that waits for a frame of its slot's earlier owner to be discarded (see Egress
+frames) does not keep its class backlogged until it has joined the class's
+frames on the port, some time after that discard. The charges of the frames of each
 class that start in the interval, divided by its credit, must differ by at most
 ``3 + M / CA + M / CB``. A class whose credit is zero counts each of its frames
 as a charge of 1 and has a credit of 1 in this bound. Where ``QUANTUM`` is below

@@ -1492,10 +1492,15 @@ uses one candidate register:
   when the candidate is free.
 - A sweep pointer visits one slot a cycle while any record is parked, and loads
   a parked slot with a free generation. It finds the slots that cleared while
-  the candidate was taken, within one turn of ``SLOTS`` cycles.
+  the candidate was taken. The pointer stops at each slot that it loads, and an
+  injection holds the candidate for at least three cycles, so a turn takes
+  ``SLOTS`` cycles plus about three for each injection (about 3,100 cycles with
+  every slot parked).
 - The candidate's word is read from the parked record RAM at its registered
   slot. It is injected once the read has returned and the slot is still parked,
-  in a cycle in which no record of the port arrives, and when no record of its
+  in a cycle in which no record of the port arrives and the discard queue has
+  three free entries (one push a cycle can come before the injected record's
+  own in E1), and when no record of its
   slot is in E0 or E1, or parks in E2, in that cycle or the one before. This
   keeps the word read fresh and keeps the injected record behind every record
   of its slot.

@@ -41,6 +41,7 @@ module bbk_egress_enq #(
     park_rd_data,
     purge_valid,
     sweep_busy,
+    inject_room,
     e1_record_valid,
     e1_slot,
     e1_event,
@@ -117,6 +118,7 @@ module bbk_egress_enq #(
   input wire [DONE_W-1:0] park_rd_data;
   input wire purge_valid;
   output wire sweep_busy;  // the purge sweep of parked records has not finished
+  input wire inject_room;  // the discard queue can take the injected record's event
   output wire e1_record_valid;
   output wire [SLOT_IDX_W-1:0] e1_slot;
   output wire e1_event;  // a discard or pool return may be made in E1
@@ -569,7 +571,7 @@ module bbk_egress_enq #(
       (e1_park_valid_reg & (e1_record_slot == candidate_slot_reg)) |
       (e2_park_reg & (e2_slot == candidate_slot_reg));
   assign inject = candidate_valid_reg & candidate_read_reg & candidate_parked_reg & ~candidate_hazard &
-      ~candidate_hazard_reg & ~s_done_ours;
+      ~candidate_hazard_reg & ~s_done_ours & inject_room;
   wire candidate_drop = candidate_read_reg & ~candidate_parked_reg;
 
   always @(posedge clk) begin

@@ -39,6 +39,7 @@ module bbk_egress_purge #(
     dead_id,
     dead_pending,
     sweep_busy,
+    inject_room,
     bld_discard_valid,
     bld_discard_job,
     discard_valid,
@@ -102,6 +103,7 @@ module bbk_egress_purge #(
   input wire [RESULT_ID_W-1:0] dead_id;
   input wire dead_pending;
   input wire sweep_busy;  // parked records are still being injected
+  output wire inject_room;  // a parked record may be injected
   input wire bld_discard_valid;
   input wire [JOB_W-1:0] bld_discard_job;
   output wire discard_valid;
@@ -142,6 +144,10 @@ module bbk_egress_purge #(
   assign dead_allow = ~e1_event & discard_room;
   wire walk_free = ~e1_event & ~dead_leave;
   wire visit = walking & (visit_nack ? ~enq_valid : (walk_free & discard_room));
+
+  // An injected record reaches E1 two cycles after its injection, and one push
+  // a cycle may come in between, so the injection needs three free entries.
+  assign inject_room = (discard_count <= 3'd1);
   wire visit_discard = visit & ~visit_nack;
 
   assign walk_requeue = visit & visit_nack;

@@ -117,6 +117,7 @@ module bbk_egress_sched #(
   wire [SLOT_IDX_W-1:0] park_rd_slot;
   wire [DONE_W-1:0] park_rd_data;
   wire sweep_busy;
+  wire inject_room;
   wire e1_record_valid;
   wire [SLOT_IDX_W-1:0] e1_slot;
   wire e1_event;
@@ -182,6 +183,7 @@ module bbk_egress_sched #(
       .park_rd_data       (park_rd_data),
       .purge_valid        (purge_valid),
       .sweep_busy         (sweep_busy),
+      .inject_room        (inject_room),
       .e1_record_valid    (e1_record_valid),
       .e1_slot            (e1_slot),
       .e1_event           (e1_event),
@@ -544,6 +546,7 @@ module bbk_egress_sched #(
       .dead_id            (dead_id),
       .dead_pending       (dead_pending),
       .sweep_busy         (sweep_busy),
+      .inject_room        (inject_room),
       .bld_discard_valid  (bld_discard_valid),
       .bld_discard_job    (bld_discard_job),
       .discard_valid      (discard_valid),
