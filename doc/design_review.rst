@@ -544,3 +544,22 @@ D12  Jobs 17, 18 and 19 with credits of 890, 490 and zero     medium   None in t
      spare beats of jobs 18 and 19, 3 in 18 cycles, and the
      port runs back to back only from cycle 1291.
 ==== ======================================================== ======== ============================================ ========================================
+
+Round format
+------------
+
+The case below fails on the design that kept the format of a job's current and
+previous epochs only, and the fix keeps the format with the round.
+
+==== ======================================================== ======== ============================================ ========================================
+ID   Failing case                                             Severity Fix                                          Covered by
+==== ======================================================== ======== ============================================ ========================================
+K1   An inner node's round of BF16 with ``COUNT`` 12 goes up  high     The slot state keeps the held round's format tracker unit test (inner round after a
+     as a partial, and a MODIFY sets ``COUNT`` 6 before the            (``S_H_FORMAT``), written when the round     COUNT change and after a SCALE change,
+     parent's 12-element result arrives. Row 2 compares the            completes. Row 2 compares the parent's count replay two epochs on); accumulator unit
+     count with the job's current ``COUNT`` and drops the              with its ``COUNT``, and the overwrite, every test (round done format); tracker proof
+     result, so the members never get it. With an EXACT job            round done record and every replay or        and checkers a_held_count,
+     whose ``SCALE`` changes from 3 to 0, the overwrite                resend-up request carry the round's format.  a_overwrite_format, a_reply_format
+     converts with ``SCALE`` 0 and every element is 2^-3
+     times the right value.
+==== ======================================================== ======== ============================================ ========================================

@@ -293,6 +293,39 @@ Aging is tested the same way. ``bbk_slot_store`` holds the slot state RAM with
 the write and forward registers and the compare stage's pick of the newest
 state.
 
+The slot state word is 221 bits. The valid, result-ready, error and saturation
+bits of a slot are kept in flops beside it (see below).
+
+================ ==== ==============================================================
+Field            Bits Meaning
+================ ==== ==============================================================
+``S_JOB``        6    owner of the slot
+``S_A_EPOCH``    16   accumulating round
+``S_A_SEQ``      32
+``S_A_BITMAP``   64   ranks seen so far
+``S_A_COUNT``    7    number of ranks seen
+``S_A_COPY``     1    copy the round accumulates in
+``S_A_OPEN``     1    the round still takes members
+``S_A_START``    16   time unit of the first member
+``S_A_REPORTED`` 1    the round's timeout has been reported
+``S_H_FORMAT``   26   format of the held round (``FMT_*`` layout)
+``S_H_EPOCH``    16   held round
+``S_H_SEQ``      32
+``S_H_COPY``     1    copy that holds the round
+``S_H_STATE``    2    none, done or partial-sent (``HELD_*``)
+================ ==== ==============================================================
+
+The held round keeps its own format, the job's operation, output type,
+``COUNT`` and ``SCALE`` in the round's epoch, for as long as the slot holds it.
+A round opens and completes only in the job's current epoch, because row 7
+NACKs every older epoch first, so the decision that completes a round writes
+the entry's format into ``S_H_FORMAT``. The format is data beside the held
+epoch and sequence and adds no compare to the decision loop. Row 2 compares the
+parent's count with the held ``COUNT``, and that compare is made in the compare
+stage like the others: against the RAM word, against the input state of the
+decision ahead, and against that decision's job ``COUNT`` for a round it
+completes.
+
 ``bbk_slot_issue`` takes the decision stage's result: it builds the work item
 and the reply request, registers the counter event, timeout report and parent
 epoch write, and holds the output queue with its credits and busy counts.
@@ -316,7 +349,8 @@ Cycle   Work
 ======= ===================================================================
 
 The held-round copy is a 1R1W RAM of ``SLOTS`` words that holds the job and
-the held-round fields of each slot state word (57 bits). It is written with
+the held round's epoch, sequence, copy and state of each slot state word (57
+bits). A check does not need the format. It is written with
 the same word, address and cycle as the slot state RAM. As in the slot store,
 the check forwards the write register (the decision of the cycle before) and
 the forward register (the decision two cycles before, whose RAM write meets
@@ -374,6 +408,12 @@ always sees the pin (see Egress).
 Work items carry the frame's ``ERROR`` and ``SAT`` flags (``W_ERROR``,
 ``W_SAT``), which join the flags of the frame's round (see Accumulator).
 
+Every work item carries the format of its round (``W_OP``, ``W_OUT_TYPE``,
+``W_COUNT`` and ``W_SCALE``). That is the entry's format, except in an
+overwrite, which carries the held round's. A replay or resend-up carries the
+held round's format in ``Q_FORMAT`` of its reply request, and a NACK carries
+zero there.
+
 Accumulator
 ~~~~~~~~~~~
 
@@ -429,6 +469,12 @@ restart at the first line write of each round with the flags of that write,
 and every later write of the round adds its own. A round's first frame, a
 frame that joins a group and a later group all reach the round flags this
 way, and an overwrite's round starts from the flags of the parent's frame.
+
+A group's record takes the format of the round from its work items, and the
+completing item writes it again, so every round done record, direct or queued,
+and every frame request carries the format that its round was accumulated in
+(``R_FORMAT``, ``FMT_*`` layout). The accumulator itself converts with
+``W_OP`` and ``W_SCALE`` of the item that opens each group.
 
 Every buffer frame of an egress port is a build context. A completing group
 asks its result port for a buffer frame ``RSV_AT`` (19) cycles after it issues
@@ -2425,7 +2471,7 @@ RAM                  count  words x bits                             owner
 ==================== ====== ======================================== ==========
 accumulator bank     4      4,096 x 2,304 (32 SECDED words)          accumulator
 payload buffer       a port 64 beats x 1,024                         ingress
-slot state           1      1,024 x about 200                        tracker
+slot state           1      1,024 x 221                              tracker
 egress buffer        a port 16 frames of 16 beats x 1,024            egress
 egress headers       a port 16 x 720                                 egress
 frame records        a port 16 x 434                                 egress

@@ -27,10 +27,22 @@ module bbk_tracker_sva #(
     epoch,
     seq,
     rank,
+    frame_count,
     work_kind,
     work_complete,
     set_valid,
     held_state,
+    held_format,
+    held_count_match,
+    next_held_format,
+    job_op,
+    job_out_type,
+    job_count,
+    job_scale,
+    work_format,
+    reply_valid,
+    reply_kind,
+    reply_format,
     job_state,
     nmembers,
     map_base,
@@ -68,10 +80,22 @@ module bbk_tracker_sva #(
   input logic [EPOCH_W-1:0] epoch;
   input logic [SEQ_W-1:0] seq;
   input logic [RANK_W-1:0] rank;
+  input logic [COUNT_W-1:0] frame_count;
   input logic [WORK_W-1:0] work_kind;
   input logic work_complete;
   input logic set_valid;
   input logic [1:0] held_state;
+  input logic [FORMAT_W-1:0] held_format;
+  input logic held_count_match;  // compare stage's pick for row 2
+  input logic [FORMAT_W-1:0] next_held_format;
+  input logic [OP_W-1:0] job_op;
+  input logic [TYPE_W-1:0] job_out_type;
+  input logic [COUNT_W-1:0] job_count;
+  input logic [SCALE_W-1:0] job_scale;
+  input logic [FORMAT_W-1:0] work_format;
+  input logic reply_valid;
+  input logic [KIND_W-1:0] reply_kind;
+  input logic [FORMAT_W-1:0] reply_format;
   input logic [1:0] job_state;
   input logic [NMEMBERS_W-1:0] nmembers;
   input logic [SLOT_W-1:0] map_base;
@@ -175,9 +199,7 @@ module bbk_tracker_sva #(
 
   // COMPLETION ONCE A ROUND, WITH EVERY MEMBER
   a_complete_members :
-  assert property (@(posedge clk) disable iff (rst) completes |-> $countones(
-      ranks_after
-  ) == int'(nmembers));
+  assert property (@(posedge clk) disable iff (rst) completes |-> $countones(ranks_after) == int'(nmembers));
 
   // NO SLOT LEAKS
   a_valid_owner :
@@ -219,6 +241,29 @@ module bbk_tracker_sva #(
   assert property (@(posedge clk) disable iff (rst) is_desc && work_kind == WORK_OVERWRITE
       |-> held_state == HELD_PARTIAL);
 
+  // HELD ROUND FORMAT
+  logic [FORMAT_W-1:0] job_format;
+
+  always_comb begin
+    job_format = '0;
+    job_format[FMT_OP+:OP_W] = job_op;
+    job_format[FMT_OUT_TYPE+:TYPE_W] = job_out_type;
+    job_format[FMT_COUNT+:COUNT_W] = job_count;
+    job_format[FMT_SCALE+:SCALE_W] = job_scale;
+  end
+
+  a_held_count :
+  assert property (@(posedge clk) disable iff (rst) is_desc
+      |-> held_count_match == (held_format[FMT_COUNT+:COUNT_W] == frame_count));
+  a_complete_format :
+  assert property (@(posedge clk) disable iff (rst) completes |-> next_held_format == job_format);
+  a_overwrite_format :
+  assert property (@(posedge clk) disable iff (rst) is_desc && work_kind == WORK_OVERWRITE
+      |-> work_format == held_format && frame_count == held_format[FMT_COUNT+:COUNT_W]);
+  a_reply_format :
+  assert property (@(posedge clk) disable iff (rst) is_desc && reply_valid
+      |-> reply_format == ((reply_kind == KIND_NACK) ? '0 : held_format));
+
   // REACHED CASES
   c_complete_by_add :
   cover property (@(posedge clk) disable iff (rst) add_group && completes);
@@ -226,6 +271,8 @@ module bbk_tracker_sva #(
   cover property (@(posedge clk) disable iff (rst) clr_done && cleared != '0);
   c_overwrite :
   cover property (@(posedge clk) disable iff (rst) is_desc && work_kind == WORK_OVERWRITE);
+  c_overwrite_older_count :
+  cover property (@(posedge clk) disable iff (rst) is_desc && work_kind == WORK_OVERWRITE && frame_count != job_count);
 
 endmodule
 
@@ -234,41 +281,53 @@ bind bbk_slot_tracker bbk_tracker_sva #(
     .JOBS (JOBS),
     .SLOTS(SLOTS)
 ) u_tracker_sva (
-    .clk           (clk),
-    .rst           (rst),
-    .s_desc_valid  (s_desc_valid),
-    .s_desc_ready  (s_desc_ready),
-    .s_close_valid (s_close_valid),
-    .s_close_ready (s_close_ready),
-    .chk_valid     (chk_valid),
-    .chk_ready     (chk_ready),
-    .chk_resp_valid(chk_resp_valid),
-    .trk_rd_en     (trk_rd_en),
-    .m_work_valid  (m_work_valid),
-    .m_work_ready  (m_work_ready),
-    .m_work_data   (m_work_data),
-    .m_close_valid (m_close_valid),
-    .m_close_ready (m_close_ready),
-    .m_close_window(m_close_window),
-    .push_valid    (u_issue.u_out.push_valid),
-    .push_ready    (u_issue.u_out.push_ready_unused),
-    .is_desc       (is_desc),
-    .slot          (slot_reg),
-    .job           (desc[D_TAG+:JOB_W]),
-    .epoch         (desc[D_EPOCH+:EPOCH_W]),
-    .seq           (desc[D_SEQ+:SEQ_W]),
-    .rank          (desc[D_RANK+:RANK_W]),
-    .work_kind     (work_kind),
-    .work_complete (work_complete),
-    .set_valid     (decide_set_valid),
-    .held_state    (slot_state[S_H_STATE+:2]),
-    .job_state     (info[I_STATE+:2]),
-    .nmembers      (info[I_NMEMBERS+:NMEMBERS_W]),
-    .map_base      (u_map.base1_reg),
-    .map_range     (u_map.range1_reg),
-    .valid         (valid_unused),
-    .clr_valid     (clr_valid),
-    .clr_base      (clr_base),
-    .clr_range     (clr_range),
-    .clr_done      (clr_done)
+    .clk             (clk),
+    .rst             (rst),
+    .s_desc_valid    (s_desc_valid),
+    .s_desc_ready    (s_desc_ready),
+    .s_close_valid   (s_close_valid),
+    .s_close_ready   (s_close_ready),
+    .chk_valid       (chk_valid),
+    .chk_ready       (chk_ready),
+    .chk_resp_valid  (chk_resp_valid),
+    .trk_rd_en       (trk_rd_en),
+    .m_work_valid    (m_work_valid),
+    .m_work_ready    (m_work_ready),
+    .m_work_data     (m_work_data),
+    .m_close_valid   (m_close_valid),
+    .m_close_ready   (m_close_ready),
+    .m_close_window  (m_close_window),
+    .push_valid      (u_issue.u_out.push_valid),
+    .push_ready      (u_issue.u_out.push_ready_unused),
+    .is_desc         (is_desc),
+    .slot            (slot_reg),
+    .job             (desc[D_TAG+:JOB_W]),
+    .epoch           (desc[D_EPOCH+:EPOCH_W]),
+    .seq             (desc[D_SEQ+:SEQ_W]),
+    .rank            (desc[D_RANK+:RANK_W]),
+    .frame_count     (desc[D_COUNT+:COUNT_W]),
+    .work_kind       (work_kind),
+    .work_complete   (work_complete),
+    .set_valid       (decide_set_valid),
+    .held_state      (slot_state[S_H_STATE+:2]),
+    .held_format     (slot_state[S_H_FORMAT+:FORMAT_W]),
+    .held_count_match(slot_match[M_HELD_COUNT]),
+    .next_held_format(decide_state[S_H_FORMAT+:FORMAT_W]),
+    .job_op          (info[I_OP+:OP_W]),
+    .job_out_type    (info[I_OUT_TYPE+:TYPE_W]),
+    .job_count       (info[I_COUNT+:COUNT_W]),
+    .job_scale       (info[I_SCALE+:SCALE_W]),
+    .work_format     (work_format),
+    .reply_valid     (reply_valid),
+    .reply_kind      (reply_kind),
+    .reply_format    (reply_format),
+    .job_state       (info[I_STATE+:2]),
+    .nmembers        (info[I_NMEMBERS+:NMEMBERS_W]),
+    .map_base        (u_map.base1_reg),
+    .map_range       (u_map.range1_reg),
+    .valid           (valid_unused),
+    .clr_valid       (clr_valid),
+    .clr_base        (clr_base),
+    .clr_range       (clr_range),
+    .clr_done        (clr_done)
 );

@@ -157,6 +157,15 @@ module bbk_acc_groups #(
   wire [COUNT_W-1:0] w_count = s_work_data[W_COUNT+:COUNT_W];
   wire w_complete = s_work_data[W_COMPLETE];
   wire [SC_W-1:0] w_sc = {w_slot[SLOT_IDX_W-1:0], w_copy};
+  reg [FORMAT_W-1:0] w_format;
+
+  always @(*) begin
+    w_format = {FORMAT_W{1'b0}};
+    w_format[FMT_OP+:OP_W] = w_op;
+    w_format[FMT_OUT_TYPE+:TYPE_W] = s_work_data[W_OUT_TYPE+:TYPE_W];
+    w_format[FMT_COUNT+:COUNT_W] = w_count;
+    w_format[FMT_SCALE+:SCALE_W] = w_scale;
+  end
 
   // Lines of a round, at least one.
   localparam [NLINE_W-1:0] ONE_LINE = 1;
@@ -353,6 +362,7 @@ module bbk_acc_groups #(
         record_reg[join_index][R_EPOCH+:EPOCH_W] <= s_work_data[W_EPOCH+:EPOCH_W];
         record_reg[join_index][R_SEQ+:SEQ_W] <= s_work_data[W_SEQ+:SEQ_W];
         record_reg[join_index][R_OUT_PORT+:PORT_W] <= s_work_data[W_OUT_PORT+:PORT_W];
+        record_reg[join_index][R_FORMAT+:FORMAT_W] <= w_format;
       end
     end
     if (open_new) begin
@@ -385,6 +395,7 @@ module bbk_acc_groups #(
       record_reg[free_index][R_EPOCH+:EPOCH_W] <= s_work_data[W_EPOCH+:EPOCH_W];
       record_reg[free_index][R_SEQ+:SEQ_W] <= s_work_data[W_SEQ+:SEQ_W];
       record_reg[free_index][R_OUT_PORT+:PORT_W] <= s_work_data[W_OUT_PORT+:PORT_W];
+      record_reg[free_index][R_FORMAT+:FORMAT_W] <= w_format;
     end
   end
 

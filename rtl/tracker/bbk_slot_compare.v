@@ -4,11 +4,13 @@ module bbk_slot_compare (
     frame_job,
     frame_epoch,
     frame_seq,
+    frame_count,
     base_state,
     prev_state,
     prev_job,
     prev_epoch,
     prev_seq,
+    prev_count,
     prev_hit,
     prev_started,
     prev_from_acc,
@@ -26,11 +28,13 @@ module bbk_slot_compare (
   input wire [JOB_W-1:0] frame_job;
   input wire [EPOCH_W-1:0] frame_epoch;
   input wire [SEQ_W-1:0] frame_seq;
+  input wire [COUNT_W-1:0] frame_count;
   input wire [SLOT_STATE_W-1:0] base_state;  // state without the decision now under way
   input wire [SLOT_STATE_W-1:0] prev_state;  // input state of the decision now under way
   input wire [JOB_W-1:0] prev_job;  // frame of the decision now under way
   input wire [EPOCH_W-1:0] prev_epoch;
   input wire [SEQ_W-1:0] prev_seq;
+  input wire [COUNT_W-1:0] prev_count;  // COUNT of the job of the decision now under way
 
   // DECISION STAGE
   input wire prev_hit;  // the previous decision wrote this slot
@@ -69,9 +73,11 @@ module bbk_slot_compare (
     input [SEQ_W-1:0] acc_seq;
     input [EPOCH_W-1:0] held_epoch;
     input [SEQ_W-1:0] held_seq;
+    input [COUNT_W-1:0] held_count;
     input [JOB_W-1:0] job;
     input [EPOCH_W-1:0] epoch;
     input [SEQ_W-1:0] seq;
+    input [COUNT_W-1:0] count;
     begin
       state_match[M_OWN] = (owner == job);
       state_match[M_ACC_EPOCH] = (acc_epoch == epoch);
@@ -80,6 +86,7 @@ module bbk_slot_compare (
       state_match[M_HELD_EPOCH] = (held_epoch == epoch);
       state_match[M_HELD_SEQ] = (held_seq == seq);
       state_match[M_HELD_OLDER] = newer_seq(held_seq, seq);
+      state_match[M_HELD_COUNT] = (held_count == count);
     end
   endfunction
 
@@ -89,9 +96,11 @@ module bbk_slot_compare (
       base_state[S_A_SEQ+:SEQ_W],
       base_state[S_H_EPOCH+:EPOCH_W],
       base_state[S_H_SEQ+:SEQ_W],
+      base_state[S_H_FORMAT+FMT_COUNT+:COUNT_W],
       frame_job,
       frame_epoch,
-      frame_seq
+      frame_seq,
+      frame_count
   );
   wire [MATCH_W-1:0] prev_fields = state_match(
       prev_state[S_JOB+:JOB_W],
@@ -99,9 +108,11 @@ module bbk_slot_compare (
       prev_state[S_A_SEQ+:SEQ_W],
       prev_state[S_H_EPOCH+:EPOCH_W],
       prev_state[S_H_SEQ+:SEQ_W],
+      prev_state[S_H_FORMAT+FMT_COUNT+:COUNT_W],
       frame_job,
       frame_epoch,
-      frame_seq
+      frame_seq,
+      frame_count
   );
 
   // the rest of the state word is not compared
@@ -110,7 +121,8 @@ module bbk_slot_compare (
   // COMPARES
   // The previous decision can write only three kinds of value into the fields
   // compared here: its input state's own fields, its accumulating round moved
-  // to the held round, and its frame. Each is compared now and picked below.
+  // to the held round, and its frame. A round it completes takes its job's
+  // COUNT. Each is compared now and picked below.
   reg [MATCH_W-1:0] base_reg;
   reg [MATCH_W-1:0] prev_reg;
   reg [MATCH_W-1:M_HELD_EPOCH] acc_reg;  // accumulating round of the previous input as a held round
@@ -122,6 +134,7 @@ module bbk_slot_compare (
     acc_reg[M_HELD_EPOCH] <= prev_fields[M_ACC_EPOCH];
     acc_reg[M_HELD_SEQ] <= prev_fields[M_ACC_SEQ];
     acc_reg[M_HELD_OLDER] <= newer_seq(prev_state[S_A_SEQ+:SEQ_W], frame_seq);
+    acc_reg[M_HELD_COUNT] <= (prev_count == frame_count);
     frame_reg[M_OWN] <= (prev_job == frame_job);
     frame_reg[M_ACC_EPOCH] <= (prev_epoch == frame_epoch);
     frame_reg[M_ACC_SEQ] <= (prev_seq == frame_seq);
@@ -129,6 +142,7 @@ module bbk_slot_compare (
     frame_reg[M_HELD_EPOCH] <= (prev_epoch == frame_epoch);
     frame_reg[M_HELD_SEQ] <= (prev_seq == frame_seq);
     frame_reg[M_HELD_OLDER] <= newer_seq(prev_seq, frame_seq);
+    frame_reg[M_HELD_COUNT] <= (prev_count == frame_count);
   end
 
   // PICK

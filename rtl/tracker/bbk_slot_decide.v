@@ -18,6 +18,8 @@ module bbk_slot_decide #(
     job_in_type,
     job_op,
     job_count,
+    job_out_type,
+    job_scale,
     job_inner,
     epoch_newer,
     epoch_older,
@@ -37,11 +39,13 @@ module bbk_slot_decide #(
     work_res_kind,
     work_epoch,
     work_seq,
+    work_format,
     reply_valid,
     reply_kind,
     reply_reason,
     reply_epoch,
     reply_to_parent,
+    reply_format,
     stat_valid,
     stat_kind,
     pe_valid
@@ -70,6 +74,8 @@ module bbk_slot_decide #(
   input wire [TYPE_W-1:0] job_in_type;
   input wire [OP_W-1:0] job_op;
   input wire [COUNT_W-1:0] job_count;
+  input wire [TYPE_W-1:0] job_out_type;
+  input wire [SCALE_W-1:0] job_scale;
   input wire job_inner;
   input wire epoch_newer;  // frame epoch newer than the job's
   input wire epoch_older;  // frame epoch older than the job's
@@ -89,11 +95,13 @@ module bbk_slot_decide #(
   output reg [KIND_W-1:0] work_res_kind;
   output reg [EPOCH_W-1:0] work_epoch;
   output reg [SEQ_W-1:0] work_seq;
+  output reg [FORMAT_W-1:0] work_format;
   output reg reply_valid;
   output reg [KIND_W-1:0] reply_kind;
   output reg [NACK_W-1:0] reply_reason;
   output reg [EPOCH_W-1:0] reply_epoch;
   output reg reply_to_parent;
+  output reg [FORMAT_W-1:0] reply_format;
   output reg stat_valid;
   output reg [STAT_W-1:0] stat_kind;
   output reg pe_valid;
@@ -108,6 +116,7 @@ module bbk_slot_decide #(
   wire [EPOCH_W-1:0] held_epoch = slot_state[S_H_EPOCH+:EPOCH_W];
   wire held_copy = slot_state[S_H_COPY];
   wire [1:0] held_state = slot_state[S_H_STATE+:2];
+  wire [FORMAT_W-1:0] held_format = slot_state[S_H_FORMAT+:FORMAT_W];
 
   // MATCHES
   wire [JOB_W-1:0] job = frame_tag[JOB_W-1:0];
@@ -125,6 +134,19 @@ module bbk_slot_decide #(
   wire format_ok = job_members[frame_rank] & type_ok & (frame_op == job_op) & (frame_count == job_count);
   wire lost = held_any & slot_match[M_HELD_OLDER];
   wire acc_stale = acc_same_epoch & ((acc_open & ~slot_match[M_ACC_SEQ]) | ~slot_match[M_ACC_NEWER]);
+
+  // ROUND FORMAT
+  // Rounds open and complete only in the job's current epoch, so a completing
+  // round takes the entry's format.
+  reg [FORMAT_W-1:0] job_format;
+
+  always @* begin
+    job_format = {FORMAT_W{1'b0}};
+    job_format[FMT_OP+:OP_W] = job_op;
+    job_format[FMT_OUT_TYPE+:TYPE_W] = job_out_type;
+    job_format[FMT_COUNT+:COUNT_W] = job_count;
+    job_format[FMT_SCALE+:SCALE_W] = job_scale;
+  end
 
   // ROUND UPDATES
   wire [NMEMBERS_W-1:0] count_next = acc_count + 1'b1;
@@ -148,11 +170,13 @@ module bbk_slot_decide #(
     work_res_kind = KIND_RESULT;
     work_epoch = frame_epoch;
     work_seq = frame_seq;
+    work_format = job_format;
     reply_valid = 1'b0;
     reply_kind = KIND_NACK;
     reply_reason = {NACK_W{1'b0}};
     reply_epoch = frame_epoch;
     reply_to_parent = 1'b0;
+    reply_format = {FORMAT_W{1'b0}};
     stat_valid = tag_ok & ~frame_bad;
     stat_kind = STAT_DROPS;
     pe_valid = 1'b0;
@@ -169,13 +193,14 @@ module bbk_slot_decide #(
           reply_kind = KIND_RESEND;
           reply_epoch = held_epoch;
           reply_to_parent = 1'b1;
+          reply_format = held_format;
           stat_kind = STAT_REPLAYS;
         end
       end
     end else if (frame_flags[FLAG_RESULT]) begin
       // RESULT FROM THE PARENT
       row = 4'd2;
-      if (live & job_inner & held_seq_match & held_partial & slot_ready & (frame_count == job_count)) begin
+      if (live & job_inner & held_seq_match & held_partial & slot_ready & slot_match[M_HELD_COUNT]) begin
         state_write = 1'b1;
         next_state[S_H_STATE+:2] = HELD_DONE;
         clear_ready = 1'b1;
@@ -184,6 +209,7 @@ module bbk_slot_decide #(
         work_complete = 1'b1;
         work_res_kind = KIND_RESULT;
         work_epoch = held_epoch;
+        work_format = held_format;
         stat_kind = STAT_FRAMES;
       end
     end else if (~live) begin
@@ -199,6 +225,7 @@ module bbk_slot_decide #(
       reply_kind = held_partial ? KIND_RESEND : KIND_REPLAY;
       reply_epoch = held_epoch;
       reply_to_parent = held_partial;
+      reply_format = held_format;
       stat_kind = STAT_REPLAYS;
     end else if (held_match) begin
       row = 4'd6;
@@ -229,6 +256,7 @@ module bbk_slot_decide #(
         next_state[S_H_SEQ+:SEQ_W] = acc_seq;
         next_state[S_H_COPY] = acc_copy;
         next_state[S_H_STATE+:2] = complete_state;
+        next_state[S_H_FORMAT+:FORMAT_W] = job_format;
         clear_ready = 1'b1;
         work_complete = 1'b1;
         work_res_kind = complete_kind;
@@ -261,6 +289,7 @@ module bbk_slot_decide #(
         next_state[S_H_SEQ+:SEQ_W] = frame_seq;
         next_state[S_H_COPY] = free_copy;
         next_state[S_H_STATE+:2] = complete_state;
+        next_state[S_H_FORMAT+:FORMAT_W] = job_format;
         clear_ready = 1'b1;
         work_complete = 1'b1;
         work_res_kind = complete_kind;

@@ -13,8 +13,6 @@ module bbk_slot_issue #(
     port,
     slot,
     desc,
-    job_op,
-    job_scale,
     job_out_port,
     work_kind,
     work_copy,
@@ -22,11 +20,13 @@ module bbk_slot_issue #(
     work_res_kind,
     work_epoch,
     work_seq,
+    work_format,
     reply_valid,
     reply_kind,
     reply_reason,
     reply_epoch,
     reply_to_parent,
+    reply_format,
     stat_valid,
     stat_kind,
     pe_request,
@@ -71,8 +71,6 @@ module bbk_slot_issue #(
   input wire [PORT_W-1:0] port;
   input wire [SLOT_W-1:0] slot;
   input wire [DESC_W-1:0] desc;
-  input wire [OP_W-1:0] job_op;
-  input wire [SCALE_W-1:0] job_scale;
   input wire [PORT_W-1:0] job_out_port;
   input wire [WORK_W-1:0] work_kind;
   input wire work_copy;
@@ -80,11 +78,13 @@ module bbk_slot_issue #(
   input wire [KIND_W-1:0] work_res_kind;
   input wire [EPOCH_W-1:0] work_epoch;
   input wire [SEQ_W-1:0] work_seq;
+  input wire [FORMAT_W-1:0] work_format;
   input wire reply_valid;
   input wire [KIND_W-1:0] reply_kind;
   input wire [NACK_W-1:0] reply_reason;
   input wire [EPOCH_W-1:0] reply_epoch;
   input wire reply_to_parent;
+  input wire [FORMAT_W-1:0] reply_format;
   input wire stat_valid;
   input wire [STAT_W-1:0] stat_kind;
   input wire pe_request;
@@ -133,9 +133,9 @@ module bbk_slot_issue #(
     work[W_COPY] = work_copy;
     work[W_JOB+:JOB_W] = job;
     work[W_TYPE+:TYPE_W] = desc[D_TYPE+:TYPE_W];
-    work[W_OP+:OP_W] = job_op;
-    work[W_SCALE+:SCALE_W] = job_scale;
-    work[W_COUNT+:COUNT_W] = desc[D_COUNT+:COUNT_W];
+    work[W_OP+:OP_W] = work_format[FMT_OP+:OP_W];
+    work[W_SCALE+:SCALE_W] = work_format[FMT_SCALE+:SCALE_W];
+    work[W_COUNT+:COUNT_W] = work_format[FMT_COUNT+:COUNT_W];
     work[W_COMPLETE] = work_complete;
     work[W_RES_KIND+:KIND_W] = work_res_kind;
     work[W_EPOCH+:EPOCH_W] = work_epoch;
@@ -143,6 +143,7 @@ module bbk_slot_issue #(
     work[W_OUT_PORT+:PORT_W] = job_out_port;
     work[W_ERROR] = desc[D_FLAGS+FLAG_ERROR];
     work[W_SAT] = desc[D_FLAGS+FLAG_SAT];
+    work[W_OUT_TYPE+:TYPE_W] = work_format[FMT_OUT_TYPE+:TYPE_W];
     if (is_close) begin
       work = {WORK_ITEM_W{1'b0}};
       work[WINDOW_W-1:0] = desc[D_WINDOW+:WINDOW_W];
@@ -166,6 +167,7 @@ module bbk_slot_issue #(
     reply[Q_OP+:OP_W] = desc[D_OP+:OP_W];
     reply[Q_EGRESS+:PORT_W] = reply_to_parent ? job_out_port : port;
     reply[Q_ADDR+:ADDR_W] = desc[D_IPV6+:ADDR_W];
+    reply[Q_FORMAT+:FORMAT_W] = reply_format;
   end
 
   // REGISTERED OUTPUTS

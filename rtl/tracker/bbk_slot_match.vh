@@ -7,4 +7,5 @@ localparam M_ACC_NEWER = M_ACC_SEQ + 1;  // the frame's sequence is newer than t
 localparam M_HELD_EPOCH = M_ACC_NEWER + 1;
 localparam M_HELD_SEQ = M_HELD_EPOCH + 1;
 localparam M_HELD_OLDER = M_HELD_SEQ + 1;  // the held round's sequence is newer than the frame's
-localparam MATCH_W = M_HELD_OLDER + 1;
+localparam M_HELD_COUNT = M_HELD_OLDER + 1;  // the frame's count is the held round's COUNT
+localparam MATCH_W = M_HELD_COUNT + 1;

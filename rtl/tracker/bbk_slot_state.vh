@@ -12,7 +12,8 @@ localparam S_A_START = S_A_OPEN + 1;  // time unit of the first member
 localparam S_A_REPORTED = S_A_START + UNIT_W;
 
 // HELD ROUND
-localparam S_H_EPOCH = S_A_REPORTED + 1;
+localparam S_H_FORMAT = S_A_REPORTED + 1;  // format of the job in the round's epoch (FMT_* layout)
+localparam S_H_EPOCH = S_H_FORMAT + FORMAT_W;
 localparam S_H_SEQ = S_H_EPOCH + EPOCH_W;
 localparam S_H_COPY = S_H_SEQ + SEQ_W;
 localparam S_H_STATE = S_H_COPY + COPY_W;

@@ -85,7 +85,8 @@ module bbk_slot_tracker #(
   localparam I_INNER = I_COUNT + COUNT_W;
   localparam I_OUT_PORT = I_INNER + 1;
   localparam I_SCALE = I_OUT_PORT + PORT_W;
-  localparam I_NEWER = I_SCALE + SCALE_W;
+  localparam I_OUT_TYPE = I_SCALE + SCALE_W;
+  localparam I_NEWER = I_OUT_TYPE + TYPE_W;
   localparam I_OLDER = I_NEWER + 1;
   localparam INFO_W = I_OLDER + 1;
 
@@ -258,6 +259,7 @@ module bbk_slot_tracker #(
     info_reg[ENTRY_STAGE+1] <= {
       frame_older,
       frame_newer,
+      trk_rd_entry[J_OUT_TYPE+:TYPE_W],
       trk_rd_entry[J_SCALE+:SCALE_W],
       trk_rd_entry[J_OUT_PORT+:PORT_W],
       trk_rd_entry[J_INNER],
@@ -320,7 +322,9 @@ module bbk_slot_tracker #(
   wire [JOB_W-1:0] compare_job = desc_reg[COMPARE_STAGE][D_TAG+:JOB_W];
   wire [EPOCH_W-1:0] compare_epoch = desc_reg[COMPARE_STAGE][D_EPOCH+:EPOCH_W];
   wire [SEQ_W-1:0] compare_seq = desc_reg[COMPARE_STAGE][D_SEQ+:SEQ_W];
+  wire [COUNT_W-1:0] compare_count = desc_reg[COMPARE_STAGE][D_COUNT+:COUNT_W];
   wire [DESC_W-1:0] desc = desc_reg[DECIDE_STAGE];
+  wire [INFO_W-1:0] info = info_reg[DECIDE_STAGE];
   wire [MATCH_W-1:0] slot_match;
 
   bbk_slot_compare u_compare (
@@ -328,11 +332,13 @@ module bbk_slot_tracker #(
       .frame_job      (compare_job),
       .frame_epoch    (compare_epoch),
       .frame_seq      (compare_seq),
+      .frame_count    (compare_count),
       .base_state     (base_state),
       .prev_state     (slot_state),
       .prev_job       (desc[D_TAG+:JOB_W]),
       .prev_epoch     (desc[D_EPOCH+:EPOCH_W]),
       .prev_seq       (desc[D_SEQ+:SEQ_W]),
+      .prev_count     (info[I_COUNT+:COUNT_W]),
       .prev_hit       (prev_hit),
       .prev_started   (prev_started),
       .prev_from_acc  (prev_from_acc),
@@ -362,7 +368,6 @@ module bbk_slot_tracker #(
 
   // DECISION STAGE
   wire [OPK_W-1:0] kind = kind_reg[DECIDE_STAGE];
-  wire [INFO_W-1:0] info = info_reg[DECIDE_STAGE];
   wire [PORT_W-1:0] port = port_reg[DECIDE_STAGE];
   wire is_desc = (kind == OPK_DESC);
   wire is_close = (kind == OPK_CLOSE);
@@ -382,11 +387,13 @@ module bbk_slot_tracker #(
   wire [KIND_W-1:0] work_res_kind;
   wire [EPOCH_W-1:0] work_epoch;
   wire [SEQ_W-1:0] work_seq;
+  wire [FORMAT_W-1:0] work_format;
   wire reply_valid;
   wire [KIND_W-1:0] reply_kind;
   wire [NACK_W-1:0] reply_reason;
   wire [EPOCH_W-1:0] reply_epoch;
   wire reply_to_parent;
+  wire [FORMAT_W-1:0] reply_format;
   wire stat_valid;
   wire [STAT_W-1:0] stat_kind;
   wire decide_pe;
@@ -410,6 +417,8 @@ module bbk_slot_tracker #(
       .job_in_type    (info[I_IN_TYPE+:TYPE_W]),
       .job_op         (info[I_OP+:OP_W]),
       .job_count      (info[I_COUNT+:COUNT_W]),
+      .job_out_type   (info[I_OUT_TYPE+:TYPE_W]),
+      .job_scale      (info[I_SCALE+:SCALE_W]),
       .job_inner      (info[I_INNER]),
       .epoch_newer    (info[I_NEWER]),
       .epoch_older    (info[I_OLDER]),
@@ -429,11 +438,13 @@ module bbk_slot_tracker #(
       .work_res_kind  (work_res_kind),
       .work_epoch     (work_epoch),
       .work_seq       (work_seq),
+      .work_format    (work_format),
       .reply_valid    (reply_valid),
       .reply_kind     (reply_kind),
       .reply_reason   (reply_reason),
       .reply_epoch    (reply_epoch),
       .reply_to_parent(reply_to_parent),
+      .reply_format   (reply_format),
       .stat_valid     (stat_valid),
       .stat_kind      (stat_kind),
       .pe_valid       (decide_pe)
@@ -535,8 +546,6 @@ module bbk_slot_tracker #(
       .port           (port),
       .slot           (slot_reg),
       .desc           (desc),
-      .job_op         (info[I_OP+:OP_W]),
-      .job_scale      (info[I_SCALE+:SCALE_W]),
       .job_out_port   (info[I_OUT_PORT+:PORT_W]),
       .work_kind      (work_kind),
       .work_copy      (work_copy),
@@ -544,11 +553,13 @@ module bbk_slot_tracker #(
       .work_res_kind  (work_res_kind),
       .work_epoch     (work_epoch),
       .work_seq       (work_seq),
+      .work_format    (work_format),
       .reply_valid    (reply_valid),
       .reply_kind     (reply_kind),
       .reply_reason   (reply_reason),
       .reply_epoch    (reply_epoch),
       .reply_to_parent(reply_to_parent),
+      .reply_format   (reply_format),
       .stat_valid     (stat_valid),
       .stat_kind      (stat_kind),
       .pe_request     (decide_pe),

@@ -5,6 +5,7 @@ module bbk_tracker_formal (
 
   `include "bbk_defs.vh"
   `include "bbk_slot_state.vh"
+  `include "bbk_slot_match.vh"
 
   localparam PORTS = 1;
   localparam JOBS = 2;
@@ -137,6 +138,12 @@ module bbk_tracker_formal (
   wire decide_set_valid;
   wire [SLOTS-1:0] valid_unused;
   wire [SLOT_STATE_W-1:0] slot_state;
+  wire [MATCH_W-1:0] slot_match;
+  wire [SLOT_STATE_W-1:0] decide_state;
+  wire [FORMAT_W-1:0] work_format;
+  wire reply_valid;
+  wire [KIND_W-1:0] reply_kind;
+  wire [FORMAT_W-1:0] reply_format;
 
   bbk_slot_tracker dut (
       .is_desc         (is_desc),
@@ -147,6 +154,12 @@ module bbk_tracker_formal (
       .decide_set_valid(decide_set_valid),
       .valid_unused    (valid_unused),
       .slot_state      (slot_state),
+      .slot_match      (slot_match),
+      .decide_state    (decide_state),
+      .work_format     (work_format),
+      .reply_valid     (reply_valid),
+      .reply_kind      (reply_kind),
+      .reply_format    (reply_format),
       .clk             (clk),
       .rst             (rst),
       .s_desc_valid    (s_desc_valid),
@@ -218,6 +231,17 @@ module bbk_tracker_formal (
   wire add_group = decide & (kind == WORK_ADD);
   wire completes = decide & work_complete & (first_group | add_group);
   wire overwrites = decide & (kind == WORK_OVERWRITE);
+  wire [COUNT_W-1:0] frame_count = desc[D_COUNT+:COUNT_W];
+  wire [FORMAT_W-1:0] held_format = slot_state[S_H_FORMAT+:FORMAT_W];
+  reg [FORMAT_W-1:0] entry_format;
+
+  always @* begin
+    entry_format = {FORMAT_W{1'b0}};
+    entry_format[FMT_OP+:OP_W] = decide_entry[J_OP+:OP_W];
+    entry_format[FMT_OUT_TYPE+:TYPE_W] = decide_entry[J_OUT_TYPE+:TYPE_W];
+    entry_format[FMT_COUNT+:COUNT_W] = decide_entry[J_COUNT+:COUNT_W];
+    entry_format[FMT_SCALE+:SCALE_W] = decide_entry[J_SCALE+:SCALE_W];
+  end
 
   // SHADOW ROUNDS, ONE A SLOT
   reg shadow_live[0:SLOTS-1];
@@ -315,6 +339,14 @@ module bbk_tracker_formal (
 
       // a parent result overwrites only a partial-sent round
       if (overwrites) assert (slot_state[S_H_STATE+:2] == HELD_PARTIAL);
+
+      // a round keeps the format it completed in, and row 2 compares with its
+      // COUNT through every forwarding path
+      if (decide) assert (slot_match[M_HELD_COUNT] == (held_format[FMT_COUNT+:COUNT_W] == frame_count));
+      if (completes) assert (decide_state[S_H_FORMAT+:FORMAT_W] == entry_format);
+      if (overwrites) assert (work_format == held_format && frame_count == held_format[FMT_COUNT+:COUNT_W]);
+      if (decide && reply_valid) assert (reply_format == ((reply_kind == KIND_NACK) ? {FORMAT_W{1'b0}} : held_format));
+      cover (overwrites && frame_count != decide_entry[J_COUNT+:COUNT_W]);
     end
   end
 

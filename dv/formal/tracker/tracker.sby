@@ -19,7 +19,7 @@ read -formal bbk_ram_1r1w.v bbk_fifo.v bbk_slot_admit.v bbk_slot_map.v bbk_slot_
 chparam -set PORTS 1 -set JOBS 2 -set SLOTS 2 bbk_slot_tracker
 hierarchy -top bbk_slot_tracker
 proc
-expose bbk_slot_tracker/w:is_desc bbk_slot_tracker/w:slot_reg bbk_slot_tracker/w:desc bbk_slot_tracker/w:work_kind bbk_slot_tracker/w:work_complete bbk_slot_tracker/w:decide_set_valid bbk_slot_tracker/w:valid_unused bbk_slot_tracker/w:slot_state
+expose bbk_slot_tracker/w:is_desc bbk_slot_tracker/w:slot_reg bbk_slot_tracker/w:desc bbk_slot_tracker/w:work_kind bbk_slot_tracker/w:work_complete bbk_slot_tracker/w:decide_set_valid bbk_slot_tracker/w:valid_unused bbk_slot_tracker/w:slot_state bbk_slot_tracker/w:slot_match bbk_slot_tracker/w:decide_state bbk_slot_tracker/w:work_format bbk_slot_tracker/w:reply_valid bbk_slot_tracker/w:reply_kind bbk_slot_tracker/w:reply_format
 read -formal bbk_tracker_formal.sv
 hierarchy -top bbk_tracker_formal
 prep -top bbk_tracker_formal

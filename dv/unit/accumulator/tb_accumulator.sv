@@ -167,6 +167,21 @@ module tb_accumulator #(
   bit job_in_range[JOBS];  // exact-mode elements that never saturate
   int slot_job[SLOTS];
 
+  // The output type changes from round to round, so a done record shows the
+  // format of its own round.
+  function automatic logic [TYPE_W-1:0] out_type_of(int job, int seq);
+    return TYPE_W'((job + seq) % 4);
+  endfunction
+
+  function automatic logic [FORMAT_W-1:0] format_of(int job, int seq);
+    logic [FORMAT_W-1:0] f = '0;
+    f[FMT_OP+:OP_W] = OP_W'(job_op[job]);
+    f[FMT_OUT_TYPE+:TYPE_W] = out_type_of(job, seq);
+    f[FMT_COUNT+:COUNT_W] = COUNT_W'(job_count[job]);
+    f[FMT_SCALE+:SCALE_W] = SCALE_W'(job_scale[job]);
+    return f;
+  endfunction
+
   function automatic int lines_of(int job);
     int n = (job_count[job] + LANES - 1) / LANES;
     return (n == 0) ? 1 : n;
@@ -456,6 +471,7 @@ module tb_accumulator #(
     w[W_EPOCH+:EPOCH_W] = 16'h100 + it.job;
     w[W_SEQ+:SEQ_W] = it.seq;
     w[W_OUT_PORT+:PORT_W] = job_out[it.job];
+    w[W_OUT_TYPE+:TYPE_W] = out_type_of(it.job, it.seq);
     w[W_ERROR] = it.frame_err;
     w[W_SAT] = it.frame_sat;
     return w;
@@ -962,6 +978,8 @@ module tb_accumulator #(
           automatic int c = -1;
           check(i >= 0 && !r[R_DIRECT], "frame request matches a completing round");
           check(r[R_OUT_PORT+:PORT_W] == p, "frame request on the result port");
+          if (i >= 0)
+            check(r[R_FORMAT+:FORMAT_W] == format_of(expect_q[i].job, expect_q[i].seq), "frame request format");
           check($onehot(rsv_valid), "one frame request a cycle");
           for (int f = 0; f < FRAMES; f++) if (!direct_busy[p][f]) free_frames.push_back(f);
           if (free_frames.size() && !refuse_all && (grant_all || $urandom_range(0, 3) != 0)) begin
@@ -1021,6 +1039,7 @@ module tb_accumulator #(
           check(m_done_data[R_JOB+:JOB_W] == d.job, "round done job");
           check(m_done_data[R_KIND+:KIND_W] == d.res_kind, "round done kind");
           check(m_done_data[R_EPOCH+:EPOCH_W] == 16'h100 + d.job, "round done epoch");
+          check(m_done_data[R_FORMAT+:FORMAT_W] == format_of(d.job, d.seq), "round done format");
           check(port == job_out[d.job], "round done out port");
           check(m_done_data[R_SAT] == d.sat, $sformatf("round done SAT flag slot %0d seq %0d", d.slot, d.seq));
           check(m_done_data[R_ERROR] == d.err, $sformatf("round done ERROR flag slot %0d seq %0d", d.slot, d.seq));

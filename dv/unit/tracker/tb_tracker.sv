@@ -239,6 +239,7 @@ module tb_tracker;
     bit [31:0] h_seq;
     bit h_copy;
     bit [1:0] h_state;
+    bit [FORMAT_W-1:0] h_format;
     bit ready;
     bit error;
     bit sat;
@@ -276,6 +277,22 @@ module tb_tracker;
     j.scale = e[J_SCALE+:SCALE_W];
     j.timeout = int'(e[J_TIMEOUT+:TIMEOUT_W]);
     return j;
+  endfunction
+
+  function automatic bit [FORMAT_W-1:0] format_of(job_t j);
+    bit [FORMAT_W-1:0] f = '0;
+    f[FMT_OP+:OP_W] = j.op;
+    f[FMT_OUT_TYPE+:TYPE_W] = j.out_type;
+    f[FMT_COUNT+:COUNT_W] = COUNT_W'(j.count);
+    f[FMT_SCALE+:SCALE_W] = j.scale;
+    return f;
+  endfunction
+
+  function automatic void set_item_format(ref logic [WORK_ITEM_W-1:0] item, input bit [FORMAT_W-1:0] f);
+    item[W_OP+:OP_W] = f[FMT_OP+:OP_W];
+    item[W_OUT_TYPE+:TYPE_W] = f[FMT_OUT_TYPE+:TYPE_W];
+    item[W_COUNT+:COUNT_W] = f[FMT_COUNT+:COUNT_W];
+    item[W_SCALE+:SCALE_W] = f[FMT_SCALE+:SCALE_W];
   endfunction
 
   // Expected outcome of one decision
@@ -368,9 +385,7 @@ module tb_tracker;
     o.item[W_SLOT+:SLOT_W] = SLOT_W'(slot);
     o.item[W_JOB+:JOB_W] = JOB_W'(job);
     o.item[W_TYPE+:TYPE_W] = d[D_TYPE+:TYPE_W];
-    o.item[W_OP+:OP_W] = j.op;
-    o.item[W_SCALE+:SCALE_W] = j.scale;
-    o.item[W_COUNT+:COUNT_W] = d[D_COUNT+:COUNT_W];
+    set_item_format(o.item, format_of(j));
     o.item[W_EPOCH+:EPOCH_W] = f_epoch;
     o.item[W_SEQ+:SEQ_W] = f_seq;
     o.item[W_OUT_PORT+:PORT_W] = j.out_port;
@@ -387,13 +402,14 @@ module tb_tracker;
           o.reply_data[Q_KIND+:KIND_W] = KIND_RESEND;
           o.reply_data[Q_EPOCH+:EPOCH_W] = model[slot].h_epoch;
           o.reply_data[Q_EGRESS+:PORT_W] = j.out_port;
+          o.reply_data[Q_FORMAT+:FORMAT_W] = model[slot].h_format;
           o.stat_kind = STAT_REPLAYS;
         end
       end
     end else if (flags[FLAG_RESULT]) begin
       o.row = 2;
       if (live && j.inner && held_any && model[slot].h_seq == f_seq && model[slot].h_state == HELD_PARTIAL &&
-          model[slot].ready && d[D_COUNT+:COUNT_W] == COUNT_W'(j.count)) begin
+          model[slot].ready && d[D_COUNT+:COUNT_W] == model[slot].h_format[FMT_COUNT+:COUNT_W]) begin
         model[slot].h_state = HELD_DONE;
         model[slot].ready = 0;
         o.item[W_KIND+:WORK_W] = WORK_OVERWRITE;
@@ -401,6 +417,7 @@ module tb_tracker;
         o.item[W_COMPLETE] = 1;
         o.item[W_RES_KIND+:KIND_W] = KIND_RESULT;
         o.item[W_EPOCH+:EPOCH_W] = model[slot].h_epoch;
+        set_item_format(o.item, model[slot].h_format);
         o.stat_kind = STAT_FRAMES;
       end
     end else if (!live) begin
@@ -415,6 +432,7 @@ module tb_tracker;
       o.row = 5;
       o.reply = 1;
       o.reply_data[Q_EPOCH+:EPOCH_W] = model[slot].h_epoch;
+      o.reply_data[Q_FORMAT+:FORMAT_W] = model[slot].h_format;
       if (model[slot].h_state == HELD_PARTIAL) begin
         o.reply_data[Q_KIND+:KIND_W]   = KIND_RESEND;
         o.reply_data[Q_EGRESS+:PORT_W] = j.out_port;
@@ -478,6 +496,7 @@ module tb_tracker;
       model[slot].h_seq = model[slot].a_seq;
       model[slot].h_copy = model[slot].a_copy;
       model[slot].h_state = j.inner ? HELD_PARTIAL : HELD_DONE;
+      model[slot].h_format = format_of(j);
       model[slot].ready = 0;
       o.item[W_COMPLETE] = 1;
       o.item[W_RES_KIND+:KIND_W] = j.inner ? KIND_PARTIAL : KIND_RESULT;
@@ -526,6 +545,8 @@ module tb_tracker;
   expected_work_t work_q[$];
   int tracker_least = 1 << 30;  // least cycles from acceptance to a work item
   int overwrite_flags_seen = 0;  // overwrites whose frame has ERROR or SAT
+  logic [WORK_ITEM_W-1:0] overwrite_log[$];  // overwrite work items as they left
+  int old_count[JOBS];  // COUNT of each job before its last format change
 
   typedef struct {
     int due;
@@ -941,6 +962,7 @@ module tb_tracker;
                   });
         end else begin
           `EXPECT("work item", m_work_data, w.item);
+          if (w.item[W_KIND+:WORK_W] == WORK_OVERWRITE) overwrite_log.push_back(m_work_data);
           if (w.item[W_COMPLETE]) begin
             dn.due = cycle + $urandom_range(done_delay_min, done_delay_max);
             if (dn.due <= done_last_due) dn.due = done_last_due + 1;
@@ -955,6 +977,10 @@ module tb_tracker;
             dn.data[R_EPOCH+:EPOCH_W] = w.item[W_EPOCH+:EPOCH_W];
             dn.data[R_SEQ+:SEQ_W] = w.item[W_SEQ+:SEQ_W];
             dn.data[R_OUT_PORT+:PORT_W] = w.item[W_OUT_PORT+:PORT_W];
+            dn.data[R_FORMAT+FMT_OP+:OP_W] = w.item[W_OP+:OP_W];
+            dn.data[R_FORMAT+FMT_OUT_TYPE+:TYPE_W] = w.item[W_OUT_TYPE+:TYPE_W];
+            dn.data[R_FORMAT+FMT_COUNT+:COUNT_W] = w.item[W_COUNT+:COUNT_W];
+            dn.data[R_FORMAT+FMT_SCALE+:SCALE_W] = w.item[W_SCALE+:SCALE_W];
             done_q.push_back(dn);
           end
         end
@@ -1146,8 +1172,9 @@ module tb_tracker;
     jobs[j].parent_epoch = 16'h0100 + 16'(j);
     jobs[j].in_type = 4'($urandom_range(0, 3));
     jobs[j].op = (jobs[j].in_type == BBK_TYPE_INT32) ? BBK_OP_SUM : 4'($urandom_range(0, 3));
-    jobs[j].out_type = jobs[j].in_type;
+    jobs[j].out_type = 4'($urandom_range(0, 3));
     jobs[j].count = $urandom_range(1, 512);
+    old_count[j] = jobs[j].count;
     jobs[j].inner = inner;
     jobs[j].out_port = 2'($urandom_range(0, PORTS - 1));
     jobs[j].scale = 8'($urandom);
@@ -1155,8 +1182,27 @@ module tb_tracker;
     commit_job(j);
   endtask
 
-  // Changes a job's epoch and slot range, keeping the old mapping as the previous one.
-  task automatic modify_job(int j, int base, int range);
+  task automatic set_format(int j, bit [3:0] in_type, bit [3:0] op, bit [3:0] out_type, int count,
+                            bit [7:0] scale);
+    jobs[j].in_type = in_type;
+    jobs[j].op = op;
+    jobs[j].out_type = out_type;
+    jobs[j].count = count;
+    jobs[j].scale = scale;
+    commit_job(j);
+  endtask
+
+  // Changes a job's epoch and slot range, keeping the old mapping as the previous
+  // one, and with reformat its output type, COUNT, SCALE and, for a float input,
+  // its operation.
+  task automatic modify_job(int j, int base, int range, bit reformat = 0);
+    if (reformat) begin
+      old_count[j] = jobs[j].count;
+      jobs[j].out_type = 4'($urandom_range(0, 3));
+      jobs[j].count = $urandom_range(1, 512);
+      jobs[j].scale = 8'($urandom);
+      if (jobs[j].in_type != BBK_TYPE_INT32) jobs[j].op = 4'($urandom_range(0, 3));
+    end
     jobs[j].prev_base = jobs[j].base;
     jobs[j].prev_range = jobs[j].range;
     jobs[j].prev_epoch = jobs[j].epoch;
@@ -1440,7 +1486,7 @@ module tb_tracker;
              0,
              BBK_TYPE_FIX32,
              jobs[10+j].op,
-             jobs[10+j].count,
+             ($urandom_range(0, 1) != 0) ? jobs[10+j].count : old_count[10+j],
              8'(1 << FLAG_RESULT) | 8'($urandom_range(0, 3) << FLAG_ERROR)
              ), $urandom_range(0, 1));
         1:
@@ -1462,7 +1508,7 @@ module tb_tracker;
         end
         4: send(make_desc(16'($urandom), epoch, seq, rank, 0, 0, 1, 0));
         5: begin
-          modify_job(10 + j, j * 6, 3 + ((j + f) % 3));
+          modify_job(10 + j, j * 6, 3 + ((j + f) % 3), 1'($urandom_range(0, 1)));
         end
         default:
         contribute(10 + j, epoch, seq, rank, ($urandom_range(0, 3) == 0) ? $urandom_range(0, 6
@@ -1582,6 +1628,105 @@ module tb_tracker;
     expect_rows("newer round after its done", '{5});
   endtask
 
+  function automatic logic [REPLY_W-1:0] reply_back(int back);
+    return reply_log[reply_log.size()-back];
+  endfunction
+
+  // A held round is replayed in the format of its own epoch after two later
+  // commits, first with the format unchanged and then with it changed. A
+  // round of the newest epoch is then replayed in the new format.
+  task automatic scenario_format_replay();
+    bit [FORMAT_W-1:0] round_format;
+    bit [15:0] round_epoch;
+    for (int pass = 0; pass < 2; pass++) begin
+      bit changed;
+      changed = (pass == 1);
+      clear_range(36, 4);
+      set_job(26, 36, 4, 2);
+      set_format(26, BBK_TYPE_FP32, BBK_OP_SUM, BBK_TYPE_FP32, 8, 0);
+      @(posedge clk);
+      for (int seq = 0; seq < 4; seq++) full_round(26, 32'(seq));
+      drain();
+      round_format = format_of(jobs[26]);
+      round_epoch  = jobs[26].epoch;
+      modify_job(26, 36, 4);
+      if (changed) set_format(26, BBK_TYPE_FP32, BBK_OP_SUM, BBK_TYPE_BF16, 16, 0);
+      @(posedge clk);
+      modify_job(26, 36, 4);
+      @(posedge clk);
+      `EXPECT("format after the commits differs", format_of(jobs[26]) != round_format, changed)
+      send(make_desc(16'd26, round_epoch, 2, 1, BBK_TYPE_FP32, BBK_OP_SUM, 8, 0));
+      drain();
+      expect_rows($sformatf("replay two epochs on, format changed %0b", changed), '{5});
+      `EXPECT("replay two epochs on", {reply_back(1)[Q_KIND+:KIND_W], reply_back(1)[Q_EPOCH+:EPOCH_W],
+                                       reply_back(1)[Q_FORMAT+:FORMAT_W]}, {
+              KIND_REPLAY, round_epoch, round_format})
+    end
+    full_round(26, 6);
+    drain();
+    contribute(26, jobs[26].epoch, 6, 0);
+    drain();
+    expect_rows("replay in the newest epoch", '{12, 10, 5});
+    `EXPECT("replay format in the newest epoch", reply_back(1)[Q_FORMAT+:FORMAT_W], format_of(jobs[26]))
+  endtask
+
+  // A parent's result for an inner round of the previous epoch is taken when
+  // its count is the round's, and overwrites with the round's format. Resends
+  // up carry the round's format. The second job changes only SCALE.
+  task automatic scenario_format_overwrite();
+    bit [FORMAT_W-1:0] round_format;
+    bit [15:0] round_epoch;
+    set_job(27, 32, 4, 2, 1);
+    set_format(27, BBK_TYPE_BF16, BBK_OP_SUM, BBK_TYPE_BF16, 12, 0);
+    @(posedge clk);
+    full_round(27, 0);
+    drain();
+    round_format = format_of(jobs[27]);
+    round_epoch  = jobs[27].epoch;
+    modify_job(27, 32, 4);
+    set_format(27, BBK_TYPE_BF16, BBK_OP_SUM, BBK_TYPE_BF16, 6, 0);
+    @(posedge clk);
+    send(make_desc(16'd27, round_epoch, 0, 1, BBK_TYPE_BF16, BBK_OP_SUM, 12, 0));
+    send(make_desc(16'd27, 16'd41, 0, 0, BBK_TYPE_BF16, BBK_OP_SUM, 12, 8'(1 << FLAG_NACK)));
+    send(make_desc(16'd27, 16'd41, 0, 0, BBK_TYPE_BF16, BBK_OP_SUM, 6, 8'(1 << FLAG_RESULT)));
+    send(make_desc(16'd27, 16'd41, 0, 0, BBK_TYPE_BF16, BBK_OP_SUM, 12, 8'(1 << FLAG_RESULT)));
+    drain();
+    expect_rows("inner round after a COUNT change", '{5, 1, 2, 2});
+    `EXPECT("resend up by a member", {reply_back(4)[Q_KIND+:KIND_W], reply_back(4)[Q_EPOCH+:EPOCH_W],
+                                      reply_back(4)[Q_FORMAT+:FORMAT_W]}, {
+            KIND_RESEND, round_epoch, round_format})
+    `EXPECT("resend up by the parent", {reply_back(3)[Q_KIND+:KIND_W], reply_back(3)[Q_FORMAT+:FORMAT_W]}, {
+            KIND_RESEND, round_format})
+    if (overwrite_log.size() == 0) begin
+      fail("no overwrite after a COUNT change");
+    end else begin
+      logic [WORK_ITEM_W-1:0] item = overwrite_log[overwrite_log.size()-1];
+      `EXPECT("overwrite after a COUNT change", {item[W_SLOT+:SLOT_W], item[W_COUNT+:COUNT_W],
+                                                 item[W_OUT_TYPE+:TYPE_W], item[W_OP+:OP_W], item[W_EPOCH+:EPOCH_W]}, {
+              SLOT_W'(32), COUNT_W'(12), BBK_TYPE_BF16, BBK_OP_SUM, round_epoch})
+    end
+
+    set_job(28, 48, 4, 2, 1);
+    set_format(28, BBK_TYPE_FP32, BBK_OP_EXACT, BBK_TYPE_FP32, 12, 3);
+    @(posedge clk);
+    full_round(28, 0);
+    drain();
+    modify_job(28, 48, 4);
+    set_format(28, BBK_TYPE_FP32, BBK_OP_EXACT, BBK_TYPE_FP32, 12, 0);
+    @(posedge clk);
+    send(make_desc(16'd28, 16'd41, 0, 0, BBK_TYPE_FP32, BBK_OP_EXACT, 12, 8'(1 << FLAG_RESULT)));
+    drain();
+    expect_rows("inner round after a SCALE change", '{2});
+    if (overwrite_log.size() == 0) begin
+      fail("no overwrite after a SCALE change");
+    end else begin
+      logic [WORK_ITEM_W-1:0] item = overwrite_log[overwrite_log.size()-1];
+      `EXPECT("overwrite after a SCALE change", {item[W_SLOT+:SLOT_W], item[W_TYPE+:TYPE_W],
+                                                 item[W_OP+:OP_W], item[W_SCALE+:SCALE_W]}, {
+              SLOT_W'(48), BBK_TYPE_FP32, BBK_OP_EXACT, 8'd3})
+    end
+  endtask
+
   initial begin
     wait_cycles(6);
     scenario_basic();
@@ -1593,6 +1738,8 @@ module tb_tracker;
     scenario_overwrite_race();
     scenario_done_race();
     scenario_stale_done();
+    scenario_format_replay();
+    scenario_format_overwrite();
     scenario_slot_reuse();
     scenario_check_backlog();
     work_ready_percent = 60;
