@@ -315,12 +315,13 @@ Field            Bits Meaning
 ``S_H_STATE``    2    none, done or partial-sent (``HELD_*``)
 ================ ==== ==============================================================
 
-The held round keeps its own format, the job's operation, output type,
-``COUNT`` and ``SCALE`` in the round's epoch, for as long as the slot holds it.
-A round opens and completes only in the job's current epoch, because row 7
-NACKs every older epoch first, so the decision that completes a round writes
-the entry's format into ``S_H_FORMAT``. The format is data beside the held
-epoch and sequence and adds no compare to the decision loop. Row 2 compares the
+The held round keeps its format, the operation, output type, ``COUNT`` and
+``SCALE`` that the job had in the round's epoch, for as long as the slot holds
+the round. Row 7 NACKs every older epoch before a round can open or complete,
+so rounds open and complete only in the job's current epoch, and the decision
+that completes a round writes the entry's format into ``S_H_FORMAT``. The
+format is data beside the held epoch and sequence and adds no compare to the
+decision loop. Row 2 compares the
 parent's count with the held ``COUNT``, and that compare is made in the compare
 stage like the others: against the RAM word, against the input state of the
 decision ahead, and against that decision's job ``COUNT`` for a round it
