@@ -226,26 +226,18 @@ localparam J_PARENT_RANK = J_PARENT_TAG + TAG_W;
 localparam J_PARENT_PORT = J_PARENT_RANK + RANK_W;
 localparam J_GROUP = J_PARENT_PORT + SWPORT_W;
 localparam J_QUANTUM = J_GROUP + GROUP_W;
-localparam J_PREV_FORMAT = J_QUANTUM + QUANTUM_W;  // format of the previous epoch's rounds
-localparam JOB_ENTRY_W = J_PREV_FORMAT + FORMAT_W;
+localparam JOB_ENTRY_W = J_QUANTUM + QUANTUM_W;
 
 // JOB FRAME LENGTHS
-// Bytes of each frame form of a job on the egress bus, written with every
-// commit. A reply adds its requester's header to F_PAYLOAD.
+// Bytes on the egress bus of a job's current header and of its frames in the
+// current format, written with every commit. A waiting frame is charged its
+// own round's format behind F_HEADER.
 localparam FLEN_W = 12;
 localparam F_RESULT = 0;
 localparam F_PARTIAL = F_RESULT + FLEN_W;
-localparam F_PAYLOAD = F_PARTIAL + FLEN_W;
-localparam F_CREDIT = F_PAYLOAD + FLEN_W;  // turn credit, zero for one frame a turn
+localparam F_HEADER = F_PARTIAL + FLEN_W;
+localparam F_CREDIT = F_HEADER + FLEN_W;  // turn credit, zero for one frame a turn
 localparam JOB_FRAME_W = F_CREDIT + QUANTUM_W;
-
-// PREVIOUS-EPOCH FRAME LENGTHS
-// A resend-up and the payload of a replay of the previous epoch's round, behind
-// the current header.
-localparam P_EPOCH = 0;
-localparam P_PARTIAL = P_EPOCH + EPOCH_W;
-localparam P_PAYLOAD = P_PARTIAL + FLEN_W;
-localparam JOB_PREV_FRAME_W = P_PAYLOAD + FLEN_W;
 localparam [FLEN_W-1:0] HDR_BYTES_MIN = 12'd66;  // IPv4, no 802.1Q
 localparam [FLEN_W-1:0] HDR_BYTES_MAX = 12'd90;  // IPv6 with 802.1Q
 localparam [QUANTUM_W-1:0] NOJOB_CREDIT = 16'd90;  // NACKs whose tag names no job

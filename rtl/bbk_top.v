@@ -123,11 +123,8 @@ module bbk_top #(
   wire [JOB_ENTRY_W-1:0] trk_rd_entry;
   wire [PORTS-1:0] egr_rd_en;
   wire [PORTS*JOB_W-1:0] egr_rd_job;
-  wire [PORTS*EPOCH_W-1:0] egr_rd_epoch;
   wire [PORTS*JOB_ENTRY_W-1:0] egr_rd_entry;
   wire [PORTS*TPL_W-1:0] egr_rd_tpl;
-  wire [PORTS-1:0] egr_rd_lost;
-  wire [PORTS-1:0] egr_rd_changed;
   wire [PORTS*JOB_W-1:0] egr_pe_job;
   wire [PORTS*EPOCH_W-1:0] egr_pe_epoch;
   wire cfg_rd_en;
@@ -149,7 +146,6 @@ module bbk_top #(
   wire [JOBS*TIMEOUT_W-1:0] job_timeout;
   wire [JOBS*QUANTUM_W-1:0] job_quantum_unused;  // folded into the credit of job_frame
   wire [JOBS*JOB_FRAME_W-1:0] job_frame;
-  wire [JOBS*JOB_PREV_FRAME_W-1:0] job_prev_frame;
 
   // TRACKER TO ACCUMULATOR
   wire work_valid;
@@ -294,11 +290,8 @@ module bbk_top #(
       .trk_rd_entry  (trk_rd_entry),
       .egr_rd_en     (egr_rd_en),
       .egr_rd_job    (egr_rd_job),
-      .egr_rd_epoch  (egr_rd_epoch),
       .egr_rd_entry  (egr_rd_entry),
       .egr_rd_tpl    (egr_rd_tpl),
-      .egr_rd_lost   (egr_rd_lost),
-      .egr_rd_changed(egr_rd_changed),
       .egr_pe_job    (egr_pe_job),
       .egr_pe_epoch  (egr_pe_epoch),
       .cfg_rd_en     (cfg_rd_en),
@@ -319,8 +312,7 @@ module bbk_top #(
       .job_down      (job_down),
       .job_timeout   (job_timeout),
       .job_quantum   (job_quantum_unused),
-      .job_frame     (job_frame),
-      .job_prev_frame(job_prev_frame)
+      .job_frame     (job_frame)
   );
 
   bbk_slot_tracker #(
@@ -485,16 +477,12 @@ module bbk_top #(
       .chk_partial   (chk_partial),
       .egr_rd_en     (egr_rd_en),
       .egr_rd_job    (egr_rd_job),
-      .egr_rd_epoch  (egr_rd_epoch),
       .egr_rd_entry  (egr_rd_entry),
       .egr_rd_tpl    (egr_rd_tpl),
-      .egr_rd_lost   (egr_rd_lost),
-      .egr_rd_changed(egr_rd_changed),
       .egr_pe_job    (egr_pe_job),
       .egr_pe_epoch  (egr_pe_epoch),
       .job_down      (job_down),
       .job_frame     (job_frame),
-      .job_prev_frame(job_prev_frame),
       .purge_valid   (purge_valid),
       .purge_job     (purge_job),
       .purge_done    (purge_done),

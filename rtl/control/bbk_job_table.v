@@ -10,11 +10,8 @@ module bbk_job_table #(
     trk_rd_entry,
     egr_rd_en,
     egr_rd_job,
-    egr_rd_epoch,
     egr_rd_entry,
     egr_rd_tpl,
-    egr_rd_lost,
-    egr_rd_changed,
     egr_pe_job,
     egr_pe_epoch,
     cfg_rd_en,
@@ -35,8 +32,7 @@ module bbk_job_table #(
     job_down,
     job_timeout,
     job_quantum,
-    job_frame,
-    job_prev_frame
+    job_frame
 );
 
   `include "bbk_defs.vh"
@@ -44,7 +40,7 @@ module bbk_job_table #(
 
   // The state and parent epoch have writers of their own, so they live in
   // flops and every other field lives in RAM. Each read port has its own RAM
-  // copy, because six 366-bit and five 416-bit 64-way read muxes cost more
+  // copy, because six 340-bit and five 416-bit 64-way read muxes cost more
   // than the flops they would read.
   localparam READERS = PORTS + 2;
   localparam CFG = 0;
@@ -63,11 +59,8 @@ module bbk_job_table #(
   output wire [JOB_ENTRY_W-1:0] trk_rd_entry;
   input wire [PORTS-1:0] egr_rd_en;
   input wire [PORTS*JOB_W-1:0] egr_rd_job;
-  input wire [PORTS*EPOCH_W-1:0] egr_rd_epoch;  // epoch of the round the frame carries
   output wire [PORTS*JOB_ENTRY_W-1:0] egr_rd_entry;
   output wire [PORTS*TPL_W-1:0] egr_rd_tpl;
-  output wire [PORTS-1:0] egr_rd_lost;  // the round's epoch is neither the current nor the previous
-  output wire [PORTS-1:0] egr_rd_changed;  // the previous epoch's round, whose format has changed since
   input wire [PORTS*JOB_W-1:0] egr_pe_job;
   output wire [PORTS*EPOCH_W-1:0] egr_pe_epoch;
   input wire cfg_rd_en;
@@ -89,7 +82,6 @@ module bbk_job_table #(
   output wire [JOBS*TIMEOUT_W-1:0] job_timeout;
   output wire [JOBS*QUANTUM_W-1:0] job_quantum;
   output wire [JOBS*JOB_FRAME_W-1:0] job_frame;
-  output wire [JOBS*JOB_PREV_FRAME_W-1:0] job_prev_frame;
 
   // WRITE PORT REGISTERS
   // Commits and state writes land one cycle after they are issued, because
@@ -131,7 +123,6 @@ module bbk_job_table #(
   reg [TIMEOUT_W-1:0] timeout_reg[0:JOBS-1];
   reg [QUANTUM_W-1:0] quantum_reg[0:JOBS-1];
   reg [JOB_FRAME_W-1:0] frame_reg[0:JOBS-1];
-  reg [JOB_PREV_FRAME_W-1:0] prev_frame_reg[0:JOBS-1];
 
   wire [WORD_W-1:0] commit_word = {
     commit_tpl_reg, commit_entry_reg[JOB_ENTRY_W-1:UPPER_LSB], commit_entry_reg[J_PARENT_EPOCH-1:J_MEMBERS]
@@ -139,9 +130,9 @@ module bbk_job_table #(
   wire [1:0] commit_state = commit_entry_reg[J_STATE+:2];
 
   // FRAME LENGTHS OF THE COMMIT
-  // A partial or resend-up of an exact-mode job carries FIX32 whatever the
-  // output type. The credit floor is the longest frame any job of this count
-  // can have, a 4-byte payload behind the longest header.
+  // A partial of an exact-mode job carries FIX32 whatever the output type. The
+  // credit floor is the longest frame any job of this count can have, a 4-byte
+  // payload behind the longest header.
   wire [COUNT_W-1:0] commit_count = commit_entry_reg[J_COUNT+:COUNT_W];
   wire [TYPE_W-1:0] commit_out_type = commit_entry_reg[J_OUT_TYPE+:TYPE_W];
   wire commit_exact = (commit_entry_reg[J_OP+:OP_W] == BBK_OP_EXACT);
@@ -154,24 +145,12 @@ module bbk_job_table #(
   wire [FLEN_W-1:0] commit_longest = HDR_BYTES_MAX + commit_wide_payload;
   wire [QUANTUM_W-1:0] commit_floor = {{(QUANTUM_W - FLEN_W) {1'b0}}, commit_longest};
 
-  // PREVIOUS-EPOCH LENGTHS
-  wire [FMT_SCALE-1:0] commit_prev = commit_entry_reg[J_PREV_FORMAT+:FMT_SCALE];
-  wire [COUNT_W-1:0] prev_count = commit_prev[FMT_COUNT+:COUNT_W];
-  wire [TYPE_W-1:0] prev_out_type = commit_prev[FMT_OUT_TYPE+:TYPE_W];
-  wire prev_exact = (commit_prev[FMT_OP+:OP_W] == BBK_OP_EXACT);
-  wire [TYPE_W-1:0] prev_partial_type = prev_exact ? BBK_TYPE_FIX32 : prev_out_type;
-  wire [FLEN_W-1:0] prev_payload = payload_length(prev_count, prev_out_type);
-  wire [FLEN_W-1:0] prev_partial_payload = payload_length(prev_count, prev_partial_type);
-
   reg [JOB_FRAME_W-1:0] commit_frame;
-  wire [JOB_PREV_FRAME_W-1:0] commit_prev_frame = {
-    prev_payload, commit_header + prev_partial_payload, commit_entry_reg[J_PREV_EPOCH+:EPOCH_W]
-  };
 
   always @(*) begin
     commit_frame[F_RESULT+:FLEN_W]  = commit_header + commit_payload;
     commit_frame[F_PARTIAL+:FLEN_W] = commit_header + commit_partial_payload;
-    commit_frame[F_PAYLOAD+:FLEN_W] = commit_payload;
+    commit_frame[F_HEADER+:FLEN_W]  = commit_header;
     if (commit_quantum == {QUANTUM_W{1'b0}} || commit_quantum >= commit_floor) begin
       commit_frame[F_CREDIT+:QUANTUM_W] = commit_quantum;
     end else begin
@@ -192,7 +171,6 @@ module bbk_job_table #(
         timeout_reg[j] <= {TIMEOUT_W{1'b0}};
         quantum_reg[j] <= {QUANTUM_W{1'b0}};
         frame_reg[j] <= {JOB_FRAME_W{1'b0}};
-        prev_frame_reg[j] <= {JOB_PREV_FRAME_W{1'b0}};
       end
     end else begin
       if (pe_valid && !(commit_valid_reg && commit_job_reg == pe_job)
@@ -213,7 +191,6 @@ module bbk_job_table #(
         timeout_reg[commit_job_reg] <= commit_entry_reg[J_TIMEOUT+:TIMEOUT_W];
         quantum_reg[commit_job_reg] <= commit_entry_reg[J_QUANTUM+:QUANTUM_W];
         frame_reg[commit_job_reg] <= commit_frame;
-        prev_frame_reg[commit_job_reg] <= commit_prev_frame;
       end
     end
   end
@@ -226,53 +203,31 @@ module bbk_job_table #(
       assign job_timeout[g*TIMEOUT_W+:TIMEOUT_W] = timeout_reg[g];
       assign job_quantum[g*QUANTUM_W+:QUANTUM_W] = quantum_reg[g];
       assign job_frame[g*JOB_FRAME_W+:JOB_FRAME_W] = frame_reg[g];
-      assign job_prev_frame[g*JOB_PREV_FRAME_W+:JOB_PREV_FRAME_W] = prev_frame_reg[g];
     end
   endgenerate
 
   // READ PORTS
   // The RAM returns the word as it was before a commit in the read cycle, so
   // the flop fields are sampled in that same cycle to keep the snapshot whole.
-  // An egress read names the epoch of its round, and a round of the previous
-  // epoch reads that epoch's format in place of the current one.
   wire [READERS-1:0] rd_en = {trk_rd_en, egr_rd_en, cfg_rd_en};
   wire [READERS*JOB_W-1:0] rd_job = {trk_rd_job, egr_rd_job, cfg_rd_job};
-  wire [READERS*EPOCH_W-1:0] rd_epoch = {{EPOCH_W{1'b0}}, egr_rd_epoch, {EPOCH_W{1'b0}}};
   wire [READERS*JOB_ENTRY_W-1:0] rd_entry;
   wire [TRK*TPL_W-1:0] rd_tpl;
-  wire [TRK-1:0] rd_lost;
-  wire [TRK-1:0] rd_changed;
 
   generate
     for (g = 0; g < READERS; g = g + 1) begin : g_reader
       // The tracker never reads templates, so its copy holds the entry only.
       localparam WIDTH = (g == TRK) ? STORED_W : WORD_W;
-      localparam ROUND_READER = (g != CFG) && (g != TRK);
       wire [JOB_W-1:0] job = rd_job[g*JOB_W+:JOB_W];
       wire [WIDTH-1:0] word;
       reg [1:0] state_s1_reg;
       reg [EPOCH_W-1:0] parent_epoch_s1_reg;
-      reg [EPOCH_W-1:0] epoch_s1_reg;
       reg written_s1_reg;
       reg [JOB_ENTRY_W-1:0] entry_s2_reg;
-      reg [JOB_ENTRY_W-1:0] entry_s1;
 
-      // ROUND FORMAT
       wire [JOB_ENTRY_W-1:0] stored_entry = {
         word[STORED_W-1:LOWER_W], parent_epoch_s1_reg, word[LOWER_W-1:0], state_s1_reg
       };
-      wire [FORMAT_W-1:0] prev_format = stored_entry[J_PREV_FORMAT+:FORMAT_W];
-      wire previous = ROUND_READER && (epoch_s1_reg == stored_entry[J_PREV_EPOCH+:EPOCH_W]);
-
-      always @(*) begin
-        entry_s1 = stored_entry;
-        if (previous) begin
-          entry_s1[J_OP+:OP_W] = prev_format[FMT_OP+:OP_W];
-          entry_s1[J_OUT_TYPE+:TYPE_W] = prev_format[FMT_OUT_TYPE+:TYPE_W];
-          entry_s1[J_COUNT+:COUNT_W] = prev_format[FMT_COUNT+:COUNT_W];
-          entry_s1[J_SCALE+:SCALE_W] = prev_format[FMT_SCALE+:SCALE_W];
-        end
-      end
 
       bbk_ram_1r1w #(
           .WIDTH (WIDTH),
@@ -292,19 +247,17 @@ module bbk_job_table #(
         if (rst) begin
           state_s1_reg <= JOB_FREE;
           parent_epoch_s1_reg <= {EPOCH_W{1'b0}};
-          epoch_s1_reg <= {EPOCH_W{1'b0}};
           written_s1_reg <= 1'b0;
           entry_s2_reg <= {JOB_ENTRY_W{1'b0}};
         end else begin
           if (rd_en[g]) begin
             state_s1_reg <= state_reg[job];
             parent_epoch_s1_reg <= parent_epoch_reg[job];
-            epoch_s1_reg <= rd_epoch[g*EPOCH_W+:EPOCH_W];
             written_s1_reg <= written_reg[job];
           end
           // A word never committed reads as zero, so nothing leaves as X.
           if (written_s1_reg) begin
-            entry_s2_reg <= entry_s1;
+            entry_s2_reg <= stored_entry;
           end else begin
             entry_s2_reg <= {JOB_ENTRY_W{1'b0}};
           end
@@ -315,36 +268,18 @@ module bbk_job_table #(
 
       if (g != TRK) begin : g_tpl
         reg [TPL_W-1:0] tpl_s2_reg;
-        reg lost_s2_reg;
-        reg changed_s2_reg;
-        wire lost = ROUND_READER && !previous && (epoch_s1_reg != stored_entry[J_EPOCH+:EPOCH_W]);
-        wire [FORMAT_W-1:0] current_format = {
-          stored_entry[J_SCALE+:SCALE_W],
-          stored_entry[J_COUNT+:COUNT_W],
-          stored_entry[J_OUT_TYPE+:TYPE_W],
-          stored_entry[J_OP+:OP_W]
-        };
-        wire changed = previous && (prev_format != current_format);
 
         always @(posedge clk) begin
           if (rst) begin
             tpl_s2_reg <= {TPL_W{1'b0}};
-            lost_s2_reg <= 1'b0;
-            changed_s2_reg <= 1'b0;
           end else if (written_s1_reg) begin
             tpl_s2_reg <= word[WIDTH-1:STORED_W];
-            lost_s2_reg <= lost;
-            changed_s2_reg <= changed;
           end else begin
             tpl_s2_reg <= {TPL_W{1'b0}};
-            lost_s2_reg <= 1'b0;
-            changed_s2_reg <= 1'b0;
           end
         end
 
         assign rd_tpl[g*TPL_W+:TPL_W] = tpl_s2_reg;
-        assign rd_lost[g] = lost_s2_reg;
-        assign rd_changed[g] = changed_s2_reg;
       end
     end
   endgenerate
@@ -354,10 +289,6 @@ module bbk_job_table #(
   assign cfg_rd_tpl   = rd_tpl[CFG*TPL_W+:TPL_W];
   assign egr_rd_entry = rd_entry[EGR*JOB_ENTRY_W+:PORTS*JOB_ENTRY_W];
   assign egr_rd_tpl   = rd_tpl[EGR*TPL_W+:PORTS*TPL_W];
-
-  wire [1:0] cfg_flags_unused = {rd_lost[CFG], rd_changed[CFG]};
-  assign egr_rd_lost    = rd_lost[EGR+:PORTS];
-  assign egr_rd_changed = rd_changed[EGR+:PORTS];
 
   // PARENT EPOCH READ PORTS
   // Each result port reads a job's parent epoch again late in a partial's

@@ -128,7 +128,6 @@ module bbk_reconfig #(
   reg [RANGE_W-1:0] old_range;
   reg [RECIP_W-1:0] old_recip;
   reg [EPOCH_W-1:0] old_epoch;
-  reg [FORMAT_W-1:0] old_format;
   reg [WAIT_W-1:0] wait_reg;
   reg [2:0] result_reg;
   reg done_reg;
@@ -148,8 +147,6 @@ module bbk_reconfig #(
   wire [TYPE_W-1:0] new_out_type = entry_reg[J_OUT_TYPE+:TYPE_W];
   wire [COUNT_W-1:0] new_count = entry_reg[J_COUNT+:COUNT_W];
   wire [PORT_W-1:0] new_out_port = entry_reg[J_OUT_PORT+:PORT_W];
-  wire [SCALE_W-1:0] new_scale = entry_reg[J_SCALE+:SCALE_W];
-  wire [FORMAT_W-1:0] new_format = {new_scale, new_count, new_out_type, new_op};
   wire [TIMEOUT_W-1:0] new_timeout = entry_reg[J_TIMEOUT+:TIMEOUT_W];
 
   wire [END_W-1:0] old_end = {{(END_W - SLOT_W) {1'b0}}, old_base} + {1'b0, old_range};
@@ -372,12 +369,6 @@ module bbk_reconfig #(
       old_range <= cfg_rd_entry[J_RANGE+:RANGE_W];
       old_recip <= cfg_rd_entry[J_RECIP+:RECIP_W];
       old_epoch <= cfg_rd_entry[J_EPOCH+:EPOCH_W];
-      old_format <= {
-        cfg_rd_entry[J_SCALE+:SCALE_W],
-        cfg_rd_entry[J_COUNT+:COUNT_W],
-        cfg_rd_entry[J_OUT_TYPE+:TYPE_W],
-        cfg_rd_entry[J_OP+:OP_W]
-      };
     end
   end
 
@@ -392,13 +383,11 @@ module bbk_reconfig #(
       commit_entry_reg[J_PREV_RANGE+:RANGE_W] = old_range;
       commit_entry_reg[J_PREV_RECIP+:RECIP_W] = old_recip;
       commit_entry_reg[J_PREV_EPOCH+:EPOCH_W] = old_epoch;
-      commit_entry_reg[J_PREV_FORMAT+:FORMAT_W] = old_format;
     end else begin
       commit_entry_reg[J_PREV_BASE+:SLOT_W] = new_base;
       commit_entry_reg[J_PREV_RANGE+:RANGE_W] = new_range;
       commit_entry_reg[J_PREV_RECIP+:RECIP_W] = quot_reg;
       commit_entry_reg[J_PREV_EPOCH+:EPOCH_W] = new_epoch;
-      commit_entry_reg[J_PREV_FORMAT+:FORMAT_W] = new_format;
     end
   end
 

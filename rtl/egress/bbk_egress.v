@@ -55,16 +55,12 @@ module bbk_egress #(
     chk_partial,
     egr_rd_en,
     egr_rd_job,
-    egr_rd_epoch,
     egr_rd_entry,
     egr_rd_tpl,
-    egr_rd_lost,
-    egr_rd_changed,
     egr_pe_job,
     egr_pe_epoch,
     job_down,
     job_frame,
-    job_prev_frame,
     purge_valid,
     purge_job,
     purge_done,
@@ -151,16 +147,12 @@ module bbk_egress #(
   // JOB TABLE
   output wire [PORTS-1:0] egr_rd_en;
   output wire [PORTS*JOB_W-1:0] egr_rd_job;
-  output wire [PORTS*EPOCH_W-1:0] egr_rd_epoch;
   input wire [PORTS*JOB_ENTRY_W-1:0] egr_rd_entry;
   input wire [PORTS*TPL_W-1:0] egr_rd_tpl;
-  input wire [PORTS-1:0] egr_rd_lost;
-  input wire [PORTS-1:0] egr_rd_changed;
   output wire [PORTS*JOB_W-1:0] egr_pe_job;
   input wire [PORTS*EPOCH_W-1:0] egr_pe_epoch;
   input wire [JOBS-1:0] job_down;
   input wire [JOBS*JOB_FRAME_W-1:0] job_frame;
-  input wire [JOBS*JOB_PREV_FRAME_W-1:0] job_prev_frame;
 
   // TEARDOWN AND COUNTERS
   input wire purge_valid;
@@ -253,6 +245,8 @@ module bbk_egress #(
       wire offer_copy;
       wire [REPLY_W-1:0] offer_data;
       wire [FLEN_W-1:0] offer_bytes;
+      wire taken_listed;
+      wire [FORMAT_W-1:0] taken_format;
       wire bld_discard_valid;
       wire [JOB_W-1:0] bld_discard_job;
       wire release_valid;
@@ -295,7 +289,6 @@ module bbk_egress #(
           .enq_data         (enq_data),
           .job_down         (job_down),
           .job_frame        (job_frame),
-          .job_prev_frame   (job_prev_frame),
           .purge_valid      (purge_valid),
           .purge_job        (purge_job),
           .purge_busy       (purge_lists_busy[p]),
@@ -311,6 +304,8 @@ module bbk_egress #(
           .offer_copy       (offer_copy),
           .offer_data       (offer_data),
           .offer_bytes      (offer_bytes),
+          .taken_listed     (taken_listed),
+          .taken_format     (taken_format),
           .bld_discard_valid(bld_discard_valid),
           .bld_discard_job  (bld_discard_job),
           .discard_valid    (discard_valid[p]),
@@ -371,11 +366,8 @@ module bbk_egress #(
           .chk_partial   (chk_partial[p]),
           .egr_rd_en     (egr_rd_en[p]),
           .egr_rd_job    (egr_rd_job[JOB_W*p+:JOB_W]),
-          .egr_rd_epoch  (egr_rd_epoch[EPOCH_W*p+:EPOCH_W]),
           .egr_rd_entry  (egr_rd_entry[JOB_ENTRY_W*p+:JOB_ENTRY_W]),
           .egr_rd_tpl    (egr_rd_tpl[TPL_W*p+:TPL_W]),
-          .egr_rd_lost   (egr_rd_lost[p]),
-          .egr_rd_changed(egr_rd_changed[p]),
           .egr_pe_job    (egr_pe_job[JOB_W*p+:JOB_W]),
           .egr_pe_epoch  (egr_pe_epoch[EPOCH_W*p+:EPOCH_W]),
           .offer_valid   (offer_valid),
@@ -390,6 +382,8 @@ module bbk_egress #(
           .offer_copy    (offer_copy),
           .offer_data    (offer_data),
           .offer_bytes   (offer_bytes),
+          .taken_listed  (taken_listed),
+          .taken_format  (taken_format),
           .wr_valid      (wr_valid),
           .wr_frame      (wr_frame),
           .wr_line       (wr_line),

@@ -14,7 +14,6 @@ module bbk_egress_enq #(
     enq_data,
     job_down,
     job_frame,
-    job_prev_frame,
     rq_hold,
     purge_running,
     purge_class,
@@ -54,6 +53,7 @@ module bbk_egress_enq #(
     e2_fields,
     e2_link_word,
     e2_result_id,
+    e2_format,
     enq_idle
 );
 
@@ -82,7 +82,6 @@ module bbk_egress_enq #(
   input wire [REPLY_W-1:0] enq_data;
   input wire [JOBS-1:0] job_down;
   input wire [JOBS*JOB_FRAME_W-1:0] job_frame;
-  input wire [JOBS*JOB_PREV_FRAME_W-1:0] job_prev_frame;
   input wire rq_hold;
   input wire purge_running;
   input wire [CLASS_W-1:0] purge_class;
@@ -122,6 +121,7 @@ module bbk_egress_enq #(
   output reg [FIELDS_W-1:0] e2_fields;
   output reg [ID_W+FLEN_W-1:0] e2_link_word;  // link RAM write data
   output reg [RESULT_ID_W-1:0] e2_result_id;  // result RAM write address
+  output reg [FORMAT_W-1:0] e2_format;  // format RAM write data
   output wire enq_idle;
 
   integer queue_entry;
@@ -250,7 +250,6 @@ module bbk_egress_enq #(
   reg [JOB_IDX_W-1:0] side_job_reg[0:ENTRIES-1];
   reg [ENTRIES-1:0] side_ipv6_reg;
   reg [ENTRIES-1:0] side_vlan_reg;
-  reg [EPOCH_W-1:0] side_epoch_reg[0:ENTRIES-1];  // epoch of the round asked for
   reg [ENTRIES-1:0] in_queue_reg;
 
   wire [KIND_W-1:0] enq_kind = enq_data[Q_KIND+:KIND_W];
@@ -264,7 +263,6 @@ module bbk_egress_enq #(
       side_job_reg[enq_index]   <= enq_data[Q_JOB+:JOB_IDX_W];
       side_ipv6_reg[enq_index]  <= enq_data[Q_ADDR];
       side_vlan_reg[enq_index]  <= enq_data[Q_ADDR+D_VLAN-D_IPV6];
-      side_epoch_reg[enq_index] <= enq_data[Q_EPOCH+:EPOCH_W];
     end
   end
 
@@ -344,33 +342,53 @@ module bbk_egress_enq #(
   assign e1_event = e1_drop | (e1_valid_reg & (|e1_queued)) | (rq_pop & rq_purged);
 
   // FRAME LENGTH AND CREDIT
-  wire [JOB_IDX_W-1:0] length_job = e1_valid_reg ? e1_job_index : rq_job_index;
-  wire [JOB_FRAME_W-1:0] frame = job_frame[JOB_FRAME_W*length_job+:JOB_FRAME_W];
-  wire [FLEN_W-1:0] reply_header = header_length(side_ipv6_reg[rq_head], side_vlan_reg[rq_head]);
-  wire [KIND_W-1:0] link_kind = e1_valid_reg ? e1_data_reg[R_KIND+:KIND_W] : rq_kind;
-  wire [CLASS_W-1:0] link_class = e1_valid_reg ? {{(CLASS_W - JOB_IDX_W) {1'b0}}, e1_job_index} : rq_class;
-  reg [FLEN_W-1:0] link_length;
+  // Every frame is charged its round's own format behind the job's current
+  // header, or behind the requester's header for a replay or NACK. The payload
+  // lengths are registered ahead of E1 and at the reply's enqueue, so that E1
+  // adds only the header.
+  wire [FORMAT_W-1:0] done0_format = done0_data_reg[R_FORMAT+:FORMAT_W];
+  wire done0_exact = (done0_format[FMT_OP+:OP_W] == BBK_OP_EXACT);
+  wire [TYPE_W-1:0] done0_out_type = done0_format[FMT_OUT_TYPE+:TYPE_W];
+  wire [TYPE_W-1:0] done0_type = ((done0_data_reg[R_KIND+:KIND_W] == KIND_PARTIAL) && done0_exact) ?
+      BBK_TYPE_FIX32 : done0_out_type;
+  reg [FLEN_W-1:0] e1_payload_reg;
+  reg [FORMAT_W-1:0] e1_format_reg;
 
-  // A replay or resend-up of the previous epoch's round is built in that
-  // epoch's format, so it is charged that format's lengths. After a CREATE the
-  // previous epoch is the current one with the same format.
-  wire [JOB_PREV_FRAME_W-1:0] prev_frame = job_prev_frame[JOB_PREV_FRAME_W*length_job+:JOB_PREV_FRAME_W];
-  wire [EPOCH_W-1:0] link_epoch = e1_valid_reg ? e1_data_reg[R_EPOCH+:EPOCH_W] : side_epoch_reg[rq_head];
-  wire link_prev = (link_epoch == prev_frame[P_EPOCH+:EPOCH_W]);
-  wire [FLEN_W-1:0] resend_length = link_prev ? prev_frame[P_PARTIAL+:FLEN_W] : frame[F_PARTIAL+:FLEN_W];
-  wire [FLEN_W-1:0] replay_payload = link_prev ? prev_frame[P_PAYLOAD+:FLEN_W] : frame[F_PAYLOAD+:FLEN_W];
-
-  always @(*) begin
-    case (link_kind)
-      KIND_RESULT: link_length = frame[F_RESULT+:FLEN_W];
-      KIND_PARTIAL: link_length = frame[F_PARTIAL+:FLEN_W];
-      KIND_RESEND: link_length = resend_length;
-      KIND_REPLAY: link_length = reply_header + replay_payload;
-      default: link_length = reply_header;
-    endcase
+  always @(posedge clk) begin
+    e1_payload_reg <= payload_length(done0_format[FMT_COUNT+:COUNT_W], done0_type);
+    e1_format_reg  <= done0_format;
   end
 
-  wire [QUANTUM_W-1:0] link_credit = (link_class == NOJOB_CLASS) ? NOJOB_CREDIT : frame[F_CREDIT+:QUANTUM_W];
+  // A NACK carries no payload, and a resend-up of an exact-mode round carries
+  // FIX32.
+  wire [FMT_SCALE-1:0] enq_format = enq_data[Q_FORMAT+:FMT_SCALE];
+  wire enq_exact = (enq_format[FMT_OP+:OP_W] == BBK_OP_EXACT);
+  wire [TYPE_W-1:0] enq_type = ((enq_kind == KIND_RESEND) && enq_exact) ? BBK_TYPE_FIX32 :
+      enq_format[FMT_OUT_TYPE+:TYPE_W];
+  wire [FLEN_W-1:0] enq_payload = (enq_kind == KIND_NACK) ? {FLEN_W{1'b0}} :
+      payload_length(enq_format[FMT_COUNT+:COUNT_W], enq_type);
+  reg [FLEN_W-1:0] side_payload_reg[0:ENTRIES-1];
+
+  always @(posedge clk) begin
+    if (enq_valid) begin
+      side_payload_reg[enq_index] <= enq_payload;
+    end
+  end
+
+  wire [JOB_IDX_W-1:0] length_job = e1_valid_reg ? e1_job_index : rq_job_index;
+  wire [FLEN_W-1:0] job_header = job_frame[JOB_FRAME_W*length_job+F_HEADER+:FLEN_W];
+  wire [QUANTUM_W-1:0] job_credit = job_frame[JOB_FRAME_W*length_job+F_CREDIT+:QUANTUM_W];
+  wire [FLEN_W-1:0] reply_header = header_length(side_ipv6_reg[rq_head], side_vlan_reg[rq_head]);
+  wire link_requester = ~e1_valid_reg & (rq_kind != KIND_RESEND);
+  wire [FLEN_W-1:0] link_header = link_requester ? reply_header : job_header;
+  wire [FLEN_W-1:0] link_payload = e1_valid_reg ? e1_payload_reg : side_payload_reg[rq_head];
+  wire [FLEN_W-1:0] link_length = link_header + link_payload;
+  wire [CLASS_W-1:0] link_class = e1_valid_reg ? {{(CLASS_W - JOB_IDX_W) {1'b0}}, e1_job_index} : rq_class;
+  wire [QUANTUM_W-1:0] link_credit = (link_class == NOJOB_CLASS) ? NOJOB_CREDIT : job_credit;
+
+  always @(posedge clk) begin
+    e2_format <= e1_format_reg;
+  end
 
   // TAILS
   reg [ID_W-1:0] tail_reg[0:2*CLASSES-1];  // [2 * class + strand]

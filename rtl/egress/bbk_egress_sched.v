@@ -13,7 +13,6 @@ module bbk_egress_sched #(
     enq_data,
     job_down,
     job_frame,
-    job_prev_frame,
     purge_valid,
     purge_job,
     purge_busy,
@@ -29,6 +28,8 @@ module bbk_egress_sched #(
     offer_copy,
     offer_data,
     offer_bytes,
+    taken_listed,
+    taken_format,
     bld_discard_valid,
     bld_discard_job,
     discard_valid,
@@ -65,7 +66,6 @@ module bbk_egress_sched #(
   input wire [REPLY_W-1:0] enq_data;
   input wire [JOBS-1:0] job_down;
   input wire [JOBS*JOB_FRAME_W-1:0] job_frame;
-  input wire [JOBS*JOB_PREV_FRAME_W-1:0] job_prev_frame;
   input wire purge_valid;
   input wire [JOB_W-1:0] purge_job;
   output wire purge_busy;
@@ -81,6 +81,8 @@ module bbk_egress_sched #(
   output wire offer_copy;
   output wire [REPLY_W-1:0] offer_data;
   output wire [FLEN_W-1:0] offer_bytes;
+  output reg taken_listed;  // the result taken in the last cycle came from a list, not the bypass
+  output wire [FORMAT_W-1:0] taken_format;  // format of the result taken in the last cycle
   input wire bld_discard_valid;
   input wire [JOB_W-1:0] bld_discard_job;
   output wire discard_valid;
@@ -131,6 +133,7 @@ module bbk_egress_sched #(
   wire [FIELDS_W-1:0] e2_fields;
   wire [LINK_W-1:0] e2_link_word;
   wire [RESULT_ID_W-1:0] e2_result_id;
+  wire [FORMAT_W-1:0] e2_format;
   wire enq_idle;
 
   bbk_egress_enq #(
@@ -148,7 +151,6 @@ module bbk_egress_sched #(
       .enq_data           (enq_data),
       .job_down           (job_down),
       .job_frame          (job_frame),
-      .job_prev_frame     (job_prev_frame),
       .rq_hold            (rq_hold),
       .purge_running      (purge_running),
       .purge_class        (purge_class),
@@ -188,6 +190,7 @@ module bbk_egress_sched #(
       .e2_fields          (e2_fields),
       .e2_link_word       (e2_link_word),
       .e2_result_id       (e2_result_id),
+      .e2_format          (e2_format),
       .enq_idle           (enq_idle)
   );
 
@@ -211,6 +214,39 @@ module bbk_egress_sched #(
       .rd_addr(rd_id[RESULT_ID_W-1:0]),
       .rd_data(result_rd_data)
   );
+
+  // FORMAT RAM
+  // The round format of each listed result, written with the result RAM and
+  // read at the take, so that the builder gets it a cycle later. A take never
+  // meets a write to its own slot, because a slot with a record in E1 or E2 is
+  // not offered. A bypass take's format comes from its round done record.
+  wire [FORMAT_W-1:0] format_rd_data;
+  reg [FORMAT_W-1:0] bypass_format_reg;
+
+  bbk_ram_1r1w #(
+      .WIDTH (FORMAT_W),
+      .DEPTH (2 * SLOTS),
+      .ADDR_W(RESULT_ID_W)
+  ) u_format_ram (
+      .clk    (clk),
+      .wr_en  (e2_record_valid),
+      .wr_addr(e2_result_id),
+      .wr_data(e2_format),
+      .rd_en  (1'b1),
+      .rd_addr(take_clear_id),
+      .rd_data(format_rd_data)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      taken_listed <= 1'b0;
+    end else begin
+      taken_listed <= take_clear;
+    end
+    bypass_format_reg <= s_done_data[R_FORMAT+:FORMAT_W];
+  end
+
+  assign taken_format = taken_listed ? format_rd_data : bypass_format_reg;
 
   // OWNER RAM
   // The job of each generation of a slot, read by E0 and written by E2.

@@ -9,6 +9,7 @@ module bbk_result_params #(
     cfg_ipv6,
     cfg_udp_port,
     take,
+    take_direct,
     take_frame,
     take_kind,
     take_job,
@@ -17,10 +18,11 @@ module bbk_result_params #(
     take_charge,
     take_bytes,
     take_reply,
+    direct_format,
+    taken_listed,
+    taken_format,
     egr_rd_entry,
     egr_rd_tpl,
-    egr_rd_lost,
-    egr_rd_changed,
     param_valid,
     param_frame,
     param_type,
@@ -31,7 +33,6 @@ module bbk_result_params #(
     param_last_bytes,
     param_epoch,
     param_mismatch,
-    param_refused,
     record_valid,
     record_frame,
     record_data,
@@ -67,6 +68,7 @@ module bbk_result_params #(
   input wire [IP_W-1:0] cfg_ipv6;
   input wire [UDP_W-1:0] cfg_udp_port;
   input wire take;
+  input wire take_direct;
   input wire [FRAME_W-1:0] take_frame;
   input wire [KIND_W-1:0] take_kind;
   input wire [JOB_W-1:0] take_job;
@@ -75,10 +77,11 @@ module bbk_result_params #(
   input wire take_charge;  // the frame's length is compared with take_bytes
   input wire [FLEN_W-1:0] take_bytes;
   input wire [REPLY_W-1:0] take_reply;
+  input wire [FORMAT_W-1:0] direct_format;  // format of a direct round, with take
+  input wire taken_listed;  // a cycle after take
+  input wire [FORMAT_W-1:0] taken_format;  // a cycle after take
   input wire [JOB_ENTRY_W-1:0] egr_rd_entry;
   input wire [TPL_W-1:0] egr_rd_tpl;
-  input wire egr_rd_lost;  // the entry no longer keeps the format of the round's epoch
-  input wire egr_rd_changed;  // the round is of the previous epoch, and the format has changed since
   output wire param_valid;
   output wire [FRAME_W-1:0] param_frame;
   output wire [TYPE_W-1:0] param_type;
@@ -89,7 +92,6 @@ module bbk_result_params #(
   output wire [LAST_W-1:0] param_last_bytes;
   output wire [EPOCH_W-1:0] param_epoch;
   output wire param_mismatch;
-  output wire param_refused;
   output wire record_valid;
   output wire [FRAME_W-1:0] record_frame;
   output wire [REC_W-1:0] record_data;
@@ -116,6 +118,10 @@ module bbk_result_params #(
   reg e2_charge_reg;
   reg [REPLY_W-1:0] e1_reply_reg;
   reg [REPLY_W-1:0] e2_reply_reg;
+  reg e1_direct_reg;
+  reg [FORMAT_W-1:0] e1_direct_format_reg;
+  reg [FORMAT_W-1:0] e2_format_reg;
+  reg e2_bypass_reg;  // a result or partial taken from the scheduler's bypass
 
   always @(posedge clk) begin
     if (rst) begin
@@ -135,6 +141,8 @@ module bbk_result_params #(
     e1_seq_reg    <= take_seq;
     e1_charge_reg <= take_charge;
     e1_reply_reg  <= take_reply;
+    e1_direct_reg <= take_direct;
+    e1_direct_format_reg <= direct_format;
     e2_frame_reg  <= e1_frame_reg;
     e2_kind_reg   <= e1_kind_reg;
     e2_job_reg    <= e1_job_reg;
@@ -142,6 +150,23 @@ module bbk_result_params #(
     e2_seq_reg    <= e1_seq_reg;
     e2_charge_reg <= e1_charge_reg;
     e2_reply_reg  <= e1_reply_reg;
+  end
+
+  // ROUND FORMAT
+  // Every frame is built in the format of the round it carries: a direct
+  // round's from its record, a reply's from its request and a scheduled
+  // result's from the scheduler. A NACK's format is zero.
+  wire e1_own_round = (e1_kind_reg == KIND_RESULT) | (e1_kind_reg == KIND_PARTIAL);
+
+  always @(posedge clk) begin
+    if (e1_direct_reg) begin
+      e2_format_reg <= e1_direct_format_reg;
+    end else if (e1_own_round) begin
+      e2_format_reg <= taken_format;
+    end else begin
+      e2_format_reg <= e1_reply_reg[Q_FORMAT+:FORMAT_W];
+    end
+    e2_bypass_reg <= ~e1_direct_reg & e1_own_round & ~taken_listed;
   end
 
   // FRAME PARAMETERS
@@ -154,10 +179,11 @@ module bbk_result_params #(
   wire is_replay = (e2_kind_reg == KIND_REPLAY);
   wire to_parent = (e2_kind_reg == KIND_PARTIAL) | (e2_kind_reg == KIND_RESEND);
   wire to_requester = is_replay | is_nack;
-  wire job_exact = (entry[J_OP+:OP_W] == BBK_OP_EXACT);
-  wire [TYPE_W-1:0] out_type = (to_parent & job_exact) ? BBK_TYPE_FIX32 : entry[J_OUT_TYPE+:TYPE_W];
+  wire [OP_W-1:0] round_op = e2_format_reg[FMT_OP+:OP_W];
+  wire job_exact = (round_op == BBK_OP_EXACT);
+  wire [TYPE_W-1:0] out_type = (to_parent & job_exact) ? BBK_TYPE_FIX32 : e2_format_reg[FMT_OUT_TYPE+:TYPE_W];
   wire out_half = (out_type == BBK_TYPE_BF16) | (out_type == BBK_TYPE_FP16);
-  wire [COUNT_W-1:0] count = is_nack ? {COUNT_W{1'b0}} : entry[J_COUNT+:COUNT_W];
+  wire [COUNT_W-1:0] count = is_nack ? {COUNT_W{1'b0}} : e2_format_reg[FMT_COUNT+:COUNT_W];
   wire [BYTES_W-1:0] payload_bytes = out_half ? {1'b0, count, 1'b0} : {count, 2'b00};
   wire p_ipv6 = to_requester ? reply[A_IPV6] : tpl[T_IPV6];
   wire p_vlan = to_requester ? reply[A_VLAN] : tpl[T_VLAN];
@@ -207,7 +233,7 @@ module bbk_result_params #(
     fields[H_RANK+:8] = to_requester ? {2'b00, reply[Q_RANK+:RANK_W]} :
         (to_parent ? {2'b00, entry[J_PARENT_RANK+:RANK_W]} : 8'd0);
     fields[H_TYPE_OP+:8] = is_nack ? {reply[Q_TYPE+:TYPE_W], reply[Q_OP+:OP_W]} :
-        {out_type, entry[J_OP+:OP_W]};
+        {out_type, round_op};
     fields[H_COUNT+:COUNT_W] = count;
     fields[H_REASON+:NACK_W] = is_nack ? reply[Q_REASON+:NACK_W] : {NACK_W{1'b0}};
     fields[H_HLEN+:HLEN_W] = p_hlen;
@@ -216,12 +242,12 @@ module bbk_result_params #(
     fields[H_SEQ+:SEQ_W] = e2_seq_reg;
   end
 
-  // LENGTH AND FORMAT CHECKS
-  // A commit between the frame's link and this read can change its length, and
-  // the frame then fails as a failed build-start check does. The entry keeps the
-  // format of the current and previous epochs only, so a round of any older
-  // epoch fails the same way. A waiting result or partial of the previous epoch
-  // was charged in the current format, so it fails once a MODIFY has changed it.
+  // LENGTH CHECK
+  // The frame was charged its own round's format behind the header of its
+  // link, so only a commit that changed the header since can make the lengths
+  // differ, and the frame then fails as a failed build-start check does. A
+  // bypass take reads the header in its own cycle and is offered with the
+  // current format's length, so it is not compared.
   reg [FLEN_W-1:0] e1_bytes_reg;
   reg [FLEN_W-1:0] e2_bytes_reg;
 
@@ -230,10 +256,7 @@ module bbk_result_params #(
     e2_bytes_reg <= e1_bytes_reg;
   end
 
-  assign param_mismatch = e2_charge_reg & (p_bytes != e2_bytes_reg);
-  wire own_round = is_result | (e2_kind_reg == KIND_PARTIAL);
-
-  assign param_refused = e2_charge_reg & (egr_rd_lost | (egr_rd_changed & own_round));
+  assign param_mismatch = e2_charge_reg & ~e2_bypass_reg & (p_bytes != e2_bytes_reg);
 
   // HEADER SUMS
   // The UDP sum over everything but the payload, the epoch and the ERROR and SAT
@@ -324,7 +347,7 @@ module bbk_result_params #(
   assign param_type = out_type;
   assign param_exact = job_exact;
   assign param_half = out_half;
-  assign param_scale = entry[J_SCALE+:SCALE_W];
+  assign param_scale = e2_format_reg[FMT_SCALE+:SCALE_W];
   assign param_lines = is_nack ? {NLINE_W{1'b0}} : p_lines;
   assign param_last_bytes = (p_last_bytes >= LINE_BYTES[BYTES_W-1:0]) ? LINE_BYTES[LAST_W-1:0] :
       p_last_bytes[LAST_W-1:0];

@@ -49,11 +49,8 @@ module bbk_result_port #(
     chk_partial,
     egr_rd_en,
     egr_rd_job,
-    egr_rd_epoch,
     egr_rd_entry,
     egr_rd_tpl,
-    egr_rd_lost,
-    egr_rd_changed,
     egr_pe_job,
     egr_pe_epoch,
     offer_valid,
@@ -68,6 +65,8 @@ module bbk_result_port #(
     offer_copy,
     offer_data,
     offer_bytes,
+    taken_listed,
+    taken_format,
     wr_valid,
     wr_frame,
     wr_line,
@@ -155,11 +154,8 @@ module bbk_result_port #(
   input wire chk_partial;
   output wire egr_rd_en;
   output wire [JOB_W-1:0] egr_rd_job;
-  output wire [EPOCH_W-1:0] egr_rd_epoch;  // the entry read returns this epoch's round format
   input wire [JOB_ENTRY_W-1:0] egr_rd_entry;
   input wire [TPL_W-1:0] egr_rd_tpl;
-  input wire egr_rd_lost;
-  input wire egr_rd_changed;
   output wire [JOB_W-1:0] egr_pe_job;
   input wire [EPOCH_W-1:0] egr_pe_epoch;
   input wire offer_valid;
@@ -174,6 +170,8 @@ module bbk_result_port #(
   input wire offer_copy;
   input wire [REPLY_W-1:0] offer_data;
   input wire [FLEN_W-1:0] offer_bytes;
+  input wire taken_listed;  // a cycle after the take
+  input wire [FORMAT_W-1:0] taken_format;
   output wire wr_valid;
   output wire [FRAME_W-1:0] wr_frame;
   output wire [LINE_IDX_W-1:0] wr_line;
@@ -299,8 +297,6 @@ module bbk_result_port #(
       .egr_pe_job      (egr_pe_job)
   );
 
-  assign egr_rd_epoch = take_epoch;
-
   // The fields of the next free frame are written in every cycle, taken or
   // not, so that the late take does not gate them. A free frame's fields are
   // never read.
@@ -327,7 +323,6 @@ module bbk_result_port #(
   wire [LAST_W-1:0] param_last_bytes;
   wire [EPOCH_W-1:0] param_epoch;
   wire param_mismatch;
-  wire param_refused;
   wire record_valid;
   wire [FRAME_W-1:0] record_frame;
   wire [REC_W-1:0] record_wr;
@@ -344,6 +339,7 @@ module bbk_result_port #(
       .cfg_ipv6         (cfg_ipv6),
       .cfg_udp_port     (cfg_udp_port),
       .take             (take),
+      .take_direct      (take_direct),
       .take_frame       (take_frame),
       .take_kind        (take_kind),
       .take_job         (take_job),
@@ -352,10 +348,11 @@ module bbk_result_port #(
       .take_charge      (take_charge),
       .take_bytes       (offer_bytes),
       .take_reply       (offer_data),
+      .direct_format    (rsv_data[R_FORMAT+:FORMAT_W]),
+      .taken_listed     (taken_listed),
+      .taken_format     (taken_format),
       .egr_rd_entry     (egr_rd_entry),
       .egr_rd_tpl       (egr_rd_tpl),
-      .egr_rd_lost      (egr_rd_lost),
-      .egr_rd_changed   (egr_rd_changed),
       .param_valid      (param_valid),
       .param_frame      (param_frame),
       .param_type       (param_type),
@@ -366,7 +363,6 @@ module bbk_result_port #(
       .param_last_bytes (param_last_bytes),
       .param_epoch      (param_epoch),
       .param_mismatch   (param_mismatch),
-      .param_refused    (param_refused),
       .record_valid     (record_valid),
       .record_frame     (record_frame),
       .record_data      (record_wr),
@@ -535,8 +531,6 @@ module bbk_result_port #(
   wire [31:0] c1_payload_sum;
   wire [23:0] c1_line_sum;
 
-  wire param_fail = param_mismatch | param_refused;
-
   bbk_result_status #(
       .FRAMES (FRAMES),
       .FRAME_W(FRAME_W)
@@ -552,7 +546,7 @@ module bbk_result_port #(
       .take_copy       (offer_copy),
       .param_valid     (param_valid),
       .param_frame     (param_frame),
-      .param_mismatch  (param_fail),
+      .param_mismatch  (param_mismatch),
       .late_read       (late_read),
       .late_frame      (late_frame),
       .late_valid      (late_valid),
