@@ -31,8 +31,7 @@ module bbk_result_port_sva #(
     input logic [JOB_W-1:0] late_job,
     input logic egr_rd_en,
     input logic [JOB_W-1:0] egr_rd_job,
-    input logic [EPOCH_W-1:0] egr_rd_epoch,
-    input logic [EPOCH_W-1:0] take_epoch,
+    input logic taken_listed,
     input logic [JOB_W-1:0] egr_pe_job,
     input logic late_valid,
     input logic backlog,
@@ -183,8 +182,8 @@ module bbk_result_port_sva #(
   assert property (@(posedge clk) disable iff (rst) egr_rd_en == take);
   a_entry_read_job :
   assert property (@(posedge clk) disable iff (rst) egr_rd_en |-> egr_rd_job == take_job);
-  a_entry_read_epoch :
-  assert property (@(posedge clk) disable iff (rst) egr_rd_en |-> egr_rd_epoch == take_epoch);
+  a_listed_format_take :
+  assert property (@(posedge clk) disable iff (rst || !past_valid) taken_listed |-> $past(take_offer));
   a_epoch_read_job :
   assert property (@(posedge clk) disable iff (rst || !past_valid) $past(late_read) |-> egr_pe_job == $past(late_job));
   a_epoch_answer :
@@ -364,8 +363,7 @@ bind bbk_result_port bbk_result_port_sva #(
     .late_job       (job_reg[late_frame]),
     .egr_rd_en      (egr_rd_en),
     .egr_rd_job     (egr_rd_job),
-    .egr_rd_epoch   (egr_rd_epoch),
-    .take_epoch     (take_epoch),
+    .taken_listed   (taken_listed),
     .egr_pe_job     (egr_pe_job),
     .late_valid     (late_valid),
     .backlog        (u_take.backlog_reg),

@@ -64,7 +64,7 @@ def rand_float_bits(rng):
     return (rng.getrandbits(1) << 31) | (exponent << 23) | rng.getrandbits(23)
 
 
-def make_build(rng, index, port, kind, mode, count=None, job=None, slot=None):
+def random_format(rng):
     out_type = rng.choice([0, 1, 2, 3, 4])
     if out_type == 3:
         op = rng.choice([0, 1, 2])
@@ -75,8 +75,19 @@ def make_build(rng, index, port, kind, mode, count=None, job=None, slot=None):
     else:
         op = rng.choice([0, 1, 2, 3])
         in_type = rng.choice([0, 1, 2])
+    return out_type, op, in_type, rng.randint(-20, 20) & 0xFF
+
+
+def format_word(op, out_type, count, scale):
+    word = put(0, L["FMT_OP"], 4, op)
+    word = put(word, L["FMT_OUT_TYPE"], 4, out_type)
+    word = put(word, L["FMT_COUNT"], 10, count)
+    return put(word, L["FMT_SCALE"], 8, scale)
+
+
+def make_build(rng, index, port, kind, mode, count=None, job=None, slot=None):
+    out_type, op, in_type, scale = random_format(rng)
     exact = op == 3
-    scale = rng.randint(-20, 20) & 0xFF
     count = count or rng.choice([1, 2, 15, 16, 17, 63, 64, 65, 100, 255, 256, 511, 512, rng.randint(1, 512)])
     job = rng.randrange(JOBS) if job is None else job
     slot = rng.randrange(SLOTS) if slot is None else slot
@@ -124,6 +135,9 @@ def make_build(rng, index, port, kind, mode, count=None, job=None, slot=None):
         width = {"kind": 3, "reason": 8, "tag": 16, "job": 6, "slot": 10, "epoch": 16, "seq": 32,
                  "rank": 6, "type": 4, "op": 4, "egress": 2}[name]
         reply = put(reply, L["Q_" + name.upper()], width, q[name])
+    round_format = format_word(op, out_type, count, scale)
+    if kind != KIND_NACK:
+        reply = put(reply, L["Q_FORMAT"], L["FORMAT_W"], round_format)
     base = L["Q_ADDR"]
     off = lambda field: base + L["D_" + field] - L["D_IPV6"]  # noqa: E731
     reply = put(reply, off("IPV6"), 1, requester["ipv6"])
@@ -151,10 +165,20 @@ def make_build(rng, index, port, kind, mode, count=None, job=None, slot=None):
     if chk_ok:
         frame, tuser = expected_frame(kind, job, entry_fields(entry), tpl, q, requester, values,
                                       error | (rr_err_line != 0xFF), sat)
+    copy = rng.getrandbits(1)
+
+    # A MODIFY after the round: the job table shows another format, and the
+    # frame must still be built in the round's own.
+    if rng.random() < 0.4:
+        new_type, new_op, new_in_type, new_scale = random_format(rng)
+        new_count = rng.choice([1, 16, 100, 512, rng.randint(1, 512)])
+        for name, width, value in (("J_IN_TYPE", 4, new_in_type), ("J_OP", 4, new_op), ("J_OUT_TYPE", 4, new_type),
+                                   ("J_COUNT", 10, new_count), ("J_SCALE", 8, new_scale)):
+            entry = (entry & ~(((1 << width) - 1) << L[name])) | (value << L[name])
     return {"index": index, "port": port, "mode": mode, "kind": kind, "job": job, "slot": slot,
-            "copy": rng.getrandbits(1), "epoch": epoch, "seq": seq, "error": error, "sat": sat,
+            "copy": copy, "epoch": epoch, "seq": seq, "error": error, "sat": sat,
             "rr_err_line": rr_err_line, "chk_ok": chk_ok, "reply": reply, "entry": entry, "tpl": tpl,
-            "values": values, "frame": frame, "tuser": tuser}
+            "format": round_format, "values": values, "frame": frame, "tuser": tuser}
 
 
 def entry_fields(entry):
@@ -222,6 +246,7 @@ def write_build(handle, build):
     handle.write(" ".join(format(value, "x") for value in fields) + "\n")
     handle.write(hexw(build["reply"], L["REPLY_W"]) + "\n")
     handle.write(hexw(build["entry"], L["JOB_ENTRY_W"]) + "\n")
+    handle.write(hexw(build["format"], L["FORMAT_W"]) + "\n")
     handle.write(hexw(build["tpl"], L["TPL_W"]) + "\n")
     for line in range(LINES):
         word = 0

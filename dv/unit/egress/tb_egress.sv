@@ -97,20 +97,12 @@ module tb_egress #(
   reg [PORTS-1:0] chk_partial = '0;
   wire [PORTS-1:0] egr_rd_en;
   wire [PORTS*JOB_W-1:0] egr_rd_job;
-  wire [PORTS*EPOCH_W-1:0] egr_rd_epoch;  // the model table keeps one format a job
   reg [PORTS*JOB_ENTRY_W-1:0] egr_rd_entry = '0;
   reg [PORTS*TPL_W-1:0] egr_rd_tpl = '0;
   wire [PORTS*JOB_W-1:0] egr_pe_job;
   reg [PORTS*EPOCH_W-1:0] egr_pe_epoch = '0;
   reg [JOBS-1:0] job_down = '0;
   reg [JOBS*JOB_FRAME_W-1:0] job_frame = '0;
-  // One format a job, so the previous epoch's lengths are the current ones.
-  wire [JOBS*JOB_PREV_FRAME_W-1:0] job_prev_frame;
-  for (genvar j = 0; j < JOBS; j++) begin : g_prev_frame
-    assign job_prev_frame[j*JOB_PREV_FRAME_W+:JOB_PREV_FRAME_W] = {
-      job_frame[j*JOB_FRAME_W+F_PAYLOAD+:FLEN_W], job_frame[j*JOB_FRAME_W+F_PARTIAL+:FLEN_W], EPOCH_W'(0)
-    };
-  end
   reg purge_valid = 1'b0;
   reg [JOB_W-1:0] purge_job = '0;
   wire purge_done;
@@ -175,16 +167,12 @@ module tb_egress #(
       .chk_partial   (chk_partial),
       .egr_rd_en     (egr_rd_en),
       .egr_rd_job    (egr_rd_job),
-      .egr_rd_epoch  (egr_rd_epoch),
       .egr_rd_entry  (egr_rd_entry),
       .egr_rd_tpl    (egr_rd_tpl),
-      .egr_rd_lost   ({PORTS{1'b0}}),
-      .egr_rd_changed({PORTS{1'b0}}),
       .egr_pe_job    (egr_pe_job),
       .egr_pe_epoch  (egr_pe_epoch),
       .job_down      (job_down),
       .job_frame     (job_frame),
-      .job_prev_frame(job_prev_frame),
       .purge_valid   (purge_valid),
       .purge_job     (purge_job),
       .purge_done    (purge_done),
@@ -237,7 +225,8 @@ module tb_egress #(
   integer b_tuser[MAX_BUILDS];
   integer b_len[MAX_BUILDS];
   logic [REPLY_W-1:0] b_reply[MAX_BUILDS];
-  logic [JOB_ENTRY_W-1:0] b_entry[MAX_BUILDS];
+  logic [JOB_ENTRY_W-1:0] b_entry[MAX_BUILDS];  // the job table's entry while the frame waits
+  logic [FORMAT_W-1:0] b_format[MAX_BUILDS];  // the round's own format
   logic [TPL_W-1:0] b_tpl[MAX_BUILDS];
   logic [LINE_W-1:0] b_lines[MAX_BUILDS][LINES];
   logic [BEAT_BITS-1:0] b_beats[MAX_BUILDS][MAX_FRAME_BEATS];
@@ -260,6 +249,7 @@ module tb_egress #(
       if (n != 15) $fatal(1, "bad vector line");
       n = $fscanf(fd, "%h\n", b_reply[i]);
       n = $fscanf(fd, "%h\n", b_entry[i]);
+      n = $fscanf(fd, "%h\n", b_format[i]);
       n = $fscanf(fd, "%h\n", b_tpl[i]);
       for (l = 0; l < LINES; l++) n = $fscanf(fd, "%h\n", b_lines[i][l]);
       for (l = 0; l < (b_len[i] + 127) / 128; l++) n = $fscanf(fd, "%h\n", b_beats[i][l]);
@@ -269,7 +259,7 @@ module tb_egress #(
 
   function automatic integer lines_of(input integer i);
     integer count;
-    count = b_entry[i][J_COUNT+:COUNT_W];
+    count = b_format[i][FMT_COUNT+:COUNT_W];
     return (count + LANES - 1) / LANES;
   endfunction
 
@@ -341,7 +331,7 @@ module tb_egress #(
     f = '0;
     f[F_RESULT+:FLEN_W] = FLEN_W'(header + count * element_bytes(out_type));
     f[F_PARTIAL+:FLEN_W] = FLEN_W'(header + count * ((e[J_OP+:OP_W] == BBK_OP_EXACT) ? 4 : element_bytes(out_type)));
-    f[F_PAYLOAD+:FLEN_W] = FLEN_W'(count * element_bytes(out_type));
+    f[F_HEADER+:FLEN_W] = FLEN_W'(header);
     f[F_CREDIT+:QUANTUM_W] = QUANTUM_W'((q == 0) ? 0 : ((q < longest) ? longest : q));
     return f;
   endfunction
@@ -711,6 +701,7 @@ module tb_egress #(
     r[R_SEQ+:SEQ_W] = b_seq[i][31:0];
     r[R_OUT_PORT+:PORT_W] = PORT_W'(b_port[i]);
     r[R_DIRECT] = direct;
+    r[R_FORMAT+:FORMAT_W] = b_format[i];
     return r;
   endfunction
 
@@ -1028,6 +1019,15 @@ module tb_egress #(
     return e;
   endfunction
 
+  function automatic logic [FORMAT_W-1:0] format_of(input logic [JOB_ENTRY_W-1:0] e);
+    logic [FORMAT_W-1:0] f;
+    f[FMT_OP+:OP_W] = e[J_OP+:OP_W];
+    f[FMT_OUT_TYPE+:TYPE_W] = e[J_OUT_TYPE+:TYPE_W];
+    f[FMT_COUNT+:COUNT_W] = e[J_COUNT+:COUNT_W];
+    f[FMT_SCALE+:SCALE_W] = e[J_SCALE+:SCALE_W];
+    return f;
+  endfunction
+
   function automatic logic [DONE_W-1:0] queued_record(input int job, input int slot, input int port);
     logic [DONE_W-1:0] r;
     r = '0;
@@ -1036,6 +1036,7 @@ module tb_egress #(
     r[R_KIND+:KIND_W] = KIND_RESULT;
     r[R_SEQ+:SEQ_W] = 32'(slot);
     r[R_OUT_PORT+:PORT_W] = PORT_W'(port);
+    r[R_FORMAT+:FORMAT_W] = format_of(table_entry[job]);
     return r;
   endfunction
 
@@ -1048,6 +1049,7 @@ module tb_egress #(
     q[Q_JOB+:JOB_W] = JOB_W'(job);
     q[Q_SLOT+:SLOT_W] = SLOT_W'(40 + job);
     q[Q_EGRESS+:PORT_W] = PORT_W'(port);
+    if (kind != KIND_NACK) q[Q_FORMAT+:FORMAT_W] = format_of(table_entry[job]);
     return q;
   endfunction
 
@@ -1539,6 +1541,51 @@ module tb_egress #(
     fair_mode = 1'b0;
   endtask
 
+  // FORMAT CHANGE WHILE FRAMES WAIT
+  // A held port's 16 frames are taken and four more results wait in the lists
+  // when the job's entry changes to BF16 with three times the count. Four
+  // results of the new format and a replay of an old round follow. Every frame
+  // is charged and built in its own round's format, so all 25 are sent and none
+  // is discarded.
+  task automatic test_format_change();
+    localparam int CHANGE_PORT = 3;
+    int job, start, old_bytes, new_bytes;
+    logic [FORMAT_W-1:0] old_format;
+    logic [REPLY_W-1:0] q;
+    job = 6;
+    table_mode = 1'b1;
+    fair_mode = 1'b1;
+    clear_counts();
+    table_entry[job] = simple_entry(BBK_TYPE_FP32, LANES);
+    table_tpl[job] = '0;
+    table_partial[job] = 1'b0;
+    old_format = format_of(table_entry[job]);
+    ready_percent[CHANGE_PORT] = 0;
+    repeat (20) @(posedge clk);
+    for (int k = 0; k < 16; k++) send_done(queued_record(job, k, CHANGE_PORT));
+    start = cycle;
+    while (u_dut.g_port[CHANGE_PORT].u_builder.used_reg != 16 && cycle - start < 400) @(posedge clk);
+    for (int k = 0; k < 4; k++) send_done(queued_record(job, 16 + k, CHANGE_PORT));
+    repeat (20) @(posedge clk);
+    table_entry[job] = simple_entry(BBK_TYPE_BF16, 3 * LANES);
+    repeat (4) @(posedge clk);
+    for (int k = 0; k < 4; k++) send_done(queued_record(job, 20 + k, CHANGE_PORT));
+    q = reply_record(KIND_REPLAY, job, CHANGE_PORT);
+    q[Q_FORMAT+:FORMAT_W] = old_format;
+    send_reply(q);
+    repeat (20) @(posedge clk);
+    ready_percent[CHANGE_PORT] = 100;
+    repeat (800) @(posedge clk);
+    old_bytes = 66 + 4 * LANES;
+    new_bytes = 66 + 2 * 3 * LANES;
+    $display("format change: %0d frames sent, %0d bytes, %0d discarded", fair_frames[job], fair_bytes[job],
+             discards[job]);
+    check(fair_frames[job] == 25 && discards[job] == 0, "format change: every frame sent and none discarded");
+    check(fair_bytes[job] == 21 * old_bytes + 4 * new_bytes,
+          "format change: each frame carries its own round's format");
+    fair_mode = 1'b0;
+  endtask
+
   // DIRECT RESULTS AND THE SHARE BOUND
   // Jobs 1 and 2 keep results waiting on port 0 with equal quanta, and job 1
   // also completes a one-line round there in every cycle, each of which asks
@@ -1910,6 +1957,7 @@ module tb_egress #(
       test_refused();
       test_late_epoch_stream();
       test_length_change();
+      test_format_change();
       test_purge_taken();
       test_reset();
       test_fair_mixed();
