@@ -543,4 +543,12 @@ D12  Jobs 17, 18 and 19 with credits of 890, 490 and zero     medium   None in t
      every beat of payload, so the lag shrinks only by the
      spare beats of jobs 18 and 19, 3 in 18 cycles, and the
      port runs back to back only from cycle 1291.
+D13  Job 1 (FP32 SUM, COUNT 8) has a result of epoch 1        high     Every round done record and reply request    unit egress (four listed results and a
+     waiting on a held port and a replay of its epoch 1                carries its round's format. The scheduler    replay across a change to BF16 with
+     round asked for, when two MODIFYs that change only                charges it behind the current header and     three times COUNT, and random builds
+     QUANTUM move it to epoch 3. The job table kept the                keeps it with the frame (format RAM, reply   whose job table entry shows another
+     format of two epochs and refused the round as lost,               RAM), and the builder builds from it. The    format); result port unit test (each
+     so neither the result, the replay nor a NACK came. A              job table keeps the current format only      kind of frame takes the round's format,
+     waiting result of the previous epoch failed the same              and refuses no round, so only a changed      not the entry's); top-level
+     way once a MODIFY changed COUNT or SCALE.                         SH_ENCAP can fail a waiting frame.           epoch_replay_* and stress_format_change
 ==== ======================================================== ======== ============================================ ========================================

@@ -166,14 +166,8 @@ Signal                     Dir   Width                        Meaning
 ``trk_rd_en``, ``_job``    in    1, ``JOB_W``                 tracker read
 ``trk_rd_entry``           out   ``JOB_ENTRY_W``              ``JT_RD_LATENCY`` cycles later
 ``egr_rd_en``, ``_job``    in    ``PORTS``, ``PORTS*JOB_W``   one read port a builder
-``egr_rd_epoch``           in    ``PORTS*EPOCH_W``            epoch of the round that the frame carries
-``egr_rd_entry``           out   ``PORTS*JOB_ENTRY_W``        ``JT_RD_LATENCY`` cycles later, with the format of the
-                                                              round's epoch
+``egr_rd_entry``           out   ``PORTS*JOB_ENTRY_W``        ``JT_RD_LATENCY`` cycles later
 ``egr_rd_tpl``             out   ``PORTS*TPL_W``
-``egr_rd_lost``            out   ``PORTS``                    the round's epoch is neither the job's epoch nor its
-                                                              previous one
-``egr_rd_changed``         out   ``PORTS``                    the round's epoch is the previous one, and the format
-                                                              has changed since
 ``egr_pe_job``             in    ``PORTS*JOB_W``              one parent epoch read port a builder, read every cycle
 ``egr_pe_epoch``           out   ``PORTS*EPOCH_W``            the job's parent epoch ``JT_RD_LATENCY`` cycles later
 ``cfg_rd_en``, ``_job``    in    1, ``JOB_W``                 reconfiguration read (LOAD)
@@ -192,55 +186,23 @@ Signal                     Dir   Width                        Meaning
 ``job_down``               out   ``JOBS``                     state is tearing down
 ``job_timeout``            out   ``JOBS*TIMEOUT_W``
 ``job_quantum``            out   ``JOBS*QUANTUM_W``
-``job_frame``              out   ``JOBS*JOB_FRAME_W``         frame lengths and turn credit of each job (``F_*``
-                                                              layout), flops written with each commit
-``job_prev_frame``         out   ``JOBS*JOB_PREV_FRAME_W``    replay and resend-up lengths of the previous epoch's
-                                                              rounds (``P_*`` layout), flops written with each commit
+``job_frame``              out   ``JOBS*JOB_FRAME_W``         header and frame lengths and turn credit of each job
+                                                              (``F_*`` layout), flops written with each commit
 ========================== ===== ============================ ==========================================================
 
-``job_frame`` gives, for each job, the bytes on the egress bus of its result
-(``F_RESULT``) and its partial or resend-up (``F_PARTIAL``), each behind the
-header that ``SH_ENCAP`` gives, the payload of a result (``F_PAYLOAD``), to
-which a replay adds its requester's header, and the turn credit
-(``F_CREDIT``). The credit is ``QUANTUM``, raised to ``90 + 4 * COUNT`` where
-it is smaller, and zero for a quantum of zero. A header is 66 bytes, plus 4
-with 802.1Q and 20 for IPv6. The lengths are written in the cycle in which the
-commit lands, so a scheduler that reads them sees the entry's own lengths.
+``job_frame`` gives, for each job, the bytes on the egress bus of the header
+that ``SH_ENCAP`` gives (``F_HEADER``), of a result (``F_RESULT``) and of a
+partial (``F_PARTIAL``) in the current format behind that header, and the turn
+credit (``F_CREDIT``). The credit is ``QUANTUM``, raised to ``90 + 4 * COUNT``
+where it is smaller, and zero for a quantum of zero. A header is 66 bytes, plus
+4 with 802.1Q and 20 for IPv6. The lengths are written in the cycle in which
+the commit lands, so a scheduler that reads them sees the entry's own lengths.
 
-A round is built in the format of its own epoch. Each entry keeps, beside the
-previous epoch's base, range and reciprocal, that epoch's operation, output
-type, ``COUNT`` and ``SCALE`` (``J_PREV_FORMAT``, ``FMT_*`` layout). A MODIFY
-copies the old entry's format there and a CREATE copies the new one, so a job
-never committed twice has one format for both epochs. The egress read ports
-use it as follows:
-
-- A read names the epoch of the round that its frame carries
-  (``egr_rd_epoch``), which is the round's own epoch also for a partial or
-  resend-up, whose header carries the parent epoch.
-- When that epoch equals ``J_PREV_EPOCH``, the entry comes back with the
-  previous format in ``J_OP``, ``J_OUT_TYPE``, ``J_COUNT`` and ``J_SCALE``.
-  Every other field is the current one.
-- When it is neither ``J_EPOCH`` nor ``J_PREV_EPOCH``, the format is no longer
-  kept and ``egr_rd_lost`` is set.
-- When it is ``J_PREV_EPOCH`` and the previous format differs from the current
-  one, ``egr_rd_changed`` is set.
-
-The builder fails a charged frame with ``egr_rd_lost``, and a waiting result or
-partial with ``egr_rd_changed``, as it fails a length mismatch (see Egress). A
-waiting result or partial is charged from ``job_frame``, in the current format,
-so it is never sent in another one. A replay or resend-up is built in its
-round's format.
-
-The compare and the field multiplexer sit between the RAM word and the second
-read register, so the builder's parameter stage sees registered fields as
-before. The tracker and configuration reads return the entry as stored.
-
-``job_prev_frame`` gives the lengths of a resend-up (``P_PARTIAL``, behind the
-current header) and of a replay's payload (``P_PAYLOAD``) in the previous
-format, and the epoch they belong to (``P_EPOCH``). A replay or resend-up whose
-round epoch equals ``P_EPOCH`` has these lengths, and the scheduler charges it
-them at enqueue. A reply keeps its round's epoch in the scheduler's side table
-for that compare, and a record carries it in ``R_EPOCH``.
+The table keeps the current format only. Every round done record and reply
+request carries its round's format (``R_FORMAT``, ``Q_FORMAT``), and the
+egress builds each frame from that, so an egress read returns the entry as
+stored, like the tracker and configuration reads. The builder takes only the
+addressing, tags, parent fields and group from it.
 
 Commits and state writes are registered at the table's input and land one cycle
 after ``bbk_reconfig`` issues them. The controller's job register fans out to
@@ -1144,7 +1106,8 @@ Signal                       Dir   Width                      Meaning
 ``enq_valid``, ``_index``,   in    1, 5, ``REPLY_W``          a reply from the pool (registered there)
 ``enq_data``
 ``job_down``                 in    ``JOBS``                   the job is tearing down
-``job_frame``                in    ``JOBS*JOB_FRAME_W``       lengths and credit of each job (``F_*`` layout)
+``job_frame``                in    ``JOBS*JOB_FRAME_W``       header, lengths and credit of each job (``F_*``
+                                                              layout)
 ``purge_valid``, ``_job``    in    1, ``JOB_W``               pulse: start a purge
 ``purge_busy``               out   1                          a purge has not finished in the lists
 ``offer_valid``              out   1                          the head of the offer queue is offered
@@ -1155,6 +1118,9 @@ Signal                       Dir   Width                      Meaning
 ``_seq``, ``_copy``,
 ``_data``
 ``offer_bytes``              out   ``FLEN_W``                 the frame's own length, which the builder compares
+``taken_listed``             out   1                          registered: the result taken in the last cycle came
+                                                              from a list, not the bypass
+``taken_format``             out   ``FORMAT_W``               the format of the result taken in the last cycle
 ``bld_discard_valid``,       in    1, ``JOB_W``               a taken frame failed its check or its length
 ``_job``
 ``discard_valid``, ``_job``  out   1, ``JOB_W``               pulse: one discard to count
@@ -1166,13 +1132,23 @@ Signal                       Dir   Width                      Meaning
 
 ``offer_bytes`` is the length computed when the descriptor was written. It
 equals the charge except for a result that took the place of an older one of
-its slot (see Rewrites). The builder computes the frame's length from the job
-entry, in the format of the round's epoch, and the template at its parameters
-stage and, when it differs from ``offer_bytes`` or the job table refuses the
-format (``egr_rd_lost``, or ``egr_rd_changed`` for a result or partial), fails
-the frame as it fails a build-start check.
-The frame reads no lines and is counted in ``DISCARDS`` at the commit stage. A
-NACK always agrees.
+its slot (see Rewrites). The builder computes the frame's length again in the
+same way at its parameters stage, from the round's format and the header of
+the template it reads. Only a commit that changed ``SH_ENCAP`` in between can
+make the two differ, and the builder then fails the frame as it fails a
+build-start check. The frame reads no lines and is counted in ``DISCARDS`` at
+the commit stage. A NACK always agrees. A result taken from the idle bypass is
+offered with ``job_frame``'s length in the current format, and reads its header
+in the cycle of its take, so it is not compared.
+
+Every frame is built in its round's format. A reply has it in ``Q_FORMAT`` of
+the reply RAM word, which ``offer_data`` carries. A listed result has it in the
+format RAM, written with the result RAM at E2 and read at the taken id
+(``take_clear_id``) in the cycle of the take. The scheduler gives the builder
+the word, or the bypassed record's ``R_FORMAT``, a cycle later on
+``taken_format``, with ``taken_listed`` set for a listed result. A take never
+meets a write to its own slot, because a slot with a record in E1 or E2 is not
+offered.
 
 Storage
 """""""
@@ -1189,8 +1165,10 @@ owner RAM                 ``SLOTS`` x 12 (job of each      E2, at the slot (flop
                           generation)
 reply RAM                 32 x ``REPLY_W``                 ``enq_*``, at the index    D1, at the decided id (flop)
                                                            (flop)
-reply side table, flops   32 x 12 (class, kind, IPv6,      ``enq_*``                  E1, at the reply queue head
-                          802.1Q)
+format RAM                ``2 * SLOTS`` x ``FORMAT_W``     E2, at the generation and  take, at the taken id
+                          (round format)                   slot (flops)
+reply side table, flops   32 x 24 (class, kind, IPv6,      ``enq_*``                  E1, at the reply queue head
+                          802.1Q, payload length)
 tails, flops              65 x (2 x 12 + 1)                E1, read and written in    E1
                                                            one cycle
 queued bits, flops        ``2 * SLOTS``                    E2 set, take clear         E0, at the slot (flop), both
@@ -1249,9 +1227,13 @@ E1    The round done register goes ahead. Its queued bits are masked again with 
       without a record, so a reply waits while records arrive back to back and is never
       lost, because the queue holds every pool entry at most once. The class is the job,
       or 64 for a NACK whose tag is ``JOBS`` or above (the reply request's job field is
-      only the tag's low bits). ``job_frame`` of the class gives the length:
-      ``F_RESULT``, ``F_PARTIAL``, the requester's header for a NACK, or that header plus
-      ``F_PAYLOAD`` for a replay (one 12-bit add). Class 64 has ``NOJOB_CREDIT``. The
+      only the tag's low bits). The length is a header plus the payload of the round's
+      format (one 12-bit add). The header is the requester's for a replay or NACK and
+      ``F_HEADER`` of the job otherwise. The payload is ``COUNT`` elements of the output
+      type, or of FIX32 for a partial or resend-up of an exact-mode round, and none for a
+      NACK. It is registered from ``R_FORMAT`` as the record enters E1, and from
+      ``Q_FORMAT`` into the side table as the reply is written. Class 64 has
+      ``NOJOB_CREDIT``. The
       record is dropped if its job is tearing down. It rewrites in place if a
       generation of its slot is queued for its own job, it is dropped if both are queued
       for other jobs, and it takes a free generation otherwise (see Rewrites). A
@@ -1408,8 +1390,8 @@ the job whose result it holds. A round done record compares its job with the
 owner of each queued generation of its slot:
 
 - A queued generation of its own job is rewritten in place. This is the usual
-  case of a newer round of a waiting slot. The result RAM is written at that id
-  in E2 and the older round is counted in ``DISCARDS``. The descriptor keeps
+  case of a newer round of a waiting slot. The result and format RAMs are
+  written at that id in E2 and the older round is counted in ``DISCARDS``. The descriptor keeps
   its place and its charge in the list, so no link word changes, but
   ``offer_bytes`` is the new record's own length, which is what the builder
   compares. A partial rewritten by an overwrite's result is charged the
@@ -1646,12 +1628,12 @@ Stage       Cycle              Work
 take        ``A``              a request (``rsv_valid``) or a scheduler descriptor gets
                                buffer frame ``f``, the job entry read is issued and the
                                descriptor fields are stored for ``f``
-parameters  ``A + 2``          job entry (in the format of the round's epoch) and template
-                               arrive, and the line parameters of ``f`` (output type, exact
-                               mode, scale, lines, bytes of the last line), the header
-                               fields and the frame length are registered, and a length
-                               that differs from ``offer_bytes`` or a refused format fails
-                               the frame
+parameters  ``A + 2``          job entry and template arrive, and the line parameters of
+                               ``f`` (output type, exact mode, scale, lines, bytes of the
+                               last line), the header fields and the frame length are
+                               registered from the round's format, registered at
+                               ``A + 1``, and a length that differs from ``offer_bytes``
+                               fails the frame
 header sums ``A + 3``,         address, field and IPv4 header sums, then the header record
             ``A + 4``          of ``f`` is written to the frame record RAM
 copy hint   from ``A + 1``     replays and resend-ups only: a build-start check whose

@@ -159,21 +159,18 @@ module bbk_job_table_sva #(
     input logic rst,
     input logic trk_rd_en,
     input logic [5:0] trk_rd_job,
-    input logic [365:0] trk_rd_entry,
+    input logic [339:0] trk_rd_entry,
     input logic [PORTS-1:0] egr_rd_en,
     input logic [PORTS*6-1:0] egr_rd_job,
-    input logic [PORTS*16-1:0] egr_rd_epoch,
-    input logic [PORTS*366-1:0] egr_rd_entry,
+    input logic [PORTS*340-1:0] egr_rd_entry,
     input logic [PORTS*416-1:0] egr_rd_tpl,
-    input logic [PORTS-1:0] egr_rd_lost,
-    input logic [PORTS-1:0] egr_rd_changed,
     input logic cfg_rd_en,
     input logic [5:0] cfg_rd_job,
-    input logic [365:0] cfg_rd_entry,
+    input logic [339:0] cfg_rd_entry,
     input logic [415:0] cfg_rd_tpl,
     input logic commit_valid,
     input logic [5:0] commit_job,
-    input logic [365:0] commit_entry,
+    input logic [339:0] commit_entry,
     input logic [415:0] commit_tpl,
     input logic state_valid,
     input logic [5:0] state_job,
@@ -184,8 +181,7 @@ module bbk_job_table_sva #(
     input logic [JOBS-1:0] job_live,
     input logic [JOBS-1:0] job_down,
     input logic [JOBS*16-1:0] job_quantum,
-    input logic [JOBS*52-1:0] job_frame,
-    input logic [JOBS*40-1:0] job_prev_frame
+    input logic [JOBS*52-1:0] job_frame
 );
 
   `include "bbk_defs.vh"
@@ -197,7 +193,7 @@ module bbk_job_table_sva #(
   // epoch writes in the cycle they are issued.
   logic commit_valid_d;
   logic [5:0] commit_job_d;
-  logic [365:0] commit_entry_d;
+  logic [339:0] commit_entry_d;
   logic [415:0] commit_tpl_d;
   logic state_valid_d;
   logic [5:0] state_job_d;
@@ -271,37 +267,14 @@ module bbk_job_table_sva #(
   // the first iteration, when its expression uses a signal declared in the
   // loop, and every port would be compared with the entry named on port 0.
   logic [JOB_ENTRY_W-1:0] egr_expect[PORTS];
-  logic [PORTS-1:0] egr_expect_lost;
-  logic [PORTS-1:0] egr_expect_lost_delay[JT_RD_LATENCY];
-  logic [PORTS-1:0] egr_expect_changed;
-  logic [PORTS-1:0] egr_expect_changed_delay[JT_RD_LATENCY];
   logic [TPL_W-1:0] egr_expect_tpl[PORTS];
   logic [JOB_ENTRY_W-1:0] egr_expect_delay[JT_RD_LATENCY][PORTS];
   logic [TPL_W-1:0] egr_expect_tpl_delay[JT_RD_LATENCY][PORTS];
 
-  // A read whose epoch is the job's previous one sees that epoch's format.
-  function automatic logic [JOB_ENTRY_W-1:0] round_view(logic [JOB_ENTRY_W-1:0] e,
-                                                       logic [EPOCH_W-1:0] epoch);
-    logic [FORMAT_W-1:0] f = e[J_PREV_FORMAT+:FORMAT_W];
-    if (epoch == e[J_PREV_EPOCH+:EPOCH_W]) begin
-      e[J_OP+:OP_W] = f[FMT_OP+:OP_W];
-      e[J_OUT_TYPE+:TYPE_W] = f[FMT_OUT_TYPE+:TYPE_W];
-      e[J_COUNT+:COUNT_W] = f[FMT_COUNT+:COUNT_W];
-      e[J_SCALE+:SCALE_W] = f[FMT_SCALE+:SCALE_W];
-    end
-    return e;
-  endfunction
-
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
       automatic logic [JOB_W-1:0] job = egr_rd_job[p*JOB_W+:JOB_W];
-      egr_expect[p] = written[job] ? round_view(model_entry[job], egr_rd_epoch[p*EPOCH_W+:EPOCH_W]) : '0;
-      egr_expect_lost[p] = written[job]
-          && egr_rd_epoch[p*EPOCH_W+:EPOCH_W] != model_entry[job][J_EPOCH+:EPOCH_W]
-          && egr_rd_epoch[p*EPOCH_W+:EPOCH_W] != model_entry[job][J_PREV_EPOCH+:EPOCH_W];
-      egr_expect_changed[p] = written[job]
-          && egr_rd_epoch[p*EPOCH_W+:EPOCH_W] == model_entry[job][J_PREV_EPOCH+:EPOCH_W]
-          && round_view(model_entry[job], egr_rd_epoch[p*EPOCH_W+:EPOCH_W]) != model_entry[job];
+      egr_expect[p] = written[job] ? model_entry[job] : '0;
       egr_expect_tpl[p] = written[job] ? model_tpl[job] : '0;
     end
   end
@@ -309,11 +282,7 @@ module bbk_job_table_sva #(
   always_ff @(posedge clk) begin
     egr_expect_delay[0] <= egr_expect;
     egr_expect_tpl_delay[0] <= egr_expect_tpl;
-    egr_expect_lost_delay[0] <= egr_expect_lost;
-    egr_expect_changed_delay[0] <= egr_expect_changed;
     for (int d = 1; d < JT_RD_LATENCY; d++) begin
-      egr_expect_lost_delay[d] <= egr_expect_lost_delay[d-1];
-      egr_expect_changed_delay[d] <= egr_expect_changed_delay[d-1];
       egr_expect_delay[d] <= egr_expect_delay[d-1];
       egr_expect_tpl_delay[d] <= egr_expect_tpl_delay[d-1];
     end
@@ -324,9 +293,7 @@ module bbk_job_table_sva #(
     assert property (@(posedge clk) disable iff (rst) egr_rd_en[p]
         |-> ##JT_RD_LATENCY egr_rd_entry[p*JOB_ENTRY_W+:JOB_ENTRY_W]
         == egr_expect_delay[JT_RD_LATENCY-1][p]
-        && egr_rd_tpl[p*TPL_W+:TPL_W] == egr_expect_tpl_delay[JT_RD_LATENCY-1][p]
-        && egr_rd_lost[p] == egr_expect_lost_delay[JT_RD_LATENCY-1][p]
-        && egr_rd_changed[p] == egr_expect_changed_delay[JT_RD_LATENCY-1][p]);
+        && egr_rd_tpl[p*TPL_W+:TPL_W] == egr_expect_tpl_delay[JT_RD_LATENCY-1][p]);
   end
 
   // FRAME LENGTHS
@@ -336,23 +303,20 @@ module bbk_job_table_sva #(
   // behind the longest requester header included.
   logic [JOBS-1:0] frame_landed;
   logic [JOBS*JOB_FRAME_W-1:0] frame_last;
-  logic [JOBS*JOB_PREV_FRAME_W-1:0] prev_frame_last;
 
   always_ff @(posedge clk) begin
     if (rst) frame_landed <= '1;
     else if (commit_valid_d) frame_landed <= JOBS'(1) << commit_job_d;
     else frame_landed <= '0;
     frame_last <= job_frame;
-    prev_frame_last <= job_prev_frame;
   end
 
   for (genvar j = 0; j < JOBS; j++) begin : g_frame
     wire [JOB_FRAME_W-1:0] frame = job_frame[j*JOB_FRAME_W+:JOB_FRAME_W];
-    wire [JOB_PREV_FRAME_W-1:0] prev_frame = job_prev_frame[j*JOB_PREV_FRAME_W+:JOB_PREV_FRAME_W];
     wire [QUANTUM_W-1:0] credit = frame[F_CREDIT+:QUANTUM_W];
     wire [QUANTUM_W-1:0] result_length = QUANTUM_W'(frame[F_RESULT+:FLEN_W]);
     wire [QUANTUM_W-1:0] partial_length = QUANTUM_W'(frame[F_PARTIAL+:FLEN_W]);
-    wire [QUANTUM_W-1:0] longest_reply = QUANTUM_W'(frame[F_PAYLOAD+:FLEN_W])
+    wire [QUANTUM_W-1:0] longest_reply = result_length - QUANTUM_W'(frame[F_HEADER+:FLEN_W])
         + QUANTUM_W'(HDR_BYTES_MAX);
 
     a_frame_on_commit :
@@ -360,12 +324,6 @@ module bbk_job_table_sva #(
         frame != frame_last[j*JOB_FRAME_W+:JOB_FRAME_W] |-> frame_landed[j]);
     a_frame_never_committed :
     assert property (@(posedge clk) disable iff (rst) !written[j] |-> frame == '0);
-    a_prev_frame_on_commit :
-    assert property (@(posedge clk) disable iff (rst)
-        prev_frame != prev_frame_last[j*JOB_PREV_FRAME_W+:JOB_PREV_FRAME_W] |-> frame_landed[j]);
-    a_prev_frame_epoch :
-    assert property (@(posedge clk) disable iff (rst)
-        written[j] |-> prev_frame[P_EPOCH+:EPOCH_W] == model_entry[j][J_PREV_EPOCH+:EPOCH_W]);
     a_credit_zero :
     assert property (@(posedge clk) disable iff (rst)
         (credit == '0) == (job_quantum[j*QUANTUM_W+:QUANTUM_W] == '0));
@@ -440,11 +398,8 @@ bind bbk_job_table bbk_job_table_sva #(
     .trk_rd_entry(trk_rd_entry),
     .egr_rd_en   (egr_rd_en),
     .egr_rd_job  (egr_rd_job),
-    .egr_rd_epoch(egr_rd_epoch),
     .egr_rd_entry(egr_rd_entry),
     .egr_rd_tpl  (egr_rd_tpl),
-    .egr_rd_lost (egr_rd_lost),
-    .egr_rd_changed(egr_rd_changed),
     .cfg_rd_en   (cfg_rd_en),
     .cfg_rd_job  (cfg_rd_job),
     .cfg_rd_entry(cfg_rd_entry),
@@ -462,6 +417,5 @@ bind bbk_job_table bbk_job_table_sva #(
     .job_live    (job_live),
     .job_down    (job_down),
     .job_quantum (job_quantum),
-    .job_frame   (job_frame),
-    .job_prev_frame(job_prev_frame)
+    .job_frame   (job_frame)
 );

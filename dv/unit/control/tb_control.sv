@@ -84,37 +84,13 @@ module tb_control;
   wire [JOBS*TIMEOUT_W-1:0] job_timeout;
   wire [JOBS*QUANTUM_W-1:0] job_quantum;
   wire [JOBS*JOB_FRAME_W-1:0] job_frame;
-  wire [JOBS*JOB_PREV_FRAME_W-1:0] job_prev_frame;
   wire [JOB_ENTRY_W-1:0] trk_rd_entry;
   wire [PORTS*JOB_ENTRY_W-1:0] egr_rd_entry;
   wire [PORTS*TPL_W-1:0] egr_rd_tpl;
-  wire [PORTS-1:0] egr_rd_lost;
-  wire [PORTS-1:0] egr_rd_changed;
   wire [PORTS*EPOCH_W-1:0] egr_pe_epoch;  // the result ports' parent epoch reads are checked at the top level
 
   // Reference table for the egress ports, written from the commits.
   logic [JOB_ENTRY_W-1:0] ref_entry[JOBS];
-
-  // An egress read of a round of the previous epoch sees that epoch's format.
-  function automatic logic [JOB_ENTRY_W-1:0] round_view(logic [JOB_ENTRY_W-1:0] e,
-                                                       logic [EPOCH_W-1:0] epoch);
-    logic [FORMAT_W-1:0] f = e[J_PREV_FORMAT+:FORMAT_W];
-    if (epoch == e[J_PREV_EPOCH+:EPOCH_W]) begin
-      e[J_OP+:OP_W] = f[FMT_OP+:OP_W];
-      e[J_OUT_TYPE+:TYPE_W] = f[FMT_OUT_TYPE+:TYPE_W];
-      e[J_COUNT+:COUNT_W] = f[FMT_COUNT+:COUNT_W];
-      e[J_SCALE+:SCALE_W] = f[FMT_SCALE+:SCALE_W];
-    end
-    return e;
-  endfunction
-
-  function automatic bit format_lost(logic [JOB_ENTRY_W-1:0] e, logic [EPOCH_W-1:0] epoch);
-    return epoch != e[J_EPOCH+:EPOCH_W] && epoch != e[J_PREV_EPOCH+:EPOCH_W];
-  endfunction
-
-  function automatic bit format_changed(logic [JOB_ENTRY_W-1:0] e, logic [EPOCH_W-1:0] epoch);
-    return epoch == e[J_PREV_EPOCH+:EPOCH_W] && round_view(e, epoch) != e;
-  endfunction
 
   // MODEL-DRIVEN INPUTS
   logic clr_done = 1'b0;
@@ -126,7 +102,6 @@ module tb_control;
   logic [JOB_W-1:0] trk_rd_job = '0;
   logic [PORTS-1:0] egr_rd_en = '0;
   logic [PORTS*JOB_W-1:0] egr_rd_job = '0;
-  logic [PORTS*EPOCH_W-1:0] egr_rd_epoch = '0;
   logic pe_valid = 1'b0;
   logic [JOB_W-1:0] pe_job = '0;
   logic [EPOCH_W-1:0] pe_epoch = '0;
@@ -270,11 +245,8 @@ module tb_control;
       .trk_rd_entry(trk_rd_entry),
       .egr_rd_en   (egr_rd_en),
       .egr_rd_job  (egr_rd_job),
-      .egr_rd_epoch(egr_rd_epoch),
       .egr_rd_entry(egr_rd_entry),
       .egr_rd_tpl  (egr_rd_tpl),
-      .egr_rd_lost (egr_rd_lost),
-      .egr_rd_changed(egr_rd_changed),
       .egr_pe_job  ({PORTS * JOB_W{1'b0}}),
       .egr_pe_epoch(egr_pe_epoch),
       .cfg_rd_en   (cfg_rd_en),
@@ -295,8 +267,7 @@ module tb_control;
       .job_down    (job_down),
       .job_timeout (job_timeout),
       .job_quantum (job_quantum),
-      .job_frame   (job_frame),
-      .job_prev_frame(job_prev_frame)
+      .job_frame   (job_frame)
   );
 
   // RESULTS
@@ -563,7 +534,6 @@ module tb_control;
   bit directed_on = 1'b0;
   bit directed_en = 1'b0;
   logic [JOB_W-1:0] directed_job;
-  logic [EPOCH_W-1:0] directed_epoch;
 
   always @(negedge clk) begin
     int job;
@@ -591,16 +561,10 @@ module tb_control;
       job = $urandom_range(0, 7);
       egr_rd_en[p] = readers_on && ($urandom_range(0, 2) == 0);
       egr_rd_job[p*JOB_W+:JOB_W] = JOB_W'(job);
-      case ($urandom_range(0, 2))
-        0: egr_rd_epoch[p*EPOCH_W+:EPOCH_W] = ref_entry[job][J_EPOCH+:EPOCH_W];
-        1: egr_rd_epoch[p*EPOCH_W+:EPOCH_W] = ref_entry[job][J_PREV_EPOCH+:EPOCH_W];
-        default: egr_rd_epoch[p*EPOCH_W+:EPOCH_W] = EPOCH_W'($urandom());
-      endcase
     end
     if (directed_on) begin
       egr_rd_en[0] = directed_en;
       egr_rd_job[0+:JOB_W] = directed_job;
-      egr_rd_epoch[0+:EPOCH_W] = directed_epoch;
     end
     pe_valid = readers_on && ($urandom_range(0, 15) == 0);
     pe_job = JOB_W'($urandom_range(0, 7));
@@ -631,8 +595,6 @@ module tb_control;
   logic [JOBS-1:0] ref_written = '0;
   logic [JOB_ENTRY_W-1:0] egr_expect[PORTS][3];
   logic [TPL_W-1:0] egr_expect_tpl[PORTS][3];
-  bit egr_expect_lost[PORTS][3];
-  bit egr_expect_changed[PORTS][3];
   bit egr_pending[PORTS][3];
 
   always @(posedge clk) begin
@@ -645,30 +607,17 @@ module tb_control;
           check(egr_rd_entry[p*JOB_ENTRY_W+:JOB_ENTRY_W] == egr_expect[p][2]
                 && egr_rd_tpl[p*TPL_W+:TPL_W] == egr_expect_tpl[p][2],
                 $sformatf("egress port %0d read returns one whole snapshot", p));
-          check(egr_rd_lost[p] == egr_expect_lost[p][2],
-                $sformatf("egress port %0d read flags a lost format exactly for an older epoch", p));
-          check(egr_rd_changed[p] == egr_expect_changed[p][2], $sformatf(
-                "egress port %0d read flags a changed format exactly for the previous epoch", p));
         end
-        egr_expect_lost[p][2] <= egr_expect_lost[p][1];
-        egr_expect_changed[p][2] <= egr_expect_changed[p][1];
         egr_pending[p][2] <= egr_pending[p][1];
         egr_expect[p][2] <= egr_expect[p][1];
         egr_expect_tpl[p][2] <= egr_expect_tpl[p][1];
         egr_pending[p][1] <= egr_rd_en[p];
         if (ref_written[egr_rd_job[p*JOB_W+:JOB_W]]) begin
-          egr_expect[p][1] <= round_view(ref_entry[egr_rd_job[p*JOB_W+:JOB_W]],
-                                         egr_rd_epoch[p*EPOCH_W+:EPOCH_W]);
-          egr_expect_lost[p][1] <= format_lost(ref_entry[egr_rd_job[p*JOB_W+:JOB_W]],
-                                               egr_rd_epoch[p*EPOCH_W+:EPOCH_W]);
-          egr_expect_changed[p][1] <= format_changed(ref_entry[egr_rd_job[p*JOB_W+:JOB_W]],
-                                                     egr_rd_epoch[p*EPOCH_W+:EPOCH_W]);
+          egr_expect[p][1] <= ref_entry[egr_rd_job[p*JOB_W+:JOB_W]];
           egr_expect_tpl[p][1] <= ref_tpl[egr_rd_job[p*JOB_W+:JOB_W]];
         end else begin
           egr_expect[p][1] <= '0;
           egr_expect_tpl[p][1] <= '0;
-          egr_expect_lost[p][1] <= 1'b0;
-          egr_expect_changed[p][1] <= 1'b0;
         end
       end
       if (pe_valid && !(commit_valid_d && commit_job_d == pe_job)
@@ -702,42 +651,20 @@ module tb_control;
     int credit = (quantum == 0) ? 0 : ((quantum < credit_floor) ? credit_floor : quantum);
     frame[F_RESULT+:FLEN_W] = header + payload;
     frame[F_PARTIAL+:FLEN_W] = header + partial;
-    frame[F_PAYLOAD+:FLEN_W] = payload;
+    frame[F_HEADER+:FLEN_W] = header;
     frame[F_CREDIT+:QUANTUM_W] = credit;
     return frame;
   endfunction
 
   function automatic string show_frame(logic [JOB_FRAME_W-1:0] frame);
-    return $sformatf("result %0d partial %0d payload %0d credit %0d", frame[F_RESULT+:FLEN_W],
-                     frame[F_PARTIAL+:FLEN_W], frame[F_PAYLOAD+:FLEN_W],
+    return $sformatf("result %0d partial %0d header %0d credit %0d", frame[F_RESULT+:FLEN_W],
+                     frame[F_PARTIAL+:FLEN_W], frame[F_HEADER+:FLEN_W],
                      frame[F_CREDIT+:QUANTUM_W]);
   endfunction
 
   function automatic logic [JOB_FRAME_W-1:0] frame_record(int job);
     return job_frame[job*JOB_FRAME_W+:JOB_FRAME_W];
   endfunction
-
-  // Lengths of the previous epoch's rounds: its format behind the current header.
-  function automatic logic [JOB_PREV_FRAME_W-1:0] spec_prev_frame(int epoch, int count, int out_type,
-                                                                  int op, bit ipv6, bit vlan);
-    logic [JOB_FRAME_W-1:0] frame = spec_frame(count, out_type, op, 0, ipv6, vlan);
-    logic [JOB_PREV_FRAME_W-1:0] prev = '0;
-    prev[P_EPOCH+:EPOCH_W] = epoch;
-    prev[P_PARTIAL+:FLEN_W] = frame[F_PARTIAL+:FLEN_W];
-    prev[P_PAYLOAD+:FLEN_W] = frame[F_PAYLOAD+:FLEN_W];
-    return prev;
-  endfunction
-
-  function automatic logic [JOB_PREV_FRAME_W-1:0] prev_record(int job);
-    return job_prev_frame[job*JOB_PREV_FRAME_W+:JOB_PREV_FRAME_W];
-  endfunction
-
-  function automatic string show_prev(logic [JOB_PREV_FRAME_W-1:0] prev);
-    return $sformatf("epoch %0d partial %0d payload %0d", prev[P_EPOCH+:EPOCH_W],
-                     prev[P_PARTIAL+:FLEN_W], prev[P_PAYLOAD+:FLEN_W]);
-  endfunction
-
-  logic [JOB_PREV_FRAME_W-1:0] ref_prev_frame[JOBS];
 
   logic [JOB_FRAME_W-1:0] ref_frame[JOBS];
   bit frame_due = 1'b0;
@@ -749,7 +676,6 @@ module tb_control;
     if (rst) begin
       for (int j = 0; j < JOBS; j++) begin
         ref_frame[j] <= '0;
-        ref_prev_frame[j] <= '0;
       end
       frame_due <= 1'b0;
     end else begin
@@ -759,12 +685,6 @@ module tb_control;
           if (frame_mismatches <= 10)
             $display("FAIL [%0d] job %0d frame record %s, expected %s", cycle, j,
                      show_frame(frame_record(j)), show_frame(ref_frame[j]));
-        end
-        if (prev_record(j) != ref_prev_frame[j]) begin
-          frame_mismatches++;
-          if (frame_mismatches <= 10)
-            $display("FAIL [%0d] job %0d previous-epoch record %s, expected %s", cycle, j,
-                     show_prev(prev_record(j)), show_prev(ref_prev_frame[j]));
         end
       end
       if (frame_due) begin
@@ -779,11 +699,6 @@ module tb_control;
             commit_entry_d[J_COUNT+:COUNT_W], commit_entry_d[J_OUT_TYPE+:TYPE_W],
             commit_entry_d[J_OP+:OP_W], commit_entry_d[J_QUANTUM+:QUANTUM_W],
             commit_tpl_d[T_IPV6], commit_tpl_d[T_VLAN]);
-        ref_prev_frame[commit_job_d] <= spec_prev_frame(
-            commit_entry_d[J_PREV_EPOCH+:EPOCH_W],
-            commit_entry_d[J_PREV_FORMAT+FMT_COUNT+:COUNT_W],
-            commit_entry_d[J_PREV_FORMAT+FMT_OUT_TYPE+:TYPE_W],
-            commit_entry_d[J_PREV_FORMAT+FMT_OP+:OP_W], commit_tpl_d[T_IPV6], commit_tpl_d[T_VLAN]);
       end
     end
   end
@@ -904,18 +819,9 @@ module tb_control;
     return n;
   endfunction
 
-  function automatic logic [FORMAT_W-1:0] format_of(job_t j);
-    logic [FORMAT_W-1:0] f = '0;
-    f[FMT_OP+:OP_W] = j.op;
-    f[FMT_OUT_TYPE+:TYPE_W] = j.out_type;
-    f[FMT_COUNT+:COUNT_W] = j.count;
-    f[FMT_SCALE+:SCALE_W] = j.scale;
-    return f;
-  endfunction
-
   // Checks every field of the last commit against the shadow written.
   task automatic check_commit(job_t j, int job, bit modify, int old_base, int old_range,
-                              int old_epoch, logic [FORMAT_W-1:0] old_format, string what);
+                              int old_epoch, string what);
     logic [JOB_ENTRY_W-1:0] e;
     logic [TPL_W-1:0] t;
     bit ok;
@@ -933,12 +839,10 @@ module tb_control;
         && e[J_GROUP+:16] == j.group && e[J_QUANTUM+:16] == j.quantum;
     if (modify) begin
       ok &= e[J_PREV_BASE+:SLOT_W] == old_base && e[J_PREV_RANGE+:RANGE_W] == old_range
-          && e[J_PREV_RECIP+:RECIP_W] == recip_of(old_range) && e[J_PREV_EPOCH+:16] == old_epoch
-          && e[J_PREV_FORMAT+:FORMAT_W] == old_format;
+          && e[J_PREV_RECIP+:RECIP_W] == recip_of(old_range) && e[J_PREV_EPOCH+:16] == old_epoch;
     end else begin
       ok &= e[J_PREV_BASE+:SLOT_W] == j.base && e[J_PREV_RANGE+:RANGE_W] == j.range
-          && e[J_PREV_RECIP+:RECIP_W] == recip_of(j.range) && e[J_PREV_EPOCH+:16] == j.epoch
-          && e[J_PREV_FORMAT+:FORMAT_W] == format_of(j);
+          && e[J_PREV_RECIP+:RECIP_W] == recip_of(j.range) && e[J_PREV_EPOCH+:16] == j.epoch;
     end
     ok &= t[T_IPV6] == j.encap[0] && t[T_VLAN] == j.encap[1] && t[T_DSCP+:6] == j.encap[7:2]
         && t[T_TTL+:8] == j.encap[15:8] && t[T_TCI+:16] == j.encap[31:16]
@@ -956,7 +860,7 @@ module tb_control;
     write_shadow(j);
     expect_cmd(H("BBK_CMD_CREATE"), job, "BBK_RESULT_OK", what);
     check(commits == commits_before + 1, {what, ": one commit"});
-    check_commit(j, job, 0, 0, 0, 0, '0, what);
+    check_commit(j, job, 0, 0, 0, 0, what);
     check(stat_clears.size() == clears_before + 1 && stat_clears[$] == job,
           {what, ": counters cleared"});
   endtask
@@ -1178,7 +1082,7 @@ module tb_control;
     b.epoch = (a.epoch + 16'h7FFF) & 16'hFFFF;
     write_shadow(b);
     expect_cmd(H("BBK_CMD_MODIFY"), 3, "BBK_RESULT_OK", "MODIFY with the newest epoch");
-    check_commit(b, 3, 1, a.base, a.range, a.epoch, format_of(a), "MODIFY of members");
+    check_commit(b, 3, 1, a.base, a.range, a.epoch, "MODIFY of members");
     a = b;
   endtask
 
@@ -1196,7 +1100,7 @@ module tb_control;
     start_unit = now_unit;
     clears_before = clears.size();
     expect_cmd(H("BBK_CMD_MODIFY"), 3, "BBK_RESULT_OK", "shrink job 3 from both sides");
-    check_commit(b, 3, 1, a.base, a.range, a.epoch, format_of(a), "shrink");
+    check_commit(b, 3, 1, a.base, a.range, a.epoch, "shrink");
     a = b;
     b.base = 100;
     b.epoch = (a.epoch + 1) & 16'hFFFF;
@@ -1945,57 +1849,45 @@ module tb_control;
     teardown(6, "job 6");
   endtask
 
-  // PREVIOUS-EPOCH FORMAT
-  // A replay or resend-up of the previous epoch's held round reads the entry
-  // with that round's epoch and must see the format the round was built under,
-  // while a round of the current epoch sees the new one. The length record of
-  // the previous epoch follows the same format behind the current header.
-  task automatic read_round(int job, int epoch, output logic [JOB_ENTRY_W-1:0] e, output bit lost,
-                            output bit changed);
+  // FORMAT CHANGES
+  // Every egress read sees the current entry, whatever epoch the frame's round
+  // has, because each frame carries its round's own format. After each MODIFY
+  // the read shows the new format and the length record the new header.
+  task automatic read_entry(int job, output logic [JOB_ENTRY_W-1:0] e);
     @(negedge clk);
     directed_job = JOB_W'(job);
-    directed_epoch = EPOCH_W'(epoch);
     directed_en = 1'b1;
     directed_on = 1'b1;
     @(negedge clk);
     directed_en = 1'b0;
     repeat (2) @(negedge clk);
     e = egr_rd_entry[0+:JOB_ENTRY_W];
-    lost = egr_rd_lost[0];
-    changed = egr_rd_changed[0];
     directed_on = 1'b0;
   endtask
 
-  task automatic check_round(int job, int epoch, job_t format, job_t current, bit lost_expected,
-                             bit changed_expected, string what);
+  task automatic check_read(int job, job_t current, string what);
     logic [JOB_ENTRY_W-1:0] e;
-    bit lost;
-    bit changed;
-    read_round(job, epoch, e, lost, changed);
-    check(lost == lost_expected && changed == changed_expected, $sformatf(
-          "%s: epoch %0d read with the format lost %0d and changed %0d", what, epoch, lost, changed));
-    check(e[J_COUNT+:COUNT_W] == format.count && e[J_OUT_TYPE+:TYPE_W] == format.out_type
-          && e[J_OP+:OP_W] == format.op && e[J_SCALE+:SCALE_W] == SCALE_W'(format.scale),
-          $sformatf("%s: epoch %0d reads count %0d type %0d op %0d scale %0d, expected %0d %0d %0d %0d",
-                    what, epoch, e[J_COUNT+:COUNT_W], e[J_OUT_TYPE+:TYPE_W], e[J_OP+:OP_W],
-                    e[J_SCALE+:SCALE_W], format.count, format.out_type, format.op,
-                    SCALE_W'(format.scale)));
+    read_entry(job, e);
+    check(e[J_COUNT+:COUNT_W] == current.count && e[J_OUT_TYPE+:TYPE_W] == current.out_type
+          && e[J_OP+:OP_W] == current.op && e[J_SCALE+:SCALE_W] == SCALE_W'(current.scale),
+          $sformatf("%s: read count %0d type %0d op %0d scale %0d, expected %0d %0d %0d %0d",
+                    what, e[J_COUNT+:COUNT_W], e[J_OUT_TYPE+:TYPE_W], e[J_OP+:OP_W],
+                    e[J_SCALE+:SCALE_W], current.count, current.out_type, current.op,
+                    SCALE_W'(current.scale)));
     check(e[J_EPOCH+:EPOCH_W] == current.epoch && e[J_GROUP+:GROUP_W] == current.group
           && e[J_PARENT_TAG+:TAG_W] == current.parent_tag && e[J_MEMBERS+:64] == current.members,
           {what, ": the other fields are the current entry's"});
   endtask
 
-  task automatic test_previous_format();
+  task automatic test_format_changes();
     localparam JOB = 20;
     job_t first;
     job_t next;
-    logic [JOB_PREV_FRAME_W-1:0] expected;
     first = frame_job(700, 0, 8, 0, 0);
     first.epoch = 1;
     first.scale = 0;
-    create(first, JOB, "previous format: FP32 sum of 8");
-    check_round(JOB, 1, first, first, 1'b0, 1'b0, "after CREATE");
-    check_round(JOB, 0, first, first, 1'b1, 1'b0, "an epoch before the job's first");
+    create(first, JOB, "format changes: FP32 sum of 8");
+    check_read(JOB, first, "after CREATE");
     for (int step = 0; step < 6; step++) begin
       next = first;
       next.epoch = first.epoch + 1;
@@ -2008,25 +1900,13 @@ module tb_control;
         default: next.members = first.members ^ 64'h2;
       endcase
       write_shadow(next);
-      expect_cmd(H("BBK_CMD_MODIFY"), JOB, "BBK_RESULT_OK", $sformatf("previous format step %0d", step));
-      check_commit(next, JOB, 1, first.base, first.range, first.epoch, format_of(first),
-                   $sformatf("previous format step %0d", step));
-      check_round(JOB, first.epoch, first, next, 1'b0, step != 5,
-                  $sformatf("step %0d, round of the previous epoch", step));
-      check_round(JOB, next.epoch, next, next, 1'b0, 1'b0,
-                  $sformatf("step %0d, round of the current epoch", step));
-      expected = spec_prev_frame(first.epoch, first.count, first.out_type, first.op, next.encap[0],
-                                 next.encap[1]);
-      check(prev_record(JOB) == expected, $sformatf(
-            "step %0d: previous-epoch lengths %s, expected %s", step, show_prev(prev_record(JOB)),
-            show_prev(expected)));
-      check_frame(next, JOB, $sformatf("step %0d, current lengths", step));
+      expect_cmd(H("BBK_CMD_MODIFY"), JOB, "BBK_RESULT_OK", $sformatf("format change step %0d", step));
+      check_commit(next, JOB, 1, first.base, first.range, first.epoch, $sformatf("format change step %0d", step));
+      check_read(JOB, next, $sformatf("step %0d", step));
+      check_frame(next, JOB, $sformatf("step %0d, lengths", step));
       first = next;
     end
-
-    // two epochs back, the format is gone and the read sees the current one
-    check_round(JOB, first.epoch - 2, first, first, 1'b1, 1'b0, "round two epochs back");
-    teardown(JOB, "previous format job");
+    teardown(JOB, "format change job");
   endtask
 
   // Reset in the middle of a write, then an access in the first cycle.
@@ -2203,7 +2083,7 @@ module tb_control;
     test_reciprocals();
     test_frame_lengths();
     test_frame_race();
-    test_previous_format();
+    test_format_changes();
     readers_on = 1'b0;
     check(job_frame != '0, "records left for the reset to clear");
     test_mid_reset();

@@ -63,17 +63,10 @@ module tb_egress_drr #(
   reg [PORTS-1:0] chk_ok = '0;
   wire [PORTS-1:0] egr_rd_en;
   wire [PORTS*JOB_W-1:0] egr_rd_job;
-  wire [PORTS*EPOCH_W-1:0] egr_rd_epoch;  // the model table keeps one format a job
   reg [PORTS*JOB_ENTRY_W-1:0] egr_rd_entry = '0;
   reg [PORTS*TPL_W-1:0] egr_rd_tpl = '0;
   reg [JOBS*JOB_FRAME_W-1:0] job_frame = '0;
   // One format a job, so the previous epoch's lengths are the current ones.
-  wire [JOBS*JOB_PREV_FRAME_W-1:0] job_prev_frame;
-  for (genvar j = 0; j < JOBS; j++) begin : g_prev_frame
-    assign job_prev_frame[j*JOB_PREV_FRAME_W+:JOB_PREV_FRAME_W] = {
-      job_frame[j*JOB_FRAME_W+F_PAYLOAD+:FLEN_W], job_frame[j*JOB_FRAME_W+F_PARTIAL+:FLEN_W], EPOCH_W'(0)
-    };
-  end
   reg [JOBS-1:0] job_down = '0;
   reg purge_valid = 1'b0;
   reg [JOB_W-1:0] purge_job = '0;
@@ -141,16 +134,12 @@ module tb_egress_drr #(
       .chk_partial   ('0),
       .egr_rd_en     (egr_rd_en),
       .egr_rd_job    (egr_rd_job),
-      .egr_rd_epoch  (egr_rd_epoch),
       .egr_rd_entry  (egr_rd_entry),
       .egr_rd_tpl    (egr_rd_tpl),
-      .egr_rd_lost   ({PORTS{1'b0}}),
-      .egr_rd_changed({PORTS{1'b0}}),
       .egr_pe_job    (egr_pe_job),
       .egr_pe_epoch  (egr_pe_epoch),
       .job_down      (job_down),
       .job_frame     (job_frame),
-      .job_prev_frame(job_prev_frame),
       .purge_valid   (purge_valid),
       .purge_job     (purge_job),
       .purge_done    (purge_done),
@@ -237,7 +226,7 @@ module tb_egress_drr #(
     f[F_RESULT+:FLEN_W] = FLEN_W'(HEADER_BYTES + count * element_bytes(out_type));
     f[F_PARTIAL+:FLEN_W] = FLEN_W'(HEADER_BYTES + count * ((e[J_OP+:OP_W] == BBK_OP_EXACT) ? 4 :
                                                            element_bytes(out_type)));
-    f[F_PAYLOAD+:FLEN_W] = FLEN_W'(count * element_bytes(out_type));
+    f[F_HEADER+:FLEN_W] = FLEN_W'(HEADER_BYTES);
     f[F_CREDIT+:QUANTUM_W] = QUANTUM_W'((q == 0) ? 0 : ((q < longest) ? longest : q));
     return f;
   endfunction
@@ -341,6 +330,15 @@ module tb_egress_drr #(
     end
   end
 
+  function automatic logic [FORMAT_W-1:0] format_of(input logic [JOB_ENTRY_W-1:0] e);
+    logic [FORMAT_W-1:0] f;
+    f[FMT_OP+:OP_W] = e[J_OP+:OP_W];
+    f[FMT_OUT_TYPE+:TYPE_W] = e[J_OUT_TYPE+:TYPE_W];
+    f[FMT_COUNT+:COUNT_W] = e[J_COUNT+:COUNT_W];
+    f[FMT_SCALE+:SCALE_W] = e[J_SCALE+:SCALE_W];
+    return f;
+  endfunction
+
   function automatic logic [DONE_W-1:0] result_record(input int job, input int slot);
     logic [DONE_W-1:0] r;
     r = '0;
@@ -349,6 +347,7 @@ module tb_egress_drr #(
     r[R_KIND+:KIND_W] = KIND_RESULT;
     r[R_SEQ+:SEQ_W] = 32'(slot);
     r[R_OUT_PORT+:PORT_W] = PORT_W'(PORT);
+    r[R_FORMAT+:FORMAT_W] = format_of(table_entry[job]);
     return r;
   endfunction
 
@@ -1015,23 +1014,27 @@ module tb_egress_drr #(
   endtask
 
   // LENGTH MISMATCH AT THE BUILDER
-  // Job 4's lengths say 16 elements while its entry holds 32, as after a commit
-  // between link and build. Its results are discarded at the builder and
-  // counted, and its NACKs still leave.
+  // Job 4's header length says 70 bytes while its template gives 66, as after a
+  // commit between link and build that dropped an 802.1Q tag. Its listed
+  // results are discarded at the builder and counted, and its NACKs still
+  // leave. A result taken from the idle bypass reads its header in its own
+  // cycle, so it is not compared and is sent.
   task automatic test_length_mismatch();
-    int expect_results[JOBS], nack_count;
+    int expect_results[JOBS], nack_count, bypassed;
     clear_case();
     setup_job(4, 32, 1500);
-    job_frame[JOB_FRAME_W*4+:JOB_FRAME_W] = frame_of(fp32_entry(16), 1500);
+    job_frame[JOB_FRAME_W*4+F_HEADER+:FLEN_W] = FLEN_W'(HEADER_BYTES + 4);
     ready_percent = 100;
     for (int j = 0; j < JOBS; j++) expect_results[j] = 0;
     nack_count = sent_nacks[4];
+    bypass_takes = 0;
     for (int n = 0; n < 6; n++) done_queue.push_back(result_record(4, n));
     reply_queue.push_back(nack_record(4));
     repeat (400) @(posedge clk);
-    check(discards_seen[4] == 6 && sent_results[4] == 0,
-          $sformatf("length mismatch: %0d results sent and %0d discarded, expected 0 and 6", sent_results[4],
-                    discards_seen[4]));
+    bypassed = bypass_takes;
+    check(bypassed < 6 && discards_seen[4] == 6 - bypassed && sent_results[4] == bypassed,
+          $sformatf("length mismatch: %0d results sent and %0d discarded with %0d bypassed, expected %0d and %0d",
+                    sent_results[4], discards_seen[4], bypassed, bypassed, 6 - bypassed));
     check(sent_nacks[4] == nack_count + 1, "length mismatch: the job's NACK was not sent");
     setup_job(4, 32, 1500);
   endtask

@@ -49,9 +49,6 @@ module tb_result_port;
   wire [JOB_W-1:0] egr_rd_job;
   reg [JOB_ENTRY_W-1:0] egr_rd_entry = '0;
   reg [TPL_W-1:0] egr_rd_tpl = '0;
-  wire [EPOCH_W-1:0] egr_rd_epoch;
-  reg egr_rd_lost = 1'b0;
-  reg egr_rd_changed = 1'b0;
   wire [JOB_W-1:0] egr_pe_job;
   reg [EPOCH_W-1:0] egr_pe_epoch = '0;
   reg offer_valid = 1'b0;
@@ -60,6 +57,8 @@ module tb_result_port;
   reg [INDEX_W-1:0] offer_index = '0;
   reg offer_reply = 1'b1;
   reg [FLEN_W-1:0] offer_bytes = '0;
+  reg taken_listed = 1'b0;
+  reg [FORMAT_W-1:0] taken_format = '0;
   wire wr_valid;
   wire [FRAME_W-1:0] wr_frame;
   wire [LINE_IDX_W-1:0] wr_line;
@@ -137,11 +136,8 @@ module tb_result_port;
       .chk_partial   (1'b0),
       .egr_rd_en     (egr_rd_en),
       .egr_rd_job    (egr_rd_job),
-      .egr_rd_epoch  (egr_rd_epoch),
       .egr_rd_entry  (egr_rd_entry),
       .egr_rd_tpl    (egr_rd_tpl),
-      .egr_rd_lost   (egr_rd_lost),
-      .egr_rd_changed(egr_rd_changed),
       .egr_pe_job    (egr_pe_job),
       .egr_pe_epoch  (egr_pe_epoch),
       .offer_valid   (offer_valid),
@@ -156,6 +152,8 @@ module tb_result_port;
       .offer_copy    (1'b0),
       .offer_data    (offer_data),
       .offer_bytes   (offer_bytes),
+      .taken_listed  (taken_listed),
+      .taken_format  (taken_format),
       .wr_valid      (wr_valid),
       .wr_frame      (wr_frame),
       .wr_line       (wr_line),
@@ -262,26 +260,26 @@ module tb_result_port;
 
   // JOB TABLE
   // A NACK takes every field from its descriptor, so the entry read returns
-  // noise, unless a case sets the entry. A read that names the case's epoch is
-  // answered with the case's format flags.
+  // noise, unless a case sets the entry.
   bit entry_fixed = 1'b0;
   logic [JOB_ENTRY_W-1:0] fixed_entry;
-  logic [EPOCH_W-1:0] flag_epoch = 16'hFFFF;
-  bit flag_lost = 1'b0;
-  bit flag_changed = 1'b0;
-  integer flag_reads = 0;
-  logic [1:0] lost_pipe = 2'b00;
-  logic [1:0] changed_pipe = 2'b00;
 
   always @(posedge clk) begin
     egr_rd_entry <= entry_fixed ? fixed_entry : {JOB_ENTRY_W / 32 + 1{$urandom}};
     egr_rd_tpl <= entry_fixed ? '0 : {TPL_W / 32 + 1{$urandom}};
     egr_pe_epoch <= EPOCH_W'($urandom);
-    lost_pipe <= {lost_pipe[0], egr_rd_en && egr_rd_epoch == flag_epoch && flag_lost};
-    changed_pipe <= {changed_pipe[0], egr_rd_en && egr_rd_epoch == flag_epoch && flag_changed};
-    egr_rd_lost <= lost_pipe[0];
-    egr_rd_changed <= changed_pipe[0];
-    if (egr_rd_en && entry_fixed && egr_rd_epoch == flag_epoch) flag_reads <= flag_reads + 1;
+  end
+
+  // SCHEDULER FORMAT
+  // The scheduler names the format of a result taken from its lists a cycle
+  // after the take. A result taken from the idle bypass has its format from the
+  // round done record and is not listed.
+  bit offer_listed = 1'b1;
+  logic [FORMAT_W-1:0] offer_format = '0;
+
+  always @(posedge clk) begin
+    taken_listed <= !rst && offer_valid && offer_take && !offer_reply && offer_listed;
+    taken_format <= (offer_valid && offer_take && !offer_reply) ? offer_format : FORMAT_W'($urandom);
   end
 
   // TAKES
@@ -434,42 +432,60 @@ module tb_result_port;
   endtask
 
   // ROUND FORMAT
-  // A frame is offered with the length that the entry gives, so only the
-  // table's format flags can fail it. A frame whose round is two epochs old
-  // (format lost) and a waiting result of the previous epoch whose format has
-  // changed fail like a length mismatch. A replay of the previous epoch is
-  // built in that epoch's format, which the entry read gives, and does not
-  // fail. A failed result is discarded at once, and a failed replay waits for
-  // its copy hint, which this bench never answers.
-  task automatic format_case(input int kind, input bit lost, input bit changed, input int job);
-    logic [REPLY_W-1:0] record;
-    int start_discards, start_frames, start_activity, start_reads, start_used;
-    int frame;
-    bit fail;
-    fail = lost || (changed && kind == KIND_RESULT);
-    start_used = u_dut.used_reg;
-    start_discards = discards;
-    start_frames = frames_rx;
-    start_activity = builder_activity;
-    start_reads = flag_reads;
+  // The entry shows FP32 SUM with COUNT 6 and SCALE 0, as after a MODIFY, and
+  // every frame must take its type, COUNT and SCALE from its own round's
+  // format: a listed or bypassed result from the scheduler, a replay from its
+  // request and a direct round from its record. None fails, because each is
+  // offered with its own round's length. The frames then wait for check
+  // answers that this bench never gives.
+  function automatic logic [FORMAT_W-1:0] round_format(input int out_type, input int op, input int count,
+                                                        input int scale);
+    logic [FORMAT_W-1:0] f;
+    f[FMT_OP+:OP_W] = OP_W'(op);
+    f[FMT_OUT_TYPE+:TYPE_W] = TYPE_W'(out_type);
+    f[FMT_COUNT+:COUNT_W] = COUNT_W'(count);
+    f[FMT_SCALE+:SCALE_W] = SCALE_W'(scale);
+    return f;
+  endfunction
+
+  task automatic set_modified_entry();
     fixed_entry = '0;
     fixed_entry[J_OUT_TYPE+:TYPE_W] = BBK_TYPE_FP32;
     fixed_entry[J_OP+:OP_W] = BBK_OP_SUM;
-    fixed_entry[J_COUNT+:COUNT_W] = COUNT_W'(8);
-    fixed_entry[J_EPOCH+:EPOCH_W] = 16'd3;
-    fixed_entry[J_PREV_EPOCH+:EPOCH_W] = 16'd2;
+    fixed_entry[J_COUNT+:COUNT_W] = COUNT_W'(6);
+    fixed_entry[J_EPOCH+:EPOCH_W] = 16'd5;
     entry_fixed = 1'b1;
-    flag_epoch = lost ? 16'd1 : 16'd2;
-    flag_lost = lost;
-    flag_changed = changed;
+  endtask
+
+  task automatic check_params(input string what, input int frame, input int out_type, input int count,
+                              input int scale);
+    check(u_dut.type_reg[frame] == out_type && u_dut.scale_reg[frame] == scale &&
+          u_dut.lines_reg[frame] == (count + LANES - 1) / LANES && !u_dut.failed_reg[frame],
+          $sformatf("%s: type %0d lines %0d scale %0d failed %0d, expected type %0d lines %0d scale %0d", what,
+                    u_dut.type_reg[frame], u_dut.lines_reg[frame], u_dut.scale_reg[frame],
+                    u_dut.failed_reg[frame], out_type, (count + LANES - 1) / LANES, scale));
+  endtask
+
+  task automatic format_case(input int kind, input bit listed, input int job, input int out_type, input int op,
+                             input int count, input int scale);
+    logic [REPLY_W-1:0] record;
+    int start_discards, frame, bytes, sent_type;
+    start_discards = discards;
+    set_modified_entry();
+    sent_type = (kind == KIND_RESEND && op == BBK_OP_EXACT) ? BBK_TYPE_FIX32 : out_type;
+    bytes = 66 + count * ((sent_type == BBK_TYPE_BF16 || sent_type == BBK_TYPE_FP16) ? 2 : 4);
     record = '0;
     record[Q_KIND+:KIND_W] = KIND_W'(kind);
     record[Q_JOB+:JOB_W] = JOB_W'(job);
     record[Q_SLOT+:SLOT_W] = SLOT_W'(11);
-    record[Q_EPOCH+:EPOCH_W] = flag_epoch;
+    record[Q_EPOCH+:EPOCH_W] = 16'd1;
     record[Q_SEQ+:SEQ_W] = 32'd2;
-    offer_reply <= (kind == KIND_REPLAY);
-    offer_bytes <= FLEN_W'(66 + 8 * 4);
+    if (kind != KIND_RESULT) record[Q_FORMAT+:FORMAT_W] = round_format(out_type, op, count, scale);
+    offer_format = round_format(out_type, op, count, scale);
+    offer_listed = listed;
+    offer_reply <= (kind != KIND_RESULT);
+    // a bypassed result is offered with the current format's length
+    offer_bytes <= listed ? FLEN_W'(bytes) : FLEN_W'(66 + 6 * 4);
     offer_valid <= 1'b1;
     offer_data  <= record;
     @(negedge clk);
@@ -479,27 +495,31 @@ module tb_result_port;
     offer_valid <= 1'b0;
     offer_reply <= 1'b1;
     repeat (40) @(posedge clk);
-    check(flag_reads == start_reads + 1, "the entry read names the round's epoch");
-    check(u_dut.failed_reg[frame] == fail, $sformatf("kind %0d, format lost %0d changed %0d: failed %0d",
-                                                     kind, lost, changed, u_dut.failed_reg[frame]));
-    if (fail && kind == KIND_RESULT) begin
-      check(discards == start_discards + 1 && discard_last_job == job,
-            $sformatf("kind %0d, format lost %0d changed %0d: %0d discards counted (job %0d), expected 1",
-                      kind, lost, changed, discards - start_discards, discard_last_job));
-      check(builder_activity == start_activity,
-            $sformatf("kind %0d, format lost %0d changed %0d: %0d cycles of pins, line requests or checks",
-                      kind, lost, changed, builder_activity - start_activity));
-      check(u_dut.used_reg == start_used, $sformatf(
-            "kind %0d, format lost %0d changed %0d: %0d frames held, expected %0d", kind, lost, changed,
-            u_dut.used_reg, start_used));
-    end else begin
-      check(discards == start_discards, $sformatf(
-            "kind %0d, format lost %0d changed %0d: nothing discarded yet", kind, lost, changed));
-    end
-    check(frames_rx == start_frames, "no frame sent");
+    check_params($sformatf("kind %0d listed %0d", kind, listed), frame, sent_type, count, scale);
+    check(discards == start_discards, $sformatf("kind %0d listed %0d: nothing discarded", kind, listed));
     entry_fixed = 1'b0;
-    flag_epoch = 16'hFFFF;
+    offer_listed = 1'b1;
     offer_bytes <= '0;
+  endtask
+
+  task automatic direct_format_case();
+    bit granted;
+    int frame;
+    set_modified_entry();
+    rsv_data <= '0;
+    rsv_data[R_KIND+:KIND_W] <= KIND_RESULT;
+    rsv_data[R_JOB+:JOB_W] <= JOB_W'(21);
+    rsv_data[R_FORMAT+:FORMAT_W] <= round_format(BBK_TYPE_FP16, BBK_OP_MAX, 40, 0);
+    rsv_valid <= 1'b1;
+    @(posedge clk);
+    rsv_valid <= 1'b0;
+    @(negedge clk);
+    granted = rsv_grant;
+    frame = int'(rsv_frame);
+    repeat (10) @(posedge clk);
+    check(granted, "direct round of an earlier format granted");
+    check_params("direct round", frame, BBK_TYPE_FP16, 40, 0);
+    entry_fixed = 1'b0;
   endtask
 
   // FRAME REQUESTS
@@ -596,18 +616,20 @@ module tb_result_port;
     offer_run(2);
     wait_drained();
     mismatch_case(62);
-    format_case(KIND_RESULT, 1'b1, 1'b0, 17);
-    format_case(KIND_RESULT, 1'b0, 1'b1, 18);
-    format_case(KIND_REPLAY, 1'b0, 1'b1, 19);
-    format_case(KIND_REPLAY, 1'b1, 1'b0, 20);
+    format_case(KIND_RESULT, 1'b1, 17, BBK_TYPE_FP32, BBK_OP_SUM, 8, 0);
+    format_case(KIND_RESULT, 1'b1, 18, BBK_TYPE_BF16, BBK_OP_SUM, 12, 0);
+    format_case(KIND_RESULT, 1'b0, 19, BBK_TYPE_FP32, BBK_OP_EXACT, 12, 3);
+    format_case(KIND_REPLAY, 1'b1, 20, BBK_TYPE_BF16, BBK_OP_MIN, 100, 0);
+    format_case(KIND_RESEND, 1'b1, 22, BBK_TYPE_BF16, BBK_OP_EXACT, 12, 3);
+    direct_format_case();
 
-    // the replays wait for check answers that never come, so a reset frees them
+    // the frames wait for check answers that never come, so a reset frees them
     rst <= 1'b1;
     repeat (2) @(posedge clk);
     expected.delete();
     rst <= 1'b0;
     repeat (4) @(posedge clk);
-    check(u_dut.used_reg == 0, "reset frees the waiting replay");
+    check(u_dut.used_reg == 0, "reset frees the waiting frames");
     for (int k = 0; k < 2; k++) expected.push_back(next_nack + k);
     offer_run(2);
     wait_drained();
