@@ -170,7 +170,8 @@ module bbk_result_params #(
   end
 
   // FRAME PARAMETERS
-  // Computed from the job entry in the cycle it arrives.
+  // Computed from the round's format and the job entry in the cycle the entry
+  // arrives.
   wire [JOB_ENTRY_W-1:0] entry = egr_rd_entry;
   wire [TPL_W-1:0] tpl = egr_rd_tpl;
   wire [REPLY_W-1:0] reply = e2_reply_reg;
