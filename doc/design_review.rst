@@ -552,3 +552,22 @@ D13  Job 1 (FP32 SUM, COUNT 8) has a result of epoch 1        high     Every rou
      waiting result of the previous epoch failed the same              and refuses no round, so only a changed      not the entry's); top-level
      way once a MODIFY changed COUNT or SCALE.                         SH_ENCAP can fail a waiting frame.           epoch_replay_* and stress_format_change
 ==== ======================================================== ======== ============================================ ========================================
+
+Round format
+------------
+
+The case below fails on the design that kept the format of a job's current and
+previous epochs only, and the fix keeps the format with the round.
+
+==== ======================================================== ======== ============================================ ========================================
+ID   Failing case                                             Severity Fix                                          Covered by
+==== ======================================================== ======== ============================================ ========================================
+K1   An inner node's round of BF16 with ``COUNT`` 12 goes up  high     The slot state keeps the held round's format tracker unit test (inner round after a
+     as a partial, and a MODIFY sets ``COUNT`` 6 before the            (``S_H_FORMAT``), written when the round     COUNT change and after a SCALE change,
+     parent's 12-element result arrives. Row 2 compares the            completes. Row 2 compares the parent's count replay two epochs on); accumulator unit
+     count with the job's current ``COUNT`` and drops the              with its ``COUNT``, and the overwrite, every test (round done format); tracker proof
+     result, so the members never get it. With an EXACT job            round done record and every replay or        and checkers a_held_count,
+     whose ``SCALE`` changes from 3 to 0, the overwrite                resend-up request carry the round's format.  a_overwrite_format, a_reply_format
+     converts with ``SCALE`` 0 and every element is 2^-3
+     times the right value.
+==== ======================================================== ======== ============================================ ========================================
