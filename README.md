@@ -735,16 +735,6 @@ cases below. Each item gives its best figure and reason.
   79. `reconfig_commit_in_flight` fails its own stimulus check at seeds 3 and
   5, because the model predicts no replays of the epoch 1 chunks, so those
   draws do not make the case that the test is for.
-- A job keeps the format of its current and previous epochs only. Found by
-  reading the RTL, not by a test: a request that matches a held round two or
-  more epochs old (possible when MODIFYs keep base and range) is replayed,
-  but the frame fails its build-start check and is counted in `DISCARDS`, so
-  that member gets neither the result nor a NACK and asks again until it gives
-  up. A NACK with `RESULT_LOST` would resolve the chunk. Also, the parent's
-  result for an inner node's round of the previous epoch is checked against
-  the job's current `COUNT`, and its overwrite takes the current `SCALE`, so
-  after a MODIFY that changes them the parent's result is dropped and the
-  members of that round get no result.
 - A port keeps waiting results of at most two jobs for one slot. A slot that
   passes to a second and then a third job by quota changes while the port
   holds a result of its first job loses the third job's round: it is discarded
