@@ -418,7 +418,7 @@ run times are only a guide.
 | `bbk_acc_plan` (merged, part of `bbk_acc_sched`) | 1 | 53,294 | 6,352 | | | +118.3 ps | 0 |
 | `bbk_ingress_port` (merged, part of `bbk_ingress`) | 4 | 37,080 | | | | +207.0 ps | 0 |
 | `bbk_acc_free` (earlier release) | 1 | 5,796 | 850 | 0.6 min | 0.29 GB | +925.7 ps | 0 |
-| `bbk_egress_sched` (with the result generations) | 4 | 127,511 | 41,805 | 7.2 min | 0.58 GB | +153.6 ps | 0 |
+| `bbk_egress_sched` (with parked records) | 4 | 155,446 | 49,587 | 8.4 min | 0.59 GB | +139.7 ps | 0 |
 | `bbk_result_port` (merged, with the take registered for per-frame state) | 4 | 241,842 | 34,107 | | | +160.4 ps | 0 |
 | `bbk_egress_buffer` | 4 | 46,247 | 16,216 | 0.9 min | 0.39 GB | +132.0 ps | 0 |
 | `bbk_reply_pool` (earlier release) | 1 | 1,087 | 205 | 0.3 min | 0.28 GB | +595.3 ps | 0 |
@@ -426,14 +426,14 @@ run times are only a guide.
 | `bbk_job_table` (with the previous epoch's format) | 1 | 72,508 | 25,680 | | | +359.2 ps | 0 |
 | `bbk_reconfig` | 1 | 41,893 | 5,551 | 4.0 min | 0.37 GB | +637.1 ps | 0 |
 | `bbk_timebase` | 1 | 270 | 41 | 0.7 min | 0.28 GB | +1,283.7 ps | 0 |
-| Sum over the units | | 4,750,891 | 2,129,252 | | | +58.5 ps | |
+| Sum over the units | | 4,862,631 | 2,160,380 | | | +58.5 ps | |
 
 The rows of `bbk_acc_sched`, `bbk_acc_done`, `bbk_acc_plan`, `bbk_result_port`,
 `bbk_egress_sched`, `bbk_egress_buffer` and `bbk_job_table` were run on this
 release's RTL beside simulator builds; the run times and memory of some were
 not kept. The result port was run again after the per-frame state written on a take
-was moved to the cycle after it, before the round format's job table read, the scheduler after the generation
-bit of its results was added, and the job table after it kept the previous
+was moved to the cycle after it, before the round format's job table read, the scheduler after it parked the
+records that find both generations held by other jobs, and the job table after it kept the previous
 epoch's format. The sum multiplies each row by its instances. It leaves out the two parts
 (`bbk_acc_plan` and `bbk_ingress_port`), which are inside units of the table,
 and the glue of `bbk_accumulator`, `bbk_egress` and `bbk_top`.
@@ -735,12 +735,6 @@ cases below. Each item gives its best figure and reason.
   79. `reconfig_commit_in_flight` fails its own stimulus check at seeds 3 and
   5, because the model predicts no replays of the epoch 1 chunks, so those
   draws do not make the case that the test is for.
-- A port keeps waiting results of at most two jobs for one slot. A slot that
-  passes to a second and then a third job by quota changes while the port
-  holds a result of its first job loses the third job's round: it is discarded
-  and counted in that job's `DISCARDS`, as the specification states, and the
-  slot still holds it for a replay (`make unit-egress_reuse`, the three owners
-  case, design review D10). It needs a port held through two release delays.
 - A request for a frame from a job that is backlogged on its port while
   another class is backlogged there gets no grant, so frames taken outside
   the scheduler keep the share bound (`make unit-egress_share`, design review
