@@ -550,6 +550,14 @@ D13  Slot X passes from job 1 to job 2 and then to job 4 by   high     Both wait
      waiting results will fail their checks.                           takes its place and counts it to its own     again, the first owner torn down);
                                                                        job. A purge sweeps every slot and drops the checkers a_park_behind_others,
                                                                        purged job's parked records.                 a_parked_other_job and a_inject_parked
+D14  Job 1 (FP32 SUM, COUNT 8) has a result of epoch 1        high     Every round done record and reply request    unit egress (four listed results and a
+     waiting on a held port and a replay of its epoch 1                carries its round's format. The scheduler    replay across a change to BF16 with
+     round asked for, when two MODIFYs that change only                charges it behind the current header and     three times COUNT, and random builds
+     QUANTUM move it to epoch 3. The job table kept the                keeps it with the frame (format RAM, reply   whose job table entry shows another
+     format of two epochs and refused the round as lost,               RAM), and the builder builds from it. The    format); result port unit test (each
+     so neither the result, the replay nor a NACK came. A              job table keeps the current format only      kind of frame takes the round's format,
+     waiting result of the previous epoch failed the same              and refuses no round, so only a changed      not the entry's); top-level
+     way once a MODIFY changed COUNT or SCALE.                         SH_ENCAP can fail a waiting frame.           epoch_replay_* and stress_format_change
 ==== ======================================================== ======== ============================================ ========================================
 
 Round format
