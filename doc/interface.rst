@@ -714,7 +714,7 @@ frames waits there. The rules are:
   The class of NACKs without a job has a credit of 90 bytes, the longest NACK.
 
 The first-frame rule matters only for a frame longer than its class's credit,
-which needs a commit while the frame waited, or a frame of the previous epoch's
+which needs a commit while the frame waited, or a frame of an earlier epoch's
 round after a commit that shortened the job's frames. Because every turn starts
 a frame, a port never leaves a cycle idle for want of credit, whatever quanta
 software writes.
