@@ -550,6 +550,9 @@ D13  Slot X passes from job 1 to job 2 and then to job 4 by   high     Both wait
      waiting results will fail their checks.                           takes its place and counts it to its own     again, the first owner torn down);
                                                                        job. A purge sweeps every slot and drops the checkers a_park_behind_others,
                                                                        purged job's parked records.                 a_parked_other_job and a_inject_parked
+                                                                                                                    and top-level owner_three_jobs,
+                                                                                                                    owner_five_jobs, owner_two_ports and
+                                                                                                                    owner_teardown_third
 D14  Job 1 (FP32 SUM, COUNT 8) has a result of epoch 1        high     Every round done record and reply request    unit egress (four listed results and a
      waiting on a held port and a replay of its epoch 1                carries its round's format. The scheduler    replay across a change to BF16 with
      round asked for, when two MODIFYs that change only                charges it behind the current header and     three times COUNT, and random builds
@@ -558,6 +561,21 @@ D14  Job 1 (FP32 SUM, COUNT 8) has a result of epoch 1        high     Every rou
      so neither the result, the replay nor a NACK came. A              job table keeps the current format only      kind of frame takes the round's format,
      waiting result of the previous epoch failed the same              and refuses no round, so only a changed      not the entry's); top-level
      way once a MODIFY changed COUNT or SCALE.                         SH_ENCAP can fail a waiting frame.           epoch_replay_* and stress_format_change
+                                                                                                                    and the format_* tests (replays and a
+                                                                                                                    waiting result two epochs old, overwrites
+                                                                                                                    after COUNT and SCALE changes, a resend-up)
+D15  Port p holds while jobs A and D lose slots 1000 to 1019, medium   A parked record is injected only while the   unit egress_reuse with the fix; no test
+     E's 20 records for them park, E is torn down and tready           four-entry discard queue has three free      drives builder discards and injections
+     rises. The builder discards a stale result every cycle            entries, because its E1 drop comes two       together
+     and the purge sweep injects one of E's records every              cycles later and one push a cycle can come
+     three cycles, each dropped at E1 with a discard event.            first.
+     The discard queue pops only in a cycle without a builder
+     discard, so it overflows and E's DISCARDS loses counts.
+D16  Job C's record is parked behind stale results of jobs A  low      The specification now counts such a frame as specification change, no test
+     and B, and A has 200 frames ahead of its stale one. C is          backlogged only once it has joined its
+     not backlogged in the scheduler until A's frame is                class's frames on the port.
+     discarded, so job D starts about 200 frames while C
+     starts none, against the share bound.
 ==== ======================================================== ======== ============================================ ========================================
 
 Round format
