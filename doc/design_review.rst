@@ -581,8 +581,9 @@ D16  Job C's record is parked behind stale results of jobs A  low      The speci
 Round format
 ------------
 
-The case below fails on the design that kept the format of a job's current and
-previous epochs only, and the fix keeps the format with the round.
+The first case below fails on the design that kept the format of a job's current
+and previous epochs only, and the fix keeps the format with the round. The second
+was found in the review of that fix.
 
 ==== ======================================================== ======== ============================================ ========================================
 ID   Failing case                                             Severity Fix                                          Covered by
@@ -595,4 +596,11 @@ K1   An inner node's round of BF16 with ``COUNT`` 12 goes up  high     The slot 
      whose ``SCALE`` changes from 3 to 0, the overwrite                resend-up request carry the round's format.  a_overwrite_format, a_reply_format
      converts with ``SCALE`` 0 and every element is 2^-3
      times the right value.
+K2   Job A (QUANTUM 1) holds 64 done rounds of 512 FP32       low      None in the scheduler, which shares the port specification change; no test
+     elements, and a MODIFY sets COUNT 16, so its credit is            fairly by frames. The specification counts a
+     154 bytes. Replays of the old rounds (2,114 bytes) keep           frame longer than its class's credit as a
+     waiting on port 0 beside job B's results (credit 2,138).          charge of one credit in the bound.
+     Each turn A starts one replay by the first-frame rule,
+     so A's charge in credits grows by 13.7 a turn against
+     B's 1 and passes the share bound after two turns.
 ==== ======================================================== ======== ============================================ ========================================

@@ -731,7 +731,9 @@ frames) does not keep its class backlogged until it has joined the class's
 frames on the port, some time after that discard. The charges of the frames of each
 class that start in the interval, divided by its credit, must differ by at most
 ``3 + M / CA + M / CB``. A class whose credit is zero counts each of its frames
-as a charge of 1 and has a credit of 1 in this bound. Where ``QUANTUM`` is below
+as a charge of 1 and has a credit of 1 in this bound. A frame longer than its
+class's credit, which only a commit while it waited or a frame of an earlier
+epoch's round can be, counts as a charge of one credit. Where ``QUANTUM`` is below
 ``90 + 4 * COUNT``, the credit is ``90 + 4 * COUNT``, so the job gets the share
 of a job with that quantum and not a smaller one. A frame's charge is its length
 except for a frame that took the place of an older one.

@@ -775,9 +775,9 @@ flop.
 Storage                                  Bits                                  Full size
 ======================================== ===================================== =========
 round flags (``error_reg``, ``sat_reg``) ``4 * SLOTS``                         4,096
-completion records                       ``32 * (DONE_W + NLINE_W + 1)``       2,624
+completion records                       ``32 * (DONE_W + NLINE_W + 1)``       3,456
 direct bits and frames of the records    ``32 * (1 + CTX_W)``                  160
-frame request delay line and registers   ``18 * (REC_W + 1) + DONE_W +         204
+frame request delay line and registers   ``18 * (REC_W + 1) + DONE_W +         230
                                          2 * (REC_W + PORT_W) + PORTS + 1``
 emit registers                           ``38 + SC_W``                         49
 direct line registers                    ``PORTS * (LINE_W + LINE_IDX_W + 2)`` 8,212
@@ -1125,8 +1125,9 @@ words and needs no free list. The two generations let a slot that has passed
 to another job hold a waiting result of each owner, and a round done record
 that finds both taken by jobs that have lost the slot is parked until one of
 them clears (see Rewrites).
-Every descriptor carries its charge, the exact frame length from ``job_frame``,
-from the cycle it is linked, and the builder returns nothing.
+Every descriptor carries its charge from the cycle it is linked: the job's
+header (``F_HEADER``) and the payload of its round's format. The builder
+computes the length again and discards a frame whose length differs.
 
 The module is split as follows:
 
@@ -1834,13 +1835,12 @@ are neither on their way to a frame nor final in the copy. Its record enters
 the scheduler, which offers it at once when nothing else waits, and it is
 taken in the first cycle with a free frame.
 
-A scheduler frame is built from the job entry as it is read after the take,
-whatever length the scheduler charged for it. A commit of the job between the
-charge and the read can change the length, for example by a new
-encapsulation. The frame is still sent, because its round is result-ready and
-passes its check, and the length that the builder returns corrects the job's
-deficit as for any frame whose length the scheduler did not know (see
-Scheduler).
+A scheduler frame is built in its round's format, with the addressing of the
+job entry as it is read after the take. A commit of the job between the charge
+and the read can change the header (a new encapsulation), and the parameter
+stage then finds a length other than the charge and discards the frame, which
+is counted in the job's ``DISCARDS``. A frame taken by the idle bypass is not
+compared, because it is taken in its record's own cycle.
 
 A replay, resend-up or NACK returns its pool entry one cycle after its take,
 because the descriptor leaves the pool when its frame starts to be built. The
@@ -2526,6 +2526,7 @@ counters             14     one 64 x 160, nine 64 x 32, four 16 x 32 csr
 descriptor links     1      result and reply descriptors             egress
 slot owners          a port 1,024 x 18 (three jobs a slot)           egress
 parked records       a port 1,024 x 103 (one record a slot)          egress
+round formats        a port 2,048 x 26 (one a result id)             egress
 descriptor queue     a port 32 x 352                                 ingress
 ==================== ====== ======================================== ==========
 
