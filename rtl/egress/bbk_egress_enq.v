@@ -201,10 +201,23 @@ module bbk_egress_enq #(
 
   // E1 REGISTER
   reg e1_valid_reg;
+  reg e1_valid_copy_reg;  // idle bypass and offer hold only
   reg [1:0] e1_queued_reg;
   reg e1_forward_reg;
   reg [OWNER_W-1:0] e1_forward_owner_reg;
   reg [DONE_W-1:0] e1_data_reg;
+
+  // The record valid drives about a thousand loads (the queued bits among
+  // them). The bypass decision reads a kept copy of its own, so that it starts
+  // from a lightly loaded flop.
+  (* keep *)
+  always @(posedge clk) begin
+    if (rst) begin
+      e1_valid_copy_reg <= 1'b0;
+    end else begin
+      e1_valid_copy_reg <= done0_hit;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -331,7 +344,7 @@ module bbk_egress_enq #(
   wire rq_purged = purge_running & purged_entry[rq_head];
   wire rq_link = rq_pop & ~rq_purged;
 
-  assign e1_record_valid = e1_valid_reg;
+  assign e1_record_valid = e1_valid_copy_reg;
   assign e1_slot = e1_record_slot;
   assign e1_discard = e1_drop | e1_rewrite | e1_crowded | (rq_pop & rq_purged);
   assign e1_discard_job = e1_valid_reg ? e1_data_reg[R_JOB+:JOB_W] : {{(JOB_W - JOB_IDX_W) {1'b0}}, rq_job_index};
@@ -475,7 +488,7 @@ module bbk_egress_enq #(
     e2_owner_slot <= e1_record_slot;
   end
 
-  assign enq_idle = ~done0_hit & ~e1_valid_reg & ~e2_valid & ~e2_record_valid & ~rq_valid;
+  assign enq_idle = ~done0_hit & ~e1_valid_copy_reg & ~e2_valid & ~e2_record_valid & ~rq_valid;
 
   wire [DONE_W-1:0] done_unused = e1_data_reg;  // contexts and flags are the builder's
 

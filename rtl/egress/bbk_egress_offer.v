@@ -228,7 +228,6 @@ module bbk_egress_offer #(
   wire from_queue = queue_has;
   wire from_d2 = ~queue_has & d2_valid_reg;
   wire from_bypass = ~queue_has & ~d2_valid_reg;
-  wire select_valid = queue_has | d2_valid_reg | bypass_valid;
   wire [ENTRY_W-1:0] select = from_queue ? head_entry : (from_d2 ? d2_entry : bypass_entry);
   wire [ID_W-1:0] select_id = select[N_ID+:ID_W];
   wire select_reply = select_id[RESULT_ID_W];
@@ -240,7 +239,12 @@ module bbk_egress_offer #(
   wire select_held = ~select_reply & ((e1_record_valid & (e1_slot == select_slot)) |
       (e2_record_valid & (e2_slot == select_slot)));
 
-  assign offer_valid = select_valid & ~select_dead & ~select_held & ~rst;
+  // The bypass is allowed only with the queue, D1, D2, E1 and E2 empty and no
+  // purge running, so a bypassed record is never dead or held. Its offer skips
+  // those compares and stays a few gates from the allow.
+  wire listed_valid = (queue_has | d2_valid_reg) & ~select_dead & ~select_held;
+
+  assign offer_valid = (listed_valid | bypass_valid) & ~rst;
   assign offer_reply = select_reply;
   assign offer_index = select_id[INDEX_W-1:0];
   assign offer_slot  = select_reply ? select[N_DATA+Q_SLOT+:SLOT_W] : {{(SLOT_W - SLOT_IDX_W) {1'b0}}, select_slot};
@@ -259,6 +263,12 @@ module bbk_egress_offer #(
   assign take_clear_id = select_id[RESULT_ID_W-1:0];
 
   wire queue_push = d2_valid_reg & ~(from_d2 & taken);
+
+  // D2 is written at the tail whether it is taken or not, and only the tail
+  // pointer waits for the take, which keeps the take off the entry enables.
+  // The tail entry is free while D2 is valid, because room holds the
+  // decisions not yet taken to four.
+  wire queue_write = d2_valid_reg;
 
   // DEAD ENTRIES
   // An entry of a purged job is discarded where it stands, oldest first, so
@@ -306,7 +316,7 @@ module bbk_egress_offer #(
       spent_reg <= {DEPTH{1'b0}};
     end else begin
       for (spent_entry = 0; spent_entry < DEPTH; spent_entry = spent_entry + 1) begin
-        if (queue_push && (queue_tail_reg == spent_entry[1:0])) begin
+        if (queue_write && (queue_tail_reg == spent_entry[1:0])) begin
           spent_reg[spent_entry] <= 1'b0;
         end else if (dead_leave && (dead_entry == spent_entry[1:0])) begin
           spent_reg[spent_entry] <= 1'b1;
@@ -317,10 +327,11 @@ module bbk_egress_offer #(
 
   // QUEUE UPDATE
   wire queue_pop = queue_has & (taken | head_gone);
+  wire [2:0] queue_count_next = queue_count_reg + {2'd0, queue_push} - {2'd0, queue_pop};
 
   always @(posedge clk) begin
     for (store_entry = 0; store_entry < DEPTH; store_entry = store_entry + 1) begin
-      if (queue_push && (queue_tail_reg == store_entry[1:0])) begin
+      if (queue_write && (queue_tail_reg == store_entry[1:0])) begin
         queue_reg[store_entry] <= d2_entry;
       end else if (e2_rewrite && (queue_reg[store_entry][N_ID+:ID_W] == rewrite_id)) begin
         queue_reg[store_entry][N_FIELDS+:FIELDS_W] <= e2_fields;
@@ -341,7 +352,7 @@ module bbk_egress_offer #(
       if (queue_push) begin
         queue_tail_reg <= queue_tail_reg + 1'b1;
       end
-      queue_count_reg <= queue_count_reg + {2'd0, queue_push} - {2'd0, queue_pop};
+      queue_count_reg <= queue_count_next;
       outstanding_reg <= outstanding_reg + {2'd0, take} - {2'd0, taken_listed} - {2'd0, queue_pop & ~taken};
     end
   end
@@ -349,6 +360,21 @@ module bbk_egress_offer #(
   // A decision is made while fewer than four are decided and not taken, counted
   // without this cycle's take, so the decision never waits for offer_take.
   assign room = (outstanding_reg < 3'd4);
-  assign offer_idle = ~d1_valid_reg & ~d2_valid_reg & ~queue_has;
+
+  // IDLE FLAG
+  // D1, D2 and the queue head drive wide selects, so the idle bypass reads a
+  // kept flag that is set for the next cycle from their inputs.
+  reg offer_busy_reg;
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (rst) begin
+      offer_busy_reg <= 1'b0;
+    end else begin
+      offer_busy_reg <= take | d1_valid_reg | (queue_count_next != 3'd0);
+    end
+  end
+
+  assign offer_idle = ~offer_busy_reg;
 
 endmodule

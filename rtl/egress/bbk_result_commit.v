@@ -11,6 +11,7 @@ module bbk_result_commit #(
     cfg_udp_port,
     take,
     take_frame,
+    taken_frames,
     used,
     complete,
     open_frames,
@@ -61,9 +62,10 @@ module bbk_result_commit #(
   input wire [UDP_W-1:0] cfg_udp_port;
   input wire take;
   output reg [FRAME_W-1:0] take_frame;
+  output wire [FRAMES-1:0] taken_frames;  // the frame taken in the last cycle
   output reg [COUNT_F_W-1:0] used;  // taken and not yet released
   input wire [FRAMES-1:0] complete;  // every part but the header record
-  output reg [FRAMES-1:0] open_frames;  // taken and not yet picked for commit
+  output wire [FRAMES-1:0] open_frames;  // taken and not yet picked for commit
   input wire record_valid;
   input wire [FRAME_W-1:0] record_frame;
   input wire [REC_W-1:0] record_data;
@@ -99,16 +101,34 @@ module bbk_result_commit #(
   integer pick_column;
   integer open_frame;
 
+  // TAKEN LAST CYCLE
+  // The take arrives late in its cycle and drives only this register and the
+  // used count here. The free bits, the open bits, the age matrix and the
+  // header ready bits of the taken frame are written a cycle on from it.
+  reg [FRAMES-1:0] taken_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      taken_reg <= {FRAMES{1'b0}};
+    end else begin
+      taken_reg <= {{(FRAMES - 1) {1'b0}}, take} << take_frame;
+    end
+  end
+
+  assign taken_frames = taken_reg;
+
   // FREE FRAMES
   // A frame is free again once the buffer has read its last beat, or when it
-  // failed its check at the commit stage. The lowest free frame is taken next.
+  // failed its check at the commit stage. The lowest free frame is taken next,
+  // passing over the one taken in the last cycle.
   reg [FRAMES-1:0] free_reg;
   wire fail_release = c2_valid & c2_failed;
+  wire [FRAMES-1:0] free = free_reg & ~taken_reg;
 
   always @(*) begin
     take_frame = {FRAME_W{1'b0}};
     for (free_index = FRAMES - 1; free_index >= 0; free_index = free_index - 1) begin
-      if (free_reg[free_index]) begin
+      if (free[free_index]) begin
         take_frame = free_index[FRAME_W-1:0];
       end
     end
@@ -123,7 +143,7 @@ module bbk_result_commit #(
         if ((release_valid && (release_frame == free_frame[FRAME_W-1:0])) ||
             (fail_release && (c2_frame == free_frame[FRAME_W-1:0]))) begin
           free_reg[free_frame] <= 1'b1;
-        end else if (take && (take_frame == free_frame[FRAME_W-1:0])) begin
+        end else if (taken_reg[free_frame]) begin
           free_reg[free_frame] <= 1'b0;
         end
       end
@@ -134,35 +154,20 @@ module bbk_result_commit #(
 
   // AGE ORDER
   // older_reg[FRAMES * i + j] is set when frame i was taken before frame j.
-  // The late take writes the matrix and the header ready bits one cycle on,
-  // from a registered copy. A frame is never ready in the cycle after its take,
-  // because its epoch is not ready before its parameters, so the pick cannot
-  // tell.
+  // A frame is never ready in the cycle after its take, because its epoch is
+  // not ready before its parameters, so the pick cannot tell that its row and
+  // its header ready bit are still old.
   reg [FRAMES*FRAMES-1:0] older_reg;
-  reg taken_reg;
-  reg [FRAME_W-1:0] taken_frame_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      taken_reg <= 1'b0;
-    end else begin
-      taken_reg <= take;
-    end
-  end
-
-  always @(posedge clk) begin
-    taken_frame_reg <= take_frame;
-  end
 
   always @(posedge clk) begin
     if (rst) begin
       older_reg <= {(FRAMES * FRAMES) {1'b0}};
-    end else if (taken_reg) begin
+    end else begin
       for (age_row = 0; age_row < FRAMES; age_row = age_row + 1) begin
         for (age_column = 0; age_column < FRAMES; age_column = age_column + 1) begin
-          if (taken_frame_reg == age_row[FRAME_W-1:0]) begin
+          if (taken_reg[age_row]) begin
             older_reg[FRAMES*age_row+age_column] <= 1'b0;
-          end else if (taken_frame_reg == age_column[FRAME_W-1:0]) begin
+          end else if (taken_reg[age_column]) begin
             older_reg[FRAMES*age_row+age_column] <= 1'b1;
           end
         end
@@ -176,6 +181,7 @@ module bbk_result_commit #(
   // the RAM returns the old word for a read in the cycle of the write.
   wire [ FRAMES-1:0] record_now = {{(FRAMES - 1) {1'b0}}, record_valid} << record_frame;
   reg  [ FRAMES-1:0] hdr_ready_reg;
+  reg  [ FRAMES-1:0] open_reg;
   wire [ FRAMES-1:0] ready = open_frames & complete & (hdr_ready_reg | record_now);
   reg  [ FRAMES-1:0] pick_onehot;
   reg  [FRAME_W-1:0] pick_frame;
@@ -196,18 +202,20 @@ module bbk_result_commit #(
 
   wire pick = |ready;
 
+  assign open_frames = open_reg | taken_reg;
+
   always @(posedge clk) begin
     if (rst) begin
-      open_frames   <= {FRAMES{1'b0}};
+      open_reg <= {FRAMES{1'b0}};
       hdr_ready_reg <= {FRAMES{1'b0}};
     end else begin
       for (open_frame = 0; open_frame < FRAMES; open_frame = open_frame + 1) begin
-        if (take && (take_frame == open_frame[FRAME_W-1:0])) begin
-          open_frames[open_frame] <= 1'b1;
+        if (taken_reg[open_frame]) begin
+          open_reg[open_frame] <= 1'b1;
         end else if (pick_onehot[open_frame]) begin
-          open_frames[open_frame] <= 1'b0;
+          open_reg[open_frame] <= 1'b0;
         end
-        if (taken_reg && (taken_frame_reg == open_frame[FRAME_W-1:0])) begin
+        if (taken_reg[open_frame]) begin
           hdr_ready_reg[open_frame] <= 1'b0;
         end else if (record_now[open_frame]) begin
           hdr_ready_reg[open_frame] <= 1'b1;

@@ -214,6 +214,7 @@ module bbk_result_port #(
   wire [COUNT_F_W-1:0] used_reg;  // taken and not yet released
   wire [COUNT_F_W-1:0] free_count = FRAMES[COUNT_F_W-1:0] - used_reg;
   wire [FRAMES-1:0] open_reg;  // taken and not yet picked for commit
+  wire [FRAMES-1:0] taken_frames;  // the frame taken in the last cycle
   wire [FRAMES-1:0] open_unused = open_reg;  // for the checker and the testbench
   wire done_mine;
   wire [FRAME_W-1:0] done_frame;
@@ -543,8 +544,7 @@ module bbk_result_port #(
   ) u_status (
       .clk             (clk),
       .rst             (rst),
-      .take            (take),
-      .take_frame      (take_frame),
+      .fresh           (taken_frames),
       .take_direct     (take_direct),
       .take_nack       (take_nack),
       .take_hint       (take_hint),
@@ -610,6 +610,7 @@ module bbk_result_port #(
       .cfg_udp_port  (cfg_udp_port),
       .take          (take),
       .take_frame    (take_frame),
+      .taken_frames  (taken_frames),
       .used          (used_reg),
       .complete      (complete),
       .open_frames   (open_reg),
@@ -668,21 +669,30 @@ module bbk_result_port #(
   // a cycle in which purge_job changes shows the port open, so that purge_open
   // is a few gates from flops.
   reg [FRAMES-1:0] count_due_reg;  // taken, not a NACK, count not yet made
+  reg taken_due_reg;  // the frame taken in the last cycle is not a NACK
   reg [FRAMES-1:0] job_match_reg;
   reg event_match_reg;
   reg [JOB_W-1:0] last_purge_job_reg;
   integer due_frame;
   integer match_frame;
 
+  // A free frame's bit is clear, so the frame taken in the last cycle is only
+  // set here, from the registered take.
+  wire [FRAMES-1:0] count_due = count_due_reg | (taken_frames & {FRAMES{taken_due_reg}});
+
+  always @(posedge clk) begin
+    taken_due_reg <= (take_kind != KIND_NACK);
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       count_due_reg <= {FRAMES{1'b0}};
     end else begin
       for (due_frame = 0; due_frame < FRAMES; due_frame = due_frame + 1) begin
-        if (take && (take_frame == due_frame[FRAME_W-1:0])) begin
-          count_due_reg[due_frame] <= (take_kind != KIND_NACK);
-        end else if (c2_valid_reg && (c2_frame == due_frame[FRAME_W-1:0])) begin
+        if (c2_valid_reg && (c2_frame == due_frame[FRAME_W-1:0])) begin
           count_due_reg[due_frame] <= 1'b0;
+        end else begin
+          count_due_reg[due_frame] <= count_due[due_frame];
         end
       end
     end
@@ -700,6 +710,6 @@ module bbk_result_port #(
     last_purge_job_reg <= purge_job;
   end
 
-  assign purge_open = (purge_job != last_purge_job_reg) | (|(count_due_reg & job_match_reg)) |
+  assign purge_open = (purge_job != last_purge_job_reg) | (|(count_due & job_match_reg)) |
       ((res_sent_valid | discard_valid) & event_match_reg);
 endmodule

@@ -5,8 +5,7 @@ module bbk_result_status #(
 ) (
     clk,
     rst,
-    take,
-    take_frame,
+    fresh,
     take_direct,
     take_nack,
     take_hint,
@@ -59,8 +58,7 @@ module bbk_result_status #(
 
   input wire clk;
   input wire rst;
-  input wire take;
-  input wire [FRAME_W-1:0] take_frame;
+  input wire [FRAMES-1:0] fresh;  // the frame taken in the last cycle
   input wire take_direct;
   input wire take_nack;
   input wire take_hint;
@@ -126,24 +124,15 @@ module bbk_result_status #(
   reg [31:0] payload_sum_reg[0:FRAMES-1];
 
   // TAKEN LAST CYCLE
-  // The take arrives late in its cycle, so it is only registered here. The
-  // status of the frame taken in the last cycle is read as its take values,
-  // and every update of that cycle starts from them, which gives exactly the
-  // status of a frame written on the take itself.
-  reg [FRAMES-1:0] fresh_reg;
+  // The take arrives late in its cycle and is registered once, in the commit
+  // stage. The status of the frame taken in the last cycle is read as its take
+  // values, and every update of that cycle starts from them, which gives
+  // exactly the status of a frame written on the take itself.
   reg fresh_direct_reg;
   reg fresh_nack_reg;
   reg fresh_hint_reg;
   reg fresh_partial_reg;
   reg fresh_copy_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      fresh_reg <= {FRAMES{1'b0}};
-    end else begin
-      fresh_reg <= {{(FRAMES - 1) {1'b0}}, take} << take_frame;
-    end
-  end
 
   always @(posedge clk) begin
     fresh_direct_reg  <= take_direct;
@@ -153,19 +142,19 @@ module bbk_result_status #(
     fresh_copy_reg    <= take_copy;
   end
 
-  assign params_ready = params_ready_reg & ~fresh_reg;
-  assign copy_known = fresh_reg & {FRAMES{~fresh_hint_reg}} | copy_known_reg & ~fresh_reg;
-  assign copy = fresh_reg & {FRAMES{fresh_copy_reg}} | copy_reg & ~fresh_reg;
-  assign lines_done = fresh_reg & {FRAMES{fresh_nack_reg}} | lines_done_reg & ~fresh_reg;
-  assign decided = fresh_reg & {FRAMES{fresh_nack_reg}} | decided_reg & ~fresh_reg;
-  assign failed = failed_reg & ~fresh_reg;
-  assign error = error_reg & ~fresh_reg;
-  assign sat = sat_reg & ~fresh_reg;
-  wire [FRAMES-1:0] direct = fresh_reg & {FRAMES{fresh_direct_reg}} | direct_reg & ~fresh_reg;
-  wire [FRAMES-1:0] epoch_ready = epoch_ready_reg & ~fresh_reg;
-  wire [FRAMES-1:0] epoch_wait = fresh_reg & {FRAMES{fresh_partial_reg}} | epoch_wait_reg & ~fresh_reg;
-  wire [FRAMES-1:0] epoch_armed = epoch_armed_reg & ~fresh_reg;
-  wire [FRAMES-1:0] epoch_asked = epoch_asked_reg & ~fresh_reg;
+  assign params_ready = params_ready_reg & ~fresh;
+  assign copy_known = fresh & {FRAMES{~fresh_hint_reg}} | copy_known_reg & ~fresh;
+  assign copy = fresh & {FRAMES{fresh_copy_reg}} | copy_reg & ~fresh;
+  assign lines_done = fresh & {FRAMES{fresh_nack_reg}} | lines_done_reg & ~fresh;
+  assign decided = fresh & {FRAMES{fresh_nack_reg}} | decided_reg & ~fresh;
+  assign failed = failed_reg & ~fresh;
+  assign error = error_reg & ~fresh;
+  assign sat = sat_reg & ~fresh;
+  wire [FRAMES-1:0] direct = fresh & {FRAMES{fresh_direct_reg}} | direct_reg & ~fresh;
+  wire [FRAMES-1:0] epoch_ready = epoch_ready_reg & ~fresh;
+  wire [FRAMES-1:0] epoch_wait = fresh & {FRAMES{fresh_partial_reg}} | epoch_wait_reg & ~fresh;
+  wire [FRAMES-1:0] epoch_armed = epoch_armed_reg & ~fresh;
+  wire [FRAMES-1:0] epoch_asked = epoch_asked_reg & ~fresh;
 
   // The parameter stage comes after the late read of a partial taken from its
   // round done record, so a partial waits for the late read's answer and not
@@ -305,7 +294,7 @@ module bbk_result_status #(
   // after its parameters, two cycles after the take.
   always @(posedge clk) begin
     for (sum_frame_index = 0; sum_frame_index < FRAMES; sum_frame_index = sum_frame_index + 1) begin
-      if (fresh_reg[sum_frame_index]) begin
+      if (fresh[sum_frame_index]) begin
         payload_sum_reg[sum_frame_index] <= 32'd0;
       end else if (sum_valid && (sum_frame == sum_frame_index[FRAME_W-1:0])) begin
         payload_sum_reg[sum_frame_index] <= payload_sum_reg[sum_frame_index] + {8'd0, sum_value};
