@@ -1351,6 +1351,11 @@ D2 offer    ``t + 2`` The RAM data with the id, kind and length are captured int
                       and offered from the RAM output in this cycle when the queue is empty.
 =========== ========= ==============================================================================
 
+D2 writes its descriptor into the queue entry at the tail in every cycle in
+which it is valid, taken or not, and only the tail pointer and the count wait
+for the take, so the take drives no entry enable. The entry at the tail is free
+then, because at most four decisions are outstanding.
+
 The offer queue holds four descriptors. A decision is made only while fewer than
 four are decided and not taken, counted from registers without this cycle's
 take, so the decision never waits for ``offer_take``. A take in cycle ``t + 2``
@@ -1510,6 +1515,23 @@ builder takes here is marked in the round done register and never linked, and
 one that is not taken goes on through E0 as usual. Because its class is not
 backlogged before or after the frame, the frame is deficit round robin's first
 frame of a turn that ends at once.
+
+The builder's take follows the bypass in the same cycle, so the allow is read
+from lightly loaded flops:
+
+- E1 keeps a copy of its record valid (``e1_valid_copy_reg``) for the allow
+  and the offer's hold compare. The record valid itself drives about a
+  thousand loads, the queued bits among them.
+- The offer's idle flag (``offer_busy_reg``) is set a cycle ahead from the
+  inputs of D1, D2 and the queue count, which themselves drive the wide offer
+  selects.
+- The allow rules out a purge and a record in E1 or E2, so a bypassed record
+  is never dead or held, and its offer skips those compares. ``offer_valid``
+  is the bypass term (allow, record valid, direct bit, port and ``job_down``)
+  or the offer from the queue and D2.
+
+Both copies carry ``keep`` so that Yosys does not merge them back into the
+loaded register. The bypass adds no cycle (see Idle latency).
 
 Idle latency
 """"""""""""
@@ -1763,15 +1785,22 @@ matrix (one bit for each ordered pair of frames, set at take) records which of
 two frames in flight was taken first.
 
 A scheduler take is decided late in its cycle, because the offer can come
-through the scheduler's idle bypass. The take itself drives only the free
-frames, the frame count, the open bits, the purge counts, the grant, the job
-entry read, the scheduler's ``offer_take`` and the registers of the stages that
-follow. The rest of frame ``f``'s state is written from a
-registered copy of the take in ``A + 1``:
+through the scheduler's idle bypass. The take itself drives only the frame
+count, the one-hot register of the frame taken (``taken_reg`` in the commit
+stage), the grant, the job entry read, the re-read and hint queues, the input
+register of the parameter stage, the pool return and the scheduler's
+``offer_take``. In the scheduler, ``offer_take`` moves only the offer queue's
+pointers and counts and the registers of the queued-bit clear and the round
+done register. The rest of frame ``f``'s state is written from ``taken_reg`` in
+``A + 1``:
 
 - The status bits of ``f`` are stored in ``A + 1``. In that cycle they are read
   as their take values, and every update of the cycle starts from those values,
   so the bits are exactly those that a write at the take would give.
+- The free bit, the open bit and the purge count bit of ``f`` are written in
+  ``A + 1``. In that cycle the take passes over ``f``, and ``f`` reads as open
+  and as counted from ``taken_reg``, which again gives the values of a write at
+  the take.
 - The age matrix, the header ready bits and the payload sum of ``f`` are
   written in ``A + 1``. Nothing uses them for ``f`` in that cycle, because ``f``
   cannot be complete before its epoch is ready in ``A + 3``, its header record

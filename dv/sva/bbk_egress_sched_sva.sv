@@ -169,6 +169,11 @@ module bbk_egress_sched_sva #(
     input logic [2:0] outstanding,
     input logic queue_push,
     input logic queue_pop,
+    input logic queue_write,
+    input logic d1_valid,
+    input logic offer_idle,
+    input logic bypass_valid,
+    input logic bypass_blocked,
     input logic offer_valid,
     input logic offer_take,
     input logic [JOB_W-1:0] offer_job,
@@ -208,6 +213,16 @@ module bbk_egress_sched_sva #(
   assert property (@(posedge clk) disable iff (rst) queue_push && !queue_pop |-> queue_count < 3'd4);
   a_queue_within_outstanding :
   assert property (@(posedge clk) disable iff (rst) queue_count <= outstanding);
+  a_queue_write_free :
+  assert property (@(posedge clk) disable iff (rst) queue_write |-> queue_count < 3'd4);
+
+  // IDLE BYPASS
+  // The kept idle flag equals the stage and queue state that it stands for, and
+  // a record that the bypass offers is never dead or held.
+  a_offer_idle_flag :
+  assert property (@(posedge clk) disable iff (rst) offer_idle == (!d1_valid && !queue_write && queue_count == 3'd0));
+  a_bypass_clear :
+  assert property (@(posedge clk) disable iff (rst) bypass_valid |-> !bypass_blocked);
   a_take_offered :
   assert property (@(posedge clk) disable iff (rst) offer_take |-> offer_valid);
   a_discard_queue_no_overflow :
@@ -276,6 +291,11 @@ bind bbk_egress_sched bbk_egress_sched_sva #(
     .outstanding      (u_offer.outstanding_reg),
     .queue_push       (u_offer.queue_push),
     .queue_pop        (u_offer.queue_pop),
+    .queue_write      (u_offer.queue_write),
+    .d1_valid         (u_offer.d1_valid_reg),
+    .offer_idle       (u_offer.offer_idle),
+    .bypass_valid     (u_offer.bypass_valid),
+    .bypass_blocked   (u_offer.select_dead || u_offer.select_held || !u_offer.from_bypass),
     .offer_valid      (offer_valid),
     .offer_take       (offer_take),
     .offer_job        (offer_job),
@@ -305,6 +325,7 @@ module bbk_egress_enq_sva #(
     input logic clk,
     input logic rst,
     input logic e1_valid,
+    input logic e1_valid_copy,
     input logic [RESULT_ID_W-2:0] e1_slot,
     input logic [1:0] e1_queued,
     input logic [1:0] queued_now,
@@ -327,6 +348,8 @@ module bbk_egress_enq_sva #(
   // the clears that land at its end.
   a_e1_queued :
   assert property (@(posedge clk) disable iff (rst) e1_valid |-> e1_queued == (queued_now & ~clearing));
+  a_e1_copy :
+  assert property (@(posedge clk) disable iff (rst) e1_valid_copy == e1_valid);
   a_link_free :
   assert property (@(posedge clk) disable iff (rst) link |-> !e1_queued[link_generation]);
 
@@ -338,6 +361,7 @@ bind bbk_egress_enq bbk_egress_enq_sva #(
     .clk            (clk),
     .rst            (rst),
     .e1_valid       (e1_valid_reg),
+    .e1_valid_copy  (e1_valid_copy_reg),
     .e1_slot        (e1_record_slot),
     .e1_queued      (e1_queued),
     .queued_now     ({queued_reg[{1'b1, e1_record_slot}], queued_reg[{1'b0, e1_record_slot}]}),

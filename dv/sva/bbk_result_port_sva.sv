@@ -14,6 +14,7 @@ module bbk_result_port_sva #(
     input logic [FRAME_W:0] used,
     input logic [FRAMES-1:0] open_frames,
     input logic take,
+    input logic [FRAMES-1:0] taken_frames,
     input logic take_direct,
     input logic take_offer,
     input logic [FRAME_W-1:0] take_frame,
@@ -125,6 +126,9 @@ module bbk_result_port_sva #(
   assert property (@(posedge clk) disable iff (rst) take |-> !taken[take_frame]);
   a_one_take :
   assert property (@(posedge clk) disable iff (rst) !(take_direct && take_offer));
+  a_taken_frames :
+  assert property (@(posedge clk) disable iff (rst || !past_valid)
+      taken_frames == ($past(take) ? FRAMES'(1) << $past(take_frame) : '0));
 
   // FRAME REQUESTS
   // A request takes a free frame in its own cycle, unless its job is backlogged
@@ -347,6 +351,7 @@ bind bbk_result_port bbk_result_port_sva #(
     .used           (used_reg),
     .open_frames    (open_reg),
     .take           (take),
+    .taken_frames   (taken_frames),
     .take_direct    (take_direct),
     .take_offer     (take_offer),
     .take_frame     (take_frame),

@@ -208,8 +208,18 @@ module bbk_egress_enq #(
   reg [DONE_W-1:0] e1_data_reg;
 
   // The record valid drives about a thousand loads (the queued bits among
-  // them). The bypass decision reads a kept copy of its own, so that it starts
-  // from a lightly loaded flop.
+  // them). The bypass decision reads a copy of its own, so that it starts from
+  // a lightly loaded flop. Both registers carry keep, because opt_merge folds
+  // a plain register into a kept twin and moves every load onto it.
+  (* keep *)
+  always @(posedge clk) begin
+    if (rst) begin
+      e1_valid_reg <= 1'b0;
+    end else begin
+      e1_valid_reg <= done0_hit;
+    end
+  end
+
   (* keep *)
   always @(posedge clk) begin
     if (rst) begin
@@ -220,11 +230,6 @@ module bbk_egress_enq #(
   end
 
   always @(posedge clk) begin
-    if (rst) begin
-      e1_valid_reg <= 1'b0;
-    end else begin
-      e1_valid_reg <= done0_hit;
-    end
     e1_queued_reg <= done0_queued;
     e1_forward_reg <= done0_owner_forward;
     e1_forward_owner_reg <= e2_owner;
