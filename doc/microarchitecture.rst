@@ -1853,6 +1853,12 @@ written to buffer frame ``f``, its eight-word group sums are registered beside
 the write (the word sum stage), the line sum is registered in the next cycle and
 is then added to the payload sum of ``f``.
 
+The group sums take most of their cycle, so their inputs come from flops and a
+few gates. The byte keeps of the mask are registered from the side fields of
+the converter's first stage. The converter's half-width packing select is a
+kept register for each lane (32 output bits each), because one select of all
+2,048 bits was a deep buffer tree ahead of the sums.
+
 A frame's lines are complete once its last line is in the word sum stage. Lines
 of a re-read frame come back in request order, so its last line marks it
 complete. Direct lines arrive in any order, so the round done record of a

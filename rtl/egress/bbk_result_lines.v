@@ -132,8 +132,7 @@ module bbk_result_lines #(
   end
 
   wire [SIDE_W-1:0] side = side_pipe_reg[CVT_OUT_LATENCY-1];
-  wire [LAST_W-1:0] cvt_last_bytes = side[0+:LAST_W];
-  wire [NLINE_W-1:0] cvt_lines = side[LAST_W+:NLINE_W];
+  wire [LAST_W+NLINE_W-1:0] cvt_counts_unused = side[0+:LAST_W+NLINE_W];  // used a stage earlier
   wire cvt_half = side[LAST_W+NLINE_W];
   wire cvt_tail = side[LAST_W+NLINE_W+1];
   wire cvt_err = side[LAST_W+NLINE_W+2];
@@ -141,14 +140,26 @@ module bbk_result_lines #(
   wire [FRAME_W-1:0] cvt_frame = side[LAST_W+NLINE_W+3+LINE_IDX_W+:FRAME_W];
 
   // MASKING
-  // The last line keeps the frame's payload bytes only, and a line past it keeps none.
-  wire cvt_last = ({1'b0, cvt_index} == (cvt_lines - 1'b1));
-  wire cvt_beyond = ({1'b0, cvt_index} >= cvt_lines);
+  // The last line keeps the frame's payload bytes only, and a line past it
+  // keeps none. The byte keeps are registered from the stage before the
+  // converter output, so that the word sums start from flops.
+  wire [LAST_W-1:0] early_last_bytes = side_pipe_reg[CVT_OUT_LATENCY-2][0+:LAST_W];
+  wire [NLINE_W-1:0] early_lines = side_pipe_reg[CVT_OUT_LATENCY-2][LAST_W+:NLINE_W];
+  wire [LINE_IDX_W-1:0] early_index = side_pipe_reg[CVT_OUT_LATENCY-2][LAST_W+NLINE_W+3+:LINE_IDX_W];
+  wire early_last = ({1'b0, early_index} == (early_lines - 1'b1));
+  wire early_beyond = ({1'b0, early_index} >= early_lines);
+  reg [LINE_BYTES-1:0] byte_keep_reg;
   reg [LINE_W-1:0] byte_mask;
+
+  always @(posedge clk) begin
+    for (byte_index = 0; byte_index < LINE_BYTES; byte_index = byte_index + 1) begin
+      byte_keep_reg[byte_index] <= ~early_beyond & (~early_last | (byte_index < early_last_bytes));
+    end
+  end
 
   always @(*) begin
     for (byte_index = 0; byte_index < LINE_BYTES; byte_index = byte_index + 1) begin
-      byte_mask[8*byte_index+:8] = {8{~cvt_beyond & (~cvt_last | (byte_index < cvt_last_bytes))}};
+      byte_mask[8*byte_index+:8] = {8{byte_keep_reg[byte_index]}};
     end
   end
 

@@ -49,31 +49,43 @@ module bbk_cvt_out_line #(
   endgenerate
 
   // OUTPUT PACKING
-  // The type travels beside the converters so the packing matches the data.
-  reg [3:0] type_reg[0:CVT_OUT_LATENCY-1];
+  // The half flag travels beside the converters so the packing matches the
+  // data. Its last stage is a kept register for each lane, because a single
+  // flag would drive the select of every output bit through a deep buffer tree.
+  wire in_half = (in_type == BBK_TYPE_BF16) | (in_type == BBK_TYPE_FP16);
+  reg half_pipe_reg[0:CVT_OUT_LATENCY-2];
   integer stage;
 
   always @(posedge clk) begin
-    type_reg[0] <= in_type;
-    for (stage = 1; stage < CVT_OUT_LATENCY; stage = stage + 1) begin
-      type_reg[stage] <= type_reg[stage-1];
+    half_pipe_reg[0] <= in_half;
+    for (stage = 1; stage < CVT_OUT_LATENCY - 1; stage = stage + 1) begin
+      half_pipe_reg[stage] <= half_pipe_reg[stage-1];
     end
   end
-
-  wire out_half = (type_reg[CVT_OUT_LATENCY-1] == BBK_TYPE_BF16) |
-                  (type_reg[CVT_OUT_LATENCY-1] == BBK_TYPE_FP16);
 
   wire [LANES*WORD_W-1:0] half_line;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_pack
-      assign half_line[HALF_W*lane+:HALF_W] = lane_data[WORD_W*lane+:HALF_W];
+      reg half_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        half_reg <= half_pipe_reg[CVT_OUT_LATENCY-2];
+      end
+
+      if (2 * lane < LANES) begin : g_half
+        assign half_line[WORD_W*lane+:WORD_W] = {
+          lane_data[WORD_W*(2*lane+1)+:HALF_W], lane_data[WORD_W*(2*lane)+:HALF_W]
+        };
+      end else begin : g_zero
+        assign half_line[WORD_W*lane+:WORD_W] = {WORD_W{1'b0}};
+      end
+
+      assign out_line[WORD_W*lane+:WORD_W] = half_reg ? half_line[WORD_W*lane+:WORD_W] : lane_data[WORD_W*lane+:WORD_W];
     end
   endgenerate
 
-  assign half_line[LANES*WORD_W-1:LANES*HALF_W] = {(LANES * HALF_W) {1'b0}};
-
   assign out_valid = |lane_valid;
-  assign out_line = out_half ? half_line : lane_data;
 
 endmodule

@@ -649,10 +649,13 @@ cases below. Each item gives its best figure and reason.
   scheduler's result generations and the round format were timed only with
   `make synth-unit`: the whole egress unit (`UNIT=bbk_egress`) meets 575 MHz
   with +43.2 ps, but it also met on the RTL that failed in the block
-  (+21.8 ps), so it does not show that the block now meets. The largest
-  remaining load on the take is the scheduler's offer queue (1,652 endpoints),
-  and a low-fanout copy of the record valid for the bypass would shorten the
-  path ahead of the take. No full-size run was made after these changes.
+  (+21.8 ps), so it does not show that the block now meets. The bypass now
+  reads a kept copy of the record valid and a kept idle flag of the offer, the
+  take no longer drives the offer queue's entries, and the result port writes
+  a taken frame's free, open and purge count bits from one registered take
+  (see the microarchitecture, Idle bypass). The line converter's packing
+  select and the line mask are registered ahead of the word sums. No
+  full-size run was made after these changes.
 - `make pnr` has no layout of the whole block. At two ports, 64 slots and
   eight lanes the flow's synthesis gives 1,115,113 cells and 287,317 um2
   (measured before the ingress descriptor queues moved into RAM macros), and
