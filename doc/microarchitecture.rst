@@ -1810,10 +1810,10 @@ done register. The rest of frame ``f``'s state is written from ``taken_reg`` in
 
 The port's bound checker asserts each of these conditions. ``make synth-unit
 UNIT=bbk_egress``, which holds the scheduler-to-port path of all four ports,
-meets 575 MHz with +43.2 ps in 1,650,105 cells and 311,958 um2. Its worst path
-is in the line converter, and the worst path through an offer (from
-``s_done_data`` through the idle bypass and the take to the frame count) has
-+243.5 ps.
+meets 575 MHz with +56.5 ps in 1,694,750 cells and 371,912 um2, measured before
+the line mask and packing select were registered. Its worst path runs from the
+reply queue head through the purge compare of the enqueue stage into the purge
+walk count, and no path through an offer is among its ten worst.
 
 A direct frame is free again like any other frame, when the switch takes its
 last beat, and not at its round done record. Direct results do not wait for
