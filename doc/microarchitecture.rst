@@ -1813,7 +1813,7 @@ UNIT=bbk_egress``, which holds the scheduler-to-port path of all four ports,
 meets 575 MHz with +56.5 ps in 1,694,750 cells and 371,912 um2, measured before
 the line mask and packing select were registered. Its worst path runs from the
 reply queue head through the purge compare of the enqueue stage into the purge
-walk count, and no path through an offer is among its ten worst.
+walk count, and no path through the builder's take is among its ten worst.
 
 A direct frame is free again like any other frame, when the switch takes its
 last beat, and not at its round done record. Direct results do not wait for
