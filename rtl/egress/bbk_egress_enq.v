@@ -233,6 +233,7 @@ module bbk_egress_enq #(
 
   // E1 REGISTER
   reg e1_valid_reg;
+  reg e1_valid_copy_reg;  // idle bypass and offer hold only
   reg [1:0] e1_queued_reg;
   reg e1_parked_reg;
   reg e1_injected_reg;
@@ -240,6 +241,11 @@ module bbk_egress_enq #(
   reg [OWNER_W-1:0] e1_forward_owner_reg;
   reg [DONE_W-1:0] e1_data_reg;
 
+  // The record valid drives about a thousand loads (the queued bits among
+  // them). The bypass decision reads a copy of its own, so that it starts from
+  // a lightly loaded flop. Both registers carry keep, because opt_merge folds
+  // a plain register into a kept twin and moves every load onto it.
+  (* keep *)
   always @(posedge clk) begin
     if (rst) begin
       e1_valid_reg <= 1'b0;
@@ -248,6 +254,18 @@ module bbk_egress_enq #(
       e1_valid_reg <= done0_hit;
       e1_injected_reg <= done0_injected_reg;
     end
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (rst) begin
+      e1_valid_copy_reg <= 1'b0;
+    end else begin
+      e1_valid_copy_reg <= done0_hit;
+    end
+  end
+
+  always @(posedge clk) begin
     e1_queued_reg <= done0_queued;
     e1_parked_reg <= done0_parked;
     e1_forward_reg <= done0_owner_forward;
@@ -396,7 +414,7 @@ module bbk_egress_enq #(
   wire rq_link = rq_pop & ~rq_purged;
   wire [JOB_IDX_W-1:0] e1_counted_job = e1_supersede ? e1_parked_job : e1_job_index;
 
-  assign e1_record_valid = e1_valid_reg;
+  assign e1_record_valid = e1_valid_copy_reg;
   assign e1_slot = e1_record_slot;
   assign e1_discard = e1_drop | e1_rewrite | e1_supersede | (rq_pop & rq_purged);
   assign e1_discard_job = {{(JOB_W - JOB_IDX_W) {1'b0}}, e1_valid_reg ? e1_counted_job : rq_job_index};
@@ -684,11 +702,9 @@ module bbk_egress_enq #(
   assign park_wr_slot = e2_owner_slot;
   assign park_wr_data = e2_park_data;
 
-  // The E1 valid meets the rest last, because it already has the longest path
-  // into the bypass. A parked record keeps the bypass off, so that a newer
-  // round of its job is never sent ahead of it.
-  wire enq_rest_idle = ~done0_hit & ~e2_valid & ~e2_record_valid & ~rq_valid & ~parked_any;
-  assign enq_idle = ~e1_valid_reg & enq_rest_idle;
+  // A parked record keeps the bypass off, so that a newer round of its job is
+  // never sent ahead of it.
+  assign enq_idle = ~done0_hit & ~e1_valid_copy_reg & ~e2_valid & ~e2_record_valid & ~rq_valid & ~parked_any;
 
   wire [DONE_W-1:0] done_unused = e1_data_reg;  // contexts and flags are the builder's
 
