@@ -286,18 +286,33 @@ module bbk_egress_enq #(
     end
   end
 
+  // REPLY KIND AND CLASS
+  wire [KIND_W-1:0] enq_kind = enq_data[Q_KIND+:KIND_W];
+  wire enq_nojob = (enq_kind == KIND_NACK) && (enq_data[Q_TAG+:TAG_W] >= JOBS);
+  wire [CLASS_W-1:0] enq_class = enq_nojob ? NOJOB_CLASS : {{(CLASS_W - JOB_IDX_W) {1'b0}}, enq_data[Q_JOB+:JOB_IDX_W]};
+
   // REPLY QUEUE
-  // The queue holds every pool entry at most once, so it never fills.
+  // The queue holds every pool entry at most once, so it never fills. Each
+  // entry carries its class and NACK bit beside its index, so that the purge
+  // compare of the head comes from the queue's own flops and not through the
+  // side table, whose selects load the head index heavily. The walk requeues
+  // only NACKs, whose class the compare ignores.
+  localparam RQ_W = INDEX_W + CLASS_W + 1;
+
   wire rq_valid;
-  wire [INDEX_W-1:0] rq_head;
+  wire [RQ_W-1:0] rq_word;
   wire rq_ready_unused;
   wire [INDEX_W+1:0] rq_count_unused;
   wire rq_pop = rq_valid & ~e1_valid_reg & ~rq_hold;
   wire rq_push = enq_valid | walk_requeue;
-  wire [INDEX_W-1:0] rq_push_index = enq_valid ? enq_index : walk_requeue_index;
+  wire [RQ_W-1:0] rq_push_word = enq_valid ? {enq_kind == KIND_NACK, enq_class, enq_index} :
+      {1'b1, {CLASS_W{1'b0}}, walk_requeue_index};
+  wire [INDEX_W-1:0] rq_head = rq_word[INDEX_W-1:0];
+  wire [CLASS_W-1:0] rq_head_class = rq_word[INDEX_W+:CLASS_W];
+  wire rq_head_nack = rq_word[RQ_W-1];
 
   bbk_fifo #(
-      .WIDTH  (INDEX_W),
+      .WIDTH  (RQ_W),
       .DEPTH  (ENTRIES),
       .COUNT_W(INDEX_W + 2)
   ) u_reply_queue (
@@ -305,10 +320,10 @@ module bbk_egress_enq #(
       .rst    (rst),
       .s_valid(rq_push),
       .s_ready(rq_ready_unused),
-      .s_data (rq_push_index),
+      .s_data (rq_push_word),
       .m_valid(rq_valid),
       .m_ready(rq_pop),
-      .m_data (rq_head),
+      .m_data (rq_word),
       .count  (rq_count_unused)
   );
 
@@ -320,9 +335,6 @@ module bbk_egress_enq #(
   reg [ENTRIES-1:0] side_vlan_reg;
   reg [ENTRIES-1:0] in_queue_reg;
 
-  wire [KIND_W-1:0] enq_kind = enq_data[Q_KIND+:KIND_W];
-  wire enq_nojob = (enq_kind == KIND_NACK) && (enq_data[Q_TAG+:TAG_W] >= JOBS);
-  wire [CLASS_W-1:0] enq_class = enq_nojob ? NOJOB_CLASS : {{(CLASS_W - JOB_IDX_W) {1'b0}}, enq_data[Q_JOB+:JOB_IDX_W]};
 
   always @(posedge clk) begin
     if (enq_valid) begin
@@ -339,7 +351,7 @@ module bbk_egress_enq #(
       in_queue_reg <= {ENTRIES{1'b0}};
     end else begin
       for (queue_entry = 0; queue_entry < ENTRIES; queue_entry = queue_entry + 1) begin
-        if (rq_push && (rq_push_index == queue_entry[INDEX_W-1:0])) begin
+        if (rq_push && (rq_push_word[INDEX_W-1:0] == queue_entry[INDEX_W-1:0])) begin
           in_queue_reg[queue_entry] <= 1'b1;
         end else if (rq_pop && (rq_head == queue_entry[INDEX_W-1:0])) begin
           in_queue_reg[queue_entry] <= 1'b0;
@@ -410,7 +422,7 @@ module bbk_egress_enq #(
   wire [CLASS_W-1:0] rq_class = side_class_reg[rq_head];
   wire [KIND_W-1:0] rq_kind = side_kind_reg[rq_head];
   wire [JOB_IDX_W-1:0] rq_job_index = side_job_reg[rq_head];
-  wire rq_purged = purge_running & purged_entry[rq_head];
+  wire rq_purged = purge_running & ~rq_head_nack & (rq_head_class == purge_class);
   wire rq_link = rq_pop & ~rq_purged;
   wire [JOB_IDX_W-1:0] e1_counted_job = e1_supersede ? e1_parked_job : e1_job_index;
 

@@ -145,7 +145,7 @@ others and the RAMs. No row has been redrawn, and no row's old or new text has
 been rewritten. When the RTL moved, a row kept its fault and only its file,
 line, test and status followed.
 
-Thirteen rows left the table when rewrites of the RTL removed their lines. M008,
+Fourteen rows left the table when rewrites of the RTL removed their lines. M008,
 M010, M011, M013, M018, M020, M021, M024 and M029 left together, after the
 accumulator scheduler was pipelined, the counters moved into RAM banks, the
 result path was pipelined and the ingress checksums became carry-save sums.
@@ -163,6 +163,10 @@ class lists:
   the heads are now registers in the serve sets, and the old capture register
   is gone.
 
+M048 (`&` to `|` in the offer valid of `bbk_egress_offer.v`) left when the
+offer valid was split into a listed valid and a bypass valid, so that the idle
+bypass no longer waits for the purge and hold compares.
+
 Where a line of today's RTL does the job of a dropped row with the same operator
 or constant, the row's fault is applied there again as a new row:
 
@@ -174,6 +178,7 @@ or constant, the row's fault is applied there again as a new row:
 | M045 | M021 | reset of the line write valid (`bbk_result_lines.v`) |
 | M046 | M041 | a link forwarded into the head of a strand popped in the same cycle (`bbk_egress_drr.v`) |
 | M047 | M036 | the builder's frame length compared with the charged length (`bbk_result_params.v`) |
+| M052 | M048 | the valid of a listed descriptor, gated by the purge and hold compares (`bbk_egress_offer.v`) |
 
 M041 itself carried the fault of M004. The other five have no such line, so
 their faults cannot be applied without being changed:
@@ -193,7 +198,7 @@ The rows drawn over the rebuilt scheduler are:
 
 | Row | File and line | Operator | Class | Test | Result |
 |---|---|---|---|---|---|
-| M048 | `bbk_egress_offer.v` 239 | `&` to `\|` | control | `unit-egress` | killed |
+| M048 | `bbk_egress_offer.v` 239 | `&` to `\|` | control | `unit-egress` | killed, then left (see above) |
 | M049 | `bbk_egress_drr.v` 528 | index off by one | datapath | `unit-egress_drr` | killed |
 | M050 | `bbk_egress_drr.v` 525 | index off by one | datapath | `unit-egress_drr` | killed |
 | M051 | `bbk_egress_drr.v` 454 | `&&` to `\|\|` | control | `unit-egress_drr` | killed |
