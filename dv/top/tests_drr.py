@@ -118,8 +118,9 @@ def backlog_runs(frames, tags):
 
 def share(frame, unit):
     """A frame's bytes in units of its job's credit. A job with credit zero starts one frame a
-    turn, so each of its frames counts as one unit."""
-    return frame["bytes"] / unit if unit else 1.0
+    turn, so each of its frames counts as one unit, and a frame longer than its credit (an older
+    round's format after a commit) also counts as one, because it starts alone in its turn."""
+    return min(frame["bytes"] / unit, 1.0) if unit else 1.0
 
 
 def check_pair(checks, frames, credits, a, b, label):

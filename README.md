@@ -180,7 +180,7 @@ or constant, the row's fault is applied there again as a new row:
 | M047 | M036 | the builder's frame length compared with the charged length (`bbk_result_params.v`) |
 | M052 | M048 | the valid of a listed descriptor, gated by the purge and hold compares (`bbk_egress_offer.v`) |
 
-M041 itself carried the fault of M004. The other five have no such line, so
+M052 is killed by `unit-egress`. M041 itself carried the fault of M004. The other five have no such line, so
 their faults cannot be applied without being changed:
 
 - M008 (`start_sel[g] = 1'b0` to `1'b1`): the oldest startable group is now
@@ -407,14 +407,13 @@ Rows marked "merged" were measured with identical modules merged, the others
 with one module for every instance. Rows marked "earlier release" were
 measured before the last changes to `bbk_fifo`, the admission merge and the
 egress scheduler, and before ABC was given the clock period as its delay
-target. The slot tracker was run before its output queue's head became a
-register of its own. The runs shared the machine with other builds, so their
+target. The runs shared the machine with other builds, so their
 run times are only a guide.
 
 | Unit or part | In the design | Cells | Area (um2) | Run time | Peak memory | Worst setup slack | Total negative slack |
 |---|---|---|---|---|---|---|---|
 | `bbk_ingress` | 1 | 327,209 | 63,664 | 38 min | 1.15 GB | +353.3 ps | 0 |
-| `bbk_slot_tracker` (merged) | 1 | 85,772 | 22,732 | 6.9 min | 0.49 GB | +171.6 ps | 0 |
+| `bbk_slot_tracker` (merged, with the held round's format) | 1 | 87,152 | 22,875 | 3.0 min | 0.49 GB | +132.0 ps | 0 |
 | `bbk_acc_sched` (merged) | 1 | 97,374 | 12,522 | | | +58.5 ps | 0 |
 | `bbk_cvt_in_line` (earlier release) | 4 | 77,557 | 9,585 | 9.7 min | 0.58 GB | +326.7 ps | 0 |
 | `bbk_acc_tree` (merged) | 1 | 686,407 | 120,253 | 3.8 min | 2.23 GB | +899.3 ps | 0 |
@@ -423,23 +422,23 @@ run times are only a guide.
 | `bbk_acc_plan` (merged, part of `bbk_acc_sched`) | 1 | 53,294 | 6,352 | | | +118.3 ps | 0 |
 | `bbk_ingress_port` (merged, part of `bbk_ingress`) | 4 | 37,080 | | | | +207.0 ps | 0 |
 | `bbk_acc_free` (earlier release) | 1 | 5,796 | 850 | 0.6 min | 0.29 GB | +925.7 ps | 0 |
-| `bbk_egress_sched` (with parked records) | 4 | 155,446 | 49,587 | 8.4 min | 0.59 GB | +139.7 ps | 0 |
-| `bbk_result_port` (merged, with the take registered for per-frame state) | 4 | 241,842 | 34,107 | | | +160.4 ps | 0 |
+| `bbk_egress_sched` (with parked records, before the format RAM) | 4 | 155,446 | 49,587 | 8.4 min | 0.59 GB | +139.7 ps | 0 |
+| `bbk_result_port` (merged, building each round in its own format) | 4 | 242,157 | 34,160 | | | +160.4 ps | 0 |
 | `bbk_egress_buffer` | 4 | 46,247 | 16,216 | 0.9 min | 0.39 GB | +132.0 ps | 0 |
 | `bbk_reply_pool` (earlier release) | 1 | 1,087 | 205 | 0.3 min | 0.28 GB | +595.3 ps | 0 |
 | `bbk_csr` | 1 | 141,957 | 21,124 | 19 min | 0.62 GB | +564.4 ps | 0 |
-| `bbk_job_table` (with the previous epoch's format) | 1 | 72,508 | 25,680 | | | +359.2 ps | 0 |
+| `bbk_job_table` (current format only) | 1 | 58,753 | 23,537 | | | +344.6 ps | 0 |
 | `bbk_reconfig` | 1 | 41,893 | 5,551 | 4.0 min | 0.37 GB | +637.1 ps | 0 |
 | `bbk_timebase` | 1 | 270 | 41 | 0.7 min | 0.28 GB | +1,283.7 ps | 0 |
-| Sum over the units | | 4,862,631 | 2,160,380 | | | +58.5 ps | |
+| Sum over the units | | 4,851,516 | 2,158,592 | | | +58.5 ps | |
 
 The rows of `bbk_acc_sched`, `bbk_acc_done`, `bbk_acc_plan`, `bbk_result_port`,
 `bbk_egress_sched`, `bbk_egress_buffer` and `bbk_job_table` were run on this
 release's RTL beside simulator builds; the run times and memory of some were
-not kept. The result port was run again after the per-frame state written on a take
-was moved to the cycle after it, before the round format's job table read, the scheduler after it parked the
-records that find both generations held by other jobs, and the job table after it kept the previous
-epoch's format. The sum multiplies each row by its instances. It leaves out the two parts
+not kept. The result port, the job table and the slot tracker were run again
+after each round's format was kept with the round, and the scheduler after it
+parked the records that find both generations held by other jobs, before the
+format RAM was added beside its result RAM. The sum multiplies each row by its instances. It leaves out the two parts
 (`bbk_acc_plan` and `bbk_ingress_port`), which are inside units of the table,
 and the glue of `bbk_accumulator`, `bbk_egress` and `bbk_top`.
 
@@ -804,3 +803,20 @@ cases below. Each item gives its best figure and reason.
   because the RAM wrapper maps only arrays over 4,096 bits to macros.
 - The message model leaves out slot ranges above one, quota changes, teardown,
   sequence wrap and several jobs on one slot.
+- A round done record that finds both generations of its slot held by jobs
+  that have lost the slot is parked until one clears (design review D13). Three
+  limits of that design were found by reasoning and are not tested. A
+  teardown's purge sweeps every parked record of the port, about 3 cycles a
+  record on top of `SLOTS` cycles, so with nearly all 1,024 slots of a port
+  parked the sweep alone takes about 3,100 cycles of the 4,096-cycle teardown
+  bound. A parked record is injected only in a cycle without a round done
+  record of its port, so a port that receives a record in every cycle holds it
+  back, as it holds back a reply. While anything is parked on a port its idle
+  bypass is off, so a result there takes the queued path.
+- The scheduler's discard queue has four entries and is emptied only in cycles
+  without a discard from the builder. The discards of arriving records (a
+  newer round that takes a waiting frame's place, a record of a job tearing
+  down) are pushed without waiting, so a builder that discards in every cycle
+  while such records arrive in every cycle would overflow the queue after four
+  and lose `DISCARDS` counts. Found by review, not reached by any test; parked
+  record injections wait for room (design review D15).
