@@ -392,7 +392,9 @@ module tb_egress #(
   // TRACKER MODEL
   // Checks are taken on random cycles and answered in order two to five cycles
   // later, from the build that the check fields name. Partials and resend-ups
-  // find their round partial-sent.
+  // find their round partial-sent. With models_steady set, this model and the
+  // accumulator's take every request and answer at their shortest latency.
+  logic models_steady = 1'b0;
   int chk_queue[PORTS][$];
   int chk_due[PORTS][$];
   int chk_job_queue[PORTS][$];
@@ -402,7 +404,7 @@ module tb_egress #(
   always @(posedge clk) begin
     for (int p = 0; p < PORTS; p++) begin
       chk_resp_valid[p] <= 1'b0;
-      chk_ready[p] <= ($urandom % 4) != 0;
+      chk_ready[p] <= models_steady || ($urandom % 4) != 0;
       if (chk_valid[p] && chk_ready[p]) begin
         int i, due;
         checks_seen++;
@@ -415,7 +417,7 @@ module tb_egress #(
                                p, chk_job[JOB_W*p+:JOB_W], chk_slot[SLOT_W*p+:SLOT_W],
                                chk_epoch[EPOCH_W*p+:EPOCH_W], chk_seq[SEQ_W*p+:SEQ_W]));
         end
-        due = cycle + 2 + ($urandom % 4);
+        due = cycle + 2 + (models_steady ? 0 : $urandom % 4);
         if (chk_due[p].size() > 0 && chk_due[p][$] >= due) due = chk_due[p][$] + 1;
         chk_queue[p].push_back(i);
         chk_due[p].push_back(due);
@@ -466,7 +468,7 @@ module tb_egress #(
 
   always @(posedge clk) begin
     for (int p = 0; p < PORTS; p++) begin
-      rr_willing[p] <= ($urandom % 3) != 0;
+      rr_willing[p] <= models_steady || ($urandom % 3) != 0;
       rr_data_valid[p] <= 1'b0;
       rr_err[p] <= 1'b0;
       rr_data[LINE_W*p+:LINE_W] <= {LINE_W / 32{$urandom}};
@@ -478,7 +480,7 @@ module tb_egress #(
                              rr_slot[SLOT_W*p+:SLOT_W], rr_copy[p]));
         rr_queue_build[p].push_back(i < 0 ? 0 : i);
         rr_queue_line[p].push_back(int'(rr_line[LINE_IDX_W*p+:LINE_IDX_W]));
-        rr_queue_due[p].push_back(cycle + 2 + ($urandom % 2));
+        rr_queue_due[p].push_back(cycle + 2 + (models_steady ? 0 : $urandom % 2));
       end
       if (rr_queue_line[p].size() > 0 && rr_queue_due[p][0] <= cycle) begin
         int line, i;
@@ -1280,6 +1282,12 @@ module tb_egress #(
   // offer one in every cycle in which the builder can take one. The run with
   // BURST_ONLY set also requires a beat in every cycle until every frame has
   // left.
+  //
+  // That run holds the tracker and accumulator models steady. With their random
+  // refusals and latencies a late check or re-read can leave no frame complete
+  // in some cycle, and a beat is then lost whatever the scheduler does. The
+  // draws also land differently from build to build, because every process
+  // takes $urandom from one stream in the order the simulator runs them.
   localparam BURST_PORT = 1;
   localparam BURST_RESULTS = 24;
   localparam BURST_NACKS = 24;
@@ -1325,6 +1333,7 @@ module tb_egress #(
     table_tpl[result_job] = '0;
     table_partial[result_job] = 1'b0;
     ready_percent[BURST_PORT] = 0;
+    models_steady = (BURST_ONLY != 0);
     repeat (20) @(posedge clk);
     burst_peak = 0;
     for (int k = 0; k < BURST_RESULTS; k++) send_done(queued_record(result_job, 20 + k, BURST_PORT));
@@ -1337,6 +1346,7 @@ module tb_egress #(
     for (int k = 0; k < BURST_NACKS; k++) send_reply(reply_record(KIND_NACK, nack_job, BURST_PORT));
     repeat (400) @(posedge clk);
     burst_watch = 1'b0;
+    models_steady = 1'b0;
     $display("back to back: %0d results and %0d NACKs, %0d idle cycles between beats, %0d cycles without an offer, peak frames in flight %0d",
              fair_frames[result_job], nack_frames[nack_job], burst_idle, burst_missed, burst_peak);
     check(fair_frames[result_job] == BURST_RESULTS && nack_frames[nack_job] == BURST_NACKS && drops == 0,

@@ -509,7 +509,7 @@ installs).
 | Line and branch coverage, unit and top-level tests merged | 2,265 of 2,278 line points (99.4 %) and 1,317 of 1,326 branch points (99.3 %) of Verilator's coverage over the RTL of `rtl/bbk_sim.f` and `rtl/bbk_syn.f`, with no exclusion; the behavioural RAM model 7 of 7 lines and 4 of 4 branches, the macro wrapper 16 of 16 lines and 6 of 6 branches; all 141 cover points of the test plan hit | `make coverage` |
 | Top-level tests on the synthesis file list, 5,369 RAM macros | the 12 tests of `dv/top/syn.list` pass, bit-exact with the model; together they write and read all 82 RAM instances of the block (69 mapped onto macros, 13 in flops), every macro row of the four accumulator banks included, counted for one run of the 12 by write and read counters added to copies of the macro models and of the flop form; build 3.1 min with four compile jobs and the shared compiler cache, 1.7 GB for its largest process and 1.9 GB in all, against 4.3 min and 1.5 GB for the largest process of the behavioural build | `make top-syn-build`, `make top-syn-<test>` |
 | Egress burst, four bursts of 12 or more rounds with partials, replays, resend-ups and NACKs on one port | 51 cycles worst, not counting other frames' beats (target 64), 0 idle cycles while a frame waited (target 0) | `make top-egress_burst` |
-| Egress unit burst, 24 one-beat results held on one port, then 24 NACKs one a cycle | 0 idle cycles between beats, 16 frames in flight at the peak, no cycle without an offer | `make unit-egress_burst` |
+| Egress unit burst, 24 one-beat results held on one port, then 24 NACKs one a cycle, with the tracker and accumulator answering at their shortest latency | 0 idle cycles between beats, 16 frames in flight at the peak, no cycle without an offer | `make unit-egress_burst` |
 | Admission, two-beat frames from four ports to one line | 1.00 frame a cycle decided (target 1), 0 idle egress cycles; result latency 94 cycles worst (target 64), which fails (see Known issues) | `make top-frames_admission_rate` |
 | Replays requested one a cycle on one port, 24 one-beat replays of eight held rounds | 42 cycles from the first start to the last, one start every two cycles after the first few, the check channel's limit; every replay bit-exact | `make top-result_replay_rate` |
 | A BF16 round of eight lines completing one and two cycles after two one-line rounds of its port | 50 cycles from its last contribution's `tlast` to its first beat (target 64), bit-exact | `make top-result_queued_round` |
