@@ -813,6 +813,14 @@ cases below. Each item gives its best figure and reason.
   record of its port, so a port that receives a record in every cycle holds it
   back, as it holds back a reply. While anything is parked on a port its idle
   bypass is off, so a result there takes the queued path.
+- With the unit testbench's models of the tracker's check channel and the
+  accumulator's re-reads stalling at random (check not ready one time in four,
+  answers two to five cycles late, re-reads refused one time in three), a port
+  that sends 24 one-beat results and 24 NACKs back to back loses one beat at
+  most seeds, because no frame is complete in that cycle. `make
+  unit-egress_burst` therefore runs its back-to-back check with the models
+  answering at once, and `make unit-egress` keeps the stalls and checks only
+  that an offer is made in every cycle in which the builder can take one.
 - The scheduler's discard queue has four entries and is emptied only in cycles
   without a discard from the builder. The discards of arriving records (a
   newer round that takes a waiting frame's place, a record of a job tearing
