@@ -6,10 +6,9 @@ of a tensor as UDP frames. The engine sums (or takes the minimum or maximum of)
 the contributions of every member of the job's group in one of 1,024 slots, and
 sends one result frame to the group's multicast group. It has one 575 MHz
 clock, four 1,024-bit AXI4-Stream ingress and egress ports (1.6 Tb/s), an
-AXI4-Lite control port and one interrupt. The last full-size synthesis, the
-first with port loads, misses 575 MHz by 389.3 ps at the slow corner, before
-placement, on the path from the egress scheduler's idle bypass into the result
-port's take (see Synthesis and Known issues).
+AXI4-Lite control port and one interrupt. At full size it meets 575 MHz at
+the slow corner before placement, with 107.8 ps of slack (`make synth`, see
+Synthesis).
 
 ```
  s_axis[0..3] -> ingress (parse, check, realign, payload buffers, merge)
@@ -288,7 +287,7 @@ four egress schedulers differ in their `PORT` parameter and become
 `bbk_egress_sched_1` to `bbk_egress_sched_4`). An error in the script fails the
 synthesis.
 
-At full size the 2,105 instance modules merge into 117 (second run of this release). The largest groups are:
+At full size the 2,117 instance modules merge into 120. The largest groups are:
 
 | Module | Instances |
 |---|---|
@@ -304,76 +303,25 @@ lists every kept module with the number of instances that share it.
 module, and the timing summary uses it to name the module at each end of the
 ten worst paths.
 
-Two full-size runs were made of this release. The first, on the RTL of the
-previous release, took 60 minutes beside simulator builds. It gave 4,564,396
-cells and 2,022,098 um2 and missed 575 MHz by -730.1 ps on 12,436 endpoints,
-all of them inside the egress unit. The old egress schedulers failed 8,048
-(worst -730.1 ps), the egress buffers 3,604 (worst -358.9 ps, from the output
-credit to the read enables of every segment macro), and the commit from the
-result port into the buffer 784 (worst -632.9 ps, one select driving 49
-macro address pins). The job table and the group plan, which had failed the
-run before, had no failing endpoint. The schedulers were then rebuilt and the
-buffer's RAM inputs registered, one copy a RAM.
+The run of commit 4dc4a5c, whose RTL is the RTL of this release, took 59
+minutes to the netlist (front end and merge 8 minutes, Yosys and ABC 48, the
+database 2) beside up to three simulator builds, with a peak of 11.9 GB, and 5
+minutes of timing. It gives 4,782,297 cells and 2,168,131 um2, 12.5 % of it
+sequential, with 5,268 `fakeregfile_128x64`, 352 `fakeregfile_32x46` and 69
+`fakeregfile_64x64` macros. It meets 575 MHz with a worst setup slack of
+107.8 ps and no failing endpoint, with the port loads of `syn/constraint.sdc`
+(every input driven by the platform's smallest flop, `DFFHQNx1_ASAP7_75t_R`,
+and every output loaded with 4 fF, a flop's data pin and 20 um of wire). The
+ten worst paths are inside the accumulator:
 
-The second run, of the rebuilt scheduler, the buffer frame contexts and the
-registered buffer inputs, took 75 minutes beside simulator builds (front end
-and merge 10 minutes, Yosys and ABC 56, timing 6), with a peak of 11.9 GB when
-the flow wrote its database. It gives 4,645,192 cells and 2,063,567 um2, 12.9 %
-of it sequential, with 4,948 `fakeregfile_128x64`, 352 `fakeregfile_32x46` and
-69 `fakeregfile_64x64` macros. It misses 575 MHz by 6.8 ps:
+| From | To | Worst slack |
+|---|---|---|
+| group table valid bits (`bbk_acc_groups`) | route port addresses (`bbk_acc_route`) | +107.8 ps |
+| payload line type (`bbk_acc_payload`) | input converter weight stage (`bbk_cvt_in`), every port | +109.6 ps |
 
-| From | To | Failing endpoints | Worst slack |
-|---|---|---|---|
-| `u_slot_tracker` (output queue head, `bbk_slot_out`) | `u_accumulator` (group plan's second candidate, `bbk_acc_plan`) | 10 | -6.8 ps |
-| Whole block | | 10 | -6.8 ps, total negative slack -25.9 ps |
-
-Every other path between units meets 575 MHz, including the round done
-records into the egress schedulers, the ingress descriptors into the tracker,
-the result port's job entry reads and the buffer's release to the result port.
-The second run had the job entry read registered, which was then taken back
-(design review F10 and F17); the first run, with the read made from a deeper
-pick in the take cycle, had no failing endpoint in the job table. The timing
-summary prints the failing endpoints of every pair of units
-(`syn/timing_summary.py`).
-
-The third run is of commit 6a94f2e, which has the job entry read in the take
-cycle and the late parent epoch read on its own port. It took 68 minutes to
-the netlist (front end and merge 9 minutes, Yosys and ABC 56) and 6 minutes of
-timing, beside up to three simulator builds. It gives 4,645,184 cells and
-2,063,061 um2, 12.9 % of it sequential, with the same macros, and meets
-575 MHz with a worst setup slack of 50.4 ps and no failing endpoint. The
-worst paths are still those from the slot tracker's output queue head
-(`bbk_slot_out`) to the group plan's second candidate (`bbk_acc_plan`), at
-50.4 to 58.8 ps. The RTL of that path is the same as in the second run, so
-the 57 ps between the two runs is the spread of synthesis on an unchanged
-path and not a fix of it.
-The changes to the result port and the egress scheduler made after this
-commit were timed with `make synth-unit` only (see Units alone).
-
-The fourth run is of commit c77194c, the RTL of the third run with the share
-refusal (the scheduler's class backlog bits and the result port's refusal of a
-frame request), and the first with port loads in `syn/constraint.sdc`: every
-input is driven by the platform's smallest flop (`DFFHQNx1_ASAP7_75t_R`) and
-every output drives 4 fF, a flop's data pin and 20 um of wire. It took 66
-minutes to the netlist (front end and merge 9 minutes, Yosys and ABC 50) and
-gives 4,648,467 cells and 2,063,182 um2, 12.9 % of it sequential, with the same
-macros. No path from an input or to an output fails. It misses 575 MHz by
-389.3 ps on 1,383 endpoints (total negative slack -82,183.8 ps):
-
-| From | To | Failing endpoints | Worst slack |
-|---|---|---|---|
-| `u_egress` scheduler of ports 1 and 2 (`e1_record_valid` of `bbk_egress_enq`, through the idle bypass into the offer) | result port of the same port (state written on a take, in `bbk_result_status` and `bbk_result_commit`) | 1,378 | -389.3 ps |
-| `u_egress` scheduler of ports 1 and 2 | `u_job_table` (parent epoch read) | 2 | -8.1 ps |
-| `u_slot_tracker` (`bbk_slot_out`) | `u_accumulator` (`bbk_acc_plan`) | 3 | -3.6 ps |
-
-The worst path leaves the record register at 196 ps, spends 265 ps in its
-buffer tree (about 1,000 loads) and 430 ps in the bypass conditions, reaches
-the result port at 935 ps and then drives the take to every per-frame register
-of the port, through a two-input NAND driving 23 loads (445 ps) and a buffer
-driving 10 (320 ps). Ports 0 and 3 have the same RTL and no failing endpoint,
-because ABC mapped their copies of the module otherwise. The units alone do
-not see this path, because `make synth-unit` gives each input 80 % of the
-cycle.
+Slack taken before placement has varied by up to about 90 ps between runs on
+unchanged RTL, and the timing summary prints the failing endpoints of every
+pair of units when there are any (`syn/timing_summary.py`).
 
 ### Units alone
 
@@ -498,8 +446,8 @@ installs).
 
 | Figure | Result | Target |
 |---|---|---|
-| Unit tests | lanes 807,000 checks, ingress 9,609, tracker 497,200, accumulator 101,967, control 1,362,397, egress 1,430, egress burst 4 (no idle cycle between beats), deficit round robin 3,899, slot reuse 1,043, direct result share 2, result port 90, queue 1,227,848, none failed; the same-line pace test fails and is listed in `dv/known_failing.txt` | `make test` |
-| Top-level tests, every unit checker bound | 113 tests; the 12 in `dv/known_failing.txt` fail with their reasons (see Known issues), the rest pass; each compares every result with the reference model bit for bit (count of the last `.ci/run`) | `make test` |
+| Unit tests | lanes 807,000 checks, ingress 9,609, tracker 496,076, accumulator 104,279, control 494,239, egress 1,474, egress burst 4 (no idle cycle between beats, with the neighbour models answering at once), deficit round robin 3,897, slot reuse 1,230, direct result share 2, result port 82, queue 1,227,848, none failed; the same-line pace test fails and is listed in `dv/known_failing.txt` (counts of `make test` with `BBK_COVERAGE=0` on commit 4dc4a5c, whose random draws can differ slightly from the default build's) | `make test` |
+| Top-level tests, every unit checker bound | 125 tests; the 12 in `dv/known_failing.txt` fail with their reasons (see Known issues), the rest pass; each compares every result with the reference model bit for bit | `make test` |
 | Ingress verdict and tracker | verdict 3 cycles after `tlast`, tracker 8 cycles from descriptor to work item | `make unit-ingress`, `make unit-tracker` |
 | Throughput, four ports of 512-element BF16 to 16-member groups | no drops, ingress buffer peak 24 beats (3,072 bytes, target under 4 KB) on every port, worst latency 55 cycles | `make top-throughput_bf16` |
 | Latency, four rounds completing together on four ports | 55 cycles worst (target 64) | `make top-latency_four_ports` |
@@ -518,14 +466,14 @@ installs).
 | Mutants | 38 deliberate one-line bugs, every row's test passing first on an unchanged copy: 34 killed, M006, M025 and M034 proved equivalent with eqy, M017 waived with its reason | `make mutants` |
 | Proofs, twelve tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps), the queue's RAM form equal to its flop form at depths 1 to 5 and 8 (unbounded, six tasks); 1 s to 1,174 s a task at low priority beside the tests | `make formal` |
 | Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | every unit meets 575 MHz, the closest the accumulator scheduler at +58.5 ps (see Units alone) | `make synth-unit` |
-| Whole block at full size, ASAP7 slow corner, 575 MHz, before placement, with port loads | 4,648,467 cells, 2,063,182 um2, worst slack -389.3 ps on 1,383 endpoints, 1,378 of them on the take path of two egress ports, 66 min to the netlist (fourth run of this release, commit c77194c; the third, on commit 6a94f2e without the share refusal and without port loads, met with +50.4 ps) | `make synth` |
+| Whole block at full size, ASAP7 slow corner, 575 MHz, before placement, with port loads | 4,782,297 cells, 2,168,131 um2, worst setup slack +107.8 ps, no failing endpoint, 59 min to the netlist (commit 4dc4a5c) | `make synth` |
 | Units laid out alone at two ports, 64 slots and eight lanes | `bbk_timebase`, `bbk_reply_pool`, `bbk_acc_free`, `bbk_cvt_in_line` and `bbk_acc_done` pass with every net routed, no DRC violation and positive setup and hold slack at both corners; `bbk_job_table` fails hold repair in clock tree synthesis; the rest not run (see Known issues) | `make pnr-unit` |
 | Gate level, synthesized netlist of the layout config | Icarus from X: every control output known in the 400 cycles after reset, 4,070 checks; Verilator `fp32_single_port`: not built (see Known issues) | `make gate` |
 | One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis (measured on an earlier release) | the flow on `syn/lane_alu/config.mk`, which `make synth-lane-alu` runs |
 | Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error (measured on an earlier release) | `make model` |
 
-`make synth` at full size gives 4,648,467 cells, 2,063,182 um2 and a worst
-slack of -389.3 ps at 575 MHz on commit c77194c (see Synthesis).
+`make synth` at full size gives 4,782,297 cells, 2,168,131 um2 and a worst
+setup slack of +107.8 ps at 575 MHz on commit 4dc4a5c (see Synthesis).
 
 `make pnr` has no layout of the whole block (see Known issues).
 `make pnr-unit` lays out one unit through route at the layout sizes and passes
@@ -642,24 +590,6 @@ requirement. The layout of the whole block and the gate-level Verilator run
 are missed after two attempts each. The latency and idle-cycle targets are missed in the
 cases below. Each item gives its best figure and reason.
 
-- `make synth` misses 575 MHz at full size by 389.3 ps on commit c77194c,
-  the first run with port loads, on 1,378 endpoints of the path from the
-  scheduler's idle bypass into the take of the result ports of ports 1 and 2
-  (see Synthesis), with -8.1 ps into the job table's parent epoch read and
-  -3.6 ps on the slot tracker to group plan path, which has varied between
-  -6.8 ps and +50.4 ps on unchanged RTL across runs. The result port now
-  writes its per-frame state a cycle after a take, which cuts the take's
-  loads in the result port from about 2,286 to 241. That change, the
-  scheduler's result generations and the round format were timed only with
-  `make synth-unit`: the whole egress unit (`UNIT=bbk_egress`) meets 575 MHz
-  with +43.2 ps, but it also met on the RTL that failed in the block
-  (+21.8 ps), so it does not show that the block now meets. The bypass now
-  reads a kept copy of the record valid and a kept idle flag of the offer, the
-  take no longer drives the offer queue's entries, and the result port writes
-  a taken frame's free, open and purge count bits from one registered take
-  (see the microarchitecture, Idle bypass). The line converter's packing
-  select and the line mask are registered ahead of the word sums. No
-  full-size run was made after these changes.
 - `make pnr` has no layout of the whole block. At two ports, 64 slots and
   eight lanes the flow's synthesis gives 1,115,113 cells and 287,317 um2
   (measured before the ingress descriptor queues moved into RAM macros), and
