@@ -72,6 +72,7 @@ module bbk_result_lines #(
 
   integer stage;
   integer byte_index;
+  integer mask_index;
   integer group;
   integer group_reg_index;
   integer group_index;
@@ -158,8 +159,8 @@ module bbk_result_lines #(
   end
 
   always @(*) begin
-    for (byte_index = 0; byte_index < LINE_BYTES; byte_index = byte_index + 1) begin
-      byte_mask[8*byte_index+:8] = {8{byte_keep_reg[byte_index]}};
+    for (mask_index = 0; mask_index < LINE_BYTES; mask_index = mask_index + 1) begin
+      byte_mask[8*mask_index+:8] = {8{byte_keep_reg[mask_index]}};
     end
   end
 

@@ -303,7 +303,8 @@ lists every kept module with the number of instances that share it.
 module, and the timing summary uses it to name the module at each end of the
 ten worst paths.
 
-The run of commit 4dc4a5c, whose RTL is the RTL of this release, took 59
+The run of commit 4dc4a5c, whose RTL differs from this release's only in the
+name of one loop variable of `bbk_result_lines.v`, took 59
 minutes to the netlist (front end and merge 8 minutes, Yosys and ABC 48, the
 database 2) beside up to three simulator builds, with a peak of 11.9 GB, and 5
 minutes of timing. It gives 4,782,297 cells and 2,168,131 um2, 12.5 % of it
