@@ -447,15 +447,15 @@ installs).
 
 | Figure | Result | Target |
 |---|---|---|
-| Unit tests | lanes 807,000 checks, ingress 9,609, tracker 496,076, accumulator 104,279, control 494,239, egress 1,474, egress burst 4 (no idle cycle between beats, with the neighbour models answering at once), deficit round robin 3,897, slot reuse 1,230, direct result share 2, result port 82, queue 1,227,848, none failed; the same-line pace test fails and is listed in `dv/known_failing.txt` (counts of `make test` with `BBK_COVERAGE=0` on commit 4dc4a5c, whose random draws can differ slightly from the default build's) | `make test` |
-| Top-level tests, every unit checker bound | 125 tests; the 12 in `dv/known_failing.txt` fail with their reasons (see Known issues), the rest pass; each compares every result with the reference model bit for bit | `make test` |
+| Unit tests | lanes 807,000 checks, ingress 9,609, tracker 496,076, accumulator 104,279, control 494,239, egress 1,474, egress burst 4 (no idle cycle between beats, with the neighbour models answering at once), deficit round robin 3,897, slot reuse 1,231, direct result share 2, result port 82, queue 1,227,848, none failed; the same-line pace test fails and is listed in `dv/known_failing.txt` (counts of the last `.ci/run`) | `make test` |
+| Top-level tests, every unit checker bound | 125 tests; the 12 in `dv/known_failing.txt` fail with their reasons (see Known issues), the rest pass; each compares every result with the reference model bit for bit (count of the last `.ci/run`) | `make test` |
 | Ingress verdict and tracker | verdict 3 cycles after `tlast`, tracker 8 cycles from descriptor to work item | `make unit-ingress`, `make unit-tracker` |
 | Throughput, four ports of 512-element BF16 to 16-member groups | no drops, ingress buffer peak 24 beats (3,072 bytes, target under 4 KB) on every port, worst latency 55 cycles | `make top-throughput_bf16` |
 | Latency, four rounds completing together on four ports | 55 cycles worst (target 64) | `make top-latency_four_ports` |
 | Latency, one FP32 job on one port | 49 cycles worst (target 64) | `make top-fp32_single_port` |
 | Latency, four results of four element types completing in one cycle on four ports | 55 cycles worst over 8 batches (target 64) | `make top-result_four_types` |
 | Re-read paths, queued results beside direct ones | `exact_saturation` 48 cycles worst, `sequence_wrap` 47, `inner_parent_lost` 50, each with no idle egress cycle while a frame waited (target 64) | `make top-exact_saturation`, `make top-sequence_wrap`, `make top-inner_parent_lost` |
-| Line and branch coverage, unit and top-level tests merged | 2,265 of 2,278 line points (99.4 %) and 1,317 of 1,326 branch points (99.3 %) of Verilator's coverage over the RTL of `rtl/bbk_sim.f` and `rtl/bbk_syn.f`, with no exclusion; the behavioural RAM model 7 of 7 lines and 4 of 4 branches, the macro wrapper 16 of 16 lines and 6 of 6 branches; all 141 cover points of the test plan hit | `make coverage` |
+| Line and branch coverage, unit and top-level tests merged | 2,318 of 2,332 line points (99.4 %) and 1,347 of 1,358 branch points (99.2 %) of Verilator's coverage over the RTL of `rtl/bbk_sim.f` and `rtl/bbk_syn.f`, with no exclusion; the behavioural RAM model 7 of 7 lines and 4 of 4 branches, the macro wrapper 16 of 16 lines and 6 of 6 branches; all 141 cover points of the test plan hit | `make coverage` |
 | Top-level tests on the synthesis file list, 5,369 RAM macros | the 12 tests of `dv/top/syn.list` pass, bit-exact with the model; together they write and read all 82 RAM instances of the block (69 mapped onto macros, 13 in flops), every macro row of the four accumulator banks included, counted for one run of the 12 by write and read counters added to copies of the macro models and of the flop form; build 3.1 min with four compile jobs and the shared compiler cache, 1.7 GB for its largest process and 1.9 GB in all, against 4.3 min and 1.5 GB for the largest process of the behavioural build | `make top-syn-build`, `make top-syn-<test>` |
 | Egress burst, four bursts of 12 or more rounds with partials, replays, resend-ups and NACKs on one port | 51 cycles worst, not counting other frames' beats (target 64), 0 idle cycles while a frame waited (target 0) | `make top-egress_burst` |
 | Egress unit burst, 24 one-beat results held on one port, then 24 NACKs one a cycle, with the tracker and accumulator answering at their shortest latency | 0 idle cycles between beats, 16 frames in flight at the peak, no cycle without an offer | `make unit-egress_burst` |
