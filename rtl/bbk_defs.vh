@@ -136,6 +136,7 @@ localparam [STAT_W-1:0] STAT_NACKS = 3'd4;
 localparam [STAT_W-1:0] STAT_TIMEOUTS = 3'd5;
 localparam [STAT_W-1:0] STAT_RESULTS = 3'd6;
 localparam [STAT_W-1:0] STAT_DISCARDS = 3'd7;
+localparam DISCARD_COUNT_W = 16;  // discards of one purge on one port
 
 // ACCUMULATOR WORK KINDS
 localparam WORK_W = 2;

@@ -209,6 +209,10 @@ module bbk_top #(
   wire [PORTS*JOB_W-1:0] res_sent_job;
   wire [PORTS-1:0] discard_valid;
   wire [PORTS*JOB_W-1:0] discard_job;
+  wire [PORTS-1:0] purge_discard_valid;
+  wire [PORTS-1:0] purge_discard_ready;
+  wire [PORTS*JOB_W-1:0] purge_discard_job;
+  wire [PORTS*DISCARD_COUNT_W-1:0] purge_discard_count;
   wire reply_drop;
 
   // RECONFIGURATION
@@ -490,6 +494,10 @@ module bbk_top #(
       .res_sent_job  (res_sent_job),
       .discard_valid (discard_valid),
       .discard_job   (discard_job),
+      .purge_discard_valid(purge_discard_valid),
+      .purge_discard_ready(purge_discard_ready),
+      .purge_discard_job(purge_discard_job),
+      .purge_discard_count(purge_discard_count),
       .reply_drop    (reply_drop)
   );
 
@@ -600,6 +608,10 @@ module bbk_top #(
       .res_sent_job     (res_sent_job),
       .discard_valid    (discard_valid),
       .discard_job      (discard_job),
+      .purge_discard_valid(purge_discard_valid),
+      .purge_discard_ready(purge_discard_ready),
+      .purge_discard_job(purge_discard_job),
+      .purge_discard_count(purge_discard_count),
       .reply_drop       (reply_drop),
       .job_live         (job_live),
       .job_down         (job_down)

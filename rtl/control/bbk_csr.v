@@ -61,6 +61,10 @@ module bbk_csr #(
     res_sent_job,
     discard_valid,
     discard_job,
+    purge_discard_valid,
+    purge_discard_ready,
+    purge_discard_job,
+    purge_discard_count,
     reply_drop,
     job_live,
     job_down
@@ -125,6 +129,10 @@ module bbk_csr #(
   input wire [PORTS*JOB_W-1:0] res_sent_job;
   input wire [PORTS-1:0] discard_valid;
   input wire [PORTS*JOB_W-1:0] discard_job;
+  input wire [PORTS-1:0] purge_discard_valid;
+  output wire [PORTS-1:0] purge_discard_ready;
+  input wire [PORTS*JOB_W-1:0] purge_discard_job;
+  input wire [PORTS*DISCARD_COUNT_W-1:0] purge_discard_count;
   input wire reply_drop;
   input wire [JOBS-1:0] job_live;
   input wire [JOBS-1:0] job_down;
@@ -258,6 +266,10 @@ module bbk_csr #(
       .res_sent_job    (res_sent_job),
       .discard_valid   (discard_valid),
       .discard_job     (discard_job),
+      .purge_discard_valid(purge_discard_valid),
+      .purge_discard_ready(purge_discard_ready),
+      .purge_discard_job(purge_discard_job),
+      .purge_discard_count(purge_discard_count),
       .rd_start        (cnt_rd_start),
       .rd_word         (rd_index[12:2]),
       .rd_done         (cnt_rd_done),

@@ -18,6 +18,10 @@ module bbk_csr_counters #(
     res_sent_job,
     discard_valid,
     discard_job,
+    purge_discard_valid,
+    purge_discard_ready,
+    purge_discard_job,
+    purge_discard_count,
     rd_start,
     rd_word,
     rd_done,
@@ -49,6 +53,10 @@ module bbk_csr_counters #(
   input wire [PORTS*JOB_W-1:0] res_sent_job;
   input wire [PORTS-1:0] discard_valid;
   input wire [PORTS*JOB_W-1:0] discard_job;
+  input wire [PORTS-1:0] purge_discard_valid;  // a purge's own discards, counted at its end
+  output wire [PORTS-1:0] purge_discard_ready;
+  input wire [PORTS*JOB_W-1:0] purge_discard_job;
+  input wire [PORTS*DISCARD_COUNT_W-1:0] purge_discard_count;
   input wire rd_start;
   input wire [12:2] rd_word;
   output wire rd_done;
@@ -93,6 +101,10 @@ module bbk_csr_counters #(
     ev_clear_job_reg <= stat_clear_job;
     ev_drop_reason_reg <= drop_reason;
   end
+
+  // PURGE DISCARDS
+  assign purge_discard_ready = {PORTS{1'b1}};
+  wire purge_discard_unused = |{purge_discard_valid, purge_discard_job, purge_discard_count};
 
   // READ REQUEST
   // The request waits until every bank it needs can give up its read port in

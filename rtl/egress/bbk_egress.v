@@ -68,6 +68,10 @@ module bbk_egress #(
     res_sent_job,
     discard_valid,
     discard_job,
+    purge_discard_valid,
+    purge_discard_ready,
+    purge_discard_job,
+    purge_discard_count,
     reply_drop
 );
 
@@ -162,7 +166,17 @@ module bbk_egress #(
   output wire [PORTS*JOB_W-1:0] res_sent_job;
   output wire [PORTS-1:0] discard_valid;
   output wire [PORTS*JOB_W-1:0] discard_job;
+  output wire [PORTS-1:0] purge_discard_valid;
+  input wire [PORTS-1:0] purge_discard_ready;
+  output wire [PORTS*JOB_W-1:0] purge_discard_job;
+  output wire [PORTS*DISCARD_COUNT_W-1:0] purge_discard_count;
   output wire reply_drop;
+
+  // PURGE DISCARD COUNTS
+  assign purge_discard_valid = {PORTS{1'b0}};
+  assign purge_discard_job = {(PORTS * JOB_W) {1'b0}};
+  assign purge_discard_count = {(PORTS * DISCARD_COUNT_W) {1'b0}};
+  wire [PORTS-1:0] purge_discard_ready_unused = purge_discard_ready;
 
   // REPLY POOL
   wire [PORTS-1:0] enq_valid;

@@ -120,6 +120,10 @@ module tb_control;
   logic [PORTS*JOB_W-1:0] res_sent_job = '0;
   logic [PORTS-1:0] discard_valid = '0;
   logic [PORTS*JOB_W-1:0] discard_job = '0;
+  logic [PORTS-1:0] purge_discard_valid = '0;
+  wire [PORTS-1:0] purge_discard_ready;
+  logic [PORTS*JOB_W-1:0] purge_discard_job = '0;
+  logic [PORTS*DISCARD_COUNT_W-1:0] purge_discard_count = '0;
   logic reply_drop = 1'b0;
 
   bbk_csr #(
@@ -184,6 +188,10 @@ module tb_control;
       .res_sent_job     (res_sent_job),
       .discard_valid    (discard_valid),
       .discard_job      (discard_job),
+      .purge_discard_valid(purge_discard_valid),
+      .purge_discard_ready(purge_discard_ready),
+      .purge_discard_job(purge_discard_job),
+      .purge_discard_count(purge_discard_count),
       .reply_drop       (reply_drop),
       .job_live         (job_live),
       .job_down         (job_down)

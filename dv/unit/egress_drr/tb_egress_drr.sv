@@ -77,6 +77,9 @@ module tb_egress_drr #(
   wire [PORTS*JOB_W-1:0] res_sent_job;
   wire [PORTS-1:0] discard_valid;
   wire [PORTS*JOB_W-1:0] discard_job;
+  wire [PORTS-1:0] purge_discard_valid;
+  wire [PORTS*JOB_W-1:0] purge_discard_job;
+  wire [PORTS*DISCARD_COUNT_W-1:0] purge_discard_count;
   wire reply_drop;
 
   bbk_egress #(
@@ -147,6 +150,10 @@ module tb_egress_drr #(
       .res_sent_job  (res_sent_job),
       .discard_valid (discard_valid),
       .discard_job   (discard_job),
+      .purge_discard_valid(purge_discard_valid),
+      .purge_discard_ready({PORTS{1'b1}}),
+      .purge_discard_job(purge_discard_job),
+      .purge_discard_count(purge_discard_count),
       .reply_drop    (reply_drop)
   );
 
