@@ -83,11 +83,16 @@ def build(dst_mac, src_mac, vlan, ipv6, src_ip, dst_ip, sport, dport, body,
         layers = layers / IP(src=ip_text(src_ip, False), dst=ip_text(dst_ip, False),
                              tos=dscp << 2, id=0, flags="DF", ttl=ttl)
     layers = layers / UDP(sport=sport, dport=dport) / Raw(body)
-    frame = bytearray(bytes(layers))
-    if not udp_checksum:
-        udp = header_offsets(frame)[1]
-        frame[udp + 6:udp + 8] = b"\x00\x00"
-    return bytes(frame)
+    frame = bytes(layers)
+    return frame if udp_checksum else set_udp_checksum(frame, 0)
+
+
+def set_udp_checksum(frame, value):
+    """The frame with its UDP checksum field replaced by value and nothing else changed."""
+    data = bytearray(frame)
+    udp = header_offsets(data)[1]
+    data[udp + 6:udp + 8] = value.to_bytes(2, "big")
+    return bytes(data)
 
 
 def header_offsets(frame):
