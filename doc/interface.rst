@@ -263,7 +263,9 @@ A frame is accepted for the decision table only if all of these hold:
 - version is 1, the type code is 0 to 4, the operation code is 0 to 3, ``count``
   is 1 to 512 (0 exactly when ``NACK`` is set), and rank is below 64;
 - the UDP checksum is correct. An IPv4 frame may carry checksum zero, which
-  means none was computed. An IPv6 frame must carry one.
+  means none was computed. An IPv6 frame must carry one, so an IPv6 frame whose
+  checksum field is zero fails this check whatever its other words sum to. A
+  field of 0xFFFF is correct when the computed checksum is zero.
 
 Destination MAC and IP addresses are not checked, because the switch has already
 steered the frame to the engine. The source addresses and ports are kept for
