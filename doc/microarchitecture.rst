@@ -115,6 +115,12 @@ after ``tlast``. The parser gets there as follows:
   complements, or both are all ones, or both are zero. The length checks use a
   carry-free test of ``a + b == k``. The verdict and the descriptor are pushed
   into the port's queue in the same cycle.
+- The zero test of the UDP checksum field is registered with the header at
+  beat 0, and a zero field is never tested against the frame sum. An IPv6
+  frame with a zero field fails ``UDP_CSUM`` from that register alone, because
+  its other words can still sum to all ones. An IPv4 frame with a zero field is
+  taken unchecked. The verdict gains one OR gate and nothing behind the frame
+  sum.
 - The beats a frame writes to the payload buffer follow from the beat count,
   the last beat's bytes and the frame's write limit, so ``D_NBEATS`` and
   ``D_ADDR`` are known at the verdict although the tail is written a cycle

@@ -16,6 +16,7 @@ module bbk_ingress_header (
     hdr_udp_len,
     hdr_udp_dst,
     hdr_udp_sum_need,
+    hdr_udp_sum_missing,
     hdr_count_bytes,
     hdr_some_payload,
     size_need_beats,
@@ -65,7 +66,8 @@ module bbk_ingress_header (
   output reg [15:0] hdr_ip_len;
   output reg [15:0] hdr_udp_len;
   output reg [15:0] hdr_udp_dst;
-  output reg hdr_udp_sum_need;
+  output reg hdr_udp_sum_need;  // checksum field is not zero
+  output reg hdr_udp_sum_missing;  // IPv6 with a zero checksum field
   output reg [CBYTES_W-1:0] hdr_count_bytes;
   output reg hdr_some_payload;  // the frame writes at least one payload beat
   output reg [IDX_W-1:0] size_need_beats;
@@ -139,6 +141,7 @@ module bbk_ingress_header (
       (agg_rank[7:6] != 2'b00);
   wire half_size = (agg_type_op[7:4] == BBK_TYPE_BF16) | (agg_type_op[7:4] == BBK_TYPE_FP16);
   wire [CBYTES_W-1:0] count_bytes = half_size ? {1'b0, agg_count, 1'b0} : {agg_count, 2'b00};
+  wire udp_sum_zero = (be16(hdr_l4, OFS_UDP + 6) == 16'd0);
 
   // IPV4 HEADER SUM
   reg [16*IPV4_HDR_WORDS-1:0] ip_words;
@@ -169,7 +172,8 @@ module bbk_ingress_header (
       hdr_ip_len <= fmt_ipv6 ? ip6_payload : ip4_total;
       hdr_udp_len <= be16(hdr_l4, OFS_UDP + 4);
       hdr_udp_dst <= be16(hdr_l4, OFS_UDP + 2);
-      hdr_udp_sum_need <= fmt_ipv6 | (be16(hdr_l4, OFS_UDP + 6) != 16'd0);
+      hdr_udp_sum_need <= ~udp_sum_zero;
+      hdr_udp_sum_missing <= fmt_ipv6 & udp_sum_zero;
       hdr_count_bytes <= count_bytes;
       hdr_some_payload <= fmt_known & ~ip_bad & (agg_count != 16'd0);
       hdr_fields[D_TAG-D_TAG+:TAG_W] <= be16(hdr_l4, OFS_AGG + 2);

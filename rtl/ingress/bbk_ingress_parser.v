@@ -178,32 +178,34 @@ module bbk_ingress_parser #(
   wire [15:0] hdr_udp_len;
   wire [15:0] hdr_udp_dst;
   wire hdr_udp_sum_need;
+  wire hdr_udp_sum_missing;
   wire [CBYTES_W-1:0] hdr_count_bytes;
   wire hdr_some_payload;
   wire [IDX_W-1:0] size_need_beats;
   wire [IDX_W-1:0] size_write_beats;
 
   bbk_ingress_header u_header (
-      .clk             (clk),
-      .in_valid        (v1_reg & first1_reg),
-      .in_data         (data1_reg[HDR_BITS-1:0]),
-      .in_user         (user1_reg),
-      .fmt_vlan        (dec_vlan),
-      .fmt_ipv6        (dec_ipv6),
-      .fmt_known       (dec_known),
-      .hdr_fields      (hdr_fields),
-      .hdr_parsed      (hdr_parsed),
-      .hdr_ip_bad      (hdr_ip_bad),
-      .hdr_bad         (hdr_bad),
-      .hdr_ip_sum      (hdr_ip_sum),
-      .hdr_ip_len      (hdr_ip_len),
-      .hdr_udp_len     (hdr_udp_len),
-      .hdr_udp_dst     (hdr_udp_dst),
-      .hdr_udp_sum_need(hdr_udp_sum_need),
-      .hdr_count_bytes (hdr_count_bytes),
-      .hdr_some_payload(hdr_some_payload),
-      .size_need_beats (size_need_beats),
-      .size_write_beats(size_write_beats)
+      .clk                (clk),
+      .in_valid           (v1_reg & first1_reg),
+      .in_data            (data1_reg[HDR_BITS-1:0]),
+      .in_user            (user1_reg),
+      .fmt_vlan           (dec_vlan),
+      .fmt_ipv6           (dec_ipv6),
+      .fmt_known          (dec_known),
+      .hdr_fields         (hdr_fields),
+      .hdr_parsed         (hdr_parsed),
+      .hdr_ip_bad         (hdr_ip_bad),
+      .hdr_bad            (hdr_bad),
+      .hdr_ip_sum         (hdr_ip_sum),
+      .hdr_ip_len         (hdr_ip_len),
+      .hdr_udp_len        (hdr_udp_len),
+      .hdr_udp_dst        (hdr_udp_dst),
+      .hdr_udp_sum_need   (hdr_udp_sum_need),
+      .hdr_udp_sum_missing(hdr_udp_sum_missing),
+      .hdr_count_bytes    (hdr_count_bytes),
+      .hdr_some_payload   (hdr_some_payload),
+      .size_need_beats    (size_need_beats),
+      .size_write_beats   (size_write_beats)
   );
 
   reg fmt_vlan_reg;
@@ -479,7 +481,8 @@ module bbk_ingress_parser #(
     fail[DROP_UDP_PORT] = (hdr_udp_dst != port2_reg);
     fail[DROP_LENGTH] = len_bad;
     fail[DROP_HEADER] = hdr_bad;
-    fail[DROP_UDP_CSUM] = hdr_udp_sum_need & ~csum_zero(frame_sum);
+    // An IPv6 zero field fails on its own, as the rest of the frame can still sum to all ones.
+    fail[DROP_UDP_CSUM] = hdr_udp_sum_missing | (hdr_udp_sum_need & ~csum_zero(frame_sum));
     reason = DROP_NONE;
     for (r = DROP_REASONS - 1; r >= 1; r = r - 1) begin
       if (fail[r]) begin

@@ -48,6 +48,14 @@ def ones_sum(data):
     return total
 
 
+def udp_sum(hdr, l3, udp, ipv6, datagram):
+    if ipv6:
+        pseudo = hdr[l3 + 8:l3 + 40] + struct.pack(">IxxxB", be16(hdr, udp + 4), 17)
+    else:
+        pseudo = hdr[l3 + 12:l3 + 20] + struct.pack(">xBH", 17, be16(hdr, udp + 4))
+    return ones_sum(bytes(pseudo) + bytes(datagram))
+
+
 def model(beats, enable, udp_port):
     """Verdict, written beat count, descriptor fields and payload of one frame.
 
@@ -112,13 +120,11 @@ def model(beats, enable, udp_port):
             or (count == 0) != bool(flags & FLAG_NACK) or rank >= 64):
         fails.add(HEADER)
     udp_csum = be16(hdr, udp + 6)
-    if ipv6 or udp_csum != 0:
+    if udp_csum == 0:
         if ipv6:
-            pseudo = hdr[l3 + 8:l3 + 40] + struct.pack(">IxxxB", be16(hdr, udp + 4), 17)
-        else:
-            pseudo = hdr[l3 + 12:l3 + 20] + struct.pack(">xBH", 17, be16(hdr, udp + 4))
-        if ones_sum(pseudo + frame[udp:]) != 0xFFFF:
             fails.add(UDP_CSUM)
+    elif udp_sum(hdr, l3, udp, ipv6, frame[udp:]) != 0xFFFF:
+        fails.add(UDP_CSUM)
     reason = min(fails) if fails else 0
 
     write_limit = min(-(-cbytes // BEAT), 16) if parsed else 0
@@ -359,6 +365,22 @@ def bad_frame(rng, reason):
     raise ValueError(reason)
 
 
+def zero_sum_frame(rng, ipv6, vlan, field, count):
+    """A frame whose UDP words other than the checksum field sum to 0xFFFF.
+
+    The UDP source port absorbs the difference, so a zero field passes the sum
+    and only the zero rule can reject it.
+    """
+    frame = build(rng, ipv6=ipv6, vlan=vlan, count=count)
+    l3, udp, _, _, _ = offsets(frame)
+    frame[udp + 6:udp + 8] = b"\0\0"
+    total = be16(frame, udp) + 0xFFFF - udp_sum(frame, l3, udp, ipv6, frame[udp:])
+    frame[udp:udp + 2] = struct.pack(">H", (total & 0xFFFF) + (total >> 16))
+    assert udp_sum(frame, l3, udp, ipv6, frame[udp:]) == 0xFFFF
+    frame[udp + 6:udp + 8] = struct.pack(">H", field)
+    return to_beats(frame)
+
+
 def long_frame(rng, beats, tail=BEAT):
     frame = build(rng, count=rng.randrange(1, 200))
     frame += bytes(rng.randrange(256) for _ in range((beats - 1) * BEAT + tail - len(frame)))
@@ -544,6 +566,21 @@ def main():
         port = index % PORTS
         w.frame(port, long_frame(rng, beats, rng.randrange(1, BEAT)), expect=OVERSIZE, gap=0)
         w.frame(port, to_beats(build(rng, count=rng.randrange(100, 513))), expect=0, gap=0)
+
+    # UDP checksum field zero or all ones over a sum that passes either way, one and several beats
+    w.phase(1, UDP_PORT_A, MODE_RANDOM, 0)
+    for index, (vlan, count) in enumerate([(False, 8), (True, 8), (False, 300), (True, 300)]):
+        port = index % PORTS
+        w.frame(port, zero_sum_frame(rng, True, vlan, 0x0000, count), expect=UDP_CSUM)
+        w.frame(port, zero_sum_frame(rng, True, vlan, 0xFFFF, count), expect=0)
+        w.frame(port, zero_sum_frame(rng, False, vlan, 0x0000, count), expect=0)
+        w.frame(port, zero_sum_frame(rng, False, vlan, 0xFFFF, count), expect=0)
+        frame = build(rng, ipv6=False, vlan=vlan, count=count)
+        l3, udp, _, _, _ = offsets(frame)
+        frame[udp + 6:udp + 8] = b"\0\0"
+        if udp_sum(frame, l3, udp, False, frame[udp:]) == 0xFFFF:
+            frame[udp] ^= 0x01
+        w.frame(port, to_beats(frame), expect=0)
     w.close()
 
     missing = [r for r in REASONS if w.counts[r] == 0]
