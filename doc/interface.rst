@@ -775,8 +775,10 @@ MODIFY     The job must be live and the shadow epoch newer than its epoch. The r
 TEARDOWN   The job must be live. It is dead for admission at once, so later frames
            get a ``NO_JOB`` NACK. Its admitted work drains, its waiting results,
            partials, replays and resend-ups are discarded (NACKs are still sent), its slots (and any pending ones) become invalid and
-           free, and the job becomes free. ``INT_STATUS.TEARDOWN_DONE`` is set then.
-           Every slot is free within 4,096 cycles of the command. Whether a result
+           free, and the job becomes free. ``INT_STATUS.TEARDOWN_DONE`` is set then,
+           and from then on ``DISCARDS`` of the job counts every frame that the
+           teardown discarded. Every slot is free within 4,096 cycles of the
+           command, whatever other jobs send to any port. Whether a result
            or partial whose round is not yet result-ready when the command takes
            effect is sent, and whether ``DISCARDS`` counts it when it is not, is
            free.
