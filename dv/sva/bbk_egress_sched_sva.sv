@@ -192,7 +192,12 @@ module bbk_egress_sched_sva #(
     input logic [LIST_COUNT_W-1:0] table_count[CLASSES],
     input logic d2_result,
     input logic [JOB_W-1:0] d2_job,
-    input logic [CLASS_W-1:0] d2_class
+    input logic [CLASS_W-1:0] d2_class,
+    input logic purge_running,
+    input logic purge_discard_valid,
+    input logic purge_discard_ready,
+    input logic [JOB_W-1:0] purge_discard_job,
+    input logic [15:0] purge_discard_count
 );
 
   localparam [KIND_W-1:0] NACK = 3'd4;
@@ -267,6 +272,26 @@ module bbk_egress_sched_sva #(
   a_backlog_multi :
   assert property (@(posedge clk) disable iff (rst) backlog_multi == ($countones(waiting) >= 2));
 
+  // PURGE DISCARD COUNT
+  // The count is held with its job until the counters take it, is never zero,
+  // and is offered once a purge, before purge_busy falls.
+  logic past_valid;
+
+  always @(posedge clk) past_valid <= !rst;
+
+  a_purge_discard_held :
+  assert property (@(posedge clk) disable iff (rst || !past_valid)
+      $past(purge_discard_valid && !purge_discard_ready) |->
+          purge_discard_valid && $stable(purge_discard_job) && $stable(purge_discard_count));
+  a_purge_discard_nonzero :
+  assert property (@(posedge clk) disable iff (rst) purge_discard_valid |-> purge_discard_count != '0);
+  a_purge_discard_busy :
+  assert property (@(posedge clk) disable iff (rst) purge_discard_valid && !purge_discard_ready |-> purge_busy);
+  a_purge_discard_job :
+  assert property (@(posedge clk) disable iff (rst) purge_discard_valid |-> purge_discard_job == purged_job);
+  a_purge_not_overlapped :
+  assert property (@(posedge clk) disable iff (rst) purge_valid |-> !purge_running);
+
   a_no_offer_after_purge :
   assert property (@(posedge clk) disable iff (rst) purged_valid && job_down[purged_job[$clog2(
       JOBS
@@ -311,7 +336,12 @@ bind bbk_egress_sched bbk_egress_sched_sva #(
     .table_count      (u_drr.table_count_reg),
     .d2_result        (u_offer.d2_valid_reg && !u_offer.d2_reply),
     .d2_job           (u_offer.d2_fields[JOB_W-1:0]),
-    .d2_class         (u_offer.d2_class_reg)
+    .d2_class         (u_offer.d2_class_reg),
+    .purge_running    (purge_running),
+    .purge_discard_valid(purge_discard_valid),
+    .purge_discard_ready(purge_discard_ready),
+    .purge_discard_job(purge_discard_job),
+    .purge_discard_count(purge_discard_count)
 );
 
 // Bound checks of the enqueue side: the queued bits that a record sees in E1, and parked records.
@@ -347,8 +377,22 @@ module bbk_egress_enq_sva #(
     input logic inject,
     input logic [RESULT_ID_W-2:0] candidate_slot,
     input logic record_arrives,
-    input logic done0_injected,
-    input logic [RESULT_ID_W-2:0] done0_slot
+    input logic [RESULT_ID_W-2:0] done0_slot,
+    input logic purge_running,
+    input logic [JOB_IDX_W-1:0] purge_job,
+    input logic sweep_busy,
+    input logic sweep_drop,
+    input logic [RESULT_ID_W-2:0] drop_slot,
+    input logic park_write,
+    input logic [RESULT_ID_W-2:0] park_write_slot,
+    input logic [JOB_IDX_W-1:0] park_write_job,
+    input logic rq_push,
+    input logic [4:0] rq_push_index,
+    input logic rq_requeue,
+    input logic [4:0] rq_requeue_index,
+    input logic rq_pop,
+    input logic [5:0] rq_count,
+    input logic [31:0] rq_in_queue
 );
 
   logic [1:0] clearing;
@@ -372,7 +416,8 @@ module bbk_egress_enq_sva #(
   // the parked bit is the bit of this cycle. A rewrite never meets a parked
   // record of its own job, which would then be older than the rewritten one.
   a_e1_parked :
-  assert property (@(posedge clk) disable iff (rst) e1_valid |-> parked == parked_now);
+  assert property (@(posedge clk) disable iff (rst)
+      e1_valid |-> parked == (parked_now && !(sweep_drop && drop_slot == e1_slot)));
   a_park_behind_others :
   assert property (@(posedge clk) disable iff (rst) park |-> e1_queued == 2'b11 &&
       owners[0+:JOB_IDX_W] != e1_job && owners[JOB_IDX_W+:JOB_IDX_W] != e1_job);
@@ -388,10 +433,51 @@ module bbk_egress_enq_sva #(
   a_inject_parked :
   assert property (@(posedge clk) disable iff (rst) inject |-> parked_bits[candidate_slot] && !record_arrives);
   a_inject_slot :
-  assert property (@(posedge clk) disable iff (rst) inject |=> done0_injected && done0_slot == $past(candidate_slot));
+  assert property (@(posedge clk) disable iff (rst) inject |=> done0_slot == $past(candidate_slot));
   a_inject_not_in_e1 :
   assert property (@(posedge clk) disable iff (rst) inject |-> !(e1_valid && e1_slot == candidate_slot));
 
+  // PURGE SWEEP
+  // The sweep drops only parked records of the purged job, none is injected
+  // while a purge runs, and once the sweep has ended no parked record of the
+  // job is left. The job of each parked record is kept here as it is written.
+  logic [JOB_IDX_W-1:0] parked_jobs[SLOTS];
+  logic parked_left;
+
+  always @(posedge clk) if (park_write) parked_jobs[park_write_slot] <= park_write_job;
+
+  always_comb begin
+    parked_left = 1'b0;
+    for (int k = 0; k < SLOTS; k++) if (parked_bits[k] && parked_jobs[k] == purge_job) parked_left = 1'b1;
+  end
+
+  a_drop_parked :
+  assert property (@(posedge clk) disable iff (rst)
+      sweep_drop |-> purge_running && parked_bits[drop_slot] && parked_jobs[drop_slot] == purge_job);
+  a_no_inject_in_purge :
+  assert property (@(posedge clk) disable iff (rst) inject |-> !purge_running);
+  a_sweep_complete :
+  assert property (@(posedge clk) disable iff (rst) purge_running && !sweep_busy |-> !parked_left);
+
+  // REPLY QUEUE
+  // Two pushes a cycle never overflow the 32 places, because a pool index is
+  // pushed only while it is out of the queue.
+  a_rq_no_overflow :
+  assert property (@(posedge clk) disable iff (rst)
+      int'(rq_count) + int'(rq_push) + int'(rq_requeue) - int'(rq_pop) <= 32);
+  a_rq_count :
+  assert property (@(posedge clk) disable iff (rst) int'(rq_count) == $countones(rq_in_queue));
+  a_rq_push_fresh :
+  assert property (@(posedge clk) disable iff (rst)
+      !(rq_push && rq_in_queue[rq_push_index]) && !(rq_requeue && rq_in_queue[rq_requeue_index]) &&
+      !(rq_push && rq_requeue && rq_push_index == rq_requeue_index));
+  a_rq_pop_valid :
+  assert property (@(posedge clk) disable iff (rst) rq_pop |-> rq_count != '0);
+
+  c_sweep_drop :
+  cover property (@(posedge clk) disable iff (rst) sweep_drop);
+  c_two_pushes :
+  cover property (@(posedge clk) disable iff (rst) rq_push && rq_requeue);
   c_park :
   cover property (@(posedge clk) disable iff (rst) park && !parked);
   c_replace :
@@ -435,7 +521,21 @@ bind bbk_egress_enq bbk_egress_enq_sva #(
     .inject         (inject),
     .candidate_slot (candidate_slot_reg),
     .record_arrives (s_done_ours),
-    .done0_injected (done0_injected_reg),
-    .done0_slot     (done0_slot)
+    .done0_slot     (done0_slot),
+    .purge_running  (purge_running),
+    .purge_job      (purge_class[JOB_IDX_W-1:0]),
+    .sweep_busy     (sweep_busy),
+    .sweep_drop     (sweep_drop),
+    .drop_slot      (sweep_match_slot_reg),
+    .park_write     (park_wr_en),
+    .park_write_slot(park_wr_slot),
+    .park_write_job (park_wr_data[R_JOB+:JOB_IDX_W]),
+    .rq_push        (enq_valid),
+    .rq_push_index  (enq_index),
+    .rq_requeue     (walk_requeue),
+    .rq_requeue_index(walk_requeue_index),
+    .rq_pop         (rq_pop),
+    .rq_count       (u_reply_queue.count_reg),
+    .rq_in_queue    (u_reply_queue.in_queue_reg)
 );
 /* verilator lint_on DECLFILENAME */

@@ -19,6 +19,9 @@ module bbk_egress_sva #(
     input logic s_reply_valid,
     input logic reply_drop,
     input logic [5:0] pool_occupancy,
+    input logic [31:0] pool_used,
+    input logic [3*PORTS-1:0] rel_valid,
+    input logic [3*PORTS*5-1:0] rel_index,
     input logic [PORTS-1:0] rr_valid,
     input logic [PORTS*LINE_IDX_W-1:0] rr_line,
     input logic [PORTS-1:0] rr_owned,
@@ -44,6 +47,22 @@ module bbk_egress_sva #(
   assert property (@(posedge clk) disable iff (rst || !past_valid) reply_drop |-> $past(pool_occupancy) == 6'd32);
   a_drop_after_request :
   assert property (@(posedge clk) disable iff (rst || !past_valid) reply_drop |-> $past(s_reply_valid));
+
+  // Every release returns an entry in use, and no two release ports return one
+  // entry in the same cycle.
+  genvar r;
+  genvar t;
+  generate
+    for (r = 0; r < 3 * PORTS; r = r + 1) begin : g_release
+      a_release_used :
+      assert property (@(posedge clk) disable iff (rst) rel_valid[r] |-> pool_used[rel_index[5*r+:5]]);
+      for (t = r + 1; t < 3 * PORTS; t = t + 1) begin : g_pair
+        a_release_distinct :
+        assert property (@(posedge clk) disable iff (rst)
+            !(rel_valid[r] && rel_valid[t] && rel_index[5*r+:5] == rel_index[5*t+:5]));
+      end
+    end
+  endgenerate
 
   // RE-READ BANKS
   // A port owns bank read_phase + port, an owned request is on that bank, and
@@ -124,6 +143,9 @@ bind bbk_egress bbk_egress_sva #(
     .s_reply_valid  (s_reply_valid),
     .reply_drop     (reply_drop),
     .pool_occupancy (occupancy_unused),
+    .pool_used      (u_pool.used_reg),
+    .rel_valid      (rel_valid),
+    .rel_index      (rel_index),
     .rr_valid       (rr_valid),
     .rr_line        (rr_line),
     .rr_owned       (rr_owned),

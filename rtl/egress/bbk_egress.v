@@ -172,18 +172,14 @@ module bbk_egress #(
   output wire [PORTS*DISCARD_COUNT_W-1:0] purge_discard_count;
   output wire reply_drop;
 
-  // PURGE DISCARD COUNTS
-  assign purge_discard_valid = {PORTS{1'b0}};
-  assign purge_discard_job = {(PORTS * JOB_W) {1'b0}};
-  assign purge_discard_count = {(PORTS * DISCARD_COUNT_W) {1'b0}};
-  wire [PORTS-1:0] purge_discard_ready_unused = purge_discard_ready;
-
   // REPLY POOL
+  // Releases: the builder of each port, then E1 of each port's scheduler, then
+  // each port's purge.
   wire [PORTS-1:0] enq_valid;
   wire [INDEX_W-1:0] enq_index;
   wire [REPLY_W-1:0] enq_data;
-  wire [2*PORTS-1:0] rel_valid;
-  wire [2*PORTS*INDEX_W-1:0] rel_index;
+  wire [3*PORTS-1:0] rel_valid;
+  wire [3*PORTS*INDEX_W-1:0] rel_index;
   wire [INDEX_W:0] occupancy_unused;  // observed by the bound checker
 
   bbk_reply_pool #(
@@ -294,40 +290,46 @@ module bbk_egress #(
           .JOBS (JOBS),
           .SLOTS(SLOTS)
       ) u_sched (
-          .clk              (clk),
-          .rst              (rst),
-          .s_done_valid     (s_done_valid),
-          .s_done_data      (s_done_data),
-          .enq_valid        (enq_valid[p]),
-          .enq_index        (enq_index),
-          .enq_data         (enq_data),
-          .job_down         (job_down),
-          .job_frame        (job_frame),
-          .purge_valid      (purge_valid),
-          .purge_job        (purge_job),
-          .purge_busy       (purge_lists_busy[p]),
-          .offer_valid      (offer_valid),
-          .offer_take       (offer_take),
-          .offer_reply      (offer_reply),
-          .offer_index      (offer_index),
-          .offer_slot       (offer_slot),
-          .offer_job        (offer_job),
-          .offer_kind       (offer_kind),
-          .offer_epoch      (offer_epoch),
-          .offer_seq        (offer_seq),
-          .offer_copy       (offer_copy),
-          .offer_data       (offer_data),
-          .offer_bytes      (offer_bytes),
-          .taken_listed     (taken_listed),
-          .taken_format     (taken_format),
-          .bld_discard_valid(bld_discard_valid),
-          .bld_discard_job  (bld_discard_job),
-          .discard_valid    (discard_valid[p]),
-          .discard_job      (discard_job[JOB_W*p+:JOB_W]),
-          .rel_valid        (rel_valid[PORTS+p]),
-          .rel_index        (rel_index[INDEX_W*(PORTS+p)+:INDEX_W]),
-          .backlog          (backlog),
-          .backlog_multi    (backlog_multi)
+          .clk                (clk),
+          .rst                (rst),
+          .s_done_valid       (s_done_valid),
+          .s_done_data        (s_done_data),
+          .enq_valid          (enq_valid[p]),
+          .enq_index          (enq_index),
+          .enq_data           (enq_data),
+          .job_down           (job_down),
+          .job_frame          (job_frame),
+          .purge_valid        (purge_valid),
+          .purge_job          (purge_job),
+          .purge_busy         (purge_lists_busy[p]),
+          .offer_valid        (offer_valid),
+          .offer_take         (offer_take),
+          .offer_reply        (offer_reply),
+          .offer_index        (offer_index),
+          .offer_slot         (offer_slot),
+          .offer_job          (offer_job),
+          .offer_kind         (offer_kind),
+          .offer_epoch        (offer_epoch),
+          .offer_seq          (offer_seq),
+          .offer_copy         (offer_copy),
+          .offer_data         (offer_data),
+          .offer_bytes        (offer_bytes),
+          .taken_listed       (taken_listed),
+          .taken_format       (taken_format),
+          .bld_discard_valid  (bld_discard_valid),
+          .bld_discard_job    (bld_discard_job),
+          .discard_valid      (discard_valid[p]),
+          .discard_job        (discard_job[JOB_W*p+:JOB_W]),
+          .rel_valid          (rel_valid[PORTS+p]),
+          .rel_index          (rel_index[INDEX_W*(PORTS+p)+:INDEX_W]),
+          .purge_rel_valid    (rel_valid[2*PORTS+p]),
+          .purge_rel_index    (rel_index[INDEX_W*(2*PORTS+p)+:INDEX_W]),
+          .purge_discard_valid(purge_discard_valid[p]),
+          .purge_discard_ready(purge_discard_ready[p]),
+          .purge_discard_job  (purge_discard_job[JOB_W*p+:JOB_W]),
+          .purge_discard_count(purge_discard_count[DISCARD_COUNT_W*p+:DISCARD_COUNT_W]),
+          .backlog            (backlog),
+          .backlog_multi      (backlog_multi)
       );
 
       bbk_result_port #(

@@ -18,7 +18,10 @@ module bbk_egress_enq #(
     purge_running,
     purge_class,
     purge_enq_strand,
-    purge_reply_pending,
+    purge_start,
+    purge_counting,
+    spent_start_count,
+    spent_arrival,
     walk_requeue,
     walk_requeue_index,
     reply_nack,
@@ -40,10 +43,10 @@ module bbk_egress_enq #(
     park_rd_data,
     purge_valid,
     sweep_busy,
+    sweep_drop,
     inject_room,
     e1_record_valid,
     e1_slot,
-    e1_event,
     e1_discard,
     e1_discard_job,
     e1_release,
@@ -95,7 +98,10 @@ module bbk_egress_enq #(
   input wire purge_running;
   input wire [CLASS_W-1:0] purge_class;
   output wire purge_enq_strand;
-  output wire purge_reply_pending;
+  input wire purge_start;  // first hold cycle of a purge
+  input wire purge_counting;  // the purge has not yet offered its discard count
+  output wire [INDEX_W:0] spent_start_count;
+  output wire spent_arrival;
   input wire walk_requeue;
   input wire [INDEX_W-1:0] walk_requeue_index;
   output wire [ENTRIES-1:0] reply_nack;
@@ -117,10 +123,10 @@ module bbk_egress_enq #(
   input wire [DONE_W-1:0] park_rd_data;
   input wire purge_valid;
   output wire sweep_busy;  // the purge sweep of parked records has not finished
+  output wire sweep_drop;  // a parked record of the purged job is dropped
   input wire inject_room;  // the discard queue can take the injected record's event
   output wire e1_record_valid;
   output wire [SLOT_IDX_W-1:0] e1_slot;
-  output wire e1_event;  // a discard or pool return may be made in E1
   output wire e1_discard;
   output wire [JOB_W-1:0] e1_discard_job;
   output wire e1_release;
@@ -142,7 +148,6 @@ module bbk_egress_enq #(
   output reg [FORMAT_W-1:0] e2_format;  // format RAM write data
   output wire enq_idle;
 
-  integer queue_entry;
   integer side_entry;
   integer strand_class;
   integer queued_id;
@@ -180,10 +185,10 @@ module bbk_egress_enq #(
   // and then goes on as any other record.
   reg done0_valid_reg;
   reg done0_taken_reg;
-  reg done0_injected_reg;
   reg [DONE_W-1:0] done0_data_reg;
   reg [2*SLOTS-1:0] queued_reg;  // [generation * SLOTS + slot]
   reg [SLOTS-1:0] parked_reg;
+  reg [SLOT_IDX_W-1:0] sweep_match_slot_reg;  // slot of a purge sweep drop
   wire inject;
   reg [SLOT_IDX_W-1:0] candidate_slot_reg;
 
@@ -194,11 +199,9 @@ module bbk_egress_enq #(
     if (rst) begin
       done0_valid_reg <= 1'b0;
       done0_taken_reg <= 1'b0;
-      done0_injected_reg <= 1'b0;
     end else begin
       done0_valid_reg <= s_done_valid | inject;
       done0_taken_reg <= bypass_taken;
-      done0_injected_reg <= inject;
     end
     done0_data_reg <= inject ? park_rd_data : s_done_data;
   end
@@ -209,7 +212,8 @@ module bbk_egress_enq #(
   wire [1:0] done0_queued;
   assign done0_queued[0] = queued_reg[{1'b0, done0_slot}] & ~cleared({1'b0, done0_slot});
   assign done0_queued[1] = queued_reg[{1'b1, done0_slot}] & ~cleared({1'b1, done0_slot});
-  wire done0_parked = parked_reg[done0_slot];
+  wire sweep_drop_e0;
+  wire done0_parked = parked_reg[done0_slot] & ~sweep_drop_e0;
 
   // OWNER READ
   // The owner RAM holds the job of each generation of a slot, and that of its
@@ -236,7 +240,6 @@ module bbk_egress_enq #(
   reg e1_valid_copy_reg;  // idle bypass and offer hold only
   reg [1:0] e1_queued_reg;
   reg e1_parked_reg;
-  reg e1_injected_reg;
   reg e1_forward_reg;
   reg [OWNER_W-1:0] e1_forward_owner_reg;
   reg [DONE_W-1:0] e1_data_reg;
@@ -249,10 +252,8 @@ module bbk_egress_enq #(
   always @(posedge clk) begin
     if (rst) begin
       e1_valid_reg <= 1'b0;
-      e1_injected_reg <= 1'b0;
     end else begin
       e1_valid_reg <= done0_hit;
-      e1_injected_reg <= done0_injected_reg;
     end
   end
 
@@ -291,50 +292,12 @@ module bbk_egress_enq #(
   wire enq_nojob = (enq_kind == KIND_NACK) && (enq_data[Q_TAG+:TAG_W] >= JOBS);
   wire [CLASS_W-1:0] enq_class = enq_nojob ? NOJOB_CLASS : {{(CLASS_W - JOB_IDX_W) {1'b0}}, enq_data[Q_JOB+:JOB_IDX_W]};
 
-  // REPLY QUEUE
-  // The queue holds every pool entry at most once, so it never fills. Each
-  // entry carries its class and NACK bit beside its index, so that the purge
-  // compare of the head comes from the queue's own flops and not through the
-  // side table, whose selects load the head index heavily. The walk requeues
-  // only NACKs, whose class the compare ignores.
-  localparam RQ_W = INDEX_W + CLASS_W + 1;
-
-  wire rq_valid;
-  wire [RQ_W-1:0] rq_word;
-  wire rq_ready_unused;
-  wire [INDEX_W+1:0] rq_count_unused;
-  wire rq_pop = rq_valid & ~e1_valid_reg & ~rq_hold;
-  wire rq_push = enq_valid | walk_requeue;
-  wire [RQ_W-1:0] rq_push_word = enq_valid ? {enq_kind == KIND_NACK, enq_class, enq_index} :
-      {1'b1, {CLASS_W{1'b0}}, walk_requeue_index};
-  wire [INDEX_W-1:0] rq_head = rq_word[INDEX_W-1:0];
-  wire [CLASS_W-1:0] rq_head_class = rq_word[INDEX_W+:CLASS_W];
-  wire rq_head_nack = rq_word[RQ_W-1];
-
-  bbk_fifo #(
-      .WIDTH  (RQ_W),
-      .DEPTH  (ENTRIES),
-      .COUNT_W(INDEX_W + 2)
-  ) u_reply_queue (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(rq_push),
-      .s_ready(rq_ready_unused),
-      .s_data (rq_push_word),
-      .m_valid(rq_valid),
-      .m_ready(rq_pop),
-      .m_data (rq_word),
-      .count  (rq_count_unused)
-  );
-
   // REPLY SIDE TABLE
   reg [CLASS_W-1:0] side_class_reg[0:ENTRIES-1];
   reg [KIND_W-1:0] side_kind_reg[0:ENTRIES-1];
   reg [JOB_IDX_W-1:0] side_job_reg[0:ENTRIES-1];
   reg [ENTRIES-1:0] side_ipv6_reg;
   reg [ENTRIES-1:0] side_vlan_reg;
-  reg [ENTRIES-1:0] in_queue_reg;
-
 
   always @(posedge clk) begin
     if (enq_valid) begin
@@ -343,20 +306,6 @@ module bbk_egress_enq #(
       side_job_reg[enq_index]   <= enq_data[Q_JOB+:JOB_IDX_W];
       side_ipv6_reg[enq_index]  <= enq_data[Q_ADDR];
       side_vlan_reg[enq_index]  <= enq_data[Q_ADDR+D_VLAN-D_IPV6];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      in_queue_reg <= {ENTRIES{1'b0}};
-    end else begin
-      for (queue_entry = 0; queue_entry < ENTRIES; queue_entry = queue_entry + 1) begin
-        if (rq_push && (rq_push_word[INDEX_W-1:0] == queue_entry[INDEX_W-1:0])) begin
-          in_queue_reg[queue_entry] <= 1'b1;
-        end else if (rq_pop && (rq_head == queue_entry[INDEX_W-1:0])) begin
-          in_queue_reg[queue_entry] <= 1'b0;
-        end
-      end
     end
   end
 
@@ -371,7 +320,36 @@ module bbk_egress_enq #(
   end
 
   assign reply_nack = nack_bits;
-  assign purge_reply_pending = |(purged_entry & in_queue_reg);
+
+  // REPLY QUEUE
+  // Takes a reply and a requeued NACK of the purge walk in one cycle. A reply
+  // of a purged job is spent, and leaves at the head without a link.
+  wire rq_valid;
+  wire [INDEX_W-1:0] rq_head;
+  wire rq_spent;
+  wire rq_owed;
+  wire rq_pop = rq_valid & ~e1_valid_reg & ~rq_hold;
+  wire enq_purged = purge_running & (enq_kind != KIND_NACK) & (enq_class == purge_class);
+
+  bbk_egress_reply_queue u_reply_queue (
+      .clk           (clk),
+      .rst           (rst),
+      .push_valid    (enq_valid),
+      .push_index    (enq_index),
+      .push_purged   (enq_purged),
+      .requeue_valid (walk_requeue),
+      .requeue_index (walk_requeue_index),
+      .pop           (rq_pop),
+      .head_valid    (rq_valid),
+      .head_index    (rq_head),
+      .head_spent    (rq_spent),
+      .head_owed     (rq_owed),
+      .purge_start   (purge_start),
+      .purge_counting(purge_counting),
+      .purged_entry  (purged_entry),
+      .start_count   (spent_start_count),
+      .arrival_count (spent_arrival)
+  );
 
   // E1 SELECT
   // A record rewrites the queued result of its own job, whichever generation
@@ -413,7 +391,8 @@ module bbk_egress_enq #(
   // the slot, and that record is counted to its own job. A rewrite leaves the
   // parked record alone, because it can only be of another job, so that one
   // record never makes two discards.
-  wire e1_parked = (e2_same_slot & e2_park_reg) | (e1_parked_reg & ~(e2_same_slot & e2_linked_reg));
+  wire sweep_drop_e1;
+  wire e1_parked = ((e2_same_slot & e2_park_reg) | (e1_parked_reg & ~(e2_same_slot & e2_linked_reg))) & ~sweep_drop_e1;
   wire e1_live = e1_park_valid_reg & ~job_down[e1_job_index];
   wire e1_park = e1_live & ~e1_own & e1_full;
   wire e1_supersede = e1_live & ~e1_own & e1_parked;
@@ -422,21 +401,15 @@ module bbk_egress_enq #(
   wire [CLASS_W-1:0] rq_class = side_class_reg[rq_head];
   wire [KIND_W-1:0] rq_kind = side_kind_reg[rq_head];
   wire [JOB_IDX_W-1:0] rq_job_index = side_job_reg[rq_head];
-  wire rq_purged = purge_running & ~rq_head_nack & (rq_head_class == purge_class);
-  wire rq_link = rq_pop & ~rq_purged;
+  wire rq_link = rq_pop & ~rq_spent;
   wire [JOB_IDX_W-1:0] e1_counted_job = e1_supersede ? e1_parked_job : e1_job_index;
 
   assign e1_record_valid = e1_valid_copy_reg;
   assign e1_slot = e1_record_slot;
-  assign e1_discard = e1_drop | e1_rewrite | e1_supersede | (rq_pop & rq_purged);
+  assign e1_discard = e1_drop | e1_rewrite | e1_supersede | (rq_pop & rq_owed);
   assign e1_discard_job = {{(JOB_W - JOB_IDX_W) {1'b0}}, e1_valid_reg ? e1_counted_job : rq_job_index};
-  assign e1_release = rq_pop & rq_purged;
+  assign e1_release = rq_pop & rq_spent;
   assign e1_release_index = rq_head;
-
-  // The purge walk and dead entries wait for every record that finds its slot
-  // queued or parked, which is known from flops, because the owner compare
-  // comes late from the RAM.
-  assign e1_event = e1_drop | (e1_valid_reg & ((|e1_queued) | e1_parked)) | (rq_pop & rq_purged);
 
   // FRAME LENGTH AND CREDIT
   // Every frame is charged its round's own format behind the job's current
@@ -567,7 +540,8 @@ module bbk_egress_enq #(
         if (e1_park && (e1_record_slot == parked_slot[SLOT_IDX_W-1:0])) begin
           parked_reg[parked_slot] <= 1'b1;
         end else if ((e1_unpark && (e1_record_slot == parked_slot[SLOT_IDX_W-1:0])) ||
-                     (inject && (candidate_slot_reg == parked_slot[SLOT_IDX_W-1:0]))) begin
+                     (inject && (candidate_slot_reg == parked_slot[SLOT_IDX_W-1:0])) ||
+                     (sweep_drop && (sweep_match_slot_reg == parked_slot[SLOT_IDX_W-1:0]))) begin
           parked_reg[parked_slot] <= 1'b0;
         end
       end
@@ -575,7 +549,8 @@ module bbk_egress_enq #(
   end
 
   wire [SLOT_IDX_W:0] parked_added = {{SLOT_IDX_W{1'b0}}, e1_park & ~e1_parked};
-  wire [SLOT_IDX_W:0] parked_removed = {{SLOT_IDX_W{1'b0}}, e1_unpark} + {{SLOT_IDX_W{1'b0}}, inject};
+  wire [SLOT_IDX_W:0] parked_removed = {{SLOT_IDX_W{1'b0}}, e1_unpark} + {{SLOT_IDX_W{1'b0}}, inject} +
+      {{SLOT_IDX_W{1'b0}}, sweep_drop};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -591,8 +566,7 @@ module bbk_egress_enq #(
   // A parked record is injected once a generation of its slot has cleared. A
   // clear of a parked slot makes it the candidate at once, and a sweep pointer
   // that visits one slot a cycle finds those that came while the candidate was
-  // taken. During a purge the sweep visits every slot and injects every parked
-  // record, so that those of the purged job are dropped at E1 and counted.
+  // taken. Nothing is injected while a purge runs.
   reg candidate_valid_reg;
   reg candidate_read_reg;  // the parked RAM output holds the candidate's word
   reg candidate_parked_reg;
@@ -604,12 +578,12 @@ module bbk_egress_enq #(
   wire [SLOT_IDX_W-1:0] gone_slot = gone_clear_id_reg[SLOT_IDX_W-1:0];
   wire take_parked = take_clear_reg & parked_reg[take_slot];
   wire gone_parked = gone_clear_reg & parked_reg[gone_slot];
-  wire sweep_all = (sweep_left_reg != {(SLOT_IDX_W + 1) {1'b0}}) & parked_any;
+  wire purge_sweep = (sweep_left_reg != {(SLOT_IDX_W + 1) {1'b0}}) & parked_any;
   wire sweep_freed = ~(queued_reg[{1'b0, sweep_slot_reg}] & queued_reg[{1'b1, sweep_slot_reg}]);
-  wire sweep_wanted = parked_reg[sweep_slot_reg] & (sweep_all | sweep_freed);
+  wire sweep_wanted = ~purge_sweep & parked_reg[sweep_slot_reg] & sweep_freed;
   wire candidate_jump = ~candidate_valid_reg & (take_parked | gone_parked);
   wire candidate_load = candidate_jump | (~candidate_valid_reg & sweep_wanted);
-  wire sweep_step = (parked_any | sweep_all) & (~sweep_wanted | (candidate_load & ~candidate_jump));
+  wire sweep_step = purge_sweep | (parked_any & (~sweep_wanted | (candidate_load & ~candidate_jump)));
   wire [SLOT_IDX_W-1:0] load_slot = candidate_jump ? (take_parked ? take_slot : gone_slot) : sweep_slot_reg;
 
   // A record of the candidate's slot in E0, E1 or a park write in E2, in this
@@ -619,9 +593,11 @@ module bbk_egress_enq #(
       (e1_park_valid_reg & (e1_record_slot == candidate_slot_reg)) |
       (e2_park_reg & (e2_slot == candidate_slot_reg));
   assign inject = candidate_valid_reg & candidate_read_reg & candidate_parked_reg & ~candidate_hazard &
-      ~candidate_hazard_reg & ~s_done_ours & inject_room;
+      ~candidate_hazard_reg & ~s_done_ours & inject_room & ~purge_running;
   wire candidate_drop = candidate_read_reg & ~candidate_parked_reg;
 
+  // The purge sweep borrows the parked RAM's read port, so the candidate's word
+  // is read again once the sweep has ended.
   always @(posedge clk) begin
     if (rst) begin
       candidate_valid_reg <= 1'b0;
@@ -633,7 +609,7 @@ module bbk_egress_enq #(
       candidate_valid_reg <= 1'b0;
       candidate_read_reg  <= 1'b0;
     end else begin
-      candidate_read_reg <= candidate_valid_reg;
+      candidate_read_reg <= candidate_valid_reg & ~purge_sweep;
     end
   end
 
@@ -657,15 +633,56 @@ module bbk_egress_enq #(
         sweep_left_reg <= SLOTS[SLOT_IDX_W:0];
       end else if (~parked_any) begin
         sweep_left_reg <= {(SLOT_IDX_W + 1) {1'b0}};
-      end else if (sweep_step & sweep_all) begin
+      end else if (purge_sweep) begin
         sweep_left_reg <= sweep_left_reg - 1'b1;
       end
     end
   end
 
-  assign park_rd_en = candidate_valid_reg;
-  assign park_rd_slot = candidate_slot_reg;
-  assign sweep_busy = sweep_all | candidate_valid_reg | done0_injected_reg | e1_injected_reg;
+  assign park_rd_en   = purge_sweep | candidate_valid_reg;
+  assign park_rd_slot = purge_sweep ? sweep_slot_reg : candidate_slot_reg;
+
+  // PURGE SWEEP
+  // While a purge runs the sweep reads one slot a cycle and drops a parked
+  // record of the purged job, in three steps: the parked RAM read, the compare
+  // with the parked bit, and the drop. Records of the slot are forwarded past
+  // the sweep rather than waited for, so the sweep takes SLOTS cycles whatever
+  // arrives. No record of the purged job parks once its job_down is set, so a
+  // park written in E2 while its slot is read is of another job. A drop that
+  // meets a record of its slot in E2 that parked or linked is given up,
+  // because that record took the parked one's place and counted it. E0 and E1
+  // see the parked bit clear in the cycle of the drop.
+  reg sweep_read_valid_reg;
+  reg [SLOT_IDX_W-1:0] sweep_read_slot_reg;
+  reg sweep_read_stale_reg;  // a park of the slot was written as it was read
+  reg sweep_match_reg;
+  reg sweep_match_e1_reg;  // the record in E1 beside the compare has the slot
+  reg sweep_match_e0_reg;  // the record in E0 beside the compare has the slot
+
+  wire [JOB_IDX_W-1:0] sweep_parked_job = park_rd_data[R_JOB+:JOB_IDX_W];
+  wire sweep_read_stale = sweep_read_stale_reg | (e2_park_reg & (e2_slot == sweep_read_slot_reg));
+  wire sweep_match = sweep_read_valid_reg & parked_reg[sweep_read_slot_reg] & ~sweep_read_stale &
+      (sweep_parked_job == purge_class[JOB_IDX_W-1:0]);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sweep_read_valid_reg <= 1'b0;
+      sweep_match_reg <= 1'b0;
+    end else begin
+      sweep_read_valid_reg <= purge_sweep;
+      sweep_match_reg <= sweep_match;
+    end
+    sweep_read_slot_reg  <= sweep_slot_reg;
+    sweep_read_stale_reg <= e2_park_reg & (e2_slot == sweep_slot_reg);
+    sweep_match_slot_reg <= sweep_read_slot_reg;
+    sweep_match_e1_reg   <= (e1_record_slot == sweep_read_slot_reg);
+    sweep_match_e0_reg   <= (done0_slot == sweep_read_slot_reg);
+  end
+
+  assign sweep_drop = sweep_match_reg & ~((e2_park_reg | e2_linked_reg) & sweep_match_e1_reg);
+  assign sweep_drop_e1 = sweep_drop & sweep_match_e0_reg;
+  assign sweep_drop_e0 = sweep_drop & (done0_slot == sweep_match_slot_reg);
+  assign sweep_busy = purge_sweep | sweep_read_valid_reg | sweep_match_reg;
 
   // E2 REGISTER
   always @(posedge clk) begin

@@ -1,4 +1,4 @@
-// Purge walk and discard events of the egress scheduler.
+// Purge of one egress port's lists, its discard count, and the scheduler's discard events.
 module bbk_egress_purge #(
     parameter JOBS  = 64,
     parameter SLOTS = 1024
@@ -12,6 +12,8 @@ module bbk_egress_purge #(
     detach,
     purge_class,
     purge_running,
+    purge_start,
+    purge_counting,
     purge_busy,
     walk_count,
     walk_deq,
@@ -20,32 +22,35 @@ module bbk_egress_purge #(
     walk_rd_id,
     link2_rd_id,
     reply_nack,
-    enq_valid,
-    purge_reply_pending,
     walk_requeue,
     walk_requeue_index,
     gone_clear,
     gone_clear_id,
-    e1_event,
     e1_discard,
     e1_discard_job,
     e1_release,
     e1_release_index,
-    dead_allow,
     dead_leave,
-    dead_job,
     dead_reply,
     dead_index,
     dead_id,
-    dead_pending,
+    spent_start_count,
+    spent_arrival,
     sweep_busy,
+    sweep_drop,
     inject_room,
     bld_discard_valid,
     bld_discard_job,
     discard_valid,
     discard_job,
     rel_valid,
-    rel_index
+    rel_index,
+    purge_rel_valid,
+    purge_rel_index,
+    purge_discard_valid,
+    purge_discard_ready,
+    purge_discard_job,
+    purge_discard_count
 );
 
   `include "bbk_defs.vh"
@@ -65,7 +70,8 @@ module bbk_egress_purge #(
   localparam [PHASE_W-1:0] PHASE_HOLD1 = 3'd1;  // reply queue and decision held
   localparam [PHASE_W-1:0] PHASE_HOLD2 = 3'd2;
   localparam [PHASE_W-1:0] PHASE_DETACH = 3'd3;
-  localparam [PHASE_W-1:0] PHASE_WALK = 3'd4;
+  localparam [PHASE_W-1:0] PHASE_WALK = 3'd4;  // walk, dead entries and sweep
+  localparam [PHASE_W-1:0] PHASE_OFFER = 3'd5;  // discard count offered to the counters
 
   input wire clk;
   input wire rst;
@@ -76,6 +82,8 @@ module bbk_egress_purge #(
   output wire detach;
   output wire [CLASS_W-1:0] purge_class;
   output wire purge_running;
+  output wire purge_start;
+  output wire purge_counting;
   output wire purge_busy;
   input wire [LIST_COUNT_W-1:0] walk_count;
   input wire walk_deq;
@@ -84,25 +92,22 @@ module bbk_egress_purge #(
   output wire [ID_W-1:0] walk_rd_id;
   input wire [ID_W-1:0] link2_rd_id;
   input wire [ENTRIES-1:0] reply_nack;
-  input wire enq_valid;
-  input wire purge_reply_pending;
   output wire walk_requeue;
   output wire [INDEX_W-1:0] walk_requeue_index;
   output wire gone_clear;
   output wire [RESULT_ID_W-1:0] gone_clear_id;
-  input wire e1_event;
   input wire e1_discard;
   input wire [JOB_W-1:0] e1_discard_job;
   input wire e1_release;
   input wire [INDEX_W-1:0] e1_release_index;
-  output wire dead_allow;
   input wire dead_leave;
-  input wire [JOB_W-1:0] dead_job;
   input wire dead_reply;
   input wire [INDEX_W-1:0] dead_index;
   input wire [RESULT_ID_W-1:0] dead_id;
-  input wire dead_pending;
-  input wire sweep_busy;  // parked records are still being injected
+  input wire [INDEX_W:0] spent_start_count;  // replies marked spent as the purge starts
+  input wire spent_arrival;  // a reply marked spent as it arrives
+  input wire sweep_busy;  // the sweep of parked records has not finished
+  input wire sweep_drop;  // the sweep drops a parked record
   output wire inject_room;  // a parked record may be injected
   input wire bld_discard_valid;
   input wire [JOB_W-1:0] bld_discard_job;
@@ -110,6 +115,12 @@ module bbk_egress_purge #(
   output wire [JOB_W-1:0] discard_job;
   output reg rel_valid;
   output reg [INDEX_W-1:0] rel_index;
+  output reg purge_rel_valid;
+  output reg [INDEX_W-1:0] purge_rel_index;
+  output wire purge_discard_valid;
+  input wire purge_discard_ready;
+  output wire [JOB_W-1:0] purge_discard_job;
+  output wire [DISCARD_COUNT_W-1:0] purge_discard_count;
 
   reg [PHASE_W-1:0] phase_reg;
   reg [JOB_W-1:0] purge_job_reg;
@@ -128,6 +139,8 @@ module bbk_egress_purge #(
   assign hold = (phase_reg == PHASE_HOLD1) | (phase_reg == PHASE_HOLD2) | (phase_reg == PHASE_DETACH);
   assign rq_hold = (phase_reg == PHASE_HOLD1) | (phase_reg == PHASE_HOLD2);
   assign detach = (phase_reg == PHASE_DETACH);
+  assign purge_start = (phase_reg == PHASE_HOLD1);
+  assign purge_counting = purge_running & (phase_reg != PHASE_OFFER);
 
   wire [ID_W-1:0] visit_id = walk_head_reg[walk_deq_reg];
   wire visit_reply = visit_id[RESULT_ID_W];
@@ -136,18 +149,12 @@ module bbk_egress_purge #(
 
   assign walk_rd_id = visit_id;
 
-  // EVENT ARBITRATION
-  // E1 events cannot wait. A dead entry goes next, then the walk, each only
-  // while the discard queue has two free entries.
-  wire [2:0] discard_count;
-  wire discard_room = (discard_count <= 3'd2);
-  assign dead_allow = ~e1_event & discard_room;
-  wire walk_free = ~e1_event & ~dead_leave;
-  wire visit = walking & (visit_nack ? ~enq_valid : (walk_free & discard_room));
-
-  // An injected record reaches E1 two cycles after its injection, and one push
-  // a cycle may come in between, so the injection needs three free entries.
-  assign inject_room = (discard_count <= 3'd1);
+  // VISITS
+  // A NACK goes back into the reply queue through its second push, so it never
+  // waits. A discard waits only for a dead entry, which uses the same queued
+  // bit clear and pool return, and dead entries are at most the four of the
+  // offer queue.
+  wire visit = walking & (visit_nack | ~dead_leave);
   wire visit_discard = visit & ~visit_nack;
 
   assign walk_requeue = visit & visit_nack;
@@ -156,18 +163,46 @@ module bbk_egress_purge #(
   assign gone_clear_id = (visit_discard & ~visit_reply) ? visit_id[RESULT_ID_W-1:0] : dead_id;
 
   // POOL RETURNS
-  // Registered, because the E1 drop decides late in its cycle.
+  // E1 and the purge each have a release port of their own. Both are
+  // registered, because the E1 drop decides late in its cycle.
   always @(posedge clk) begin
     if (rst) begin
       rel_valid <= 1'b0;
+      purge_rel_valid <= 1'b0;
     end else begin
-      rel_valid <= e1_release | (dead_leave & dead_reply) | (visit_discard & visit_reply);
+      rel_valid <= e1_release;
+      purge_rel_valid <= (dead_leave & dead_reply) | (visit_discard & visit_reply);
     end
-    rel_index <= e1_release ? e1_release_index : (dead_leave ? dead_index : visit_id[INDEX_W-1:0]);
+    rel_index <= e1_release_index;
+    purge_rel_index <= dead_leave ? dead_index : visit_id[INDEX_W-1:0];
   end
 
+  // PURGE DISCARD COUNT
+  // Every discard of the walk, the dead entries, the spent replies and the
+  // sweep is of the purged job, so they are summed here and offered once.
+  reg [DISCARD_COUNT_W-1:0] count_reg;
+
+  wire [DISCARD_COUNT_W-1:0] count_add = {{(DISCARD_COUNT_W - 1) {1'b0}}, visit_discard} +
+      {{(DISCARD_COUNT_W - 1) {1'b0}}, dead_leave} + {{(DISCARD_COUNT_W - 1) {1'b0}}, sweep_drop} +
+      {{(DISCARD_COUNT_W - 1) {1'b0}}, spent_arrival} +
+      {{(DISCARD_COUNT_W - INDEX_W - 1) {1'b0}}, spent_start_count};
+  wire count_wanted = (count_reg != {DISCARD_COUNT_W{1'b0}}) | (count_add != {DISCARD_COUNT_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (purge_valid) begin
+      count_reg <= {DISCARD_COUNT_W{1'b0}};
+    end else if (purge_counting) begin
+      count_reg <= count_reg + count_add;
+    end
+  end
+
+  assign purge_discard_valid = (phase_reg == PHASE_OFFER);
+  assign purge_discard_job   = purge_job_reg;
+  assign purge_discard_count = count_reg;
+
   // PHASES
-  wire walk_done = (phase_reg == PHASE_WALK) & ~walking & ~dead_pending & ~purge_reply_pending & ~sweep_busy;
+  wire walk_done = (phase_reg == PHASE_WALK) & ~walking & ~dead_leave & ~sweep_busy;
+  wire purge_finish = (walk_done & ~count_wanted) | (purge_discard_valid & purge_discard_ready);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -179,7 +214,11 @@ module bbk_egress_purge #(
         PHASE_HOLD1: phase_reg <= PHASE_HOLD2;
         PHASE_HOLD2: phase_reg <= PHASE_DETACH;
         PHASE_DETACH: phase_reg <= PHASE_WALK;
-        PHASE_WALK: if (walk_done) phase_reg <= PHASE_IDLE;
+        PHASE_WALK:
+        if (walk_done) begin
+          phase_reg <= count_wanted ? PHASE_OFFER : PHASE_IDLE;
+        end
+        PHASE_OFFER: if (purge_discard_ready) phase_reg <= PHASE_IDLE;
         default: phase_reg <= PHASE_IDLE;
       endcase
     end
@@ -191,7 +230,7 @@ module bbk_egress_purge #(
     end
   end
 
-  assign purge_busy = purge_running & ~walk_done;
+  assign purge_busy = purge_running & ~purge_finish;
 
   // WALK
   always @(posedge clk) begin
@@ -224,11 +263,17 @@ module bbk_egress_purge #(
   end
 
   // DISCARD EVENTS
-  wire discard_push = e1_discard | dead_leave | visit_discard;
-  wire [JOB_W-1:0] discard_push_job = e1_discard ? e1_discard_job : (dead_leave ? dead_job : purge_job_reg);
+  // E1 pushes at most one a cycle, and the builder's discards go first.
+  wire discard_push = e1_discard;
+  wire [JOB_W-1:0] discard_push_job = e1_discard_job;
   wire discard_fifo_valid;
   wire [JOB_W-1:0] discard_fifo_job;
-  wire discard_ready_unused;  // the walk and dead entries wait before the queue fills
+  wire discard_ready_unused;  // an injection waits for room, and records cannot wait
+  wire [2:0] discard_count;
+
+  // An injected record reaches E1 two cycles after its injection, and one push
+  // a cycle may come in between, so the injection needs three free entries.
+  assign inject_room = (discard_count <= 3'd1);
 
   bbk_fifo #(
       .WIDTH  (JOB_W),

@@ -36,6 +36,12 @@ module bbk_egress_sched #(
     discard_job,
     rel_valid,
     rel_index,
+    purge_rel_valid,
+    purge_rel_index,
+    purge_discard_valid,
+    purge_discard_ready,
+    purge_discard_job,
+    purge_discard_count,
     backlog,
     backlog_multi
 );
@@ -89,6 +95,12 @@ module bbk_egress_sched #(
   output wire [JOB_W-1:0] discard_job;
   output wire rel_valid;
   output wire [INDEX_W-1:0] rel_index;
+  output wire purge_rel_valid;
+  output wire [INDEX_W-1:0] purge_rel_index;
+  output wire purge_discard_valid;
+  input wire purge_discard_ready;
+  output wire [JOB_W-1:0] purge_discard_job;
+  output wire [DISCARD_COUNT_W-1:0] purge_discard_count;
   output wire [CLASSES-1:0] backlog;  // the class has a linked descriptor not yet decided
   output wire backlog_multi;  // two or more classes are backlogged
 
@@ -98,7 +110,10 @@ module bbk_egress_sched #(
   wire purge_running;
   wire [CLASS_W-1:0] purge_class;
   wire purge_enq_strand;
-  wire purge_reply_pending;
+  wire purge_start;
+  wire purge_counting;
+  wire [INDEX_W:0] spent_start_count;
+  wire spent_arrival;
   wire walk_requeue;
   wire [INDEX_W-1:0] walk_requeue_index;
   wire [ENTRIES-1:0] reply_nack;
@@ -119,10 +134,10 @@ module bbk_egress_sched #(
   wire [SLOT_IDX_W-1:0] park_rd_slot;
   wire [DONE_W-1:0] park_rd_data;
   wire sweep_busy;
+  wire sweep_drop;
   wire inject_room;
   wire e1_record_valid;
   wire [SLOT_IDX_W-1:0] e1_slot;
-  wire e1_event;
   wire e1_discard;
   wire [JOB_W-1:0] e1_discard_job;
   wire e1_release;
@@ -149,66 +164,69 @@ module bbk_egress_sched #(
       .JOBS (JOBS),
       .SLOTS(SLOTS)
   ) u_enq (
-      .clk                (clk),
-      .rst                (rst),
-      .s_done_valid       (s_done_valid),
-      .s_done_data        (s_done_data),
-      .bypass_taken       (bypass_taken),
-      .enq_valid          (enq_valid),
-      .enq_index          (enq_index),
-      .enq_data           (enq_data),
-      .job_down           (job_down),
-      .job_frame          (job_frame),
-      .rq_hold            (rq_hold),
-      .purge_running      (purge_running),
-      .purge_class        (purge_class),
-      .purge_enq_strand   (purge_enq_strand),
-      .purge_reply_pending(purge_reply_pending),
-      .walk_requeue       (walk_requeue),
-      .walk_requeue_index (walk_requeue_index),
-      .reply_nack         (reply_nack),
-      .take_clear         (take_clear),
-      .take_clear_id      (take_clear_id),
-      .gone_clear         (gone_clear),
-      .gone_clear_id      (gone_clear_id),
-      .owner_rd_en        (owner_rd_en),
-      .owner_rd_slot      (owner_rd_slot),
-      .owner_rd_data      (owner_rd_data),
-      .owner_wr_en        (owner_wr_en),
-      .owner_wr_slot      (owner_wr_slot),
-      .owner_wr_data      (owner_wr_data),
-      .park_wr_en         (park_wr_en),
-      .park_wr_slot       (park_wr_slot),
-      .park_wr_data       (park_wr_data),
-      .park_rd_en         (park_rd_en),
-      .park_rd_slot       (park_rd_slot),
-      .park_rd_data       (park_rd_data),
-      .purge_valid        (purge_valid),
-      .sweep_busy         (sweep_busy),
-      .inject_room        (inject_room),
-      .e1_record_valid    (e1_record_valid),
-      .e1_slot            (e1_slot),
-      .e1_event           (e1_event),
-      .e1_discard         (e1_discard),
-      .e1_discard_job     (e1_discard_job),
-      .e1_release         (e1_release),
-      .e1_release_index   (e1_release_index),
-      .e2_valid           (e2_valid),
-      .e2_class           (e2_class),
-      .e2_id              (e2_id),
-      .e2_length          (e2_length),
-      .e2_strand          (e2_strand),
-      .e2_tail            (e2_tail),
-      .e2_credit          (e2_credit),
-      .e2_record_valid    (e2_record_valid),
-      .e2_rewrite         (e2_rewrite),
-      .e2_slot            (e2_slot),
-      .e2_generation      (e2_generation),
-      .e2_fields          (e2_fields),
-      .e2_link_word       (e2_link_word),
-      .e2_result_id       (e2_result_id),
-      .e2_format          (e2_format),
-      .enq_idle           (enq_idle)
+      .clk               (clk),
+      .rst               (rst),
+      .s_done_valid      (s_done_valid),
+      .s_done_data       (s_done_data),
+      .bypass_taken      (bypass_taken),
+      .enq_valid         (enq_valid),
+      .enq_index         (enq_index),
+      .enq_data          (enq_data),
+      .job_down          (job_down),
+      .job_frame         (job_frame),
+      .rq_hold           (rq_hold),
+      .purge_running     (purge_running),
+      .purge_class       (purge_class),
+      .purge_enq_strand  (purge_enq_strand),
+      .purge_start       (purge_start),
+      .purge_counting    (purge_counting),
+      .spent_start_count (spent_start_count),
+      .spent_arrival     (spent_arrival),
+      .walk_requeue      (walk_requeue),
+      .walk_requeue_index(walk_requeue_index),
+      .reply_nack        (reply_nack),
+      .take_clear        (take_clear),
+      .take_clear_id     (take_clear_id),
+      .gone_clear        (gone_clear),
+      .gone_clear_id     (gone_clear_id),
+      .owner_rd_en       (owner_rd_en),
+      .owner_rd_slot     (owner_rd_slot),
+      .owner_rd_data     (owner_rd_data),
+      .owner_wr_en       (owner_wr_en),
+      .owner_wr_slot     (owner_wr_slot),
+      .owner_wr_data     (owner_wr_data),
+      .park_wr_en        (park_wr_en),
+      .park_wr_slot      (park_wr_slot),
+      .park_wr_data      (park_wr_data),
+      .park_rd_en        (park_rd_en),
+      .park_rd_slot      (park_rd_slot),
+      .park_rd_data      (park_rd_data),
+      .purge_valid       (purge_valid),
+      .sweep_busy        (sweep_busy),
+      .sweep_drop        (sweep_drop),
+      .inject_room       (inject_room),
+      .e1_record_valid   (e1_record_valid),
+      .e1_slot           (e1_slot),
+      .e1_discard        (e1_discard),
+      .e1_discard_job    (e1_discard_job),
+      .e1_release        (e1_release),
+      .e1_release_index  (e1_release_index),
+      .e2_valid          (e2_valid),
+      .e2_class          (e2_class),
+      .e2_id             (e2_id),
+      .e2_length         (e2_length),
+      .e2_strand         (e2_strand),
+      .e2_tail           (e2_tail),
+      .e2_credit         (e2_credit),
+      .e2_record_valid   (e2_record_valid),
+      .e2_rewrite        (e2_rewrite),
+      .e2_slot           (e2_slot),
+      .e2_generation     (e2_generation),
+      .e2_fields         (e2_fields),
+      .e2_link_word      (e2_link_word),
+      .e2_result_id      (e2_result_id),
+      .e2_format         (e2_format),
+      .enq_idle          (enq_idle)
   );
 
   // DESCRIPTOR RAMS
@@ -238,7 +256,7 @@ module bbk_egress_sched #(
   // meets a write to its own slot, because a slot with a record in E1 or E2 is
   // not offered. A bypass take's format comes from its round done record.
   wire [FORMAT_W-1:0] format_rd_data;
-  reg [FORMAT_W-1:0] bypass_format_reg;
+  reg  [FORMAT_W-1:0] bypass_format_reg;
 
   bbk_ram_1r1w #(
       .WIDTH (FORMAT_W),
@@ -283,7 +301,8 @@ module bbk_egress_sched #(
   );
 
   // PARKED RECORD RAM
-  // Written by E2 as a record parks, read at the injection candidate.
+  // Written by E2 as a record parks, read at the injection candidate, or at the
+  // sweep pointer while a purge sweeps.
   bbk_ram_1r1w #(
       .WIDTH (DONE_W),
       .DEPTH (SLOTS),
@@ -474,13 +493,15 @@ module bbk_egress_sched #(
   assign backlog_multi = backlog_multi_reg;
 
   // OFFER
-  wire dead_allow;
+  // A dead entry leaves as soon as it is found, so the purge needs neither the
+  // job of a dead entry nor the dead entries still in D1 and D2, which reach
+  // the offer queue before the walk starts.
   wire dead_leave;
-  wire [JOB_W-1:0] dead_job;
+  wire [JOB_W-1:0] dead_job_unused;
   wire dead_reply;
   wire [INDEX_W-1:0] dead_index;
   wire [RESULT_ID_W-1:0] dead_id;
-  wire dead_pending;
+  wire dead_pending_unused;
   wire offer_idle;
   wire bypass_allow = enq_idle & drr_idle & offer_idle & ~purge_running;
 
@@ -514,13 +535,13 @@ module bbk_egress_sched #(
       .bypass_taken   (bypass_taken),
       .purge_running  (purge_running),
       .purge_class    (purge_class),
-      .dead_allow     (dead_allow),
+      .dead_allow     (1'b1),
       .dead_leave     (dead_leave),
-      .dead_job       (dead_job),
+      .dead_job       (dead_job_unused),
       .dead_reply     (dead_reply),
       .dead_index     (dead_index),
       .dead_id        (dead_id),
-      .dead_pending   (dead_pending),
+      .dead_pending   (dead_pending_unused),
       .take_clear     (take_clear),
       .take_clear_id  (take_clear_id),
       .room           (room),
@@ -555,6 +576,8 @@ module bbk_egress_sched #(
       .detach             (detach),
       .purge_class        (purge_class),
       .purge_running      (purge_running),
+      .purge_start        (purge_start),
+      .purge_counting     (purge_counting),
       .purge_busy         (purge_busy),
       .walk_count         (walk_count),
       .walk_deq           (walk_deq),
@@ -563,32 +586,35 @@ module bbk_egress_sched #(
       .walk_rd_id         (walk_rd_id),
       .link2_rd_id        (link2_rd_data[FLEN_W+:ID_W]),
       .reply_nack         (reply_nack),
-      .enq_valid          (enq_valid),
-      .purge_reply_pending(purge_reply_pending),
       .walk_requeue       (walk_requeue),
       .walk_requeue_index (walk_requeue_index),
       .gone_clear         (gone_clear),
       .gone_clear_id      (gone_clear_id),
-      .e1_event           (e1_event),
       .e1_discard         (e1_discard),
       .e1_discard_job     (e1_discard_job),
       .e1_release         (e1_release),
       .e1_release_index   (e1_release_index),
-      .dead_allow         (dead_allow),
       .dead_leave         (dead_leave),
-      .dead_job           (dead_job),
       .dead_reply         (dead_reply),
       .dead_index         (dead_index),
       .dead_id            (dead_id),
-      .dead_pending       (dead_pending),
+      .spent_start_count  (spent_start_count),
+      .spent_arrival      (spent_arrival),
       .sweep_busy         (sweep_busy),
+      .sweep_drop         (sweep_drop),
       .inject_room        (inject_room),
       .bld_discard_valid  (bld_discard_valid),
       .bld_discard_job    (bld_discard_job),
       .discard_valid      (discard_valid),
       .discard_job        (discard_job),
       .rel_valid          (rel_valid),
-      .rel_index          (rel_index)
+      .rel_index          (rel_index),
+      .purge_rel_valid    (purge_rel_valid),
+      .purge_rel_index    (purge_rel_index),
+      .purge_discard_valid(purge_discard_valid),
+      .purge_discard_ready(purge_discard_ready),
+      .purge_discard_job  (purge_discard_job),
+      .purge_discard_count(purge_discard_count)
   );
 
 endmodule

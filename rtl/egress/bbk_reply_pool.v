@@ -19,7 +19,7 @@ module bbk_reply_pool #(
 
   localparam ENTRIES = 32;
   localparam INDEX_W = 5;
-  localparam RELEASES = 2 * PORTS;  // the builder and the purge of each port
+  localparam RELEASES = 3 * PORTS;  // the builder, E1 and the purge of each port
 
   input wire clk;
   input wire rst;

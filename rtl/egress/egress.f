@@ -1,5 +1,6 @@
 +incdir+rtl/egress
 rtl/egress/bbk_reply_pool.v
+rtl/egress/bbk_egress_reply_queue.v
 rtl/egress/bbk_egress_enq.v
 rtl/egress/bbk_egress_drr.v
 rtl/egress/bbk_egress_offer.v

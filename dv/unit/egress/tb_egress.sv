@@ -111,6 +111,7 @@ module tb_egress #(
   wire [PORTS-1:0] discard_valid;
   wire [PORTS*JOB_W-1:0] discard_job;
   wire [PORTS-1:0] purge_discard_valid;
+  reg [PORTS-1:0] purge_discard_ready = '0;
   wire [PORTS*JOB_W-1:0] purge_discard_job;
   wire [PORTS*DISCARD_COUNT_W-1:0] purge_discard_count;
   wire reply_drop;
@@ -184,7 +185,7 @@ module tb_egress #(
       .discard_valid (discard_valid),
       .discard_job   (discard_job),
       .purge_discard_valid(purge_discard_valid),
-      .purge_discard_ready({PORTS{1'b1}}),
+      .purge_discard_ready(purge_discard_ready),
       .purge_discard_job(purge_discard_job),
       .purge_discard_count(purge_discard_count),
       .reply_drop    (reply_drop)
@@ -655,12 +656,19 @@ module tb_egress #(
   integer res_sent[PORTS];
   integer drops = 0;
 
+  // A purge's own discards come as one count a port, which the counters take
+  // after a random stall.
   always @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) purge_discard_ready[p] <= ($urandom % 4) == 0;
     if (!rst) begin
       for (int p = 0; p < PORTS; p++) begin
         if (discard_valid[p]) begin
           discards[discard_job[JOB_W*p+:3]]++;
           discards_port[p]++;
+        end
+        if (purge_discard_valid[p] && purge_discard_ready[p]) begin
+          discards[purge_discard_job[JOB_W*p+:3]] += int'(purge_discard_count[DISCARD_COUNT_W*p+:DISCARD_COUNT_W]);
+          discards_port[p] += int'(purge_discard_count[DISCARD_COUNT_W*p+:DISCARD_COUNT_W]);
         end
         if (res_sent_valid[p]) res_sent[p]++;
       end

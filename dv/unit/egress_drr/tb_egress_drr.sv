@@ -78,6 +78,7 @@ module tb_egress_drr #(
   wire [PORTS-1:0] discard_valid;
   wire [PORTS*JOB_W-1:0] discard_job;
   wire [PORTS-1:0] purge_discard_valid;
+  reg [PORTS-1:0] purge_discard_ready = '0;
   wire [PORTS*JOB_W-1:0] purge_discard_job;
   wire [PORTS*DISCARD_COUNT_W-1:0] purge_discard_count;
   wire reply_drop;
@@ -151,7 +152,7 @@ module tb_egress_drr #(
       .discard_valid (discard_valid),
       .discard_job   (discard_job),
       .purge_discard_valid(purge_discard_valid),
-      .purge_discard_ready({PORTS{1'b1}}),
+      .purge_discard_ready(purge_discard_ready),
       .purge_discard_job(purge_discard_job),
       .purge_discard_count(purge_discard_count),
       .reply_drop    (reply_drop)
@@ -652,6 +653,18 @@ module tb_egress_drr #(
     drain(name, expect_results, nacks);
   endtask
 
+  // PURGE DISCARD COUNTS
+  // The counters take a purge's count after a random stall, as when they give
+  // way to other counter updates. Every count is of port 0.
+  integer purge_counts_other = 0;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      purge_discard_ready[p] <= ($urandom % 4) == 0;
+      if (!rst && p != PORT && purge_discard_valid[p] && purge_discard_ready[p]) purge_counts_other++;
+    end
+  end
+
   // OFFER MONITOR
   // A descriptor waits once a serve set of port 0 holds it or it is decided, not
   // taken and not discarded by a purge. The three cycles from a decision to its
@@ -677,12 +690,14 @@ module tb_egress_drr #(
     waiting_history <= {waiting_history[1:0], sched_waiting};
     hold_history <= {hold_history[2:0], u_dut.g_port[PORT].u_sched.hold};
     if (offer_watch && builder_can_take && sched_waiting && (&waiting_history) && !port_offer &&
-        !u_dut.g_port[PORT].u_sched.dead_pending && !u_dut.g_port[PORT].u_sched.hold && !(|hold_history) &&
+        !u_dut.g_port[PORT].u_sched.u_offer.dead_pending && !u_dut.g_port[PORT].u_sched.hold && !(|hold_history) &&
         !u_dut.g_port[PORT].u_sched.u_offer.spent_reg[u_dut.g_port[PORT].u_sched.u_offer.queue_head_reg]) begin
       missed_offers <= missed_offers + 1;
       if (missed_offers < 5) $display("  no offer at cycle %0d while descriptors waited", cycle);
     end
     if (!rst && discard_valid[PORT]) discards_seen[discard_job[0+:3]]++;
+    if (!rst && purge_discard_valid[PORT] && purge_discard_ready[PORT])
+      discards_seen[purge_discard_job[0+:3]] += int'(purge_discard_count[0+:DISCARD_COUNT_W]);
     if (take_log && u_dut.g_port[PORT].u_sched.take) begin
       take_jobs.push_back(int'(u_dut.g_port[PORT].u_sched.take_class));
       take_both.push_back(&u_dut.g_port[PORT].u_sched.u_drr.ready);
@@ -1715,6 +1730,7 @@ module tb_egress_drr #(
       test_purge_both_strands();
     end
 
+    check(purge_counts_other == 0, $sformatf("%0d purge discard counts of other ports", purge_counts_other));
     for (int p = 0; p < PORTS; p++)
       check(other_frames[p] == 0, $sformatf("port %0d sent %0d frames, all were for port %0d", p, other_frames[p],
                                             PORT));
