@@ -4,14 +4,15 @@
 // verilator lint_off BLKSEQ
 // verilator lint_off PROCASSINIT
 module tb_egress_drr #(
-    parameter REUSE_ONLY = 0
+    parameter REUSE_ONLY = 0,
+    parameter PURGE_ONLY = 0,
+    parameter SLOTS = 64
 );
 
   `include "bbk_defs.vh"
 
   localparam PORTS = 4;
   localparam JOBS = 8;
-  localparam SLOTS = 64;
   localparam LANES = 16;
   localparam LINE_W = LANES * 32;
   localparam LINES = MAX_ELEMENTS / LANES;
@@ -25,6 +26,7 @@ module tb_egress_drr #(
   localparam PORT_FRAMES = 20;  // frames a port can hold started, or picked and not started
   localparam TINY_RING = 21;  // slots each job of the tiny quanta case cycles through
   localparam TINY_BACKLOG = 20;  // rounds each of those jobs keeps waiting or in flight
+  localparam PURGE_BOUND = 4096;  // cycles from a teardown's purge to purge_done
 
   // DUT SIGNALS
   reg clk = 1'b0;
@@ -658,9 +660,11 @@ module tb_egress_drr #(
   // way to other counter updates. Every count is of port 0.
   integer purge_counts_other = 0;
 
+  bit purge_ready_hold = 1'b0;  // the counters give way for as long as a case asks
+
   always @(posedge clk) begin
     for (int p = 0; p < PORTS; p++) begin
-      purge_discard_ready[p] <= ($urandom % 4) == 0;
+      purge_discard_ready[p] <= !purge_ready_hold && ($urandom % 4) == 0;
       if (!rst && p != PORT && purge_discard_valid[p] && purge_discard_ready[p]) purge_counts_other++;
     end
   end
@@ -1688,6 +1692,253 @@ module tb_egress_drr #(
     check(exercised > 0, "purge on both strands: no variant purged an odd list whose strands the table had swapped");
   endtask
 
+  // PURGES BESIDE BACK-TO-BACK TRAFFIC
+  // A purge must finish within its bound whatever else reaches the port. In
+  // these cases port 0 is held and job 5 keeps a round waiting in each of slots
+  // 960 to 1023, and while the stream runs one newer round of job 5 reaches the
+  // port in every cycle and takes the place of the waiting one.
+  bit rewrite_stream = 1'b0;
+  int rewrite_issued = 0;
+  integer two_push_cycles = 0;  // cycles in which a reply and a requeued NACK enter the reply queue
+  integer owed_pops = 0;  // spent replies counted as they leave the reply queue
+
+  always @(posedge clk) begin
+    if (!rst && u_dut.g_port[PORT].u_sched.enq_valid && u_dut.g_port[PORT].u_sched.walk_requeue)
+      two_push_cycles <= two_push_cycles + 1;
+    if (!rst && u_dut.g_port[PORT].u_sched.u_enq.rq_pop && u_dut.g_port[PORT].u_sched.u_enq.rq_owed)
+      owed_pops <= owed_pops + 1;
+  end
+
+  task automatic rewrite_begin();
+    rewrite_stream = 1'b1;
+    fork
+      while (rewrite_stream) begin
+        logic [DONE_W-1:0] r;
+        r = result_record(5, 960 + rewrite_issued % 64);
+        r[R_SEQ+:SEQ_W] = 32'(100000 + rewrite_issued);
+        done_queue.push_back(r);
+        rewrite_issued++;
+        @(posedge clk);
+      end
+    join_none
+  endtask
+
+  function automatic logic [REPLY_W-1:0] replay_record(input int job);
+    logic [REPLY_W-1:0] q;
+    q = nack_record(job);
+    q[Q_KIND+:KIND_W] = KIND_REPLAY;
+    q[Q_REASON+:NACK_W] = '0;
+    q[Q_FORMAT+:FORMAT_W] = format_of(table_entry[job]);
+    return q;
+  endfunction
+
+  task automatic wait_records();
+    while (done_queue.size() > 0 || reply_queue.size() > 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Job 5's waiting rounds, then the stream of its newer rounds.
+  task automatic rewrite_start();
+    rewrite_issued = 0;
+    for (int k = 0; k < 64; k++) done_queue.push_back(result_record(5, 960 + k));
+    wait_records();
+    rewrite_begin();
+    repeat (200) @(posedge clk);
+  endtask
+
+  // Tears a job down and measures the cycles to purge_done.
+  task automatic purge_measured(input int job, input string name, input int expected);
+    int start, purge_cycles;
+    job_down[job] <= 1'b1;
+    purge_job <= JOB_W'(job);
+    purge_valid <= 1'b1;
+    @(posedge clk);
+    purge_valid <= 1'b0;
+    start = cycle;
+    while (!purge_done && cycle - start < PURGE_BOUND) @(posedge clk);
+    purge_cycles = cycle - start;
+    if (purge_done) $display("%s: purge done after %0d cycles", name, purge_cycles);
+    else $display("%s: purge not done after %0d cycles", name, purge_cycles);
+    check(purge_done, $sformatf("%s: purge done within %0d cycles", name, PURGE_BOUND));
+    check(!purge_done || purge_cycles <= expected,
+          $sformatf("%s: purge took %0d cycles, expected at most %0d", name, purge_cycles, expected));
+  endtask
+
+  // WALK OF A LONG LIST BESIDE REWRITES
+  // Job 3 has 900 rounds waiting in its list when it is torn down, while job
+  // 5's stream makes an E1 rewrite in every cycle. The walk visits one
+  // descriptor a cycle, so the purge takes little more than 900 cycles, and
+  // every round of both jobs is sent or counted as discarded.
+  task automatic test_purge_walk_rewrites();
+    int expect_results[JOBS];
+    clear_case();
+    setup_job(3, 1, 1500);
+    setup_job(5, 1, 1500);
+    for (int j = 0; j < JOBS; j++) expect_results[j] = 0;
+    ready_percent = 0;
+    repeat (20) @(posedge clk);
+    rewrite_issued = 0;
+    for (int k = 0; k < 64; k++) done_queue.push_back(result_record(5, 960 + k));
+    for (int k = 0; k < 900; k++) done_queue.push_back(result_record(3, k));
+    wait_records();
+    rewrite_begin();
+    repeat (200) @(posedge clk);
+    purge_measured(3, "walk beside rewrites", 900 + 64);
+    rewrite_stream = 1'b0;
+    wait_records();
+    job_down[3] <= 1'b0;
+    ready_percent = 100;
+    expect_results[3] = 900;
+    expect_results[5] = 64 + rewrite_issued;
+    wait_sent("walk beside rewrites", expect_results, 0, 30000);
+    check(sent_results[3] == 0, $sformatf("walk beside rewrites: job 3 sent %0d results", sent_results[3]));
+  endtask
+
+  // PARKED RECORDS BESIDE REWRITES
+  // Jobs 1 and 2 fill both generations of slots 0 to 399, so the rounds of job
+  // 4 in slots 0 to 199 and of job 6 in slots 200 to 399 park, except in the
+  // slots whose first result the builder took. Job 4 is torn down while job 5's
+  // stream runs. The sweep drops job 4's parked records and counts them, job
+  // 6's stay parked and are sent once the port runs, and the purge takes about
+  // one cycle a slot.
+  task automatic test_purge_parked_rewrites();
+    int expect_results[JOBS], parked_before;
+    clear_case();
+    for (int j = 1; j <= 6; j++) setup_job(j, 1, 1500);
+    for (int j = 0; j < JOBS; j++) expect_results[j] = 0;
+    ready_percent = 0;
+    repeat (20) @(posedge clk);
+    rewrite_issued = 0;
+    for (int k = 0; k < 64; k++) done_queue.push_back(result_record(5, 960 + k));
+    for (int k = 0; k < 400; k++) done_queue.push_back(result_record(1, k));
+    for (int k = 0; k < 400; k++) done_queue.push_back(result_record(2, k));
+    for (int k = 0; k < 200; k++) done_queue.push_back(result_record(4, k));
+    for (int k = 200; k < 400; k++) done_queue.push_back(result_record(6, k));
+    wait_records();
+    parked_before = int'(u_dut.g_port[PORT].u_sched.u_enq.parked_count_reg);
+    $display("parked beside rewrites: %0d records parked", parked_before);
+    check(parked_before > 350, $sformatf("parked beside rewrites: only %0d records parked", parked_before));
+    rewrite_begin();
+    repeat (200) @(posedge clk);
+    purge_measured(4, "parked beside rewrites", SLOTS + 64);
+    rewrite_stream = 1'b0;
+    wait_records();
+    job_down[4] <= 1'b0;
+    ready_percent = 100;
+    expect_results[1] = 400;
+    expect_results[2] = 400;
+    expect_results[4] = 200;
+    expect_results[5] = 64 + rewrite_issued;
+    expect_results[6] = 200;
+    wait_sent("parked beside rewrites", expect_results, 0, 30000);
+    expect_outcome("parked beside rewrites", 4, 0, 200);
+    expect_outcome("parked beside rewrites", 6, 200, 0);
+  endtask
+
+  // REPLIES OF THE PURGED JOB IN THE REPLY QUEUE
+  // With job 5's stream running, no reply leaves the reply queue, so the
+  // replays and NACKs of job 3 sent then wait there when job 3 is torn down.
+  // The purge finishes at once, the replays are counted as discarded and
+  // their pool entries return once the stream stops, and the NACKs are sent.
+  task automatic test_purge_queued_replies();
+    int expect_results[JOBS];
+    clear_case();
+    setup_job(3, 1, 1500);
+    setup_job(5, 1, 1500);
+    for (int j = 0; j < JOBS; j++) expect_results[j] = 0;
+    ready_percent = 0;
+    repeat (20) @(posedge clk);
+    rewrite_start();
+    for (int k = 0; k < 12; k++) begin
+      reply_queue.push_back(replay_record(3));
+      if (k % 2 == 0) reply_queue.push_back(nack_record(3));
+    end
+    repeat (50) @(posedge clk);
+    check(int'(u_dut.g_port[PORT].u_sched.u_enq.u_reply_queue.count_reg) == 18,
+          $sformatf("queued replies: %0d replies wait in the reply queue, expected 18",
+                    u_dut.g_port[PORT].u_sched.u_enq.u_reply_queue.count_reg));
+    purge_measured(3, "queued replies", 64);
+    rewrite_stream = 1'b0;
+    wait_records();
+    job_down[3] <= 1'b0;
+    ready_percent = 100;
+    expect_results[3] = 12;
+    expect_results[5] = 64 + rewrite_issued;
+    wait_sent("queued replies", expect_results, 0, 30000);
+    check(sent_results[3] == 0 && sent_nacks[3] == 6,
+          $sformatf("queued replies: job 3 sent %0d results and %0d of 6 NACKs", sent_results[3], sent_nacks[3]));
+    check(u_dut.occupancy_unused == 0, $sformatf("queued replies: %0d pool entries still in use",
+                                                 u_dut.occupancy_unused));
+  endtask
+
+  // NACKS WALKED WHILE REPLIES ARRIVE IN EVERY CYCLE
+  // Job 3's list holds ten NACKs and four replays behind job 1's results on a
+  // held port. Replays of job 3 reach the port in every cycle from the purge
+  // request until the purge offers its count, so the walk's requeue of each
+  // NACK meets a reply, and every arriving replay is spent. The counters take
+  // the count only after the last replays have arrived, so those are counted
+  // when they leave the queue. Every replay is counted as discarded and every
+  // NACK is sent.
+  task automatic test_purge_nacks_beside_replies();
+    int expect_results[JOBS], flood, pairs_before, owed_before;
+    bit flooding;
+    clear_case();
+    setup_job(1, 1, 1500);
+    setup_job(3, 1, 1500);
+    for (int j = 0; j < JOBS; j++) expect_results[j] = 0;
+    ready_percent = 0;
+    repeat (20) @(posedge clk);
+    for (int n = 0; n < PORT_FRAMES; n++) done_queue.push_back(result_record(1, n));
+    wait_records();
+    for (int k = 0; k < 10; k++) begin
+      reply_queue.push_back(nack_record(3));
+      if (k % 3 == 0) reply_queue.push_back(replay_record(3));
+    end
+    wait_records();
+    flood = 0;
+    flooding = 1'b1;
+    pairs_before = two_push_cycles;
+    owed_before = owed_pops;
+    purge_ready_hold = 1'b1;
+    fork
+      begin
+        while (flooding) begin
+          if (purge_discard_valid[PORT]) begin
+            flooding = 1'b0;
+            repeat (8) @(posedge clk);
+            purge_ready_hold = 1'b0;
+          end else begin
+            reply_queue.push_back(replay_record(3));
+            flood++;
+            @(posedge clk);
+          end
+        end
+      end
+      begin
+        purge_measured(3, "NACKs beside replies", 64);
+        flooding = 1'b0;
+        purge_ready_hold = 1'b0;
+      end
+    join
+    $display("NACKs beside replies: %0d replays arrived during the purge, %0d requeues beside a reply", flood,
+             two_push_cycles - pairs_before);
+    check(two_push_cycles - pairs_before >= 5, "NACKs beside replies: fewer than five requeues met a reply");
+    wait_records();
+    repeat (20) @(posedge clk);
+    check(owed_pops > owed_before, "NACKs beside replies: no replay arrived while the count was offered");
+    job_down[3] <= 1'b0;
+    ready_percent = 100;
+    expect_results[1] = PORT_FRAMES;
+    expect_results[3] = 4 + flood;
+    wait_sent("NACKs beside replies", expect_results, 0, 30000);
+    check(sent_results[3] == 0 && sent_nacks[3] == 10,
+          $sformatf("NACKs beside replies: job 3 sent %0d results and %0d of 10 NACKs", sent_results[3],
+                    sent_nacks[3]));
+    check(drops == 0 && u_dut.occupancy_unused == 0,
+          $sformatf("NACKs beside replies: %0d replies dropped, %0d pool entries in use", drops,
+                    u_dut.occupancy_unused));
+  endtask
+
   initial begin
     for (int p = 0; p < PORTS; p++) begin
       rd_pipe[p] = '0;
@@ -1702,7 +1953,12 @@ module tb_egress_drr #(
     rst <= 1'b0;
     @(posedge clk);
 
-    if (REUSE_ONLY != 0) begin
+    if (PURGE_ONLY != 0) begin
+      test_purge_walk_rewrites();
+      test_purge_parked_rewrites();
+      test_purge_queued_replies();
+      test_purge_nacks_beside_replies();
+    end else if (REUSE_ONLY != 0) begin
       test_slot_reuse();
       test_reuse_teardown();
       test_reuse_owners();

@@ -1,0 +1,9 @@
+// Deficit round robin testbench run at full slot count on purges beside back-to-back traffic.
+module tb_egress_purge;
+
+  tb_egress_drr #(
+      .PURGE_ONLY(1),
+      .SLOTS     (1024)
+  ) u_tb ();
+
+endmodule
