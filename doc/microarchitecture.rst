@@ -1131,15 +1131,17 @@ computes the length again and discards a frame whose length differs.
 
 The module is split as follows:
 
-- ``bbk_egress_enq``: the round done register, the reply queue, the enqueue
-  pipeline, the tails, the queued bit of each result id, the owner compare and
-  the parked records with their injection.
+- ``bbk_egress_enq``: the round done register, the reply side table, the
+  enqueue pipeline, the tails, the queued bit of each result id, the owner
+  compare, and the parked records with their injection and purge sweep.
+- ``bbk_egress_reply_queue``: the reply queue and the spent marks that a purge
+  leaves on it.
 - ``bbk_egress_drr``: the class table, the two serve sets, the active FIFO and
   the decision.
 - ``bbk_egress_offer``: the descriptor read, the offer queue, the rewrite of
   decided descriptors and the idle bypass.
-- ``bbk_egress_purge``: the purge walk, which reads a link RAM copy of its own,
-  and the discard events.
+- ``bbk_egress_purge``: the purge phases, the walk, which reads a link RAM copy
+  of its own, the purge discard count, the pool returns and the discard events.
 
 A round done record with ``R_DIRECT`` set belongs to a frame that the result
 pipeline took at its request, so the scheduler never links it and it never
@@ -1160,7 +1162,8 @@ Signal                       Dir   Width                      Meaning
 ``job_frame``                in    ``JOBS*JOB_FRAME_W``       header, lengths and credit of each job (``F_*``
                                                               layout)
 ``purge_valid``, ``_job``    in    1, ``JOB_W``               pulse: start a purge
-``purge_busy``               out   1                          a purge has not finished in the lists
+``purge_busy``               out   1                          a purge has not finished in the lists, or its count
+                                                              has not been taken
 ``offer_valid``              out   1                          the head of the offer queue is offered
 ``offer_take``               in    1                          the builder takes it, a few gates after its flops
 ``offer_reply``, ``_index``  out   1, 5                       a reply and its pool index
@@ -1175,7 +1178,14 @@ Signal                       Dir   Width                      Meaning
 ``bld_discard_valid``,       in    1, ``JOB_W``               a taken frame failed its check or its length
 ``_job``
 ``discard_valid``, ``_job``  out   1, ``JOB_W``               pulse: one discard to count
-``rel_valid``, ``rel_index`` out   1, 5                       pulse: a pool entry returned by a discard
+``purge_discard_valid``      out   1                          the purge's discard count is offered, held until
+                                                              ready
+``purge_discard_ready``      in    1                          the counters take the count in this cycle
+``purge_discard_job``,       out   ``JOB_W``,                 the purged job and its discards on this port, stable
+``purge_discard_count``            ``DISCARD_COUNT_W``        while offered
+``rel_valid``, ``rel_index`` out   1, 5                       pulse: a pool entry returned by E1 (a spent reply)
+``purge_rel_valid``,         out   1, 5                       pulse: a pool entry returned by the walk or by a dead
+``purge_rel_index``                                           entry
 ``backlog``                  out   ``JOBS + 1``               registered: the class has a linked descriptor that is
                                                               not yet decided (see Share bound)
 ``backlog_multi``            out   1                          registered: two or more classes are backlogged
@@ -1216,19 +1226,24 @@ owner RAM                 ``SLOTS`` x 18 (job of each      E2, at the slot (flop
                           generation and of the parked
                           record)
 parked record RAM         ``SLOTS`` x ``DONE_W``           E2, at the slot (flop)     at the injection candidate
-                                                                                      (flop)
+                                                                                      (flop), or at the sweep pointer
+                                                                                      (flop) while a purge sweeps
 reply RAM                 32 x ``REPLY_W``                 ``enq_*``, at the index    D1, at the decided id (flop)
                                                            (flop)
 format RAM                ``2 * SLOTS`` x ``FORMAT_W``     E2, at the generation and  take, at the taken id
                           (round format)                   slot (flops)
-reply side table, flops   32 x 24 (class, kind, IPv6,      ``enq_*``                  E1, at the reply queue head
-                          802.1Q, payload length)
+reply side table, flops   32 x 24 (class, kind, IPv6,      ``enq_*``                  E1, at the reply queue head,
+                          802.1Q, payload length)                                     and the purge start
+reply queue, flops        32 x 5 (pool index), and in-     ``enq_*`` and the walk's   E1, at the head
+                          queue, spent and owed bits       requeue in one cycle
 tails, flops              65 x (2 x 12 + 1)                E1, read and written in    E1
                                                            one cycle
 queued bits, flops        ``2 * SLOTS``                    E2 set, take clear         E0, at the slot (flop), both
                                                                                       generations, and the sweep
 parked bits, flops        ``SLOTS``, and a count           E1 set and clear,          E0, the clears, the sweep and
-                                                           injection clear            the candidate
+                                                           injection and sweep clear  the candidate
+purge count, flops        ``DISCARD_COUNT_W``              walk, dead entries, spent  ``purge_discard_count``
+                                                           replies, sweep drops
 class table, flops        65 x 79 (count, strand,          write-back and E2          load, at the FIFO head (flop)
                           deficit, two strand heads with
                           charges), active bit
@@ -1485,10 +1500,7 @@ in the cycle before it is always seen. E1 also adds a link of the same slot in
 E2. The owner RAM is read in E0 and written in E2, so a word written in the
 cycle of the read is kept in E0 and a word written in the cycle of E1 is taken
 from E2. Two records of one slot in consecutive cycles therefore link once and
-rewrite once. The owner word reaches E1 late in the cycle from the RAM, so the
-purge walk and the dead entries wait for every record that finds a generation
-of its slot queued or a record parked there, whatever it then does. A decided descriptor is
-still waiting, so a rewrite also reaches it:
+rewrite once. A decided descriptor is still waiting, so a rewrite also reaches it:
 
 - The offer is held back (``offer_valid`` low) in a cycle in which the offered
   descriptor is a result whose slot equals that of the record in E1 or E2, so a
@@ -1533,6 +1545,7 @@ uses one candidate register:
   every slot parked).
 - The candidate's word is read from the parked record RAM at its registered
   slot. It is injected once the read has returned and the slot is still parked,
+  while no purge runs,
   in a cycle in which no record of the port arrives and the discard queue has
   three free entries (one push a cycle can come before the injected record's
   own in E1), and when no record of its
@@ -1549,50 +1562,109 @@ Purge
 """""
 
 A purge (``purge_busy``) holds the decision only for the two cycles in which
-the reply queue is held and the cycle of the detach. It proceeds as follows:
+the reply queue is held and the cycle of the detach. No step of it waits for a
+cycle that the port's other traffic leaves free, so its length is set by the
+purged list and ``SLOTS`` alone. It proceeds as follows:
 
 - Entries of the purged job in D1, D2 and the offer queue, other than NACKs,
-  are dead and never offered. The oldest dead entry in the queue is discarded
-  where it stands, one a cycle and only in a cycle without an event from E1,
-  with a discard event and, for a reply, a pool return. It is then marked spent
-  and leaves without an offer once it reaches the head, so a purge finishes
-  while a held port keeps a live entry at the head.
+  are dead and never offered. A decision made in the cycle of ``purge_valid``
+  reaches the offer queue by the detach, and none of the class is made after
+  it, so from the walk on every dead entry is in the queue. The oldest is
+  discarded where it stands as soon as it is found, one a cycle, with a pool
+  return for a reply. It is then marked spent and leaves without an offer once
+  it reaches the head, so a purge finishes while a held port keeps a live entry
+  at the head. At most four entries are dead.
 - The reply queue is held for two cycles, so that E1 and E2 hold no descriptor
   of the class (its records are dropped at E1), and the class is detached in
   the third cycle. NACKs that keep arriving for a torn-down job's tag therefore
   never delay the detach. The class's heads and counts go into the walk
   registers, and the class gets ``n`` = 0, ``d`` = 0 and ``deq`` equal to ``enq``. A set that holds it
   empties. A class in the FIFO stays there and is dropped when it is loaded with
-  ``n`` = 0. Records of the job are dropped at E1 because ``job_down`` is set, and
-  replies of the job other than NACKs are dropped at E1 with a discard event and
-  a pool return, for the whole purge.
+  ``n`` = 0. Records of the job are dropped at E1 because ``job_down`` is set.
+- In the first hold cycle every reply of the job other than a NACK in the reply
+  queue is marked spent, from the in-queue bits and the side table's class and
+  kind, and such a reply that arrives later in the purge is marked as it is
+  pushed. A spent reply leaves the queue at the head without a link, and its
+  pool entry is returned then (``rel_valid``). The purge counts it when it is
+  marked, so it never waits for the pop, which comes only in a cycle without a
+  record. A reply marked while the count is offered is owed instead, and is
+  counted as an E1 discard when it leaves. Its pool entry stays in use until
+  then, so its index is never pushed again while it is still in the queue.
 - The walk reads the detached list through link copy 2, alternating between the
   strands in list order, so it visits one descriptor a cycle while the serve
-  sets go on deciding for the other classes. A result or partial is
-  discarded and the queued bit of its id cleared, a replay or resend-up is discarded and
-  its pool entry returned (``rel_valid``), and a NACK goes back into the reply
-  queue to be linked again. The walk waits in a cycle in which ``enq_valid``
-  meets a NACK, in which another discard or pool return is made, or in which the
-  discard queue has fewer than two free entries.
-- When a record is parked as the purge starts, the sweep visits every slot once
-  and injects every parked record, whatever its generations. Records of the
-  purged job are dropped at E1 and counted, and the others are linked or parked
-  again. The sweep runs beside the walk and takes ``SLOTS`` cycles plus its
-  injections.
-- ``purge_busy`` falls once the walk has ended, no dead entry is left, the
-  reply queue holds no reply of the job other than NACKs, and the sweep has
-  ended with its last injected record past E1.
+  sets go on deciding for the other classes. A result or partial is discarded
+  and the queued bit of its id cleared, a replay or resend-up is discarded and
+  its pool entry returned (``purge_rel_valid``), and a NACK goes back into the
+  reply queue to be linked again. The reply queue takes the requeued NACK and a
+  reply on ``enq_valid`` in the same cycle. The walk waits only in a cycle in
+  which a dead entry leaves, because both use the queued bit clear and the
+  purge's pool return, so a list of ``n`` descriptors is walked in at most
+  ``n + 4`` cycles.
+- When a record is parked as the purge starts, the sweep visits every slot
+  once, one a cycle, and drops each parked record of the purged job (see Purge
+  sweep). Parked records of other jobs stay parked and are injected after the
+  purge as usual.
+- Every discard of the walk, the dead entries, the spent replies and the sweep
+  is of the purged job. They are summed in the purge count. Once the walk, the
+  dead entries and the sweep have ended, a count other than zero is offered on
+  ``purge_discard_*`` and held with its job until ``purge_discard_ready``. The
+  counters add it to the job's ``DISCARDS`` for the port.
+- ``purge_busy`` falls when the walk has ended, no dead entry is left, the
+  sweep has ended and the count has been taken or is zero.
 
-Discard events of E1 (a job tearing down, a rewrite, a parked record whose
-place is taken, a drop in a purge), of the
-walk and of dead entries go through the four-entry discard queue, and the
-builder's discards (``bld_discard_*``) go first on ``discard_valid``, as before.
-Class 64 is never purged.
+A list holds at most ``2 * SLOTS + 32`` descriptors, so at full size the walk
+ends within 2,088 cycles of ``purge_valid`` and the sweep within ``SLOTS + 3``.
+The purge then waits only for the counters. The count takes at most three
+discards a cycle after the 32 spent replies of the start, so 16 bits never
+overflow.
+
+Discard events of E1 (a record of a job tearing down, a rewrite, a parked
+record whose place is taken, an owed spent reply) go through the four-entry
+discard queue, and the builder's discards (``bld_discard_*``) go first on
+``discard_valid``. Pool entries return through three release ports of each
+port: the builder, E1 and the purge. Class 64 is never purged.
+
+Purge sweep
+"""""""""""
+
+The sweep borrows the parked record RAM's read port, which no injection uses
+while a purge runs. Each slot takes three steps, a cycle apart, and a new slot
+starts every cycle:
+
+======= =====================================================================
+Step    Work
+======= =====================================================================
+read    The parked record RAM is read at the sweep pointer (a flop).
+compare The record's job is compared with the purged job, and the parked bit
+        is read at the registered slot. Both are registered.
+drop    The parked bit is cleared and the discard counted.
+======= =====================================================================
+
+Records of one slot can reach the port three cycles apart, because the two
+copies of a slot alternate and each copy's line takes an add at most every
+``LINE_SPACING`` (5) cycles. A sweep that waited for a few quiet cycles at a
+slot could therefore wait without end behind a job that keeps rewriting its
+result there. We forward the records instead:
+
+- A park of the slot written in E2 in the cycle of the read or of the compare
+  is not yet in the word read. No record of the purged job parks once its
+  ``job_down`` is set, which is no later than ``purge_valid``, so the compare
+  takes such a slot as parked by another job.
+- A record in E1 in the cycle of the compare may take the parked record's
+  place, and then counts it. It is in E2 at the drop, as a link or a park, and
+  the drop is given up.
+- A record in E1 at the drop read the parked bit in E0 before the drop, and one
+  in E0 reads it in the cycle of the drop. Both see the bit clear, as after an
+  injection. A record that parks in E1 at the drop sets the bit again for
+  itself.
+
+The sweep therefore takes ``SLOTS`` cycles and three more whatever arrives, and
+one record never makes two discards.
 
 Reset clears the stage valids, the sets, the FIFO, the active bits, every count,
 deficit and strand bit, the queued bits, the parked bits and their count, the
-injection candidate and the sweep, the reply queue, the offer queue and the
-purge state. RAM contents are not cleared, and a word is read only where a count
+injection candidate and the sweep, the reply queue with its spent and owed
+bits, the offer queue and the purge phase. RAM contents are not cleared, and a word is read only where a count
 or a queued bit says it was written.
 
 Idle bypass
@@ -1733,14 +1805,15 @@ flops by flops.
 
 ``make synth-unit UNIT=bbk_egress_sched`` synthesizes one port's scheduler at
 full size and times it at the slow corner. It meets 575 MHz with a worst slack
-of 139.7 ps and no failing endpoint, in 155,446 cells and 49,587 um2. Of these,
-107 ``fakeregfile_128x64`` macros take about 29,400 um2 (51 for the three link
-RAM copies, 32 for the result RAM, 16 for the parked record RAM and 8 for the
-owner RAM), the enqueue side with its parked bits is 62,122 cells, and the class
-table, serve sets and FIFO (``bbk_egress_drr``) are 71,162 cells. The backlog
-bits, their clears from the decision and the tree of ``backlog_multi`` add
-about 1,200 cells. The worst path runs from the reply queue head through the
-side table and the purge compare of E1 into the walk count of the purge. The
+of 98.1 ps and no failing endpoint, in 151,692 cells and 53,424 um2. Of these,
+123 ``fakeregfile_128x64`` macros take about 33,800 um2 (51 for the three link
+RAM copies, 32 for the result RAM, 16 for the format RAM, 16 for the parked
+record RAM and 8 for the owner RAM), the enqueue side with its parked bits is
+57,551 cells and its reply queue 2,092, and the class table, serve sets and
+FIFO (``bbk_egress_drr``) are 70,961 cells. The backlog bits, their clears from
+the decision and the tree of ``backlog_multi`` add about 1,200 cells. The worst
+path runs from the reply queue head through the side table's class and the
+tail select of E1 into E2's old tail. The
 decision itself is not among the ten worst paths.
 
 The result and link RAM write data and the owner RAM addresses come from
