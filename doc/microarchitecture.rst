@@ -2485,7 +2485,7 @@ Bank         count  words x bits          events
 tracker      1      64 x 160              ``m_stat``, kinds ``FRAMES`` to ``NACKS``
 timeouts     1      64 x 32               ``m_timeout``
 results      a port 64 x 32               ``res_sent`` of the port
-discards     a port 64 x 32               ``discard`` of the port
+discards     a port 64 x 32               ``discard`` and purge counts of the port
 drops        a port 16 x 32               ``drop`` of the port, reasons 1 to 10
 ============ ====== ===================== ============================================
 
@@ -2521,9 +2521,10 @@ longer than a MODIFY.
 The other sources count nothing of the job between the commit and the clear.
 Its timeouts, results and discards after the commit come from rounds decided
 on the new entry, which take longer than nine cycles. Those of its earlier life
-are all counted within a few cycles of the end of its teardown (the last are
-egress discards of the purge, which wait in a queue of four), and a CREATE
-spends at least ``RECIP_SHIFT + 1`` cycles in the divider before it commits.
+are all counted within 65 cycles of the end of its teardown (the last is the
+purge count of each port, see Purge counts), and a CREATE spends at least
+``RECIP_SHIFT + 1`` cycles in the divider before it commits. A purge count
+that is still held when the clear comes is dropped by it.
 
 Updates need the RAM read port in every cycle at full rate, so a register read
 takes it from them:
@@ -2532,13 +2533,60 @@ takes it from them:
   pending bit (one a counter, in flops) and added by the next update of its row.
 - A read may take the port only when the event of that cycle finds its own
   counter not yet pending. Each refused cycle folds at least one pending bit and
-  no bit is set while the read waits, so the wait is bounded by the bank's
-  pending bits (320 in the tracker bank).
+  no bit is set while the read waits, other than by a held purge count, so the
+  wait is bounded by the bank's pending bits (320 in the tracker bank).
 - The read adds its row's pending bits and is forwarded like an update, so it
   returns the count of every event before the cycle in which it was granted.
 - A read of ``RESULTS`` or ``DISCARDS`` is granted only when all four port banks
   can give up the port in the same cycle, so the sum is a count that held at one
   cycle. Two add stages sum the words.
+
+Purge counts
+^^^^^^^^^^^^
+
+A purge counts the job's own discards on each egress port and offers them once,
+as ``purge_discard_count`` (``DISCARD_COUNT_W`` bits) for ``purge_discard_job``,
+held on ``purge_discard_valid`` until ``purge_discard_ready``. The purge does not
+finish until every port's count is taken. The port's discards bank takes the
+count into a holding register from which ready is driven, and later adds it to
+the job's row as one more operation through its pipeline, with the count in
+place of the increment. The add stage stays one 32-bit add, and the count
+never reaches the RAM address. Ports that offer in the same cycle use their own
+banks.
+
+The held count shares the read port with events and reads:
+
+- It takes the port by the rule that a read uses, when the event of that cycle
+  can be deferred into its pending bit.
+- It goes ahead of a read, so a read never passes a count that its bank holds.
+  A read of ``DISCARDS`` accepted after the purge has finished includes the
+  count.
+- The bank takes no count while a read of ``DISCARDS`` waits, so a read waits
+  for at most one count a bank.
+- A clear of the row drops a held count and kills one in the pipeline. Because
+  the clear is registered once on its way in and the count is not, a count
+  taken in the cycle of ``stat_clear_valid`` for its job is removed and one
+  taken a cycle later is kept, as for events.
+
+Every party has a bounded wait at full size:
+
+======================== ========================================================
+Party                    Longest wait
+======================== ========================================================
+event                    none, it is issued or deferred in its own cycle
+held purge count         64 refused cycles, one for each pending bit of the bank,
+                         so it takes the port within 65 cycles
+read of ``DISCARDS``     264 refused cycles (256 pending bits, and in each of the
+                         four banks one held count and the event that it defers),
+                         so it is granted within 265 cycles
+purge count offer        330 refused cycles, a held count of the port (65) and
+                         then one read of ``DISCARDS`` (265). When the port's
+                         previous count has left the bank, 265
+======================== ========================================================
+
+The other reads keep the bound of their banks' pending bits. The bound checkers
+assert the held count bound (``a_bulk_bound``), every read bound
+(``a_read_bound``) and the offer bound (``a_offer_bound``).
 
 In the synthesis build the RAM wrapper keeps arrays of up to 4,096 bits in
 flops, so only the tracker bank maps to macros there. The other banks are flop
@@ -2654,6 +2702,15 @@ job table           two jobs, one egress port     abc pdr, unbounded       Every
                                                                            epoch, which have writers of their own.
                                                                            ``bbk_job_table_sva``: ``a_trk_snapshot``,
                                                                            ``a_cfg_snapshot``, ``a_egr_snapshot``
+count bank          four rows of 8 bits, 3-bit    abc pdr, unbounded       A held purge count takes the port within five
+``bounds``          purge counts                                           cycles, a read is refused at most six times,
+                                                                           no count is taken while a read waits, and no
+                                                                           read passes a held count.
+                                                                           ``bbk_csr_count_bank_sva``: ``a_bulk_*``
+count bank          two rows of 4 bits, 2-bit     abc pdr, unbounded       Every read returns the reference count of its
+``counts``          purge counts                                           row as it stood in the grant cycle, or zero
+                                                                           after a clear of the row, with events, purge
+                                                                           counts and clears in any cycle
 bank ``forward``    one lane, four lines,         abc bmc3, 30 steps       Every write equals sequential
                     integer add, same-line                                 read-modify-write in issue order, a re-read
                     issues five cycles apart                               returns the newest value, and written words
@@ -2673,6 +2730,11 @@ one of its ranks, with a clear anywhere among them. The compare stage forwards
 the states of the three decisions ahead of it, so a decision with every
 forwarding path in use falls inside the window. The covers are reached within
 11 steps.
+
+The count bank harness grants a read only on yield, as the counters do, and
+starts the next read a cycle after a grant at the earliest. Its reference adds
+a purge count in the cycle after the bank takes it, the cycle in which the
+holding register meets the bank's clears.
 
 The job table proof writes one free bit into every field of each commit, so an
 entry that mixes two commits shows two values. It is built with one egress port,

@@ -94,11 +94,20 @@ module bbk_csr_count_bank_sva #(
     parameter ROWS   = 64,
     parameter ROW_W  = 6,
     parameter FIELDS = 1,
-    parameter WORD_W = 32
+    parameter WORD_W = 32,
+    parameter BULK_W = 1
 ) (
     input logic clk,
     input logic rst,
     input logic ev_valid,
+    input logic bulk_valid,
+    input logic bulk_ready,
+    input logic [ROW_W-1:0] bulk_row,
+    input logic [BULK_W-1:0] bulk_count,
+    input logic bulk_held_reg,
+    input logic bulk_issue,
+    input logic bulk_cleared,
+    input logic rd_wait,
     input logic rd_yield,
     input logic rd_grant,
     input logic rd_valid,
@@ -144,6 +153,97 @@ module bbk_csr_count_bank_sva #(
 
   c_deferred :
   cover property (@(posedge clk) disable iff (rst) issue_defer);
+
+  // BULK ADD
+  // A held count waits at most one cycle for each pending bit of its bank,
+  // because no read is granted while it is held and each cycle it waits folds
+  // a bit.
+  localparam int HELD_BOUND = ROWS * FIELDS + 1;
+
+  int held_cycles;
+
+  always_ff @(posedge clk) held_cycles <= (rst || !bulk_held_reg) ? 0 : held_cycles + 1;
+
+  a_bulk_quiet_in_reset :
+  assert property (@(posedge clk) rst |-> !bulk_ready);
+  a_bulk_offer_held :
+  assert property (@(posedge clk) disable iff (rst) bulk_valid && !bulk_ready
+      |=> bulk_valid && $stable(bulk_row) && $stable(bulk_count));
+  a_bulk_not_while_read_waits :
+  assert property (@(posedge clk) disable iff (rst) rd_wait |-> !bulk_ready);
+  a_bulk_ahead_of_read :
+  assert property (@(posedge clk) disable iff (rst) bulk_held_reg |-> !rd_grant && !rd_yield);
+  a_bulk_one_port_user :
+  assert property (@(posedge clk) disable iff (rst) bulk_issue |-> bulk_held_reg && !rd_grant);
+  a_bulk_event_deferred :
+  assert property (@(posedge clk) disable iff (rst) bulk_issue |-> !issue_update);
+  a_bulk_bound :
+  assert property (@(posedge clk) disable iff (rst) bulk_held_reg |-> held_cycles < HELD_BOUND);
+
+  c_bulk_defers_event :
+  cover property (@(posedge clk) disable iff (rst) bulk_issue && issue_defer);
+  c_bulk_cleared :
+  cover property (@(posedge clk) disable iff (rst) bulk_held_reg && bulk_cleared);
+  c_bulk_refused :
+  cover property (@(posedge clk) disable iff (rst) bulk_held_reg && !bulk_issue && !bulk_cleared);
+
+endmodule
+
+// COUNTER READS AND PURGE COUNTS
+// A read waits at most one cycle for each pending bit of the banks it needs,
+// plus two for each discards bank, whose held count can take the port once
+// and defer one more event. A purge count waits for a held count and then for
+// at most one read of DISCARDS.
+module bbk_csr_counters_sva #(
+    parameter PORTS = 4,
+    parameter JOBS  = 64
+) (
+    input logic clk,
+    input logic rst,
+    input logic wait_reg,
+    input logic want_tracker,
+    input logic want_timeout,
+    input logic want_results,
+    input logic want_discards,
+    input logic [PORTS-1:0] purge_discard_valid,
+    input logic [PORTS-1:0] purge_discard_ready
+);
+
+  localparam int TRACKER_KINDS = 5;
+  localparam int REASON_ROWS = 16;
+  localparam int DISCARDS_BOUND = PORTS * (JOBS + 2) + 1;
+  localparam int OFFER_BOUND = (JOBS + 1) + DISCARDS_BOUND;
+
+  int wait_cycles;
+  int read_bound;
+
+  always_ff @(posedge clk) wait_cycles <= (rst || !wait_reg) ? 0 : wait_cycles + 1;
+
+  always_comb begin
+    if (want_tracker) read_bound = TRACKER_KINDS * JOBS + 1;
+    else if (want_timeout) read_bound = JOBS + 1;
+    else if (want_results) read_bound = PORTS * JOBS + 1;
+    else if (want_discards) read_bound = DISCARDS_BOUND;
+    else read_bound = REASON_ROWS + 1;
+  end
+
+  a_read_bound :
+  assert property (@(posedge clk) disable iff (rst) wait_reg |-> wait_cycles < read_bound);
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_offer
+    int offer_cycles;
+
+    always_ff @(posedge clk) begin
+      offer_cycles <= (rst || !purge_discard_valid[p] || purge_discard_ready[p]) ? 0
+          : offer_cycles + 1;
+    end
+
+    a_offer_bound :
+    assert property (@(posedge clk) disable iff (rst) offer_cycles <= OFFER_BOUND);
+    c_offer_waits :
+    cover property (@(posedge clk) disable iff (rst) purge_discard_valid[p]
+        && !purge_discard_ready[p]);
+  end
 
 endmodule
 
@@ -370,21 +470,45 @@ bind bbk_csr_count_bank bbk_csr_count_bank_sva #(
     .ROWS  (ROWS),
     .ROW_W (ROW_W),
     .FIELDS(FIELDS),
-    .WORD_W(WORD_W)
+    .WORD_W(WORD_W),
+    .BULK_W(BULK_W)
 ) u_count_bank_sva (
-    .clk         (clk),
-    .rst         (rst),
-    .ev_valid    (ev_valid),
-    .rd_yield    (rd_yield),
-    .rd_grant    (rd_grant),
-    .rd_valid    (rd_valid),
-    .wr_en       (wr_en),
-    .wr_addr     (wr_addr),
-    .issue_update(issue_update),
-    .issue_defer (issue_defer),
-    .clear_valid (clear_valid),
-    .clear_row   (clear_row),
-    .valid_reg   (valid_reg)
+    .clk          (clk),
+    .rst          (rst),
+    .ev_valid     (ev_valid),
+    .bulk_valid   (bulk_valid),
+    .bulk_ready   (bulk_ready),
+    .bulk_row     (bulk_row),
+    .bulk_count   (bulk_count),
+    .bulk_held_reg(bulk_held_reg),
+    .bulk_issue   (bulk_issue),
+    .bulk_cleared (bulk_cleared),
+    .rd_wait      (rd_wait),
+    .rd_yield     (rd_yield),
+    .rd_grant     (rd_grant),
+    .rd_valid     (rd_valid),
+    .wr_en        (wr_en),
+    .wr_addr      (wr_addr),
+    .issue_update (issue_update),
+    .issue_defer  (issue_defer),
+    .clear_valid  (clear_valid),
+    .clear_row    (clear_row),
+    .valid_reg    (valid_reg)
+);
+
+bind bbk_csr_counters bbk_csr_counters_sva #(
+    .PORTS(PORTS),
+    .JOBS (JOBS)
+) u_counters_sva (
+    .clk                (clk),
+    .rst                (rst),
+    .wait_reg           (wait_reg),
+    .want_tracker       (want_tracker),
+    .want_timeout       (want_timeout),
+    .want_results       (want_results),
+    .want_discards      (want_discards),
+    .purge_discard_valid(purge_discard_valid),
+    .purge_discard_ready(purge_discard_ready)
 );
 
 bind bbk_job_table bbk_job_table_sva #(

@@ -1,10 +1,11 @@
-// Counter bank in RAM for one event source, with deferred events for reads.
+// Counter bank in RAM for one event source, with deferred events for reads and bulk adds.
 module bbk_csr_count_bank #(
     parameter ROWS    = 64,
     parameter ROW_W   = 6,
     parameter FIELDS  = 1,
     parameter FIELD_W = 1,
-    parameter VALUE_W = 32
+    parameter VALUE_W = 32,
+    parameter BULK_W  = 1
 ) (
     clk,
     rst,
@@ -13,14 +14,19 @@ module bbk_csr_count_bank #(
     ev_field,
     clear_valid,
     clear_row,
+    bulk_valid,
+    bulk_ready,
+    bulk_row,
+    bulk_count,
     rd_row,
+    rd_wait,
     rd_yield,
     rd_grant,
     rd_valid,
     rd_value
 );
 
-  localparam DELTA_W = 2;
+  localparam DELTA_W = BULK_W + 1;
   localparam WORD_W = FIELDS * VALUE_W;
 
   input wire clk;
@@ -30,7 +36,12 @@ module bbk_csr_count_bank #(
   input wire [FIELD_W-1:0] ev_field;
   input wire clear_valid;
   input wire [ROW_W-1:0] clear_row;
+  input wire bulk_valid;  // added to field 0 of its row
+  output wire bulk_ready;
+  input wire [ROW_W-1:0] bulk_row;
+  input wire [BULK_W-1:0] bulk_count;
   input wire [ROW_W-1:0] rd_row;
+  input wire rd_wait;  // a read waits for this bank
   output wire rd_yield;
   input wire rd_grant;
   output wire rd_valid;
@@ -39,7 +50,8 @@ module bbk_csr_count_bank #(
   // ROW STATE
   // A row reads as zero until its first write after reset or a clear, so the
   // RAM is never swept. An event that loses the read port to a register read
-  // is kept as a pending bit and folded into the next update of its row.
+  // or a bulk add is kept as a pending bit and folded into the next update of
+  // its row.
   reg [ROWS-1:0] valid_reg;
   reg [FIELDS-1:0] pending_reg[0:ROWS-1];
 
@@ -47,25 +59,55 @@ module bbk_csr_count_bank #(
   wire [FIELDS-1:0] rd_pending = pending_reg[rd_row];
   wire ev_cleared = clear_valid && (clear_row == ev_row);
 
-  // A read may take the port unless the event of this cycle finds its own
-  // counter already pending, which bounds the wait by the pending bits.
-  assign rd_yield = !ev_valid || !ev_pending[ev_field];
+  // A read or bulk add may take the port unless the event of this cycle finds
+  // its own counter already pending, which bounds the wait by the pending bits.
+  wire ev_yield = !ev_valid || !ev_pending[ev_field];
+
+  // BULK ADD
+  // A held bulk add goes ahead of any read, and no bulk add is taken while a
+  // read waits, so neither can hold the port from the other more than once.
+  reg bulk_held_reg;
+  reg [ROW_W-1:0] bulk_row_reg;
+  reg [BULK_W-1:0] bulk_count_reg;
+
+  wire bulk_cleared = clear_valid && (clear_row == bulk_row_reg);
+  wire bulk_issue = bulk_held_reg && ev_yield && !bulk_cleared;
+
+  assign bulk_ready = !rst && !bulk_held_reg && !rd_wait;
+  assign rd_yield   = ev_yield && !bulk_held_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      bulk_held_reg  <= 1'b0;
+      bulk_row_reg   <= {ROW_W{1'b0}};
+      bulk_count_reg <= {BULK_W{1'b0}};
+    end else if (bulk_valid && bulk_ready) begin
+      bulk_held_reg  <= 1'b1;
+      bulk_row_reg   <= bulk_row;
+      bulk_count_reg <= bulk_count;
+    end else if (bulk_issue || bulk_cleared) begin
+      bulk_held_reg <= 1'b0;
+    end
+  end
 
   // ISSUE
-  wire issue_update = ev_valid && !rd_grant && !ev_cleared;
-  wire issue_defer = ev_valid && rd_grant && !ev_cleared;
-  wire issue = issue_update || rd_grant;
-  wire [ROW_W-1:0] issue_row = rd_grant ? rd_row : ev_row;
+  wire take_port = rd_grant || bulk_issue;
+  wire issue_update = ev_valid && !take_port && !ev_cleared;
+  wire issue_defer = ev_valid && take_port && !ev_cleared;
+  wire issue = issue_update || take_port;
+  wire [ROW_W-1:0] issue_row = rd_grant ? rd_row : bulk_issue ? bulk_row_reg : ev_row;
   reg [FIELDS*DELTA_W-1:0] issue_delta;
   integer f;
 
   always @(*) begin
     for (f = 0; f < FIELDS; f = f + 1) begin
       if (rd_grant) begin
-        issue_delta[f*DELTA_W+:DELTA_W] = {1'b0, rd_pending[f]};
+        issue_delta[f*DELTA_W+:DELTA_W] = {{BULK_W{1'b0}}, rd_pending[f]};
+      end else if (bulk_issue) begin
+        issue_delta[f*DELTA_W+:DELTA_W] = (f == 0) ? {1'b0, bulk_count_reg} : {DELTA_W{1'b0}};
       end else begin
-        issue_delta[f*DELTA_W+:DELTA_W] = {1'b0, ev_pending[f]}
-            + {1'b0, (ev_field == f[FIELD_W-1:0])};
+        issue_delta[f*DELTA_W+:DELTA_W] = {{BULK_W{1'b0}}, ev_pending[f]}
+            + {{BULK_W{1'b0}}, (ev_field == f[FIELD_W-1:0])};
       end
     end
   end

@@ -102,10 +102,6 @@ module bbk_csr_counters #(
     ev_drop_reason_reg <= drop_reason;
   end
 
-  // PURGE DISCARDS
-  assign purge_discard_ready = {PORTS{1'b1}};
-  wire purge_discard_unused = |{purge_discard_valid, purge_discard_job, purge_discard_count};
-
   // READ REQUEST
   // The request waits until every bank it needs can give up its read port in
   // the same cycle, so a sum over ports is taken at one instant.
@@ -120,6 +116,7 @@ module bbk_csr_counters #(
   wire want_timeout = job_space_reg && (kind_reg == STAT_TIMEOUTS);
   wire want_results = job_space_reg && (kind_reg == STAT_RESULTS);
   wire want_discards = job_space_reg && (kind_reg == STAT_DISCARDS);
+  wire discards_wait = wait_reg && want_discards;
 
   wire tracker_yield;
   wire timeout_yield;
@@ -160,6 +157,8 @@ module bbk_csr_counters #(
   end
 
   // TRACKER AND TIMEOUT BANKS
+  wire tracker_bulk_unused;
+  wire timeout_bulk_unused;
   wire tracker_valid;
   wire [TRACKER_KINDS*VALUE_W-1:0] tracker_value;
   wire timeout_valid_out;
@@ -179,7 +178,12 @@ module bbk_csr_counters #(
       .ev_field   (ev_stat_kind_reg),
       .clear_valid(ev_clear_reg),
       .clear_row  (ev_clear_job_reg),
+      .bulk_valid (1'b0),
+      .bulk_ready (tracker_bulk_unused),
+      .bulk_row   ({JOB_W{1'b0}}),
+      .bulk_count (1'b0),
       .rd_row     (job_reg),
+      .rd_wait    (1'b0),
       .rd_yield   (tracker_yield),
       .rd_grant   (grant && want_tracker),
       .rd_valid   (tracker_valid),
@@ -200,7 +204,12 @@ module bbk_csr_counters #(
       .ev_field   (1'b0),
       .clear_valid(ev_clear_reg),
       .clear_row  (ev_clear_job_reg),
+      .bulk_valid (1'b0),
+      .bulk_ready (timeout_bulk_unused),
+      .bulk_row   ({JOB_W{1'b0}}),
+      .bulk_count (1'b0),
       .rd_row     (job_reg),
+      .rd_wait    (1'b0),
       .rd_yield   (timeout_yield),
       .rd_grant   (grant && want_timeout),
       .rd_valid   (timeout_valid_out),
@@ -208,6 +217,8 @@ module bbk_csr_counters #(
   );
 
   // PER-PORT BANKS
+  wire [PORTS-1:0] results_bulk_unused;
+  wire [PORTS-1:0] drops_bulk_unused;
   wire [PORTS-1:0] results_valid;
   wire [PORTS*VALUE_W-1:0] results_value;
   wire [PORTS-1:0] discards_valid;
@@ -234,7 +245,12 @@ module bbk_csr_counters #(
           .ev_field   (1'b0),
           .clear_valid(ev_clear_reg),
           .clear_row  (ev_clear_job_reg),
+          .bulk_valid (1'b0),
+          .bulk_ready (results_bulk_unused[g]),
+          .bulk_row   ({JOB_W{1'b0}}),
+          .bulk_count (1'b0),
           .rd_row     (job_reg),
+          .rd_wait    (1'b0),
           .rd_yield   (results_yield[g]),
           .rd_grant   (grant && want_results),
           .rd_valid   (results_valid[g]),
@@ -246,7 +262,8 @@ module bbk_csr_counters #(
           .ROW_W  (JOB_W),
           .FIELDS (1),
           .FIELD_W(1),
-          .VALUE_W(VALUE_W)
+          .VALUE_W(VALUE_W),
+          .BULK_W (DISCARD_COUNT_W)
       ) u_discards_bank (
           .clk        (clk),
           .rst        (rst),
@@ -255,7 +272,12 @@ module bbk_csr_counters #(
           .ev_field   (1'b0),
           .clear_valid(ev_clear_reg),
           .clear_row  (ev_clear_job_reg),
+          .bulk_valid (purge_discard_valid[g]),
+          .bulk_ready (purge_discard_ready[g]),
+          .bulk_row   (purge_discard_job[g*JOB_W+:JOB_W]),
+          .bulk_count (purge_discard_count[g*DISCARD_COUNT_W+:DISCARD_COUNT_W]),
           .rd_row     (job_reg),
+          .rd_wait    (discards_wait),
           .rd_yield   (discards_yield[g]),
           .rd_grant   (grant && want_discards),
           .rd_valid   (discards_valid[g]),
@@ -276,7 +298,12 @@ module bbk_csr_counters #(
           .ev_field   (1'b0),
           .clear_valid(1'b0),
           .clear_row  ({REASON_W{1'b0}}),
+          .bulk_valid (1'b0),
+          .bulk_ready (drops_bulk_unused[g]),
+          .bulk_row   ({REASON_W{1'b0}}),
+          .bulk_count (1'b0),
           .rd_row     (reason_reg),
+          .rd_wait    (1'b0),
           .rd_yield   (drops_yield[g]),
           .rd_grant   (grant && drops_want[g]),
           .rd_valid   (drops_valid[g]),

@@ -17,6 +17,9 @@ module tb_control;
   localparam WATCHDOG_CYCLES = 3_000_000;
   localparam DECIDE_BOUND = 64;
   localparam TEARDOWN_BOUND = 4096;
+  // A purge count waits for the port's held count (65 cycles) and then for one
+  // read of DISCARDS (265 cycles).
+  localparam OFFER_BOUND = 330;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -1328,6 +1331,10 @@ module tb_control;
   int window_worst = 0;
   int live_clears = 0;
   int clear_hits = 0;
+  int offers_taken = 0;
+  int offer_clear_hits = 0;
+  int offer_worst = 0;
+  int offers_refused = 0;
 
   function automatic longint live_value(int addr);
     if (addr >= H("BBK_JOB_BASE") + H("BBK_JOB_STRIDE") * JOBS) return 0;
@@ -1371,6 +1378,15 @@ module tb_control;
         if (res_sent_valid[p] && cleared) clear_hits++;
         cleared = stat_clear_valid && stat_clear_job == discard_job[p*JOB_W+:JOB_W];
         if (discard_valid[p] && !cleared) live_job[discard_job[p*JOB_W+:JOB_W]][STAT_DISCARDS]++;
+        cleared = stat_clear_valid && stat_clear_job == purge_discard_job[p*JOB_W+:JOB_W];
+        if (purge_discard_valid[p] && purge_discard_ready[p]) begin
+          offers_taken++;
+          if (cleared) offer_clear_hits++;
+          else begin
+            live_job[purge_discard_job[p*JOB_W+:JOB_W]][STAT_DISCARDS]
+                += purge_discard_count[p*DISCARD_COUNT_W+:DISCARD_COUNT_W];
+          end
+        end
         if (drop_valid[p] && drop_reason[p*DROP_W+:DROP_W] >= 1 && drop_reason[p*DROP_W+:DROP_W] <= 10)
           live_drop[p][drop_reason[p*DROP_W+:DROP_W]]++;
       end
@@ -1396,6 +1412,59 @@ module tb_control;
       end
     end
   end
+
+  // PURGE COUNTS
+  // Each port offers its count at a random delay and holds it until ready.
+  // One purge runs at a time, so every port of a purge names the same job.
+  task automatic offer_count(int port, int job, int count);
+    int waited = 0;
+    @(negedge clk);
+    purge_discard_valid[port] = 1'b1;
+    purge_discard_job[port*JOB_W+:JOB_W] = JOB_W'(job);
+    purge_discard_count[port*DISCARD_COUNT_W+:DISCARD_COUNT_W] = DISCARD_COUNT_W'(count);
+    @(posedge clk);
+    while (!purge_discard_ready[port] && waited <= OFFER_BOUND) begin
+      waited++;
+      @(posedge clk);
+    end
+    check(waited <= OFFER_BOUND, $sformatf("port %0d purge count accepted after %0d cycles",
+                                           port, waited));
+    if (waited > offer_worst) offer_worst = waited;
+    if (waited > 0) offers_refused++;
+    @(negedge clk);
+    purge_discard_valid[port] = 1'b0;
+    purge_discard_job[port*JOB_W+:JOB_W] = JOB_W'($urandom());
+    purge_discard_count[port*DISCARD_COUNT_W+:DISCARD_COUNT_W] = DISCARD_COUNT_W'($urandom());
+  endtask
+
+  function automatic int purge_count();
+    case ($urandom_range(0, 7))
+      0: return 0;
+      1: return (1 << DISCARD_COUNT_W) - 1;
+      2: return $urandom_range(1, (1 << DISCARD_COUNT_W) - 1);
+      default: return $urandom_range(1, 40);
+    endcase
+  endfunction
+
+  task automatic drive_purges(ref bit stop);
+    int job;
+    while (!stop) begin
+      job = hot_job();
+      for (int p = 0; p < PORTS; p++) begin
+        fork
+          automatic int port = p;
+          begin
+            if ($urandom_range(0, 3) != 0) begin
+              repeat ($urandom_range(0, 6)) @(negedge clk);
+              offer_count(port, job, purge_count());
+            end
+          end
+        join_none
+      end
+      wait fork;
+      repeat ($urandom_range(0, 12)) @(negedge clk);
+    end
+  endtask
 
   function automatic int hot_job();
     return ($urandom_range(0, 1) == 0) ? $urandom_range(0, 3) : $urandom_range(0, JOBS - 1);
@@ -1469,8 +1538,9 @@ module tb_control;
     int addr;
     int value;
     while (!stop) begin
-      case ($urandom_range(0, 5))
+      case ($urandom_range(0, 6))
         0, 1, 2: addr = job_reg($urandom_range(0, 3), $urandom_range(0, 7));
+        6: addr = job_reg(hot_job(), STAT_DISCARDS);
         3: addr = job_reg($urandom_range(0, JOBS - 1), $urandom_range(0, 7));
         4: addr = port_reg($urandom_range(0, PORTS - 1), 4 * $urandom_range(1, 10));
         default: begin
@@ -1501,14 +1571,19 @@ module tb_control;
       end
       race_reads(stop);
       churn_hot_jobs(6);
+      drive_purges(stop);
     join
     repeat (10) @(posedge clk);
     check(window_reads > 500, $sformatf("%0d racing reads", window_reads));
     check(live_clears >= 24 && clear_hits > 0, $sformatf(
           "%0d clears under traffic, %0d of them met a result event on the job", live_clears,
           clear_hits));
+    check(offers_taken > 1000 && offers_refused > 0, $sformatf(
+          "%0d purge counts taken, %0d of them after a wait", offers_taken, offers_refused));
     $display("full-rate counters: %0d racing reads, slowest %0d cycles, %0d clears",
              window_reads, window_worst, live_clears);
+    $display("purge counts: %0d taken, %0d waited, slowest %0d cycles, %0d met a clear of their job",
+             offers_taken, offers_refused, offer_worst, offer_clear_hits);
     for (int j = 0; j < JOBS; j++)
       for (int k = 0; k < 8; k++)
         expect_read(job_reg(j, k), live_job[j][k], $sformatf("full rate job %0d kind %0d", j, k));
@@ -2032,6 +2107,80 @@ module tb_control;
     teardown(20, "job 20");
   endtask
 
+  // PURGE COUNTS AGAINST RESET, EVENTS AND CLEARS
+  // A count offered through a reset is taken in the first cycle after it.
+  // Four ports then offer in one cycle while discard events hit the same job,
+  // and a CREATE's clear removes a count taken in its own cycle but keeps one
+  // taken in the next.
+  task automatic test_purge_counts();
+    job_t c;
+    longint expected;
+
+    // offer through a reset
+    @(negedge clk);
+    rst = 1'b1;
+    purge_discard_valid[3] = 1'b1;
+    purge_discard_job[3*JOB_W+:JOB_W] = JOB_W'(42);
+    purge_discard_count[3*DISCARD_COUNT_W+:DISCARD_COUNT_W] = DISCARD_COUNT_W'(1234);
+    repeat (3) begin
+      @(posedge clk);
+      check(purge_discard_ready == '0, "no purge count is taken in reset");
+    end
+    @(negedge clk);
+    rst = 1'b0;
+    @(posedge clk);
+    check(purge_discard_ready[3], "purge count taken in the first cycle after reset");
+    @(negedge clk);
+    purge_discard_valid[3] = 1'b0;
+    expect_read(job_reg(42, STAT_DISCARDS), 1234, "purge count offered through a reset");
+
+    // four ports in one cycle, with discard events on the job
+    @(negedge clk);
+    for (int p = 0; p < PORTS; p++) begin
+      purge_discard_valid[p] = 1'b1;
+      purge_discard_job[p*JOB_W+:JOB_W] = JOB_W'(40);
+      purge_discard_count[p*DISCARD_COUNT_W+:DISCARD_COUNT_W] = DISCARD_COUNT_W'(65535 - p);
+      discard_valid[p] = 1'b1;
+      discard_job[p*JOB_W+:JOB_W] = JOB_W'(40);
+    end
+    @(posedge clk);
+    check(purge_discard_ready == '1, "four purge counts taken in one cycle");
+    @(negedge clk);
+    purge_discard_valid = '0;
+    repeat (20) @(negedge clk);
+    discard_valid = '0;
+    expected = 4 * 65535 - 6 + 4 * 21;
+    expect_read(job_reg(40, STAT_DISCARDS), expected, "four purge counts and 84 events");
+    offer_count(2, 40, 7);
+    expect_read(job_reg(40, STAT_DISCARDS), expected + 7, "read right after a purge count");
+
+    // counts around a CREATE's clear
+    c = good_job(960, 4);
+    fork
+      create(c, 41, "CREATE of job 41 against purge counts");
+      begin
+        @(negedge clk);
+        while (!(stat_clear_valid && stat_clear_job == 41)) @(negedge clk);
+        purge_discard_valid[0] = 1'b1;
+        purge_discard_job[0+:JOB_W] = JOB_W'(41);
+        purge_discard_count[0+:DISCARD_COUNT_W] = DISCARD_COUNT_W'(500);
+        @(posedge clk);
+        check(purge_discard_ready[0] && stat_clear_valid, "purge count taken in the clear cycle");
+        @(negedge clk);
+        purge_discard_valid[0] = 1'b0;
+        purge_discard_valid[1] = 1'b1;
+        purge_discard_job[JOB_W+:JOB_W] = JOB_W'(41);
+        purge_discard_count[DISCARD_COUNT_W+:DISCARD_COUNT_W] = DISCARD_COUNT_W'(9);
+        @(posedge clk);
+        check(purge_discard_ready[1], "purge count taken in the cycle after the clear");
+        @(negedge clk);
+        purge_discard_valid[1] = 1'b0;
+      end
+    join
+    expect_read(job_reg(41, STAT_DISCARDS), 9, "the clear wins over a count of its own cycle only");
+    teardown(41, "job 41");
+  endtask
+
   // LOAD OF A JOB NEVER CREATED
   // Every shadow register is first written with ones, and LOAD must then fill
   // the entry and both templates with zeros.
@@ -2100,6 +2249,7 @@ module tb_control;
     test_counters_full_rate();
     test_short_reset();
     test_create_under_traffic();
+    test_purge_counts();
     check(decide_worst <= DECIDE_BOUND, $sformatf("worst decision %0d cycles", decide_worst));
     check(frame_mismatches == 0, $sformatf(
           "frame records of every job against the reference in every cycle, %0d landings (%0d mismatches)",
