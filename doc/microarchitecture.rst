@@ -2521,10 +2521,10 @@ longer than a MODIFY.
 The other sources count nothing of the job between the commit and the clear.
 Its timeouts, results and discards after the commit come from rounds decided
 on the new entry, which take longer than nine cycles. Those of its earlier life
-are all counted within 65 cycles of the end of its teardown (the last is the
-purge count of each port, see Purge counts), and a CREATE spends at least
-``RECIP_SHIFT + 1`` cycles in the divider before it commits. A purge count
-that is still held when the clear comes is dropped by it.
+are all counted, or held as a purge count (see Purge counts), by the end of its
+teardown, and a CREATE spends at least ``RECIP_SHIFT + 1`` cycles in the divider
+before it commits. A purge count that is still held when the clear comes is
+dropped by it.
 
 Updates need the RAM read port in every cycle at full rate, so a register read
 takes it from them:
