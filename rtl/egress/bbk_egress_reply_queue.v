@@ -41,8 +41,11 @@ module bbk_egress_reply_queue (
   output reg [COUNT_W-1:0] start_count;  // entries marked by the last purge start
   output wire arrival_count;
 
-  integer entry;
+  integer head_entry;
+  integer store_entry;
+  integer mark_entry;
   integer bit_index;
+  integer spent_entry;
 
   // STORAGE
   // Every pool entry is in the queue at most once, so 32 places never fill,
@@ -55,8 +58,8 @@ module bbk_egress_reply_queue (
 
   always @(*) begin
     head_data = {INDEX_W{1'b0}};
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      head_data = head_data | ({INDEX_W{head_reg == entry[INDEX_W-1:0]}} & store_reg[INDEX_W*entry+:INDEX_W]);
+    for (head_entry = 0; head_entry < ENTRIES; head_entry = head_entry + 1) begin
+      head_data = head_data | ({INDEX_W{head_reg == head_entry[INDEX_W-1:0]}} & store_reg[INDEX_W*head_entry+:INDEX_W]);
     end
   end
 
@@ -67,11 +70,11 @@ module bbk_egress_reply_queue (
   wire [INDEX_W-1:0] requeue_place = push_valid ? second_place : tail_reg;
 
   always @(posedge clk) begin
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      if (push_valid && (tail_reg == entry[INDEX_W-1:0])) begin
-        store_reg[INDEX_W*entry+:INDEX_W] <= push_index;
-      end else if (requeue_valid && (requeue_place == entry[INDEX_W-1:0])) begin
-        store_reg[INDEX_W*entry+:INDEX_W] <= requeue_index;
+    for (store_entry = 0; store_entry < ENTRIES; store_entry = store_entry + 1) begin
+      if (push_valid && (tail_reg == store_entry[INDEX_W-1:0])) begin
+        store_reg[INDEX_W*store_entry+:INDEX_W] <= push_index;
+      end else if (requeue_valid && (requeue_place == store_entry[INDEX_W-1:0])) begin
+        store_reg[INDEX_W*store_entry+:INDEX_W] <= requeue_index;
       end
     end
   end
@@ -95,6 +98,8 @@ module bbk_egress_reply_queue (
   // SPENT MARKS
   // Replies of the purged job are marked where they wait, so the purge need
   // not wait for them to reach E1, which pops only in cycles without a record.
+  // The queue never pops in the purge's first cycle (the reply queue hold),
+  // so the marks taken there need no compare with the head.
   // A mark made before the purge offers its count is counted there. One made
   // later is owed, and counted as an E1 discard when the entry leaves.
   reg [ENTRIES-1:0] in_queue_reg;
@@ -107,10 +112,10 @@ module bbk_egress_reply_queue (
   wire push_mark = push_valid & push_purged;
 
   always @(*) begin
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      popped[entry] = pop & (head_data == entry[INDEX_W-1:0]);
+    for (mark_entry = 0; mark_entry < ENTRIES; mark_entry = mark_entry + 1) begin
+      popped[mark_entry] = pop & (head_data == mark_entry[INDEX_W-1:0]);
     end
-    start_mark  = {ENTRIES{purge_start}} & in_queue_reg & purged_entry & ~popped;
+    start_mark  = {ENTRIES{purge_start}} & in_queue_reg & purged_entry;
     start_total = {COUNT_W{1'b0}};
     for (bit_index = 0; bit_index < ENTRIES; bit_index = bit_index + 1) begin
       start_total = start_total + {{(COUNT_W - 1) {1'b0}}, start_mark[bit_index]};
@@ -124,19 +129,19 @@ module bbk_egress_reply_queue (
       owed_reg <= {ENTRIES{1'b0}};
       start_count <= {COUNT_W{1'b0}};
     end else begin
-      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        if ((push_valid && (push_index == entry[INDEX_W-1:0])) ||
-            (requeue_valid && (requeue_index == entry[INDEX_W-1:0]))) begin
-          in_queue_reg[entry] <= 1'b1;
-        end else if (popped[entry]) begin
-          in_queue_reg[entry] <= 1'b0;
+      for (spent_entry = 0; spent_entry < ENTRIES; spent_entry = spent_entry + 1) begin
+        if ((push_valid && (push_index == spent_entry[INDEX_W-1:0])) ||
+            (requeue_valid && (requeue_index == spent_entry[INDEX_W-1:0]))) begin
+          in_queue_reg[spent_entry] <= 1'b1;
+        end else if (popped[spent_entry]) begin
+          in_queue_reg[spent_entry] <= 1'b0;
         end
-        if (popped[entry]) begin
-          spent_reg[entry] <= 1'b0;
-          owed_reg[entry]  <= 1'b0;
-        end else if (start_mark[entry] || (push_mark && (push_index == entry[INDEX_W-1:0]))) begin
-          spent_reg[entry] <= 1'b1;
-          owed_reg[entry]  <= ~purge_counting;
+        if (popped[spent_entry]) begin
+          spent_reg[spent_entry] <= 1'b0;
+          owed_reg[spent_entry]  <= 1'b0;
+        end else if (start_mark[spent_entry] || (push_mark && (push_index == spent_entry[INDEX_W-1:0]))) begin
+          spent_reg[spent_entry] <= 1'b1;
+          owed_reg[spent_entry]  <= ~purge_counting;
         end
       end
       start_count <= start_total;
