@@ -398,8 +398,10 @@ class Model:
         # the frames seen on each port
         self.holds = [(0, 0)]
         self.egress_spans = {}
-        # (port, latest loss cycle, job) of stale frames that will surely be discarded
-        self.stale = []
+        # (latest loss cycle, job) of stale frames that will surely be discarded, by port
+        self.stale = {}
+        # the earliest trigger at which each held port surely had every start place taken
+        self.port_full = {}
         self.deciding = None
         self.decide_due = 0
         self.deferred = []
@@ -770,7 +772,8 @@ class Model:
             for kind in range(len(rm.COUNTER_KINDS)):
                 self.counters[job][kind] = [0, 0]
             self.deferred = [item for item in self.deferred if item[1] != job]
-            self.stale = [record for record in self.stale if record[2] != job]
+            self.stale = {port: [record for record in records if record[1] != job]
+                          for port, records in self.stale.items()}
             return rm.RES_OK
         # modify
         if row["state"] != JOB_LIVE:
@@ -1011,6 +1014,7 @@ class Model:
         value, sat = round_value(alu_mode(entry), acc["groups"], entry["count"])
         self._close_round(state, state["slot"], self.decide_due if self.deciding is not None else cycle)
         acc["open"] = False
+        self._supersede(state, cycle)
         self._free_held(state, cycle)
         state["held"] = {"epoch": acc["epoch"], "seq": acc["seq"], "values": value,
                          "sat": acc["sat"] | sat, "error": acc.get("error", 0), "ready": cycle, "completed": cycle,
@@ -1273,6 +1277,41 @@ class Model:
         cell = self.counters[job][index]
         cell[0] = max(0, cell[0] - 1)
 
+    # NEWER ROUND OF A SLOT
+
+    def _supersede(self, state, cycle):
+        """A newer round of the slot completes, so the older round's result or partial, if it
+        still waits, gives its place to the new frame and is discarded. One seen to start by now
+        is kept. One that surely had not started is dropped from the predictions and counted in
+        DISCARDS once its port has drained. Any other may have started and is optional."""
+        held = state.get("held")
+        if held is None:
+            return
+        job = state["job"]
+        for item in held.get("frames", []):
+            if item.get("discardable") or item.get("discarded"):
+                continue
+            key = compare_key(item["port"], item["tuser"], item["bytes"])
+            if any(first <= cycle for first in self.egress_starts.get(key, [])):
+                continue
+            item["optional"] = True
+            item["discardable"] = True
+            item["discarded"] = True
+            self._uncount(job, "RESULTS")
+            self.count(job, "DISCARDS", 0, 1)
+            if self._surely_unstarted(item, cycle):
+                self._forget(item)
+                self.counters[job][rm.COUNTER_KINDS.index("RESULTS")][1] -= 1
+                self.stale.setdefault(item["port"], []).append((cycle, job))
+        held["frames"] = []
+
+    def _forget(self, item):
+        """Removes a prediction, searching from the newest, where a superseded frame sits."""
+        for index in range(len(self.egress) - 1, -1, -1):
+            if self.egress[index] is item:
+                del self.egress[index]
+                return
+
     # SLOT LOSS
 
     def _lose_slot(self, job, slot, due):
@@ -1297,7 +1336,7 @@ class Model:
                 self.egress.remove(item)
                 self.counters[job][rm.COUNTER_KINDS.index("RESULTS")][1] -= 1
                 self.count(job, "DISCARDS", 0, 1)
-                self.stale.append((item["port"], lost, job))
+                self.stale.setdefault(item["port"], []).append((lost, job))
                 self.notes.append(f"job {job} lost slot {slot} by cycle {lost} with its {item['kind']} of cycle "
                                   f"{item['trigger']} unstarted on port {item['port']}, which never sends it")
             else:
@@ -1320,23 +1359,38 @@ class Model:
     def _surely_unstarted(self, item, lost):
         """A held port starts at most 16 frames. When 16 frames that are sent in the end were
         waiting on it from more than REPLY_RACE cycles before the item, they have taken every
-        place, and the item cannot start before the port is released."""
-        since = self._held_since(item["port"], item["trigger"], lost)
+        place, and the item cannot start before the port is released. Started frames leave
+        only when sent, so the places stay taken for as long as the hold lasts, even after the
+        frames ahead have become optional."""
+        port = item["port"]
+        since = self._held_since(port, item["trigger"], lost)
         if since is None:
             return False
-        ahead = [other for other in self.egress if other is not item and other["port"] == item["port"]
-                 and not other["optional"] and other["trigger"] is not None
-                 and since <= other["trigger"] <= item["trigger"] - REPLY_RACE]
-        return len(ahead) >= STARTED_PER_PORT
+        full = self.port_full.get(port)
+        if full is not None and since <= full <= item["trigger"]:
+            return True
+        ahead = 0
+        for other in self.egress:
+            if other is not item and other["port"] == port and not other["optional"] \
+                    and other["trigger"] is not None and since <= other["trigger"] <= item["trigger"] - REPLY_RACE:
+                ahead += 1
+                if ahead >= STARTED_PER_PORT:
+                    if full is None or full < since or item["trigger"] < full:
+                        self.port_full[port] = item["trigger"]
+                    return True
+        return False
 
     def _settle_stale(self, cycle):
-        waiting = []
-        for port, lost, job in self.stale:
-            if self._drained(port, lost, cycle):
-                self.counters[job][rm.COUNTER_KINDS.index("DISCARDS")][0] += 1
-            else:
-                waiting.append((port, lost, job))
-        self.stale = waiting
+        for port, records in self.stale.items():
+            if not records or not self._drained(port, float("-inf"), cycle):
+                continue
+            waiting = []
+            for lost, job in records:
+                if cycle - DRAIN_QUIET >= lost:
+                    self.counters[job][rm.COUNTER_KINDS.index("DISCARDS")][0] += 1
+                else:
+                    waiting.append((lost, job))
+            self.stale[port] = waiting
 
     def _drained(self, port, after, cycle):
         start = cycle - DRAIN_QUIET
@@ -1365,6 +1419,7 @@ class Model:
         self.egress[-1]["job"] = state["job"]
         self.egress[-1]["slot"] = state["slot"]
         self.egress[-1]["format"] = form
+        held.setdefault("frames", []).append(self.egress[-1])
 
     def _send_partial(self, state, entry, cycle, kind, read_error=0):
         held = state["held"]
@@ -1379,6 +1434,8 @@ class Model:
         self.egress[-1]["slot"] = state["slot"]
         self.egress[-1]["job"] = state["job"]
         self.egress[-1]["format"] = form
+        if kind == "partial":
+            held.setdefault("frames", []).append(self.egress[-1])
 
     def _replay(self, state, entry, fields, optional):
         held = state["held"]
