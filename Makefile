@@ -28,6 +28,7 @@ UNITS := $(foreach dir,$(wildcard rtl/*/),$(if $(wildcard $(dir)$(notdir $(dir:/
 TB_UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 TOP_TESTS := $(shell [ -f dv/top/tests.list ] && awk '!/^[ \t]*(\#|$$)/ {print $$1}' dv/top/tests.list)
 SYN_TESTS := $(shell [ -f dv/top/syn.list ] && awk '!/^[ \t]*(\#|$$)/ {print $$1}' dv/top/syn.list)
+SMALL_TESTS := $(shell [ -f dv/top/small.list ] && awk '!/^[ \t]*(\#|$$)/ {print $$1}' dv/top/small.list)
 HAVE_TOP := $(and $(wildcard rtl/bbk_top.v),$(wildcard rtl/bbk_sim.f))
 
 # Prints the source files of a file list, following nested -f lines.
@@ -41,14 +42,14 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall +incdir+rtl rtl/lint.vlt
 SLANG_WAIVERS := $(shell sed -n 's|^// slang: *||p' rtl/lint.vlt)
 SLANG_LINT := $(SLANG) -q --std 1364-2005 -Wextra -Werror $(SLANG_WAIVERS) +incdir+rtl
 
-.PHONY: all ci lint test top-build top-syn-build coverage elab mutants formal model synth synth-timing synth-unit synth-lane-alu pnr pnr-unit clean
+.PHONY: all ci lint test top-build top-syn-build top-small-build coverage elab mutants formal model synth synth-timing synth-unit synth-lane-alu pnr pnr-unit clean
 all: ci
 
 # CI
 # The targets run side by side, each into a log of its own under build/ci, and every
 # log is printed whole once all have ended. Formal and mutants run at a lower
 # priority, because the top-level builds and tests set the length of a run. Mutants
-# wait for both top-level builds to end, so that their memory peaks do not meet.
+# wait for the top-level builds to end, so that their memory peaks do not meet.
 CI_TARGETS := lint test elab formal mutants coverage
 
 ci:
@@ -64,6 +65,7 @@ ci:
 	step formal nice -n 10 $(MAKE) --no-print-directory formal & \
 	{ step test $(MAKE) --no-print-directory test; $(if $(filter coverage,$(CI_TARGETS)),step coverage $(MAKE) --no-print-directory coverage;) } & \
 	{ $(PYTHON) dv/top/run.py build > /dev/null 2>&1; $(SYN_ENV) $(PYTHON) dv/top/run.py build > /dev/null 2>&1; \
+	  $(SMALL_ENV) $(PYTHON) dv/top/run.py build > /dev/null 2>&1; \
 	  step mutants nice -n 10 $(MAKE) --no-print-directory mutants; } & \
 	wait; \
 	failed=; \
@@ -131,15 +133,18 @@ UNIT_COVERAGE_FLAGS := $(if $(filter-out 0,$(BBK_COVERAGE)),--coverage-line dv/c
 # Testbenches are compiled at -O1 with long functions split, as the top-level one is
 # in dv/top/run.py, because g++ at -Os spends minutes on a few very long functions.
 UNIT_COMPILE_FLAGS := --output-split 5000 --output-split-cfuncs 1000 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
-TEST_RUNS := $(addprefix unit-,$(TB_UNITS)) $(addprefix top-,$(TOP_TESTS)) $(addprefix top-syn-,$(SYN_TESTS))
+TEST_RUNS := $(addprefix unit-,$(TB_UNITS)) $(addprefix top-,$(TOP_TESTS)) $(addprefix top-syn-,$(SYN_TESTS)) \
+  $(addprefix top-small-,$(SMALL_TESTS))
 RESULT_FILES := $(patsubst unit-%,build/unit/%.result,$(patsubst top-%,build/top/%.result,$(TEST_RUNS)))
-TOP_BUILD_OUTPUTS := $(if $(TOP_TESTS),build/top/build.out) $(if $(SYN_TESTS),build/top/syn-build.out)
+TOP_BUILD_OUTPUTS := $(if $(TOP_TESTS),build/top/build.out) $(if $(SYN_TESTS),build/top/syn-build.out) \
+  $(if $(SMALL_TESTS),build/top/small-build.out)
 
 test:
 	@[ -f dv/top/tests.list ] || echo "test: dv/top/tests.list does not exist yet, so only unit tests run"
 	@if [ -z "$(strip $(TEST_RUNS))" ]; then echo "0 passed, 0 failed"; echo "test: FAILED, no unit or top-level test found"; exit 1; fi
 	@rm -f $(RESULT_FILES) $(TOP_BUILD_OUTPUTS)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(if $(SYN_TESTS),top-syn-build) $(TEST_RUNS) SUMMARY_ONLY=1
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(if $(SYN_TESTS),top-syn-build) $(if $(SMALL_TESTS),top-small-build) \
+	  $(TEST_RUNS) SUMMARY_ONLY=1
 	@passed=0; failed=0; known=0; \
 	for output in $(TOP_BUILD_OUTPUTS); do \
 	  grep -q '^built ' $$output 2>/dev/null || { failed=$$((failed + 1)); echo "$$output: simulator build FAILED"; }; \
@@ -178,12 +183,14 @@ unit-%:
 
 # The top-level simulators are built once before the top-level tests and beside
 # the unit tests, because a build takes longer than one test's time limit. One
-# build reads rtl/bbk_sim.f with the behavioural RAM model. The other reads
+# build reads rtl/bbk_sim.f with the behavioural RAM model. The second reads
 # rtl/bbk_syn.f, whose RAM wrapper maps large arrays onto the register-file
 # macros, simulated from rtl/ram/models, and runs the tests of dv/top/syn.list.
-# A failed build is reported here, again by every test that runs on it, and by
-# make test.
+# The third reads rtl/bbk_sim.f at the sizes of the layout build and runs the
+# tests of dv/top/small.list. A failed build is reported here, again by every
+# test that runs on it, and by make test.
 SYN_ENV := BBK_DUT_F=rtl/bbk_syn.f BBK_TOP_BUILD=$(CURDIR)/build/top/_build_syn
+SMALL_ENV = BBK_TOP_SIZES="$(GATE_SIZES)" BBK_TOP_BUILD=$(CURDIR)/build/top/_build_small
 
 top-build:
 	@mkdir -p build/top; rm -f $${BBK_TOP_BUILD:-build/top/_build}/failed
@@ -196,6 +203,13 @@ top-syn-build:
 	@$(SYN_ENV) timeout $(BUILD_TIMEOUT) $(PYTHON) dv/top/run.py build > build/top/syn-build.out 2>&1 < /dev/null \
 	  && echo "top-syn-build: $$(tail -n 1 build/top/syn-build.out)" \
 	  || echo "top-syn-build: FAILED (exit $$?, see build/top/syn-build.out)"
+
+top-small-build:
+	@mkdir -p build/top; rm -f build/top/_build_small/failed
+	@if [ -z "$(GATE_SIZES)" ]; then echo "FAIL no VERILOG_TOP_PARAMS in syn/pnr/config.mk" > build/top/small-build.out; false; \
+	  else $(SMALL_ENV) timeout $(BUILD_TIMEOUT) $(PYTHON) dv/top/run.py build > build/top/small-build.out 2>&1 < /dev/null; fi \
+	  && echo "top-small-build: $$(tail -n 1 build/top/small-build.out)" \
+	  || echo "top-small-build: FAILED (exit $$?, see build/top/small-build.out)"
 
 # One test of dv/top/tests.list with its seed and plusargs: $(1) is the test,
 # $(2) the run's name under build/top and $(3) the build's environment.
@@ -216,6 +230,9 @@ endef
 
 top-syn-%: | top-syn-build
 	$(call top_test,$*,syn-$*,$(SYN_ENV))
+
+top-small-%: | top-small-build
+	$(call top_test,$*,small-$*,$(SMALL_ENV))
 
 top-%: | top-build
 	$(call top_test,$*,$*,)
