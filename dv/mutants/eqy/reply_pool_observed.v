@@ -25,8 +25,8 @@ module reply_pool_observed (
   output wire [PORTS-1:0] enq_valid;
   output wire [INDEX_W-1:0] enq_index;
   output wire [REPLY_W-1:0] enq_data;
-  input wire [2*PORTS-1:0] rel_valid;
-  input wire [2*PORTS*INDEX_W-1:0] rel_index;
+  input wire [3*PORTS-1:0] rel_valid;
+  input wire [3*PORTS*INDEX_W-1:0] rel_index;
   output wire [INDEX_W:0] occupancy;
   output wire reply_drop;
 
