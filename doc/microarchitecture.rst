@@ -1115,6 +1115,11 @@ Signal                         Dir    Width                        Meaning
 ``res_sent_job``               out    ``PORTS*JOB_W``
 ``discard_valid``              out    ``PORTS``                    pulse: a descriptor was discarded
 ``discard_job``                out    ``PORTS*JOB_W``
+``purge_discard_valid``        out    ``PORTS``                    the port's purge offers its discard count, held until
+                                                                   ready
+``purge_discard_ready``        in     ``PORTS``                    the port's ``DISCARDS`` bank takes the count
+``purge_discard_job``          out    ``PORTS*JOB_W``              the purged job
+``purge_discard_count``        out    ``PORTS*DISCARD_COUNT_W``    discards of the purge on the port, never zero
 ``reply_drop``                 out    1                            pulse: a reply found the pool full
 ============================== ====== ============================ ==========================================================
 
