@@ -735,15 +735,12 @@ cases below. Each item gives its best figure and reason.
 - The message model leaves out slot ranges above one, quota changes, teardown,
   sequence wrap and several jobs on one slot.
 - A round done record that finds both generations of its slot held by jobs
-  that have lost the slot is parked until one clears (design review D13). Three
-  limits of that design were found by reasoning and are not tested. A
-  teardown's purge sweeps every parked record of the port, about 3 cycles a
-  record on top of `SLOTS` cycles, so with nearly all 1,024 slots of a port
-  parked the sweep alone takes about 3,100 cycles of the 4,096-cycle teardown
-  bound. A parked record is injected only in a cycle without a round done
-  record of its port, so a port that receives a record in every cycle holds it
-  back, as it holds back a reply. While anything is parked on a port its idle
-  bypass is off, so a result there takes the queued path.
+  that have lost the slot is parked until one clears (design review D13). A
+  parked record is injected only in a cycle without a round done record of its
+  port and never while a purge runs, so a port that receives a record in every
+  cycle holds it back, as it holds back a reply. While anything is parked on a
+  port its idle bypass is off, so a result there takes the queued path. Found
+  by reasoning, not tested.
 - With the unit testbench's models of the tracker's check channel and the
   accumulator's re-reads stalling at random (check not ready one time in four,
   answers two to five cycles late, re-reads refused one time in three), a port
