@@ -464,6 +464,7 @@ installs).
 | A BF16 round of eight lines completing one and two cycles after two one-line rounds of its port | 50 cycles from its last contribution's `tlast` to its first beat (target 64), bit-exact | `make top-result_queued_round` |
 | Throughput tests with each ingress port offered 400 Gb/s or more | 6 of 14 top-level tests pass; `rate_beat_four_ports`, `rate_line_four_ports`, `rate_line_pace`, `stress_enable_edge` and `stress_udp_port_edge` miss the latency target, `rate_group_order`, `stress_line_pace` and `stress_group_order` miss the latency and idle-cycle targets, and `unit-acc_pace` misses its pace bound (see Port rate) | `make top-rate_line_pace` and the other tests of Port rate |
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, 325 rounds, no ingress stall cycle with or without the commits, teardowns finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
+| Teardown at a held port that receives a round in every cycle | 940 waiting results of the torn-down job: `TEARDOWN_DONE` 971 cycles after the command; about 940 parked records of another job on the port: 1,055 cycles (target 4,096 for both); `DISCARDS` exact, the other jobs bit-exact | `make top-teardown_busy_port`, `make top-teardown_busy_parked` |
 | Mutants | 38 deliberate one-line bugs, every row's test passing first on an unchanged copy: 34 killed, M006, M025 and M034 proved equivalent with eqy, M017 waived with its reason | `make mutants` |
 | Proofs, twelve tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps), the queue's RAM form equal to its flop form at depths 1 to 5 and 8 (unbounded, six tasks); 1 s to 1,174 s a task at low priority beside the tests | `make formal` |
 | Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | every unit meets 575 MHz, the closest the accumulator scheduler at +58.5 ps (see Units alone) | `make synth-unit` |
