@@ -1595,12 +1595,15 @@ purged list and ``SLOTS`` alone. It proceeds as follows:
 - In the first hold cycle every reply of the job other than a NACK in the reply
   queue is marked spent, from the in-queue bits and the side table's class and
   kind, and such a reply that arrives later in the purge is marked as it is
-  pushed. A spent reply leaves the queue at the head without a link, and its
-  pool entry is returned then (``rel_valid``). The purge counts it when it is
-  marked, so it never waits for the pop, which comes only in a cycle without a
-  record. A reply marked while the count is offered is owed instead, and is
-  counted as an E1 discard when it leaves. Its pool entry stays in use until
-  then, so its index is never pushed again while it is still in the queue.
+  pushed. A reply already spent is not marked again by a later purge of the
+  same job. A spent reply leaves the queue at the head without a link, also in
+  a cycle in which E1 holds a record, and its pool entry is returned then
+  (``rel_valid``). The purge counts it when it is marked, so it never waits for
+  the pop. A spent reply behind a live one leaves only after it, and a live
+  reply at the head waits for a cycle without a record. A reply marked while
+  the count is offered is owed instead, and is counted as an E1 discard when it
+  leaves in a cycle without a record. Its pool entry stays in use until then,
+  so its index is never pushed again while it is still in the queue.
 - The walk reads the detached list through link copy 2, alternating between the
   strands in list order, so it visits one descriptor a cycle while the serve
   sets go on deciding for the other classes. A result or partial is discarded

@@ -328,7 +328,9 @@ module bbk_egress_enq #(
   wire [INDEX_W-1:0] rq_head;
   wire rq_spent;
   wire rq_owed;
-  wire rq_pop = rq_valid & ~e1_valid_reg & ~rq_hold;
+  // A spent head that is not owed makes no link and no discard event, so it
+  // leaves beside a record and its pool entry returns at once.
+  wire rq_pop = rq_valid & ~rq_hold & (~e1_valid_reg | (rq_spent & ~rq_owed));
   wire enq_purged = purge_running & (enq_kind != KIND_NACK) & (enq_class == purge_class);
 
   bbk_egress_reply_queue u_reply_queue (

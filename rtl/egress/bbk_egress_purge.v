@@ -189,7 +189,7 @@ module bbk_egress_purge #(
   wire count_wanted = (count_reg != {DISCARD_COUNT_W{1'b0}}) | (count_add != {DISCARD_COUNT_W{1'b0}});
 
   always @(posedge clk) begin
-    if (purge_valid) begin
+    if (rst | purge_valid) begin
       count_reg <= {DISCARD_COUNT_W{1'b0}};
     end else if (purge_counting) begin
       count_reg <= count_reg + count_add;
@@ -225,7 +225,9 @@ module bbk_egress_purge #(
   end
 
   always @(posedge clk) begin
-    if (purge_valid) begin
+    if (rst) begin
+      purge_job_reg <= {JOB_W{1'b0}};
+    end else if (purge_valid) begin
       purge_job_reg <= purge_job;
     end
   end

@@ -115,7 +115,7 @@ module bbk_egress_reply_queue (
     for (mark_entry = 0; mark_entry < ENTRIES; mark_entry = mark_entry + 1) begin
       popped[mark_entry] = pop & (head_data == mark_entry[INDEX_W-1:0]);
     end
-    start_mark  = {ENTRIES{purge_start}} & in_queue_reg & purged_entry;
+    start_mark  = {ENTRIES{purge_start}} & in_queue_reg & purged_entry & ~spent_reg;
     start_total = {COUNT_W{1'b0}};
     for (bit_index = 0; bit_index < ENTRIES; bit_index = bit_index + 1) begin
       start_total = start_total + {{(COUNT_W - 1) {1'b0}}, start_mark[bit_index]};
