@@ -640,3 +640,23 @@ T5   A sweep that waits at a slot while a record of the slot  high     Found in 
      result there every three cycles (the two copies of a              parks in E2, and E0 and E1 see the drop's
      slot alternate, each at most every ``LINE_SPACING``).             clear, so the sweep never waits.
 ==== ======================================================== ======== ============================================ ========================================
+
+The review of these fixes found the cases below.
+
+==== ======================================================== ======== ============================================ ========================================
+ID   Failing case                                             Severity Fix                                          Covered by
+==== ======================================================== ======== ============================================ ========================================
+T6   A replay of job J waits in the reply queue while a       high     A spent reply is not marked again, and a     unit egress_purge (second purge of a
+     record arrives every cycle. TEARDOWN of J marks and               spent head that is not owed leaves beside a  job, pool entries back beside records)
+     counts it. J is created again and torn down again, and            record, returning its pool entry at once.
+     the reply, still queued and spent, is counted a second
+     time. The spent replies also keep their pool entries,
+     so later replies of every job find the pool full.
+T7   A record is parked on port 3, which holds, and five      medium   None yet. A sweep of the purged job's own    none; listed in Known issues
+     TEARDOWN commands of jobs with nothing on any port are            parked records alone, not of every slot,
+     written back to back. Teardowns run one at a time and             would be needed.
+     each purge sweeps every slot, about 1,046 cycles each,
+     so the fifth ends about 5,100 cycles after its command.
+T8   ``count_reg`` and ``purge_job_reg`` of the purge are not low      Both are reset.                              reset of the scheduler in unit tests
+     reset, although the count chooses the next phase.
+==== ======================================================== ======== ============================================ ========================================

@@ -742,6 +742,24 @@ cases below. Each item gives its best figure and reason.
   cycle holds it back, as it holds back a reply. While anything is parked on a
   port its idle bypass is off, so a result there takes the queued path. Found
   by reasoning, not tested.
+- A port held while one slot completes several rounds in quick succession,
+  then released soon after the last of them is decided, sends an older round
+  beside the newest one and counts one discard too few (`make
+  top-rewrite_held_slot` and `top-small-rewrite_held_slot`, rounds 2 and 3 of
+  four sent). A release 100 cycles or more after the last decision sends only
+  the newest round. Not diagnosed in the RTL.
+- Teardowns run one at a time, and a purge sweeps every slot of a port while
+  any record is parked there, whichever job it belongs to. Four or more
+  TEARDOWN commands written back to back while a record is parked on a port
+  therefore miss the 4,096-cycle bound for the last of them (about 1,046
+  cycles each, so the fifth ends about 5,100 cycles after its own command).
+  Found by review and shown with a scratch testbench of the scheduler, not by a
+  test of the project. A single teardown, or two back to back, stays within
+  the bound.
+- A spent reply of a torn-down job behind a live reply in the reply queue
+  leaves, and returns its pool entry, only after the live reply, which waits
+  for a cycle without an arriving record. While a port receives a record in
+  every cycle such entries stay in use after the teardown.
 - With the unit testbench's models of the tracker's check channel and the
   accumulator's re-reads stalling at random (check not ready one time in four,
   answers two to five cycles late, re-reads refused one time in three), a port
