@@ -186,7 +186,10 @@ module bbk_egress_purge #(
       {{(DISCARD_COUNT_W - 1) {1'b0}}, dead_leave} + {{(DISCARD_COUNT_W - 1) {1'b0}}, sweep_drop} +
       {{(DISCARD_COUNT_W - 1) {1'b0}}, spent_arrival} +
       {{(DISCARD_COUNT_W - INDEX_W - 1) {1'b0}}, spent_start_count};
-  wire count_wanted = (count_reg != {DISCARD_COUNT_W{1'b0}}) | (count_add != {DISCARD_COUNT_W{1'b0}});
+  // Read only with walk_done, when the walk, the dead entries and the sweep
+  // have ended and a spent reply arriving is the one discard left to add, so
+  // the sum stays off the path to purge_busy.
+  wire count_wanted = (count_reg != {DISCARD_COUNT_W{1'b0}}) | spent_arrival;
 
   always @(posedge clk) begin
     if (rst | purge_valid) begin
