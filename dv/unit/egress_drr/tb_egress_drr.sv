@@ -1939,6 +1939,107 @@ module tb_egress_drr #(
                     u_dut.occupancy_unused));
   endtask
 
+  // A SPENT REPLY AND A SECOND PURGE
+  // A replay of job 3 waits in the reply queue while job 5's stream runs. Job 3
+  // is torn down, created again with nothing sent and torn down again, all
+  // beside the stream. The first purge counts the replay and the second
+  // counts nothing, because a spent reply is not the second life's discard.
+  task automatic test_purge_spent_twice();
+    int expect_results[JOBS], first_count;
+    clear_case();
+    setup_job(3, 1, 1500);
+    setup_job(5, 1, 1500);
+    for (int j = 0; j < JOBS; j++) expect_results[j] = 0;
+    ready_percent = 0;
+    repeat (20) @(posedge clk);
+    rewrite_start();
+    reply_queue.push_back(replay_record(3));
+    repeat (50) @(posedge clk);
+    check(int'(u_dut.g_port[PORT].u_sched.u_enq.u_reply_queue.count_reg) == 1,
+          $sformatf("spent reply, second purge: %0d replies wait in the reply queue, expected 1",
+                    u_dut.g_port[PORT].u_sched.u_enq.u_reply_queue.count_reg));
+
+    // first life ends
+    purge_measured(3, "spent reply, first purge", 64);
+    repeat (50) @(posedge clk);
+    first_count = discards_seen[3];
+
+    // second life, nothing sent
+    job_down[3] <= 1'b0;
+    repeat (100) @(posedge clk);
+    discards_seen[3] = 0;
+    purge_measured(3, "spent reply, second purge", 64);
+    repeat (50) @(posedge clk);
+    $display("spent reply, second purge: %0d discards of job 3 in its first life and %0d in its second",
+             first_count, discards_seen[3]);
+    check(first_count == 1, $sformatf("spent reply, first purge: %0d discards of job 3, expected 1", first_count));
+    check(discards_seen[3] == 0,
+          $sformatf("spent reply, second purge: %0d discards of job 3's second life, expected 0", discards_seen[3]));
+
+    // drain
+    rewrite_stream = 1'b0;
+    wait_records();
+    job_down[3] <= 1'b0;
+    ready_percent = 100;
+    expect_results[5] = 64 + rewrite_issued;
+    wait_sent("spent reply, second purge", expect_results, 0, 30000);
+    check(sent_results[3] == 0 && u_dut.occupancy_unused == 0,
+          $sformatf("spent reply, second purge: job 3 sent %0d results, %0d pool entries in use", sent_results[3],
+                    u_dut.occupancy_unused));
+  endtask
+
+  // POOL ENTRIES OF SPENT REPLIES BESIDE RECORDS
+  // 31 replays of job 3 hold all but one of the 32 pool entries when job 3 is
+  // torn down beside job 5's stream. The spent replies leave the queue while
+  // the stream still runs, so their entries are free within 64 cycles of the
+  // request and the eight replays of job 1 that follow are all taken.
+  task automatic test_purge_pool_beside_records();
+    int expect_results[JOBS], drops_before, start, in_use;
+    clear_case();
+    setup_job(1, 1, 1500);
+    setup_job(3, 1, 1500);
+    setup_job(5, 1, 1500);
+    for (int j = 0; j < JOBS; j++) expect_results[j] = 0;
+    ready_percent = 0;
+    repeat (20) @(posedge clk);
+    rewrite_start();
+    for (int k = 0; k < 31; k++) reply_queue.push_back(replay_record(3));
+    repeat (50) @(posedge clk);
+    check(int'(u_dut.g_port[PORT].u_sched.u_enq.u_reply_queue.count_reg) == 31 && u_dut.occupancy_unused == 31,
+          $sformatf("pool beside records: %0d replies queued and %0d pool entries in use, expected 31 and 31",
+                    u_dut.g_port[PORT].u_sched.u_enq.u_reply_queue.count_reg, u_dut.occupancy_unused));
+
+    // teardown, then wait for the entries
+    drops_before = drops;
+    start = cycle;
+    purge_measured(3, "pool beside records", 64);
+    while (u_dut.occupancy_unused != 0 && cycle - start < 64) @(posedge clk);
+    in_use = int'(u_dut.occupancy_unused);
+    $display("pool beside records: %0d pool entries in use %0d cycles after the purge request", in_use,
+             cycle - start);
+    check(in_use == 0, $sformatf("pool beside records: %0d pool entries in use 64 cycles after the purge request",
+                                 in_use));
+
+    // replies of another job
+    for (int k = 0; k < 8; k++) reply_queue.push_back(replay_record(1));
+    repeat (50) @(posedge clk);
+    check(drops == drops_before, $sformatf("pool beside records: %0d of 8 replays of job 1 dropped",
+                                           drops - drops_before));
+
+    // drain
+    rewrite_stream = 1'b0;
+    wait_records();
+    job_down[3] <= 1'b0;
+    ready_percent = 100;
+    expect_results[1] = 8;
+    expect_results[3] = 31;
+    expect_results[5] = 64 + rewrite_issued;
+    wait_sent("pool beside records", expect_results, 0, 30000);
+    check(sent_results[3] == 0 && u_dut.occupancy_unused == 0,
+          $sformatf("pool beside records: job 3 sent %0d results, %0d pool entries in use", sent_results[3],
+                    u_dut.occupancy_unused));
+  endtask
+
   initial begin
     for (int p = 0; p < PORTS; p++) begin
       rd_pipe[p] = '0;
@@ -1958,6 +2059,8 @@ module tb_egress_drr #(
       test_purge_parked_rewrites();
       test_purge_queued_replies();
       test_purge_nacks_beside_replies();
+      test_purge_spent_twice();
+      test_purge_pool_beside_records();
     end else if (REUSE_ONLY != 0) begin
       test_slot_reuse();
       test_reuse_teardown();
