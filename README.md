@@ -742,6 +742,13 @@ cases below. Each item gives its best figure and reason.
   cycle holds it back, as it holds back a reply. While anything is parked on a
   port its idle bypass is off, so a result there takes the queued path. Found
   by reasoning, not tested.
+- `make synth` at full size has not been run to its end on the RTL with the
+  teardown rework. The block figures under Synthesis and Measured results are
+  of commit 4dc4a5c. A run on commit 8ee7282 reached the netlist (4,800,406
+  cells, 2,169,644 um2) and stopped before its timing step, and the later
+  fixes of the reply queue and the purge phase changed the scheduler again.
+  `make synth-unit UNIT=bbk_egress_sched` on the released RTL meets 575 MHz
+  (+85.8 ps, worst path from `enq_valid` to `purge_busy`).
 - A port held while one slot completes several rounds in quick succession,
   then released soon after the last of them is decided, sends an older round
   beside the newest one and counts one discard too few (`make
