@@ -778,7 +778,10 @@ TEARDOWN   The job must be live. It is dead for admission at once, so later fram
            free, and the job becomes free. ``INT_STATUS.TEARDOWN_DONE`` is set then,
            and from then on ``DISCARDS`` of the job counts every frame that the
            teardown discarded. Every slot is free within 4,096 cycles of the
-           command, whatever other jobs send to any port. Whether a result
+           command, whatever other jobs send to any port and however many
+           TEARDOWN commands were written before it. ``TEARDOWN_DONE`` is one
+           bit for every teardown, and ``JOB_DOWN`` tells which have ended.
+           Whether a result
            or partial whose round is not yet result-ready when the command takes
            effect is sent, and whether ``DISCARDS`` counts it when it is not, is
            free.
