@@ -652,11 +652,12 @@ T6   A replay of job J waits in the reply queue while a       high     A spent r
      the reply, still queued and spent, is counted a second
      time. The spent replies also keep their pool entries,
      so later replies of every job find the pool full.
-T7   A record is parked on port 3, which holds, and five      medium   None yet. A sweep of the purged job's own    none; listed in Known issues
-     TEARDOWN commands of jobs with nothing on any port are            parked records alone, not of every slot,
-     written back to back. Teardowns run one at a time and             would be needed.
-     each purge sweeps every slot, about 1,046 cycles each,
-     so the fifth ends about 5,100 cycles after its command.
+T7   A record is parked on port 3, which holds, and five      medium   The purge drops every parked record of its   unit egress_purge (quiet purges beside a
+     TEARDOWN commands of jobs with nothing on any port are            job at once in its first hold cycle, from    parked record, parked records of several
+     written back to back. Teardowns run one at a time and             the job of each parked record kept in flops  jobs, drop races, mixed parked slots);
+     each purge sweeps every slot, about 1,046 cycles each,            beside its bit, and counts the drop before   drop assertions in the scheduler checker
+     so the fifth ends about 5,100 cycles after its command.           the walk. A purge's length no longer
+                                                                       depends on the slots or on parked records.
 T8   ``count_reg`` and ``purge_job_reg`` of the purge are not low      Both are reset.                              reset of the scheduler in unit tests
      reset, although the count chooses the next phase.
 ==== ======================================================== ======== ============================================ ========================================

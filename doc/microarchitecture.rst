@@ -1144,7 +1144,7 @@ The module is split as follows:
 
 - ``bbk_egress_enq``: the round done register, the reply side table, the
   enqueue pipeline, the tails, the queued bit of each result id, the owner
-  compare, and the parked records with their injection and purge sweep.
+  compare, and the parked records with their injection and the purge drop.
 - ``bbk_egress_reply_queue``: the reply queue and the spent marks that a purge
   leaves on it.
 - ``bbk_egress_drr``: the class table, the two serve sets, the active FIFO and
@@ -1237,8 +1237,7 @@ owner RAM                 ``SLOTS`` x 18 (job of each      E2, at the slot (flop
                           generation and of the parked
                           record)
 parked record RAM         ``SLOTS`` x ``DONE_W``           E2, at the slot (flop)     at the injection candidate
-                                                                                      (flop), or at the sweep pointer
-                                                                                      (flop) while a purge sweeps
+                                                                                      (flop)
 reply RAM                 32 x ``REPLY_W``                 ``enq_*``, at the index    D1, at the decided id (flop)
                                                            (flop)
 format RAM                ``2 * SLOTS`` x ``FORMAT_W``     E2, at the generation and  take, at the taken id
@@ -1251,10 +1250,16 @@ tails, flops              65 x (2 x 12 + 1)                E1, read and written 
                                                            one cycle
 queued bits, flops        ``2 * SLOTS``                    E2 set, take clear         E0, at the slot (flop), both
                                                                                       generations, and the sweep
-parked bits, flops        ``SLOTS``, and a count           E1 set and clear,          E0, the clears, the sweep and
-                                                           injection and sweep clear  the candidate
+parked bits, flops        ``SLOTS``, and a count           E1 set and clear,          E0, the clears, the drop, the
+                                                           injection and drop clear   sweep and the candidate
+parked jobs, flops        ``SLOTS`` x 6 (job of the        E1 park, at the slot       the drop, every slot at once
+                          parked record), 6 x 1,024 flops
+                          and 1,024 six-bit compares a
+                          port at full size
+drop count, flops         ``SLOTS / 32`` x 6 (group        the drop and the cycle     purge count, parked count
+                          counts), and a total of 11       after it
 purge count, flops        ``DISCARD_COUNT_W``              walk, dead entries, spent  ``purge_discard_count``
-                                                           replies, sweep drops
+                                                           replies, drop count
 class table, flops        65 x 79 (count, strand,          write-back and E2          load, at the FIFO head (flop)
                           deficit, two strand heads with
                           charges), active bit
@@ -1529,7 +1534,8 @@ Live jobs' ranges never overlap, so a record that finds both generations of its
 slot queued for other jobs finds two results that will fail their checks. We
 keep the record aside rather than drop it. It is written into the parked record
 RAM at its slot in E2, its job goes into the parked field of the owner word, and
-the slot's parked bit is set. A slot holds at most one parked record, so any
+the slot's parked bit is set, with the job kept in flops beside it for the purge
+drop. A slot holds at most one parked record, so any
 number of owner changes while a port holds needs no more storage. The parked
 bit is read in E0 beside the queued bits, and E1 takes a park or a link of the
 same slot in E2 into account, as it does for the owner word.
@@ -1614,23 +1620,26 @@ purged list and ``SLOTS`` alone. It proceeds as follows:
   which a dead entry leaves, because both use the queued bit clear and the
   purge's pool return, so a list of ``n`` descriptors is walked in at most
   ``n + 4`` cycles.
-- When a record is parked as the purge starts, the sweep visits every slot
-  once, one a cycle, and drops each parked record of the purged job (see Purge
-  sweep). Parked records of other jobs stay parked and are injected after the
-  purge as usual.
-- Every discard of the walk, the dead entries, the spent replies and the sweep
-  is of the purged job. They are summed in the purge count. Once the walk, the
-  dead entries and the sweep have ended, a count other than zero is offered on
-  ``purge_discard_*`` and held with its job until ``purge_discard_ready``. The
-  counters add it to the job's ``DISCARDS`` for the port.
+- In the first hold cycle every parked record of the purged job is dropped at
+  once, and the drop is counted by the detach (see Purge drop). Parked records
+  of other jobs stay parked and are injected after the purge as usual.
+- Every discard of the walk, the dead entries, the spent replies and the drop
+  is of the purged job. They are summed in the purge count. Once the walk and
+  the dead entries have ended and the drop is counted, a count other than zero
+  is offered on ``purge_discard_*`` and held with its job until
+  ``purge_discard_ready``. The counters add it to the job's ``DISCARDS`` for
+  the port.
 - ``purge_busy`` falls when the walk has ended, no dead entry is left, the
-  sweep has ended and the count has been taken or is zero.
+  drop is counted and the count has been taken or is zero.
 
 A list holds at most ``2 * SLOTS + 32`` descriptors, so at full size the walk
-ends within 2,088 cycles of ``purge_valid`` and the sweep within ``SLOTS + 3``.
-The purge then waits only for the counters. The count takes at most three
-discards a cycle after the 32 spent replies of the start, so 16 bits never
-overflow.
+ends within 2,088 cycles of ``purge_valid``. The purge then waits only for the
+counters. Its length is set by the purged job's own list and not by the slots
+or by the records parked on the port, so teardowns written back to back are
+bounded by their own lists. A purge with nothing to walk and nothing to count
+lowers ``purge_busy`` four cycles after ``purge_valid``. The count takes the
+drop (at most ``SLOTS``) and the 32 spent replies of the start, and at most
+three discards a cycle after, so 16 bits never overflow.
 
 Discard events of E1 (a record of a job tearing down, a rewrite, a parked
 record whose place is taken, an owed spent reply) go through the four-entry
@@ -1638,48 +1647,58 @@ discard queue, and the builder's discards (``bld_discard_*``) go first on
 ``discard_valid``. Pool entries return through three release ports of each
 port: the builder, E1 and the purge. Class 64 is never purged.
 
-Purge sweep
-"""""""""""
+Purge drop
+""""""""""
 
-The sweep borrows the parked record RAM's read port, which no injection uses
-while a purge runs. Each slot takes three steps, a cycle apart, and a new slot
-starts every cycle:
+Each slot's parked bit has the job of its record beside it in flops, written
+with the bit when a record parks in E1. A record that takes a parked one's
+place either parks and writes its own job, or links and clears the bit, so no
+other write is needed. In the first hold cycle (``purge_start``) every parked
+bit whose job equals the purged job is cleared. No record of the job parks once
+its ``job_down`` is set, which is no later than ``purge_valid``, so the set is
+complete in that cycle and stays empty for the rest of the purge. The compares
+read copies of the start and the job, loaded from ``purge_valid`` and
+``purge_job``, so that their load stays off the purge's own registers, which
+the spent reply count and ``purge_busy`` read.
 
-======= =====================================================================
-Step    Work
-======= =====================================================================
-read    The parked record RAM is read at the sweep pointer (a flop).
-compare The record's job is compared with the purged job, and the parked bit
-        is read at the registered slot. Both are registered.
-drop    The parked bit is cleared and the discard counted.
-======= =====================================================================
+The dropped records are counted by an adder tree over the drop vector:
 
-Records of one slot can reach the port three cycles apart, because the two
-copies of a slot alternate and each copy's line takes an add at most every
-``LINE_SPACING`` (5) cycles. A sweep that waited for a few quiet cycles at a
-slot could therefore wait without end behind a job that keeps rewriting its
-result there. We forward the records instead:
+======= ===============================================================================
+Cycle   Work
+======= ===============================================================================
+hold 1  The bits are cleared. The count of each group of 32 slots is registered, and
+        so is the exclusion of a record in E1 (below).
+hold 2  The sum of the group counts, less the exclusion, is registered.
+detach  The sum is added to the purge count and taken off the parked count.
+======= ===============================================================================
 
-- A park of the slot written in E2 in the cycle of the read or of the compare
-  is not yet in the word read. No record of the purged job parks once its
-  ``job_down`` is set, which is no later than ``purge_valid``, so the compare
-  takes such a slot as parked by another job.
-- A record in E1 in the cycle of the compare may take the parked record's
-  place, and then counts it. It is in E2 at the drop, as a link or a park, and
-  the drop is given up.
-- A record in E1 at the drop read the parked bit in E0 before the drop, and one
-  in E0 reads it in the cycle of the drop. Both see the bit clear, as after an
-  injection. A record that parks in E1 at the drop sets the bit again for
-  itself.
+The drop is counted before the walk starts, so it adds no cycle to the purge.
+Until the detach the parked count is high by the dropped records, which only
+keeps the idle bypass off, as the purge does anyway.
 
-The sweep therefore takes ``SLOTS`` cycles and three more whatever arrives, and
-one record never makes two discards.
+The drop meets the enqueue pipeline as follows:
+
+- E2 in the drop cycle wrote its park or link into the bits at the end of the
+  cycle before, so the drop sees it.
+- A record that parks in E1 in the drop cycle sets its bit as usual, and the
+  set wins over the drop. A record in E1 that takes the place of a parked
+  record of the purged job counts that discard itself, as in any cycle, so the
+  drop count leaves it out. Such a record is a park or a link of a live job,
+  so afterwards the slot holds its park or, after a link, no parked record.
+- A record in E0 in the drop cycle read the parked bit before the clear, so
+  its view is masked with the drop of its slot.
+- Nothing is injected while a purge runs. A candidate whose slot was dropped
+  finds the bit clear and is given up.
+
+One record therefore makes at most one discard, and the purge never reads the
+parked record RAM.
 
 Reset clears the stage valids, the sets, the FIFO, the active bits, every count,
 deficit and strand bit, the queued bits, the parked bits and their count, the
-injection candidate and the sweep, the reply queue with its spent and owed
-bits, the offer queue and the purge phase. RAM contents are not cleared, and a word is read only where a count
-or a queued bit says it was written.
+injection candidate and its sweep pointer, the valids of the drop count, the
+reply queue with its spent and owed bits, the offer queue and the purge phase.
+RAM contents and the parked jobs are not cleared, and a word is read only where
+a count, a queued bit or a parked bit says it was written.
 
 Idle bypass
 """""""""""

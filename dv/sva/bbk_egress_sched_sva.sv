@@ -371,18 +371,25 @@ module bbk_egress_enq_sva #(
     input logic parked,
     input logic parked_now,
     input logic [JOB_IDX_W-1:0] parked_job,
+    input logic [JOB_IDX_W-1:0] parked_job_now,
     input logic [2*JOB_IDX_W-1:0] owners,
     input logic [SLOTS-1:0] parked_bits,
     input logic [RESULT_ID_W-1:0] parked_count,
     input logic inject,
     input logic [RESULT_ID_W-2:0] candidate_slot,
     input logic record_arrives,
+    input logic done0_hit,
     input logic [RESULT_ID_W-2:0] done0_slot,
     input logic purge_running,
+    input logic purge_start,
+    input logic drop_start,
     input logic [JOB_IDX_W-1:0] purge_job,
-    input logic sweep_busy,
-    input logic sweep_drop,
-    input logic [RESULT_ID_W-2:0] drop_slot,
+    input logic [JOB_IDX_W-1:0] drop_job,
+    input logic [SLOTS-1:0] parked_drop,
+    input logic drop_superseded,
+    input logic drop_busy,
+    input logic drop_valid,
+    input logic [RESULT_ID_W-1:0] drop_count,
     input logic park_write,
     input logic [RESULT_ID_W-2:0] park_write_slot,
     input logic [JOB_IDX_W-1:0] park_write_job,
@@ -413,11 +420,13 @@ module bbk_egress_enq_sva #(
 
   // PARKED RECORDS
   // A record parks only behind two results of other jobs, and its E1 view of
-  // the parked bit is the bit of this cycle. A rewrite never meets a parked
-  // record of its own job, which would then be older than the rewritten one.
+  // the parked bit and job is that of this cycle. A rewrite never meets a
+  // parked record of its own job, which would then be older than the
+  // rewritten one.
   a_e1_parked :
-  assert property (@(posedge clk) disable iff (rst)
-      e1_valid |-> parked == (parked_now && !(sweep_drop && drop_slot == e1_slot)));
+  assert property (@(posedge clk) disable iff (rst) e1_valid |-> parked == parked_now);
+  a_e1_parked_job :
+  assert property (@(posedge clk) disable iff (rst) e1_valid && parked |-> parked_job == parked_job_now);
   a_park_behind_others :
   assert property (@(posedge clk) disable iff (rst) park |-> e1_queued == 2'b11 &&
       owners[0+:JOB_IDX_W] != e1_job && owners[JOB_IDX_W+:JOB_IDX_W] != e1_job);
@@ -425,8 +434,6 @@ module bbk_egress_enq_sva #(
   assert property (@(posedge clk) disable iff (rst) live && own && parked |-> parked_job != e1_job);
   a_supersede_parked :
   assert property (@(posedge clk) disable iff (rst) supersede |-> parked);
-  a_parked_count :
-  assert property (@(posedge clk) disable iff (rst) int'(parked_count) == $countones(parked_bits));
 
   // An injection takes a parked record, in a cycle in which no record of the
   // port arrives, and the record enters E0 with the candidate's slot.
@@ -437,27 +444,48 @@ module bbk_egress_enq_sva #(
   a_inject_not_in_e1 :
   assert property (@(posedge clk) disable iff (rst) inject |-> !(e1_valid && e1_slot == candidate_slot));
 
-  // PURGE SWEEP
-  // The sweep drops only parked records of the purged job, none is injected
-  // while a purge runs, and once the sweep has ended no parked record of the
-  // job is left. The job of each parked record is kept here as it is written.
+  // PURGE DROP
+  // The purge drops, in its first hold cycle, exactly the parked records of
+  // its job, and none is left while it runs. None is injected while a purge
+  // runs. The job of each parked record is kept here from the parked record
+  // RAM's writes, with the write of this cycle forwarded.
   logic [JOB_IDX_W-1:0] parked_jobs[SLOTS];
-  logic parked_left;
+  logic [SLOTS-1:0] purged_parked;
+  int drop_pending;  // records dropped and not yet taken off the parked count
 
   always @(posedge clk) if (park_write) parked_jobs[park_write_slot] <= park_write_job;
 
   always_comb begin
-    parked_left = 1'b0;
-    for (int k = 0; k < SLOTS; k++) if (parked_bits[k] && parked_jobs[k] == purge_job) parked_left = 1'b1;
+    for (int k = 0; k < SLOTS; k++)
+    purged_parked[k] = parked_bits[k] &&
+        ((park_write && park_write_slot == (RESULT_ID_W - 1)'(k)) ? park_write_job : parked_jobs[k]) == purge_job;
   end
 
-  a_drop_parked :
+  // A record that takes the place of a dropped one in E1 counts it itself.
+  always @(posedge clk) begin
+    if (rst) drop_pending <= 0;
+    else if (purge_start) drop_pending <= $countones(purged_parked) - int'(supersede && purged_parked[e1_slot]);
+    else if (drop_valid) drop_pending <= 0;
+  end
+
+  a_drop_start :
   assert property (@(posedge clk) disable iff (rst)
-      sweep_drop |-> purge_running && parked_bits[drop_slot] && parked_jobs[drop_slot] == purge_job);
+      drop_start == purge_start && (!purge_start || drop_job == purge_job));
+  a_drop_parked :
+  assert property (@(posedge clk) disable iff (rst) parked_drop == (purge_start ? purged_parked : '0));
+  a_drop_superseded :
+  assert property (@(posedge clk) disable iff (rst)
+      drop_superseded == (purge_start && supersede && purged_parked[e1_slot]));
+  a_drop_count :
+  assert property (@(posedge clk) disable iff (rst) drop_valid |-> int'(drop_count) == drop_pending);
+  a_drop_counted :
+  assert property (@(posedge clk) disable iff (rst) purge_running && !drop_busy |-> drop_pending == 0);
+  a_parked_count :
+  assert property (@(posedge clk) disable iff (rst) int'(parked_count) == $countones(parked_bits) + drop_pending);
   a_no_inject_in_purge :
   assert property (@(posedge clk) disable iff (rst) inject |-> !purge_running);
-  a_sweep_complete :
-  assert property (@(posedge clk) disable iff (rst) purge_running && !sweep_busy |-> !parked_left);
+  a_drop_complete :
+  assert property (@(posedge clk) disable iff (rst) purge_running && !purge_start |-> purged_parked == '0);
 
   // REPLY QUEUE
   // Two pushes a cycle never overflow the 32 places, because a pool index is
@@ -474,8 +502,12 @@ module bbk_egress_enq_sva #(
   a_rq_pop_valid :
   assert property (@(posedge clk) disable iff (rst) rq_pop |-> rq_count != '0);
 
-  c_sweep_drop :
-  cover property (@(posedge clk) disable iff (rst) sweep_drop);
+  c_drop :
+  cover property (@(posedge clk) disable iff (rst) drop_valid && drop_count > 1);
+  c_drop_superseded :
+  cover property (@(posedge clk) disable iff (rst) drop_superseded);
+  c_drop_e0 :
+  cover property (@(posedge clk) disable iff (rst) done0_hit && parked_drop[done0_slot]);
   c_two_pushes :
   cover property (@(posedge clk) disable iff (rst) rq_push && rq_requeue);
   c_park :
@@ -515,18 +547,25 @@ bind bbk_egress_enq bbk_egress_enq_sva #(
     .parked         (e1_parked),
     .parked_now     (parked_reg[e1_record_slot]),
     .parked_job     (e1_parked_job),
+    .parked_job_now (parked_job_reg[JOB_IDX_W*e1_record_slot+:JOB_IDX_W]),
     .owners         (e1_owner[0+:2*JOB_IDX_W]),
     .parked_bits    (parked_reg),
     .parked_count   (parked_count_reg),
     .inject         (inject),
     .candidate_slot (candidate_slot_reg),
     .record_arrives (s_done_ours),
+    .done0_hit      (done0_hit),
     .done0_slot     (done0_slot),
     .purge_running  (purge_running),
+    .purge_start    (purge_start),
+    .drop_start     (drop_start_reg),
     .purge_job      (purge_class[JOB_IDX_W-1:0]),
-    .sweep_busy     (sweep_busy),
-    .sweep_drop     (sweep_drop),
-    .drop_slot      (sweep_match_slot_reg),
+    .drop_job       (drop_job_reg),
+    .parked_drop    (parked_drop),
+    .drop_superseded(drop_superseded),
+    .drop_busy      (drop_busy),
+    .drop_valid     (drop_valid),
+    .drop_count     (drop_count),
     .park_write     (park_wr_en),
     .park_write_slot(park_wr_slot),
     .park_write_job (park_wr_data[R_JOB+:JOB_IDX_W]),

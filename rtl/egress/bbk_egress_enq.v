@@ -42,8 +42,10 @@ module bbk_egress_enq #(
     park_rd_slot,
     park_rd_data,
     purge_valid,
-    sweep_busy,
-    sweep_drop,
+    purge_job_index,
+    drop_busy,
+    drop_valid,
+    drop_count,
     inject_room,
     e1_record_valid,
     e1_slot,
@@ -122,8 +124,10 @@ module bbk_egress_enq #(
   output wire [SLOT_IDX_W-1:0] park_rd_slot;
   input wire [DONE_W-1:0] park_rd_data;
   input wire purge_valid;
-  output wire sweep_busy;  // the purge sweep of parked records has not finished
-  output wire sweep_drop;  // a parked record of the purged job is dropped
+  input wire [JOB_IDX_W-1:0] purge_job_index;
+  output wire drop_busy;  // the purge's drop of parked records is not yet counted
+  output wire drop_valid;  // pulse: the count of the dropped records
+  output wire [SLOT_IDX_W:0] drop_count;
   input wire inject_room;  // the discard queue can take the injected record's event
   output wire e1_record_valid;
   output wire [SLOT_IDX_W-1:0] e1_slot;
@@ -152,6 +156,8 @@ module bbk_egress_enq #(
   integer strand_class;
   integer queued_id;
   integer parked_slot;
+  integer parked_job_slot;
+  integer drop_slot;
 
   // QUEUED CLEARS
   // Takes and discards clear a result's queued bit a cycle late. A record reads
@@ -188,7 +194,7 @@ module bbk_egress_enq #(
   reg [DONE_W-1:0] done0_data_reg;
   reg [2*SLOTS-1:0] queued_reg;  // [generation * SLOTS + slot]
   reg [SLOTS-1:0] parked_reg;
-  reg [SLOT_IDX_W-1:0] sweep_match_slot_reg;  // slot of a purge sweep drop
+  reg [SLOTS-1:0] parked_drop;  // dropped by the purge in this cycle
   wire inject;
   reg [SLOT_IDX_W-1:0] candidate_slot_reg;
 
@@ -212,8 +218,7 @@ module bbk_egress_enq #(
   wire [1:0] done0_queued;
   assign done0_queued[0] = queued_reg[{1'b0, done0_slot}] & ~cleared({1'b0, done0_slot});
   assign done0_queued[1] = queued_reg[{1'b1, done0_slot}] & ~cleared({1'b1, done0_slot});
-  wire sweep_drop_e0;
-  wire done0_parked = parked_reg[done0_slot] & ~sweep_drop_e0;
+  wire done0_parked = parked_reg[done0_slot] & ~parked_drop[done0_slot];
 
   // OWNER READ
   // The owner RAM holds the job of each generation of a slot, and that of its
@@ -393,8 +398,7 @@ module bbk_egress_enq #(
   // the slot, and that record is counted to its own job. A rewrite leaves the
   // parked record alone, because it can only be of another job, so that one
   // record never makes two discards.
-  wire sweep_drop_e1;
-  wire e1_parked = ((e2_same_slot & e2_park_reg) | (e1_parked_reg & ~(e2_same_slot & e2_linked_reg))) & ~sweep_drop_e1;
+  wire e1_parked = (e2_same_slot & e2_park_reg) | (e1_parked_reg & ~(e2_same_slot & e2_linked_reg));
   wire e1_live = e1_park_valid_reg & ~job_down[e1_job_index];
   wire e1_park = e1_live & ~e1_own & e1_full;
   wire e1_supersede = e1_live & ~e1_own & e1_parked;
@@ -532,7 +536,12 @@ module bbk_egress_enq #(
 
   // PARKED RECORDS
   // A slot holds at most one parked record, whose bit is set as it enters E2.
+  // The record's job is kept beside the bit, so that a purge finds every
+  // parked record of its job at once.
   reg [SLOT_IDX_W:0] parked_count_reg;
+  reg [SLOTS*JOB_IDX_W-1:0] parked_job_reg;  // [slot * JOB_IDX_W +: JOB_IDX_W]
+  reg drop_valid_reg;
+  reg [SLOT_IDX_W:0] drop_count_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -542,27 +551,132 @@ module bbk_egress_enq #(
         if (e1_park && (e1_record_slot == parked_slot[SLOT_IDX_W-1:0])) begin
           parked_reg[parked_slot] <= 1'b1;
         end else if ((e1_unpark && (e1_record_slot == parked_slot[SLOT_IDX_W-1:0])) ||
-                     (inject && (candidate_slot_reg == parked_slot[SLOT_IDX_W-1:0])) ||
-                     (sweep_drop && (sweep_match_slot_reg == parked_slot[SLOT_IDX_W-1:0]))) begin
+                     (inject && (candidate_slot_reg == parked_slot[SLOT_IDX_W-1:0])) || parked_drop[parked_slot]) begin
           parked_reg[parked_slot] <= 1'b0;
         end
       end
     end
   end
 
+  always @(posedge clk) begin
+    for (parked_job_slot = 0; parked_job_slot < SLOTS; parked_job_slot = parked_job_slot + 1) begin
+      if (e1_park && (e1_record_slot == parked_job_slot[SLOT_IDX_W-1:0])) begin
+        parked_job_reg[JOB_IDX_W*parked_job_slot+:JOB_IDX_W] <= e1_job_index;
+      end
+    end
+  end
+
+  // A purge's drop count arrives two cycles after its bits have cleared. The
+  // count is high until then, which only keeps the bypass off.
   wire [SLOT_IDX_W:0] parked_added = {{SLOT_IDX_W{1'b0}}, e1_park & ~e1_parked};
-  wire [SLOT_IDX_W:0] parked_removed = {{SLOT_IDX_W{1'b0}}, e1_unpark} + {{SLOT_IDX_W{1'b0}}, inject} +
-      {{SLOT_IDX_W{1'b0}}, sweep_drop};
+  wire [SLOT_IDX_W:0] parked_removed = {{SLOT_IDX_W{1'b0}}, e1_unpark} + {{SLOT_IDX_W{1'b0}}, inject};
+  wire [SLOT_IDX_W:0] parked_dropped = drop_valid_reg ? drop_count_reg : {(SLOT_IDX_W + 1) {1'b0}};
 
   always @(posedge clk) begin
     if (rst) begin
       parked_count_reg <= {(SLOT_IDX_W + 1) {1'b0}};
     end else begin
-      parked_count_reg <= parked_count_reg + parked_added - parked_removed;
+      parked_count_reg <= parked_count_reg - parked_dropped + parked_added - parked_removed;
     end
   end
 
   wire parked_any = (parked_count_reg != {(SLOT_IDX_W + 1) {1'b0}});
+
+  // PURGE DROP
+  // In the first hold cycle of a purge every parked record of the purged job
+  // is dropped. No record of the job parks once its job_down is set, which is
+  // no later than purge_valid, so the set is complete then and stays empty. A
+  // park in E1 in the drop cycle sets its bit again. A record in E0 read its
+  // bit before the clear, so its view is masked with the drop. A park or link
+  // in E2 reached the bits a cycle earlier.
+  reg drop_start_reg;  // a copy of purge_start
+  reg [JOB_IDX_W-1:0] drop_job_reg;  // a copy of the purged job
+
+  // The drop's compares have registers of their own, apart from the purge
+  // phase and job, because their thousands of loads would slow the spent
+  // reply count and purge_busy. The keep stops them being merged back.
+  (* keep *)
+  always @(posedge clk) begin
+    if (rst) begin
+      drop_start_reg <= 1'b0;
+    end else begin
+      drop_start_reg <= purge_valid;
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (purge_valid) begin
+      drop_job_reg <= purge_job_index;
+    end
+  end
+
+  always @(*) begin
+    for (drop_slot = 0; drop_slot < SLOTS; drop_slot = drop_slot + 1) begin
+      parked_drop[drop_slot] = drop_start_reg & parked_reg[drop_slot] &
+          (parked_job_reg[JOB_IDX_W*drop_slot+:JOB_IDX_W] == drop_job_reg);
+    end
+  end
+
+  // A record in E1 that takes the place of a dropped record counts it as its
+  // own discard, so the drop count leaves that one out.
+  wire drop_superseded = drop_start_reg & e1_supersede & (e1_parked_job == drop_job_reg);
+
+  // DROP COUNT
+  // An adder tree over the drop vector, registered at groups of 32 slots and
+  // at the total, so the count is known two cycles after the drop, before the
+  // walk starts.
+  localparam GROUP_LEVEL = (SLOT_IDX_W < 5) ? SLOT_IDX_W : 5;
+
+  reg drop_group_valid_reg;
+  reg drop_superseded_reg;
+  wire [SLOT_IDX_W:0] drop_total;
+
+  genvar level;
+  genvar node;
+  generate
+    for (level = 0; level <= SLOT_IDX_W; level = level + 1) begin : g_drop_sum
+      localparam NODES = SLOTS >> level;
+      localparam SUM_W = level + 1;
+      wire [NODES*SUM_W-1:0] sum;
+      wire [NODES*SUM_W-1:0] sum_out;  // as the next level reads it
+      if (level == 0) begin : g_leaf
+        assign sum = parked_drop;
+      end else begin : g_node
+        for (node = 0; node < NODES; node = node + 1) begin : g_add
+          assign sum[SUM_W*node+:SUM_W] = {1'b0, g_drop_sum[level-1].sum_out[(SUM_W-1)*(2*node)+:SUM_W-1]} +
+              {1'b0, g_drop_sum[level-1].sum_out[(SUM_W-1)*(2*node+1)+:SUM_W-1]};
+        end
+      end
+      if (level == GROUP_LEVEL) begin : g_group
+        reg [NODES*SUM_W-1:0] sum_reg;
+        always @(posedge clk) begin
+          sum_reg <= sum;
+        end
+        assign sum_out = sum_reg;
+      end else begin : g_pass
+        assign sum_out = sum;
+      end
+    end
+  endgenerate
+
+  assign drop_total = g_drop_sum[SLOT_IDX_W].sum_out;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      drop_group_valid_reg <= 1'b0;
+      drop_valid_reg <= 1'b0;
+    end else begin
+      drop_group_valid_reg <= drop_start_reg;
+      drop_valid_reg <= drop_group_valid_reg;
+    end
+    drop_superseded_reg <= drop_superseded;
+    drop_count_reg <= drop_total - {{SLOT_IDX_W{1'b0}}, drop_superseded_reg};
+  end
+
+  assign drop_busy  = drop_start_reg | drop_group_valid_reg | drop_valid_reg;
+  assign drop_valid = drop_valid_reg;
+  assign drop_count = drop_count_reg;
 
   // INJECTION CANDIDATE
   // A parked record is injected once a generation of its slot has cleared. A
@@ -574,18 +688,16 @@ module bbk_egress_enq #(
   reg candidate_parked_reg;
   reg candidate_hazard_reg;
   reg [SLOT_IDX_W-1:0] sweep_slot_reg;
-  reg [SLOT_IDX_W:0] sweep_left_reg;
 
   wire [SLOT_IDX_W-1:0] take_slot = take_clear_id_reg[SLOT_IDX_W-1:0];
   wire [SLOT_IDX_W-1:0] gone_slot = gone_clear_id_reg[SLOT_IDX_W-1:0];
   wire take_parked = take_clear_reg & parked_reg[take_slot];
   wire gone_parked = gone_clear_reg & parked_reg[gone_slot];
-  wire purge_sweep = (sweep_left_reg != {(SLOT_IDX_W + 1) {1'b0}}) & parked_any;
   wire sweep_freed = ~(queued_reg[{1'b0, sweep_slot_reg}] & queued_reg[{1'b1, sweep_slot_reg}]);
-  wire sweep_wanted = ~purge_sweep & parked_reg[sweep_slot_reg] & sweep_freed;
+  wire sweep_wanted = parked_reg[sweep_slot_reg] & sweep_freed;
   wire candidate_jump = ~candidate_valid_reg & (take_parked | gone_parked);
   wire candidate_load = candidate_jump | (~candidate_valid_reg & sweep_wanted);
-  wire sweep_step = purge_sweep | (parked_any & (~sweep_wanted | (candidate_load & ~candidate_jump)));
+  wire sweep_step = parked_any & (~sweep_wanted | (candidate_load & ~candidate_jump));
   wire [SLOT_IDX_W-1:0] load_slot = candidate_jump ? (take_parked ? take_slot : gone_slot) : sweep_slot_reg;
 
   // A record of the candidate's slot in E0, E1 or a park write in E2, in this
@@ -598,8 +710,6 @@ module bbk_egress_enq #(
       ~candidate_hazard_reg & ~s_done_ours & inject_room & ~purge_running;
   wire candidate_drop = candidate_read_reg & ~candidate_parked_reg;
 
-  // The purge sweep borrows the parked RAM's read port, so the candidate's word
-  // is read again once the sweep has ended.
   always @(posedge clk) begin
     if (rst) begin
       candidate_valid_reg <= 1'b0;
@@ -611,7 +721,7 @@ module bbk_egress_enq #(
       candidate_valid_reg <= 1'b0;
       candidate_read_reg  <= 1'b0;
     end else begin
-      candidate_read_reg <= candidate_valid_reg & ~purge_sweep;
+      candidate_read_reg <= candidate_valid_reg;
     end
   end
 
@@ -626,65 +736,13 @@ module bbk_egress_enq #(
   always @(posedge clk) begin
     if (rst) begin
       sweep_slot_reg <= {SLOT_IDX_W{1'b0}};
-      sweep_left_reg <= {(SLOT_IDX_W + 1) {1'b0}};
-    end else begin
-      if (sweep_step) begin
-        sweep_slot_reg <= sweep_slot_reg + 1'b1;
-      end
-      if (purge_valid) begin
-        sweep_left_reg <= SLOTS[SLOT_IDX_W:0];
-      end else if (~parked_any) begin
-        sweep_left_reg <= {(SLOT_IDX_W + 1) {1'b0}};
-      end else if (purge_sweep) begin
-        sweep_left_reg <= sweep_left_reg - 1'b1;
-      end
+    end else if (sweep_step) begin
+      sweep_slot_reg <= sweep_slot_reg + 1'b1;
     end
   end
 
-  assign park_rd_en   = purge_sweep | candidate_valid_reg;
-  assign park_rd_slot = purge_sweep ? sweep_slot_reg : candidate_slot_reg;
-
-  // PURGE SWEEP
-  // While a purge runs the sweep reads one slot a cycle and drops a parked
-  // record of the purged job, in three steps: the parked RAM read, the compare
-  // with the parked bit, and the drop. Records of the slot are forwarded past
-  // the sweep rather than waited for, so the sweep takes SLOTS cycles whatever
-  // arrives. No record of the purged job parks once its job_down is set, so a
-  // park written in E2 while its slot is read is of another job. A drop that
-  // meets a record of its slot in E2 that parked or linked is given up,
-  // because that record took the parked one's place and counted it. E0 and E1
-  // see the parked bit clear in the cycle of the drop.
-  reg sweep_read_valid_reg;
-  reg [SLOT_IDX_W-1:0] sweep_read_slot_reg;
-  reg sweep_read_stale_reg;  // a park of the slot was written as it was read
-  reg sweep_match_reg;
-  reg sweep_match_e1_reg;  // the record in E1 beside the compare has the slot
-  reg sweep_match_e0_reg;  // the record in E0 beside the compare has the slot
-
-  wire [JOB_IDX_W-1:0] sweep_parked_job = park_rd_data[R_JOB+:JOB_IDX_W];
-  wire sweep_read_stale = sweep_read_stale_reg | (e2_park_reg & (e2_slot == sweep_read_slot_reg));
-  wire sweep_match = sweep_read_valid_reg & parked_reg[sweep_read_slot_reg] & ~sweep_read_stale &
-      (sweep_parked_job == purge_class[JOB_IDX_W-1:0]);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      sweep_read_valid_reg <= 1'b0;
-      sweep_match_reg <= 1'b0;
-    end else begin
-      sweep_read_valid_reg <= purge_sweep;
-      sweep_match_reg <= sweep_match;
-    end
-    sweep_read_slot_reg  <= sweep_slot_reg;
-    sweep_read_stale_reg <= e2_park_reg & (e2_slot == sweep_slot_reg);
-    sweep_match_slot_reg <= sweep_read_slot_reg;
-    sweep_match_e1_reg   <= (e1_record_slot == sweep_read_slot_reg);
-    sweep_match_e0_reg   <= (done0_slot == sweep_read_slot_reg);
-  end
-
-  assign sweep_drop = sweep_match_reg & ~((e2_park_reg | e2_linked_reg) & sweep_match_e1_reg);
-  assign sweep_drop_e1 = sweep_drop & sweep_match_e0_reg;
-  assign sweep_drop_e0 = sweep_drop & (done0_slot == sweep_match_slot_reg);
-  assign sweep_busy = purge_sweep | sweep_read_valid_reg | sweep_match_reg;
+  assign park_rd_en   = candidate_valid_reg;
+  assign park_rd_slot = candidate_slot_reg;
 
   // E2 REGISTER
   always @(posedge clk) begin

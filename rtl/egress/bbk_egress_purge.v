@@ -36,8 +36,9 @@ module bbk_egress_purge #(
     dead_id,
     spent_start_count,
     spent_arrival,
-    sweep_busy,
-    sweep_drop,
+    drop_busy,
+    drop_valid,
+    drop_count,
     inject_room,
     bld_discard_valid,
     bld_discard_job,
@@ -70,7 +71,7 @@ module bbk_egress_purge #(
   localparam [PHASE_W-1:0] PHASE_HOLD1 = 3'd1;  // reply queue and decision held
   localparam [PHASE_W-1:0] PHASE_HOLD2 = 3'd2;
   localparam [PHASE_W-1:0] PHASE_DETACH = 3'd3;
-  localparam [PHASE_W-1:0] PHASE_WALK = 3'd4;  // walk, dead entries and sweep
+  localparam [PHASE_W-1:0] PHASE_WALK = 3'd4;  // walk and dead entries
   localparam [PHASE_W-1:0] PHASE_OFFER = 3'd5;  // discard count offered to the counters
 
   input wire clk;
@@ -106,8 +107,9 @@ module bbk_egress_purge #(
   input wire [RESULT_ID_W-1:0] dead_id;
   input wire [INDEX_W:0] spent_start_count;  // replies marked spent as the purge starts
   input wire spent_arrival;  // a reply marked spent as it arrives
-  input wire sweep_busy;  // the sweep of parked records has not finished
-  input wire sweep_drop;  // the sweep drops a parked record
+  input wire drop_busy;  // the count of the dropped parked records is not yet in
+  input wire drop_valid;
+  input wire [SLOT_IDX_W:0] drop_count;
   output wire inject_room;  // a parked record may be injected
   input wire bld_discard_valid;
   input wire [JOB_W-1:0] bld_discard_job;
@@ -179,14 +181,15 @@ module bbk_egress_purge #(
 
   // PURGE DISCARD COUNT
   // Every discard of the walk, the dead entries, the spent replies and the
-  // sweep is of the purged job, so they are summed here and offered once.
+  // parked drop is of the purged job, so they are summed here and offered once.
   reg [DISCARD_COUNT_W-1:0] count_reg;
 
-  wire [DISCARD_COUNT_W-1:0] count_add = {{(DISCARD_COUNT_W - 1) {1'b0}}, visit_discard} +
-      {{(DISCARD_COUNT_W - 1) {1'b0}}, dead_leave} + {{(DISCARD_COUNT_W - 1) {1'b0}}, sweep_drop} +
-      {{(DISCARD_COUNT_W - 1) {1'b0}}, spent_arrival} +
-      {{(DISCARD_COUNT_W - INDEX_W - 1) {1'b0}}, spent_start_count};
-  // Read only with walk_done, when the walk, the dead entries and the sweep
+  wire [SLOT_IDX_W:0] drop_added = drop_valid ? drop_count : {(SLOT_IDX_W + 1) {1'b0}};
+  wire [DISCARD_COUNT_W-1:0] count_add = {{(DISCARD_COUNT_W - SLOT_IDX_W - 1) {1'b0}}, drop_added} +
+      {{(DISCARD_COUNT_W - INDEX_W - 1) {1'b0}}, spent_start_count} +
+      {{(DISCARD_COUNT_W - 1) {1'b0}}, visit_discard} + {{(DISCARD_COUNT_W - 1) {1'b0}}, dead_leave} +
+      {{(DISCARD_COUNT_W - 1) {1'b0}}, spent_arrival};
+  // Read only with walk_done, when the walk, the dead entries and the drop
   // have ended and a spent reply arriving is the one discard left to add, so
   // the sum stays off the path to purge_busy.
   wire count_wanted = (count_reg != {DISCARD_COUNT_W{1'b0}}) | spent_arrival;
@@ -204,7 +207,7 @@ module bbk_egress_purge #(
   assign purge_discard_count = count_reg;
 
   // PHASES
-  wire walk_done = (phase_reg == PHASE_WALK) & ~walking & ~dead_leave & ~sweep_busy;
+  wire walk_done = (phase_reg == PHASE_WALK) & ~walking & ~dead_leave & ~drop_busy;
   wire purge_finish = (walk_done & ~count_wanted) | (purge_discard_valid & purge_discard_ready);
 
   always @(posedge clk) begin

@@ -133,8 +133,9 @@ module bbk_egress_sched #(
   wire park_rd_en;
   wire [SLOT_IDX_W-1:0] park_rd_slot;
   wire [DONE_W-1:0] park_rd_data;
-  wire sweep_busy;
-  wire sweep_drop;
+  wire drop_busy;
+  wire drop_valid;
+  wire [SLOT_IDX_W:0] drop_count;
   wire inject_room;
   wire e1_record_valid;
   wire [SLOT_IDX_W-1:0] e1_slot;
@@ -202,8 +203,10 @@ module bbk_egress_sched #(
       .park_rd_slot      (park_rd_slot),
       .park_rd_data      (park_rd_data),
       .purge_valid       (purge_valid),
-      .sweep_busy        (sweep_busy),
-      .sweep_drop        (sweep_drop),
+      .purge_job_index   (purge_job[JOB_IDX_W-1:0]),
+      .drop_busy         (drop_busy),
+      .drop_valid        (drop_valid),
+      .drop_count        (drop_count),
       .inject_room       (inject_room),
       .e1_record_valid   (e1_record_valid),
       .e1_slot           (e1_slot),
@@ -301,8 +304,7 @@ module bbk_egress_sched #(
   );
 
   // PARKED RECORD RAM
-  // Written by E2 as a record parks, read at the injection candidate, or at the
-  // sweep pointer while a purge sweeps.
+  // Written by E2 as a record parks and read at the injection candidate.
   bbk_ram_1r1w #(
       .WIDTH (DONE_W),
       .DEPTH (SLOTS),
@@ -600,8 +602,9 @@ module bbk_egress_sched #(
       .dead_id            (dead_id),
       .spent_start_count  (spent_start_count),
       .spent_arrival      (spent_arrival),
-      .sweep_busy         (sweep_busy),
-      .sweep_drop         (sweep_drop),
+      .drop_busy          (drop_busy),
+      .drop_valid         (drop_valid),
+      .drop_count         (drop_count),
       .inject_room        (inject_room),
       .bld_discard_valid  (bld_discard_valid),
       .bld_discard_job    (bld_discard_job),

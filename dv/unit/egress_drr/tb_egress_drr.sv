@@ -2040,6 +2040,202 @@ module tb_egress_drr #(
                     u_dut.occupancy_unused));
   endtask
 
+  // PURGES OF PARKED RECORDS
+  // A purge drops every parked record of its job at once, so its length does
+  // not depend on the slots or on the records parked. In these cases port 0 is
+  // held with the fill job's rounds of slots 1000 to 1023 in the builder and
+  // the offer queue, and jobs 1 and 2 each keep a result waiting in every slot
+  // of a range, so that any round of another job in that range parks.
+  localparam QUIET_PURGE_BOUND = 8;  // cycles from purge_valid to purge_done with nothing to walk or count
+  localparam COUNTED_PURGE_BOUND = 64;  // the same, with a count that the counters take after random stalls
+  integer drops_superseded = 0;  // drop cycles in which E1 took the place of a dropped record
+  integer drops_beside_e0 = 0;  // drop cycles in which E0 held a record of a dropped slot
+
+  always @(posedge clk) begin
+    if (!rst && u_dut.g_port[PORT].u_sched.u_enq.purge_start) begin
+      if (u_dut.g_port[PORT].u_sched.u_enq.e1_supersede &&
+          int'(u_dut.g_port[PORT].u_sched.u_enq.e1_parked_job) == int'(u_dut.g_port[PORT].u_sched.u_enq.purge_class))
+        drops_superseded <= drops_superseded + 1;
+      if (u_dut.g_port[PORT].u_sched.u_enq.done0_hit &&
+          u_dut.g_port[PORT].u_sched.u_enq.parked_drop[u_dut.g_port[PORT].u_sched.u_enq.done0_slot])
+        drops_beside_e0 <= drops_beside_e0 + 1;
+    end
+  end
+
+  task automatic parked_setup(input int fill_job, input int first, input int last);
+    clear_case();
+    for (int j = 0; j < JOBS; j++) setup_job(j, 1, 1500);
+    ready_percent = 0;
+    repeat (20) @(posedge clk);
+    for (int k = 0; k < 24; k++) done_queue.push_back(result_record(fill_job, 1000 + k));
+    wait_records();
+    for (int k = first; k <= last; k++) done_queue.push_back(result_record(1, k));
+    for (int k = first; k <= last; k++) done_queue.push_back(result_record(2, k));
+    wait_records();
+  endtask
+
+  function automatic int parked_now();
+    return int'(u_dut.g_port[PORT].u_sched.u_enq.parked_count_reg);
+  endfunction
+
+  // BACK-TO-BACK PURGES BESIDE A PARKED RECORD
+  // Job 4's round of slot 0 is parked behind jobs 1 and 2, and jobs 0, 3, 5, 6
+  // and 7, which have nothing on the port, are torn down one after another.
+  // Each purge ends within a few cycles and counts nothing, and job 4's record
+  // stays parked and is sent once the port runs.
+  task automatic test_purge_quiet_jobs();
+    int expect_results[JOBS], quiet_jobs[5] = '{0, 3, 5, 6, 7};
+    parked_setup(1, 0, 0);
+    for (int j = 0; j < JOBS; j++) expect_results[j] = 0;
+    done_queue.push_back(result_record(4, 0));
+    wait_records();
+    check(parked_now() == 1, $sformatf("quiet purges: %0d records parked, expected 1", parked_now()));
+    foreach (quiet_jobs[n]) begin
+      purge_measured(quiet_jobs[n], $sformatf("quiet purge %0d of job %0d", n, quiet_jobs[n]), QUIET_PURGE_BOUND);
+      job_down[quiet_jobs[n]] <= 1'b0;
+    end
+    repeat (20) @(posedge clk);
+    check(parked_now() == 1, $sformatf("quiet purges: %0d records parked after the purges, expected 1",
+                                       parked_now()));
+    ready_percent = 100;
+    expect_results[1] = 25;
+    expect_results[2] = 1;
+    expect_results[4] = 1;
+    wait_sent("quiet purges", expect_results, 0, 30000);
+    foreach (quiet_jobs[n]) expect_outcome("quiet purges", quiet_jobs[n], 0, 0);
+    expect_outcome("quiet purges", 4, 1, 0);
+  endtask
+
+  // PARKED RECORDS OF SEVERAL JOBS PURGED BACK TO BACK
+  // Jobs 3, 4, 5 and 6 park 50, 100, 150 and 40 rounds in slots 0 to 339, and
+  // jobs 4, 5 and 3 are torn down one after another. Each purge counts exactly
+  // its own job's parked records, and job 6's are sent once the port runs.
+  task automatic test_purge_parked_jobs();
+    int expect_results[JOBS], first[7], size[7], purged[3] = '{4, 5, 3};
+    parked_setup(7, 0, 339);
+    for (int j = 0; j < JOBS; j++) expect_results[j] = 0;
+    first[3] = 0;
+    size[3] = 50;
+    first[4] = 50;
+    size[4] = 100;
+    first[5] = 150;
+    size[5] = 150;
+    first[6] = 300;
+    size[6] = 40;
+    for (int j = 3; j <= 6; j++) for (int k = 0; k < size[j]; k++) done_queue.push_back(result_record(j, first[j] + k));
+    wait_records();
+    check(parked_now() == 340, $sformatf("parked jobs: %0d records parked, expected 340", parked_now()));
+    foreach (purged[n]) begin
+      purge_measured(purged[n], $sformatf("parked jobs, purge of job %0d", purged[n]), COUNTED_PURGE_BOUND);
+      repeat (20) @(posedge clk);
+      expect_outcome("parked jobs, after its purge", purged[n], 0, size[purged[n]]);
+    end
+    check(parked_now() == 40, $sformatf("parked jobs: %0d records parked after the purges, expected 40",
+                                        parked_now()));
+    foreach (purged[n]) job_down[purged[n]] <= 1'b0;
+    ready_percent = 100;
+    expect_results[1] = 340;
+    expect_results[2] = 340;
+    for (int j = 3; j <= 6; j++) expect_results[j] = size[j];
+    expect_results[7] = 24;
+    wait_sent("parked jobs", expect_results, 0, 30000);
+    foreach (purged[n]) expect_outcome("parked jobs", purged[n], 0, size[purged[n]]);
+    expect_outcome("parked jobs", 6, 40, 0);
+  endtask
+
+  // RECORDS OF PARKED SLOTS IN THE CYCLE OF THE DROP
+  // Job 4 has a parked round in each of slots 0 to 15. A record a cycle
+  // reaches those slots in order, job 6's in even slots, which park in place of
+  // job 4's, and job 1's in odd slots, which rewrite job 1's own result. The
+  // purge of job 4 is requested at a range of delays from the stream's start,
+  // so the drop meets the records in E0, E1 and E2. Each parked record of job
+  // 4 is counted once, and each of job 6's stays parked. Job 4 then parks
+  // again, in place of job 6's records, for the next delay.
+  int drop_delays[13] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 11, 16, 18, 20};
+
+  task automatic test_purge_drop_races();
+    int expect_results[JOBS], discards_before, runs;
+    parked_setup(7, 0, 15);
+    for (int j = 0; j < JOBS; j++) expect_results[j] = 0;
+    for (int k = 0; k < 16; k++) done_queue.push_back(result_record(4, k));
+    wait_records();
+    runs = 0;
+    foreach (drop_delays[n]) begin
+      discards_before = discards_seen[4];
+      fork
+        begin
+          // stream of records, one a cycle
+          for (int k = 0; k < 16; k++) begin
+            logic [DONE_W-1:0] r;
+            r = result_record((k % 2 == 0) ? 6 : 1, k);
+            r[R_SEQ+:SEQ_W] = 32'(1000 * (n + 1) + k);
+            done_queue.push_back(r);
+            @(posedge clk);
+          end
+        end
+        begin
+          repeat (drop_delays[n]) @(posedge clk);
+          purge_measured(4, $sformatf("drop %0d cycles into the stream", drop_delays[n]), COUNTED_PURGE_BOUND);
+        end
+      join
+      wait_records();
+      runs++;
+      check(discards_seen[4] - discards_before == 16,
+            $sformatf("drop %0d cycles into the stream: %0d parked records of job 4 counted, expected 16",
+                      drop_delays[n], discards_seen[4] - discards_before));
+      check(parked_now() == 8, $sformatf("drop %0d cycles into the stream: %0d records parked, expected 8",
+                                         drop_delays[n], parked_now()));
+      job_down[4] <= 1'b0;
+      if (n + 1 < $size(drop_delays)) begin
+        repeat (5) @(posedge clk);
+        for (int k = 0; k < 16; k++) done_queue.push_back(result_record(4, k));
+        wait_records();
+      end
+    end
+    $display("drop races: %0d drops beside a record taking a dropped place in E1, %0d beside one in E0",
+             drops_superseded, drops_beside_e0);
+    check(drops_superseded > 0, "drop races: no drop met a record in E1 that took a dropped record's place");
+    check(drops_beside_e0 > 0, "drop races: no drop met a record of a dropped slot in E0");
+    ready_percent = 100;
+    expect_results[1] = 16 + 8 * runs;
+    expect_results[2] = 16;
+    expect_results[4] = 16 * runs;
+    expect_results[6] = 8 * runs;
+    expect_results[7] = 24;
+    wait_sent("drop races", expect_results, 0, 30000);
+    expect_outcome("drop races", 4, 0, 16 * runs);
+    expect_outcome("drop races", 6, 8, 8 * (runs - 1));
+    check(sent_results[1] == 16, $sformatf("drop races: job 1 sent %0d results, expected 16", sent_results[1]));
+  endtask
+
+  // MOST SLOTS PARKED BY TWO JOBS
+  // Jobs 4 and 5 park rounds in slots 0 to 959, job 5 in every third slot and
+  // job 4 in the rest. The purge of job 4 drops its 640 records at once and
+  // counts them, and job 5's 320 are sent once the port runs.
+  task automatic test_purge_parked_mixed();
+    int expect_results[JOBS];
+    parked_setup(7, 0, 959);
+    for (int j = 0; j < JOBS; j++) expect_results[j] = 0;
+    for (int k = 0; k < 960; k++) done_queue.push_back(result_record((k % 3 == 0) ? 5 : 4, k));
+    wait_records();
+    check(parked_now() == 960, $sformatf("mixed parked: %0d records parked, expected 960", parked_now()));
+    purge_measured(4, "mixed parked", COUNTED_PURGE_BOUND);
+    repeat (20) @(posedge clk);
+    expect_outcome("mixed parked, after the purge", 4, 0, 640);
+    check(parked_now() == 320, $sformatf("mixed parked: %0d records parked after the purge, expected 320",
+                                         parked_now()));
+    job_down[4] <= 1'b0;
+    ready_percent = 100;
+    expect_results[1] = 960;
+    expect_results[2] = 960;
+    expect_results[4] = 640;
+    expect_results[5] = 320;
+    expect_results[7] = 24;
+    wait_sent("mixed parked", expect_results, 0, 60000);
+    expect_outcome("mixed parked", 4, 0, 640);
+    expect_outcome("mixed parked", 5, 320, 0);
+  endtask
+
   initial begin
     for (int p = 0; p < PORTS; p++) begin
       rd_pipe[p] = '0;
@@ -2061,6 +2257,10 @@ module tb_egress_drr #(
       test_purge_nacks_beside_replies();
       test_purge_spent_twice();
       test_purge_pool_beside_records();
+      test_purge_quiet_jobs();
+      test_purge_parked_jobs();
+      test_purge_drop_races();
+      test_purge_parked_mixed();
     end else if (REUSE_ONLY != 0) begin
       test_slot_reuse();
       test_reuse_teardown();

@@ -1,4 +1,4 @@
-// Deficit round robin testbench run at full slot count on purges beside back-to-back traffic.
+// Deficit round robin testbench run at full slot count on purges beside back-to-back traffic and parked records.
 module tb_egress_purge;
 
   tb_egress_drr #(
