@@ -622,12 +622,11 @@ T1   Port 0 holds 940 waiting results of job 3 while job 5's  high     The walk'
      E1 event, so the teardown ends only when job 5 stops,             purge returns pool entries through a release
      12,786 cycles after the command.                                  port of its own. The walk waits only for a
                                                                        dead entry.
-T2   About 940 records of job 3 are parked on port 0, and job high     No injection while a purge runs. The sweep   top-level teardown_busy_parked (both
-     4, which has nothing on any port, is torn down while              reads the parked record RAM one slot a       sizes), purge_parked, purge_parked_twice;
-     job 5's rounds arrive every cycle. The sweep injects              cycle and drops the purged job's parked      unit egress_purge (parked records beside
-     every parked record, each only in a cycle without an              records, with records of the slot forwarded  rewrites)
-     arriving record, so the teardown takes 14,748 cycles.             past the drop, so it takes ``SLOTS + 3``
-                                                                       cycles.
+T2   About 940 records of job 3 are parked on port 0, and job high     No injection while a purge runs. The purged  top-level teardown_busy_parked (both
+     4, which has nothing on any port, is torn down while              job's parked records are dropped without     sizes), purge_parked, purge_parked_twice;
+     job 5's rounds arrive every cycle. The sweep injects              waiting for any cycle, at once since the     unit egress_purge (parked records beside
+     every parked record, each only in a cycle without an              fix of T7.                                   rewrites)
+     arriving record, so the teardown takes 14,748 cycles.
 T3   28 replays of job 1 wait in port 0's reply queue, which  high     The purged job's replies are marked spent in top-level purge_replays,
      moves only in a cycle without a record, and the purge             the queue at the purge's first cycle and as  purge_resend_ups; unit egress_purge
      waits for them to reach E1. With job 50's rounds                  they arrive, counted then, and leave at the  (replies held by back-to-back records)
@@ -635,10 +634,10 @@ T3   28 replays of job 1 wait in port 0's reply queue, which  high     The purge
 T4   A NACK in the purged list is requeued only in a cycle    medium   The reply queue takes a requeued NACK and a  unit egress_purge (requeue beside a reply
      without ``enq_valid``, so replies arriving every cycle            new reply in one cycle.                      every cycle)
      hold the walk.
-T5   A sweep that waits at a slot while a record of the slot  high     Found in the design of T2: the drop is       unit egress_purge; sweep assertions in
-     is in E0 to E2 never ends behind a job that rewrites its          given up when a record of the slot links or  the scheduler checker
-     result there every three cycles (the two copies of a              parks in E2, and E0 and E1 see the drop's
-     slot alternate, each at most every ``LINE_SPACING``).             clear, so the sweep never waits.
+T5   A sweep that waits at a slot while a record of the slot  high     Found in the design of T2. The drop of T7    unit egress_purge (drop races); drop
+     is in E0 to E2 never ends behind a job that rewrites its          never waits: a record in E1 that takes a     assertions in the scheduler checker
+     result there every three cycles (the two copies of a              dropped place counts it, and E0's view is
+     slot alternate, each at most every ``LINE_SPACING``).             masked with the drop.
 ==== ======================================================== ======== ============================================ ========================================
 
 The review of these fixes found the cases below.

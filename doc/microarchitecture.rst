@@ -1838,16 +1838,17 @@ flops by flops.
 
 ``make synth-unit UNIT=bbk_egress_sched`` synthesizes one port's scheduler at
 full size and times it at the slow corner. It meets 575 MHz with a worst slack
-of 98.1 ps and no failing endpoint, in 151,692 cells and 53,424 um2. Of these,
+of 52.1 ps and no failing endpoint, in 184,359 cells and 58,727 um2. Of these,
 123 ``fakeregfile_128x64`` macros take about 33,800 um2 (51 for the three link
 RAM copies, 32 for the result RAM, 16 for the format RAM, 16 for the parked
-record RAM and 8 for the owner RAM), the enqueue side with its parked bits is
-57,551 cells and its reply queue 2,092, and the class table, serve sets and
-FIFO (``bbk_egress_drr``) are 70,961 cells. The backlog bits, their clears from
-the decision and the tree of ``backlog_multi`` add about 1,200 cells. The worst
-path runs from the reply queue head through the side table's class and the
-tail select of E1 into E2's old tail. The
-decision itself is not among the ten worst paths.
+record RAM and 8 for the owner RAM), the enqueue side with its parked bits,
+parked jobs and drop count is 89,788 cells and its reply queue 2,059, and the
+class table, serve sets and FIFO (``bbk_egress_drr``) are 71,147 cells. The
+backlog bits, their clears from the decision and the tree of ``backlog_multi``
+add about 1,200 cells. The worst path runs from the reply queue head through
+the side table into E2's frame length fields. The purge drop and its count
+have more than 490 ps of slack, and the decision itself is not among the ten
+worst paths.
 
 The result and link RAM write data and the owner RAM addresses come from
 registers of their own, because a register that drove both the serve sets'
