@@ -373,15 +373,16 @@ class ManyTeardowns:
 # TESTS
 
 
-def many_jobs(stim, label, replies=0):
+def many_jobs(stim, label, moves, replies=0):
     """Ports 0 and 1 are held from reset, their 16 start places taken by the flood job's first
     rounds. Every torn job completes a round in each slot of its range for port 0 and, after a
     MODIFY that moves it to port 1, the next round of each slot. It then moves to one slot of its
     own, and once the range is released, to the range of the job before it, where it does the
-    same again. So every slot of the ranges has a frame of each of two jobs waiting on each held
-    port. With replies, that many jobs of each reply kind join them. The jobs are torn down
-    back to back from the highest tag down while the flood job completes a round a cycle for
-    port 0."""
+    same again, as often as moves says. So every slot of the ranges has frames of moves + 1 jobs
+    waiting on each held port, and every job has frames waiting in moves ranges that it has
+    lost. With replies, that many jobs of each reply kind join them. The jobs are torn down back
+    to back from the highest tag down while the flood job completes a round a cycle for port
+    0."""
     many = ManyTeardowns(stim, label, [0, 1])
     reply_slots = replies * (2 * REPLY_RANGE + max(1, REPLY_RANGE // 2))
     count, size = rotation_layout(FLOOD_TAG - 3 * replies, FLOOD_BASE - reply_slots)
@@ -394,26 +395,31 @@ def many_jobs(stim, label, replies=0):
     if replies:
         top = many.reply_jobs(count, replies, REPLY_RANGE, 1, top)
     many.rounds([(tag, range(size)) for tag in tags] + many.reply_rounds())
-    epoch = rounds_for_port_one(many, tags, size, 1, 0)
+    epoch = stay_on_port_one(many, tags, 1, 0)
 
+    # A released range becomes free between one and two units after its MODIFY, and a job
+    # cannot change its range again before its own released slots are free.
+    for move in range(1, moves + 1):
+        for tag in tags:
+            many.modify(tag, base=count * size + tag, range=1, epoch=epoch + 1)
+        stim.delay(2 * UNIT + 500)
+        for tag in tags:
+            many.modify(tag, base=(tag - move) % count * size, range=size, epoch=epoch + 2, out_port=0)
+        first = 100 * move
+        many.rounds([(tag, range(first, first + size)) for tag in tags])
+        epoch = stay_on_port_one(many, tags, epoch + 2, first)
+        if move < moves:
+            stim.delay(2 * UNIT + 500)
     for tag in tags:
-        many.modify(tag, base=count * size + tag, range=1, epoch=epoch + 1)
-    # a released range becomes free between one and two units after its MODIFY
-    stim.delay(2 * UNIT + 500)
-    for tag in tags:
-        many.modify(tag, base=(tag - 1) % count * size, range=size, epoch=epoch + 2, out_port=0)
-    many.rounds([(tag, range(100, 100 + size)) for tag in tags])
-    rounds_for_port_one(many, tags, size, epoch + 2, 100)
-    for tag in tags:
-        many.expected[tag] = 4 * size
+        many.expected[tag] = 2 * size * (moves + 1)
     if replies:
         many.ask_replies()
 
     plural = "s" if size > 1 else ""
-    many.stimulus = (f"ports 0 and 1 held, {count} jobs of {size} slot{plural} each with {4 * size} results waiting "
-                     f"({4 * size * count} in all), on each port one of the job's own for each slot of its old "
-                     "range, released since, and one for each slot of the range it took over, those on port 1 "
-                     "from a round after the one for port 0")
+    many.stimulus = (f"ports 0 and 1 held, {count} jobs of {size} slot{plural} each with {2 * size * (moves + 1)} "
+                     f"results waiting ({2 * size * (moves + 1) * count} in all), one on each port for each slot "
+                     f"of every range that the job has owned, its own first range and {moves} of the jobs before "
+                     "it, all but the last released since, those on port 1 from a round after the one for port 0")
     if replies:
         many.stimulus += (f", {replies} root jobs each with 2 replays and {replies} inner-node jobs each with 2 "
                           f"resend-ups waiting beside their results, {replies} root jobs each with a STALE_EPOCH and "
@@ -430,11 +436,12 @@ def many_jobs(stim, label, replies=0):
     many.finish()
 
 
-def rounds_for_port_one(many, tags, size, epoch, first):
+def stay_on_port_one(many, tags, epoch, first):
     """A MODIFY moves every job of tags to port 1, and each completes the next round of each of
     its slots there. Returns the new epoch."""
     for tag in tags:
         many.modify(tag, epoch=epoch + 1, out_port=1)
+    size = many.jobs[tags[0]]["range"]
     many.rounds([(tag, range(first + size, first + 2 * size)) for tag in tags])
     return epoch + 1
 
@@ -447,11 +454,11 @@ def rotation_layout(jobs_wanted, free):
 
 
 def test_teardown_many_jobs(stim):
-    many_jobs(stim, "many teardowns")
+    many_jobs(stim, "many teardowns", moves=2)
 
 
 def test_teardown_many_small(stim):
-    many_jobs(stim, "many teardowns at the layout sizes", replies=1)
+    many_jobs(stim, "many teardowns at the layout sizes", moves=2, replies=1)
 
 
 def test_teardown_many_replies(stim):
