@@ -373,19 +373,19 @@ class ManyTeardowns:
 # TESTS
 
 
-def many_jobs(stim, label, moves, replies=0):
-    """Ports 0 and 1 are held from reset, their 16 start places taken by the flood job's first
-    rounds. Every torn job completes a round in each slot of its range for port 0 and, after a
-    MODIFY that moves it to port 1, the next round of each slot. It then moves to one slot of its
-    own, and once the range is released, to the range of the job before it, where it does the
-    same again, as often as moves says. So every slot of the ranges has frames of moves + 1 jobs
-    waiting on each held port, and every job has frames waiting in moves ranges that it has
-    lost. With replies, that many jobs of each reply kind join them. The jobs are torn down back
-    to back from the highest tag down while the flood job completes a round a cycle for port
-    0."""
-    many = ManyTeardowns(stim, label, [0, 1])
+def many_jobs(stim, label, moves, replies=0, held=(0, 1), layout=None):
+    """The ports in held are held from reset, their 16 start places taken by the flood job's
+    first rounds. Every torn job completes a round in each slot of its range for port 0 and,
+    with port 1 held, after a MODIFY that moves it to port 1, the next round of each slot. It
+    then moves to one slot of its own, and once the range is released, to the range of the job
+    before it, where it does the same again, as often as moves says. So every slot of the ranges
+    has frames of moves + 1 jobs waiting on each held port, and every job has frames waiting in
+    moves ranges that it has lost. With replies, that many jobs of each reply kind join them.
+    The jobs are torn down back to back from the highest tag down while the flood job completes
+    a round a cycle for port 0."""
+    many = ManyTeardowns(stim, label, list(held))
     reply_slots = replies * (2 * REPLY_RANGE + max(1, REPLY_RANGE // 2))
-    count, size = rotation_layout(FLOOD_TAG - 3 * replies, FLOOD_BASE - reply_slots)
+    count, size = layout or rotation_layout(FLOOD_TAG - 3 * replies, FLOOD_BASE - reply_slots)
     many.fill()
 
     tags = list(range(count))
@@ -395,7 +395,7 @@ def many_jobs(stim, label, moves, replies=0):
     if replies:
         top = many.reply_jobs(count, replies, REPLY_RANGE, 1, top)
     many.rounds([(tag, range(size)) for tag in tags] + many.reply_rounds())
-    epoch = stay_on_port_one(many, tags, 1, 0)
+    epoch = stay_on_port_one(many, tags, 1, 0) if 1 in held else 1
 
     # A released range becomes free between one and two units after its MODIFY, and a job
     # cannot change its range again before its own released slots are free.
@@ -407,19 +407,25 @@ def many_jobs(stim, label, moves, replies=0):
             many.modify(tag, base=(tag - move) % count * size, range=size, epoch=epoch + 2, out_port=0)
         first = 100 * move
         many.rounds([(tag, range(first, first + size)) for tag in tags])
-        epoch = stay_on_port_one(many, tags, epoch + 2, first)
+        epoch += 2
+        if 1 in held:
+            epoch = stay_on_port_one(many, tags, epoch, first)
         if move < moves:
             stim.delay(2 * UNIT + 500)
     for tag in tags:
-        many.expected[tag] = 2 * size * (moves + 1)
+        many.expected[tag] = len(held) * size * (moves + 1)
     if replies:
         many.ask_replies()
 
     plural = "s" if size > 1 else ""
-    many.stimulus = (f"ports 0 and 1 held, {count} jobs of {size} slot{plural} each with {2 * size * (moves + 1)} "
-                     f"results waiting ({2 * size * (moves + 1) * count} in all), one on each port for each slot "
-                     f"of every range that the job has owned, its own first range and {moves} of the jobs before "
-                     "it, all but the last released since, those on port 1 from a round after the one for port 0")
+    waiting = len(held) * size * (moves + 1)
+    ports = "ports 0 and 1" if 1 in held else "port 0"
+    many.stimulus = (f"{ports} held, {count} jobs of {size} slot{plural} each with {waiting} results waiting "
+                     f"({waiting * count} in all), one on each held port for each slot of every range that the job "
+                     f"has owned, its own first range and {moves} of the jobs before it, all but the last released "
+                     "since")
+    if 1 in held:
+        many.stimulus += ", those on port 1 from a round after the one for port 0"
     if replies:
         many.stimulus += (f", {replies} root jobs each with 2 replays and {replies} inner-node jobs each with 2 "
                           f"resend-ups waiting beside their results, {replies} root jobs each with a STALE_EPOCH and "
@@ -457,16 +463,21 @@ def test_teardown_many_jobs(stim):
     many_jobs(stim, "many teardowns", moves=2)
 
 
+def test_teardown_many_owners(stim):
+    """Six jobs of two slots each and port 0 held alone, so that a run is short."""
+    many_jobs(stim, "few teardowns of slots with three owners", moves=2, held=(0,), layout=(6, 2))
+
+
 def test_teardown_many_small(stim):
     many_jobs(stim, "many teardowns at the layout sizes", moves=2, replies=1)
 
 
 def test_teardown_many_replies(stim):
     """Ports 0 and 1 are held from reset, their 16 start places taken by the flood job's first
-    rounds. Root jobs with replays, inner-node jobs with
-    resend-ups and root jobs with STALE_EPOCH and RESULT_LOST NACKs wait on both ports beside
-    their own results, 30 replies in all, and the other jobs have only results waiting. The
-    jobs are torn down back to back while the flood job completes a round a cycle for port 0."""
+    rounds. Root jobs with replays, inner-node jobs with resend-ups and root jobs with
+    STALE_EPOCH and RESULT_LOST NACKs wait on both ports beside their own results, 30 replies in
+    all, and the other jobs have only results waiting. The jobs are torn down back to back, in
+    an order drawn from the seed, while the flood job completes a round a cycle for port 0."""
     many = ManyTeardowns(stim, "many teardowns with replies", [0, 1])
     many.fill()
 
@@ -484,7 +495,7 @@ def test_teardown_many_replies(stim):
                      "one by a parent NACK, jobs 10 to 14 each with 4 results and a STALE_EPOCH and a RESULT_LOST "
                      f"NACK waiting, jobs 15 to {FLOOD_TAG - 1} each with {PLAIN_RANGE} results waiting, the flood "
                      "job completing a COUNT 1 round a cycle for port 0 from every ingress port, the TEARDOWNs back "
-                     f"to back from {FLOOD_DELAY} cycles into that traffic")
+                     f"to back in an order drawn from the seed from {FLOOD_DELAY} cycles into that traffic")
 
     order = list(many.expected)
     stim.random.shuffle(order)
@@ -498,4 +509,5 @@ TESTS = {
     "teardown_many_jobs": test_teardown_many_jobs,
     "teardown_many_replies": test_teardown_many_replies,
     "teardown_many_small": test_teardown_many_small,
+    "teardown_many_owners": test_teardown_many_owners,
 }
