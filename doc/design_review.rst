@@ -548,8 +548,8 @@ D13  Slot X passes from job 1 to job 2 and then to job 4 by   high     Both wait
      record finds both generations queued for other jobs and           injected into E0 once a generation of its    1, 2 and 10 cycles later, a parked
      is dropped, so job 4 loses a result although both                 slot clears. A later record of the slot      record's job torn down and created
      waiting results will fail their checks.                           takes its place and counts it to its own     again, the first owner torn down);
-                                                                       job. A purge sweeps every slot and drops the checkers a_park_behind_others,
-                                                                       purged job's parked records.                 a_parked_other_job and a_inject_parked
+                                                                       job. A purge drops the purged job's parked   checkers a_park_behind_others,
+                                                                       records (at once since the fix of T7).       a_parked_other_job and a_inject_parked
                                                                                                                     and top-level owner_three_jobs,
                                                                                                                     owner_five_jobs, owner_two_ports and
                                                                                                                     owner_teardown_third

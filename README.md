@@ -464,7 +464,8 @@ installs).
 | A BF16 round of eight lines completing one and two cycles after two one-line rounds of its port | 50 cycles from its last contribution's `tlast` to its first beat (target 64), bit-exact | `make top-result_queued_round` |
 | Throughput tests with each ingress port offered 400 Gb/s or more | 6 of 14 top-level tests pass; `rate_beat_four_ports`, `rate_line_four_ports`, `rate_line_pace`, `stress_enable_edge` and `stress_udp_port_edge` miss the latency target, `rate_group_order`, `stress_line_pace` and `stress_group_order` miss the latency and idle-cycle targets, and `unit-acc_pace` misses its pace bound (see Port rate) | `make top-rate_line_pace` and the other tests of Port rate |
 | Live reconfiguration, 200 commits beside eight running jobs | eight jobs bit-exact, 325 rounds, no ingress stall cycle with or without the commits, teardowns finished within 35 cycles (target 4,096) | `make top-reconfig_live` |
-| Teardown at a held port that receives a round in every cycle | 940 waiting results of the torn-down job: `TEARDOWN_DONE` 971 cycles after the command; about 940 parked records of another job on the port: 1,055 cycles (target 4,096 for both); `DISCARDS` exact, the other jobs bit-exact | `make top-teardown_busy_port`, `make top-teardown_busy_parked` |
+| Teardown at a held port that receives a round in every cycle | 940 waiting results of the torn-down job: `TEARDOWN_DONE` 971 cycles after the command; about 940 parked records of another job on the port: 33 cycles (target 4,096 for both); `DISCARDS` exact, the other jobs bit-exact | `make top-teardown_busy_port`, `make top-teardown_busy_parked` |
+| TEARDOWN commands written back to back, each timed from its own command to the first `JOB_DOWN` read showing it clear (target 4,096) | ten idle jobs beside 1,012 parked records: worst 170 cycles; eight jobs that each have parked and waiting records: 317; the other 61 jobs of the table beside parked records: 1,040 (an upper bound, as `JOB_DOWN` is not read while the commands are written); 63 jobs with 5,292 waiting results on two held ports: 3,361; 62 jobs with 30 waiting replies: 2,065; six jobs over slots with three owners' frames: 170; `DISCARDS` exact | `make top-teardown_queue_parked`, `top-teardown_queue_owners`, `top-teardown_queue_table`, `top-teardown_many_jobs`, `top-teardown_many_replies`, `top-teardown_many_owners` |
 | Mutants | 38 deliberate one-line bugs, every row's test passing first on an unchanged copy: 34 killed, M006, M025 and M034 proved equivalent with eqy, M017 waived with its reason | `make mutants` |
 | Proofs, twelve tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps), the queue's RAM form equal to its flop form at depths 1 to 5 and 8 (unbounded, six tasks); 1 s to 1,174 s a task at low priority beside the tests | `make formal` |
 | Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | every unit meets 575 MHz, the closest the accumulator scheduler at +58.5 ps (see Units alone) | `make synth-unit` |
@@ -755,14 +756,6 @@ cases below. Each item gives its best figure and reason.
   top-rewrite_held_slot` and `top-small-rewrite_held_slot`, rounds 2 and 3 of
   four sent). A release 100 cycles or more after the last decision sends only
   the newest round. Not diagnosed in the RTL.
-- Teardowns run one at a time, and a purge sweeps every slot of a port while
-  any record is parked there, whichever job it belongs to. Four or more
-  TEARDOWN commands written back to back while a record is parked on a port
-  therefore miss the 4,096-cycle bound for the last of them (about 1,046
-  cycles each, so the fifth ends about 5,100 cycles after its own command).
-  Found by review and shown with a scratch testbench of the scheduler, not by a
-  test of the project. A single teardown, or two back to back, stays within
-  the bound.
 - A spent reply of a torn-down job behind a live reply in the reply queue
   leaves, and returns its pool entry, only after the live reply, which waits
   for a cycle without an arriving record. While a port receives a record in
