@@ -6,6 +6,7 @@
 module tb_egress_drr #(
     parameter REUSE_ONLY = 0,
     parameter PURGE_ONLY = 0,
+    parameter RANDOM_PURGE = 0,
     parameter SLOTS = 64
 );
 
@@ -320,6 +321,9 @@ module tb_egress_drr #(
   logic [REPLY_W-1:0] reply_queue[$];
 
   integer delivered[JOBS];  // round done records and replies given to the port
+  int seq_delivered[int];  // delivery cycle of each round, by its sequence
+  int seq_taken[int];  // cycle in which the builder took each round
+  int seq_sends[int];  // sends of each round
 
   always @(posedge clk) begin
     s_done_valid  <= 1'b0;
@@ -330,6 +334,7 @@ module tb_egress_drr #(
       s_done_valid <= 1'b1;
       s_done_data  <= r;
       delivered[r[R_JOB+:JOB_W]]++;
+      seq_delivered[int'(r[R_SEQ+:SEQ_W])] = cycle;
     end
     if (reply_queue.size() > 0) begin
       logic [REPLY_W-1:0] q;
@@ -440,6 +445,7 @@ module tb_egress_drr #(
       return;
     end
     if (!nack) begin
+      seq_sends[seq] = seq_sends.exists(seq) ? seq_sends[seq] + 1 : 1;
       result_tag_log.push_back(tag);
       result_seq_log.push_back(seq);
     end else begin
@@ -2236,6 +2242,117 @@ module tb_egress_drr #(
     expect_outcome("mixed parked", 5, 320, 0);
   endtask
 
+  // RANDOM PURGES BESIDE PARKED RECORDS
+  always @(posedge clk) begin
+    if (!rst && u_dut.g_port[PORT].offer_valid && u_dut.g_port[PORT].offer_take && !u_dut.g_port[PORT].offer_reply)
+      seq_taken[int'(u_dut.g_port[PORT].offer_seq)] = cycle;
+  end
+
+  int lost_discards[JOBS] = '{default: 0};  // E1 discard events pushed into a full discard queue
+
+  always @(posedge clk) begin
+    if (!rst && u_dut.g_port[PORT].u_sched.u_purge.discard_push && u_dut.g_port[PORT].u_sched.u_purge.discard_count == 3'd4)
+      lost_discards[u_dut.g_port[PORT].u_sched.u_purge.discard_push_job[2:0]]++;
+  end
+
+  int purge_log_job[$];
+  int purge_log_start[$];
+  int purge_log_end[$];  // cycle at which the job was created again
+  int random_seq = 5000000;
+  int random_slots = 8;
+  int random_burst = 3;
+  int random_move = 10;  // percent of rounds that move their slot to a random job
+
+  task automatic random_purge(input int job);
+    int start;
+    job_down[job] <= 1'b1;
+    purge_job <= JOB_W'(job);
+    purge_valid <= 1'b1;
+    @(posedge clk);
+    purge_valid <= 1'b0;
+    start = cycle;
+    purge_log_job.push_back(job);
+    purge_log_start.push_back(start);
+    while (!purge_done && cycle - start < 4096) @(posedge clk);
+    check(purge_done, $sformatf("random purge of job %0d done", job));
+    repeat ($urandom % 40) @(posedge clk);
+    check(u_dut.g_port[PORT].u_sched.u_enq.parked_count_reg == $countones(u_dut.g_port[PORT].u_sched.u_enq.parked_reg) ||
+          u_dut.g_port[PORT].u_sched.u_enq.purge_running,
+          $sformatf("random purge of job %0d: parked count %0d, bits %0d", job,
+                    u_dut.g_port[PORT].u_sched.u_enq.parked_count_reg,
+                    $countones(u_dut.g_port[PORT].u_sched.u_enq.parked_reg)));
+    job_down[job] <= 1'b0;
+    purge_log_end.push_back(cycle);
+  endtask
+
+  task automatic test_purge_random(input int iterations);
+    int expect_results[JOBS], late, dup;
+    bit running;
+    clear_case();
+    for (int k = 0; k < SLOTS; k++) slot_owner[k] = 0;
+    owners_kept = 1'b1;
+    for (int j = 0; j < JOBS; j++) setup_job(j, 1, 1500);
+    for (int j = 0; j < JOBS; j++) expect_results[j] = 0;
+    ready_percent = 0;
+    repeat (20) @(posedge clk);
+    running = 1'b1;
+    fork
+      begin
+        for (int n = 0; n < iterations; n++) begin
+          int job, slot, burst;
+          if (($urandom % 200) == 0) ready_percent = (ready_percent == 0) ? (($urandom % 2) ? 100 : 30) : 0;
+          burst = ($urandom % 4 == 0) ? 1 + $urandom % random_burst : 0;
+          for (int b = 0; b < burst; b++) begin
+            slot = $urandom % random_slots;
+            job = (($urandom % 100) < random_move) ? $urandom % JOBS : slot_owner[slot];
+            if (!job_down[job]) begin
+              complete(job, slot, random_seq);
+              random_seq++;
+              expect_results[job]++;
+            end
+          end
+          @(posedge clk);
+        end
+        running = 1'b0;
+      end
+      begin
+        while (running) begin
+          repeat (20 + $urandom % 300) @(posedge clk);
+          if (running) random_purge($urandom % JOBS);
+        end
+      end
+    join
+    wait_records();
+    ready_percent = 100;
+    wait_sent("random purges", expect_results, 0, 60000);
+    check(u_dut.g_port[PORT].u_sched.u_enq.parked_count_reg == 0 && u_dut.g_port[PORT].u_sched.u_enq.parked_reg == '0,
+          $sformatf("random purges: %0d parked at the end", u_dut.g_port[PORT].u_sched.u_enq.parked_count_reg));
+    late = 0;
+    dup = 0;
+    foreach (seq_sends[seq]) begin
+      int job;
+      if (seq_sends[seq] > 1) dup++;
+      job = -1;
+      foreach (result_seq_log[k]) if (result_seq_log[k] == seq) job = result_tag_log[k];
+      // a round delivered before its job was created again, and taken after the purge began
+      foreach (purge_log_job[n])
+        if (job == purge_log_job[n] && seq_delivered.exists(seq) && seq_taken.exists(seq) &&
+            seq_delivered[seq] < purge_log_end[n] && seq_taken[seq] > purge_log_start[n]) begin
+          if (late < 5)
+            $display("  round %0d of job %0d delivered at %0d, taken at %0d, purge at %0d, created again at %0d",
+                     seq, job, seq_delivered[seq], seq_taken[seq], purge_log_start[n], purge_log_end[n]);
+          late++;
+        end
+    end
+    $display("random purges: %0d purges, %0d rounds", purge_log_job.size(), random_seq - 5000000);
+    for (int j = 0; j < JOBS; j++)
+      $display("random purges: job %0d delivered %0d, sent %0d, discarded %0d, lost in a full discard queue %0d", j,
+               expect_results[j], sent_results[j], discards_seen[j], lost_discards[j]);
+    check(dup == 0, $sformatf("random purges: %0d rounds sent twice", dup));
+    check(late == 0, $sformatf("random purges: %0d rounds of a torn-down job taken after its purge", late));
+    owners_kept = 1'b0;
+  endtask
+
   initial begin
     for (int p = 0; p < PORTS; p++) begin
       rd_pipe[p] = '0;
@@ -2250,7 +2367,9 @@ module tb_egress_drr #(
     rst <= 1'b0;
     @(posedge clk);
 
-    if (PURGE_ONLY != 0) begin
+    if (RANDOM_PURGE != 0) begin
+      test_purge_random(RANDOM_PURGE);
+    end else if (PURGE_ONLY != 0) begin
       test_purge_walk_rewrites();
       test_purge_parked_rewrites();
       test_purge_queued_replies();
