@@ -773,5 +773,23 @@ cases below. Each item gives its best figure and reason.
   newer round that takes a waiting frame's place, a record of a job tearing
   down) are pushed without waiting, so a builder that discards in every cycle
   while such records arrive in every cycle would overflow the queue after four
-  and lose `DISCARDS` counts. Found by review, not reached by any test; parked
-  record injections wait for room (design review D15).
+  and lose `DISCARDS` counts. `make unit-egress_purge_random` reaches it
+  (three builder discards in a row beside a rewrite in every cycle) with a
+  tracker model that moves slots between jobs about every ten rounds, faster
+  than a MODIFY and its `TIMEOUT` allow, and the case has not been shown with
+  traffic that the top level can receive. Parked record injections wait for
+  room (design review D15).
+- Teardowns run one at a time, and each purge takes about 1.7 cycles for every
+  waiting frame of its job on the port where it has the most. The last of many
+  TEARDOWN commands written back to back therefore waits for the purges of all
+  the jobs before it. With all four egress ports held, 4,442 frames waiting
+  and each of 63 jobs' frames on one port, 18 of the 63 teardowns miss the
+  4,096-cycle bound and the worst ends 6,265 cycles after its own command
+  (`make top-teardown_ports_full`). With two ports held and 5,292 frames of 63
+  jobs the worst is 3,361 cycles (`make top-teardown_many_jobs`). Purging
+  several jobs at once would be needed and is not built.
+- The E1 discard events of a torn-down job go through the discard queue, which
+  drains only in cycles without a builder discard. A purge with nothing to walk
+  ends four cycles after it starts, so while the builder discards in every
+  cycle such an event could reach `DISCARDS` after `TEARDOWN_DONE`. Found by
+  review, not shown.
