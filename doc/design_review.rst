@@ -651,12 +651,23 @@ T6   A replay of job J waits in the reply queue while a       high     A spent r
      the reply, still queued and spent, is counted a second
      time. The spent replies also keep their pool entries,
      so later replies of every job find the pool full.
-T7   A record is parked on port 3, which holds, and five      medium   The purge drops every parked record of its   unit egress_purge (quiet purges beside a
-     TEARDOWN commands of jobs with nothing on any port are            job at once in its first hold cycle, from    parked record, parked records of several
-     written back to back. Teardowns run one at a time and             the job of each parked record kept in flops  jobs, drop races, mixed parked slots);
-     each purge sweeps every slot, about 1,046 cycles each,            beside its bit, and counts the drop before   drop assertions in the scheduler checker
-     so the fifth ends about 5,100 cycles after its command.           the walk. A purge's length no longer
-                                                                       depends on the slots or on parked records.
+T7   A record is parked on port 3, which holds, and five      medium   The purge drops every parked record of its   top-level teardown_queue_parked,
+     TEARDOWN commands of jobs with nothing on any port are            job at once in its first hold cycle, from    teardown_queue_owners,
+     written back to back. Teardowns run one at a time and             the job of each parked record kept in flops  teardown_queue_table (both sizes),
+     each purge sweeps every slot, about 1,046 cycles each,            beside its bit, and counts the drop before   teardown_many_owners; unit egress_purge
+     so the fifth ends about 5,100 cycles after its command.           the walk. A purge's length no longer depends (quiet purges beside a parked record,
+                                                                       on the slots or on parked records.           parked records of several jobs, drop
+                                                                                                                    races, mixed parked slots); drop
+                                                                                                                    assertions in the scheduler checker
 T8   ``count_reg`` and ``purge_job_reg`` of the purge are not low      Both are reset.                              reset of the scheduler in unit tests
      reset, although the count chooses the next phase.
+T9   All four ports hold 4,442 waiting frames, each of 63     medium   None. Purging several jobs at once would be  top-level teardown_ports_full (known
+     jobs' frames on one port. All 63 jobs are torn down back          needed.                                      failing); listed in Known issues
+     to back. Teardowns run one at a time, so the second
+     command's job is down only 6,265 cycles after its
+     command.
+T10  Random purges beside slot moves faster than the top      medium   None. The overflow was already listed; no    unit egress_purge_random (known failing)
+     level allows: three builder discards in a row beside an           legal top-level case is shown.
+     E1 rewrite every cycle overflow the discard queue, and
+     DISCARDS loses an event.
 ==== ======================================================== ======== ============================================ ========================================
