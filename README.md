@@ -467,7 +467,7 @@ installs).
 | Teardown at a held port that receives a round in every cycle | 940 waiting results of the torn-down job: `TEARDOWN_DONE` 971 cycles after the command; about 940 parked records of another job on the port: 33 cycles (target 4,096 for both); `DISCARDS` exact, the other jobs bit-exact | `make top-teardown_busy_port`, `make top-teardown_busy_parked` |
 | TEARDOWN commands written back to back, each timed from its own command to the first `JOB_DOWN` read showing it clear (target 4,096) | ten idle jobs beside 1,012 parked records: worst 170 cycles; eight jobs that each have parked and waiting records: 317; the other 61 jobs of the table beside parked records: 1,040 (an upper bound, as `JOB_DOWN` is not read while the commands are written); 63 jobs with 5,292 waiting results on two held ports: 3,361; 62 jobs with 30 waiting replies: 2,065; six jobs over slots with three owners' frames: 170; `DISCARDS` exact | `make top-teardown_queue_parked`, `top-teardown_queue_owners`, `top-teardown_queue_table`, `top-teardown_many_jobs`, `top-teardown_many_replies`, `top-teardown_many_owners` |
 | Mutants | 38 deliberate one-line bugs, every row's test passing first on an unchanged copy: 34 killed, M006, M025 and M034 proved equivalent with eqy, M017 waived with its reason | `make mutants` |
-| Proofs, twelve tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps), the queue's RAM form equal to its flop form at depths 1 to 5 and 8 (unbounded, six tasks); 1 s to 1,174 s a task at low priority beside the tests | `make formal` |
+| Proofs, fourteen tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), the counter bank's bulk add within its wait bounds and with exact counts (unbounded, two tasks), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps), the queue's RAM form equal to its flop form at depths 1 to 5 and 8 (unbounded, six tasks); 1 s to 1,174 s a task at low priority beside the tests | `make formal` |
 | Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | every unit meets 575 MHz, the closest the accumulator scheduler at +58.5 ps (see Units alone) | `make synth-unit` |
 | Whole block at full size, ASAP7 slow corner, 575 MHz, before placement, with port loads | 4,782,297 cells, 2,168,131 um2, worst setup slack +107.8 ps, no failing endpoint, 59 min to the netlist (commit 4dc4a5c) | `make synth` |
 | Units laid out alone at two ports, 64 slots and eight lanes | `bbk_timebase`, `bbk_reply_pool`, `bbk_acc_free`, `bbk_cvt_in_line` and `bbk_acc_done` pass with every net routed, no DRC violation and positive setup and hold slack at both corners; `bbk_job_table` fails hold repair in clock tree synthesis; the rest not run (see Known issues) | `make pnr-unit` |
