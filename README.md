@@ -7,7 +7,7 @@ the contributions of every member of the job's group in one of 1,024 slots, and
 sends one result frame to the group's multicast group. It has one 575 MHz
 clock, four 1,024-bit AXI4-Stream ingress and egress ports (1.6 Tb/s), an
 AXI4-Lite control port and one interrupt. At full size it meets 575 MHz at
-the slow corner before placement, with 107.8 ps of slack (`make synth`, see
+the slow corner before placement, with 15.4 ps of slack (`make synth`, see
 Synthesis).
 
 ```
@@ -303,22 +303,25 @@ lists every kept module with the number of instances that share it.
 module, and the timing summary uses it to name the module at each end of the
 ten worst paths.
 
-The run of commit 4dc4a5c, whose RTL differs from this release's only in the
-name of one loop variable of `bbk_result_lines.v`, took 59
-minutes to the netlist (front end and merge 8 minutes, Yosys and ABC 48, the
-database 2) beside up to three simulator builds, with a peak of 11.9 GB, and 5
-minutes of timing. It gives 4,782,297 cells and 2,168,131 um2, 12.5 % of it
+The run of commit d978f0e, whose RTL is this release's, took 75 minutes to
+the netlist (front end and merge 9 minutes, Yosys and ABC 63, the database 3)
+beside up to four simulator builds and runs, with a peak of 12.3 GB, and 8
+minutes of timing. It gives 4,933,131 cells and 2,190,763 um2, 12.8 % of it
 sequential, with 5,268 `fakeregfile_128x64`, 352 `fakeregfile_32x46` and 69
 `fakeregfile_64x64` macros. It meets 575 MHz with a worst setup slack of
-107.8 ps and no failing endpoint, with the port loads of `syn/constraint.sdc`
+15.4 ps and no failing endpoint, with the port loads of `syn/constraint.sdc`
 (every input driven by the platform's smallest flop, `DFFHQNx1_ASAP7_75t_R`,
 and every output loaded with 4 fF, a flop's data pin and 20 um of wire). The
-ten worst paths are inside the accumulator:
+ten worst paths are inside the egress scheduler of one port:
 
 | From | To | Worst slack |
 |---|---|---|
-| group table valid bits (`bbk_acc_groups`) | route port addresses (`bbk_acc_route`) | +107.8 ps |
-| payload line type (`bbk_acc_payload`) | input converter weight stage (`bbk_cvt_in`), every port | +109.6 ps |
+| reply queue head (`bbk_egress_reply_queue`) | E2 frame length fields and link word (`bbk_egress_enq`) | +15.4 ps |
+| reply queue head (`bbk_egress_reply_queue`) | E2 old tail and the class tails (`bbk_egress_enq`) | +24.6 ps |
+
+The parked jobs and the purge drop add about 130,000 cells over the four
+ports: commit 7023f15, which still swept the parked record RAM, gave 4,803,153
+cells, 2,170,016 um2 and +40.5 ps on the same paths.
 
 Slack taken before placement has varied by up to about 90 ps between runs on
 unchanged RTL, and the timing summary prints the failing endpoints of every
@@ -371,7 +374,7 @@ run times are only a guide.
 | `bbk_acc_plan` (merged, part of `bbk_acc_sched`) | 1 | 53,294 | 6,352 | | | +118.3 ps | 0 |
 | `bbk_ingress_port` (merged, part of `bbk_ingress`) | 4 | 37,080 | | | | +207.0 ps | 0 |
 | `bbk_acc_free` (earlier release) | 1 | 5,796 | 850 | 0.6 min | 0.29 GB | +925.7 ps | 0 |
-| `bbk_egress_sched` (with parked records, before the format RAM) | 4 | 155,446 | 49,587 | 8.4 min | 0.59 GB | +139.7 ps | 0 |
+| `bbk_egress_sched` (with the purge drop of parked records) | 4 | 184,359 | 58,727 | | | +52.1 ps | 0 |
 | `bbk_result_port` (merged, building each round in its own format) | 4 | 242,157 | 34,160 | | | +160.4 ps | 0 |
 | `bbk_egress_buffer` | 4 | 46,247 | 16,216 | 0.9 min | 0.39 GB | +132.0 ps | 0 |
 | `bbk_reply_pool` (earlier release) | 1 | 1,087 | 205 | 0.3 min | 0.28 GB | +595.3 ps | 0 |
@@ -379,15 +382,14 @@ run times are only a guide.
 | `bbk_job_table` (current format only) | 1 | 58,753 | 23,537 | | | +344.6 ps | 0 |
 | `bbk_reconfig` | 1 | 41,893 | 5,551 | 4.0 min | 0.37 GB | +637.1 ps | 0 |
 | `bbk_timebase` | 1 | 270 | 41 | 0.7 min | 0.28 GB | +1,283.7 ps | 0 |
-| Sum over the units | | 4,851,516 | 2,158,592 | | | +58.5 ps | |
+| Sum over the units | | 4,967,168 | 2,195,152 | | | +52.1 ps | |
 
 The rows of `bbk_acc_sched`, `bbk_acc_done`, `bbk_acc_plan`, `bbk_result_port`,
 `bbk_egress_sched`, `bbk_egress_buffer` and `bbk_job_table` were run on this
 release's RTL beside simulator builds; the run times and memory of some were
 not kept. The result port, the job table and the slot tracker were run again
-after each round's format was kept with the round, and the scheduler after it
-parked the records that find both generations held by other jobs, before the
-format RAM was added beside its result RAM. The sum multiplies each row by its instances. It leaves out the two parts
+after each round's format was kept with the round, and the scheduler after
+its purge began to drop the parked records of its job at once. The sum multiplies each row by its instances. It leaves out the two parts
 (`bbk_acc_plan` and `bbk_ingress_port`), which are inside units of the table,
 and the glue of `bbk_accumulator`, `bbk_egress` and `bbk_top`.
 
@@ -468,15 +470,15 @@ installs).
 | TEARDOWN commands written back to back, each timed from its own command to the first `JOB_DOWN` read showing it clear (target 4,096) | ten idle jobs beside 1,012 parked records: worst 170 cycles; eight jobs that each have parked and waiting records: 317; the other 61 jobs of the table beside parked records: 1,040 (an upper bound, as `JOB_DOWN` is not read while the commands are written); 63 jobs with 5,292 waiting results on two held ports: 3,361; 62 jobs with 30 waiting replies: 2,065; six jobs over slots with three owners' frames: 170; `DISCARDS` exact | `make top-teardown_queue_parked`, `top-teardown_queue_owners`, `top-teardown_queue_table`, `top-teardown_many_jobs`, `top-teardown_many_replies`, `top-teardown_many_owners` |
 | Mutants | 38 deliberate one-line bugs, every row's test passing first on an unchanged copy: 34 killed, M006, M025 and M034 proved equivalent with eqy, M017 waived with its reason | `make mutants` |
 | Proofs, fourteen tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), the counter bank's bulk add within its wait bounds and with exact counts (unbounded, two tasks), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps), the queue's RAM form equal to its flop form at depths 1 to 5 and 8 (unbounded, six tasks); 1 s to 1,174 s a task at low priority beside the tests | `make formal` |
-| Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | every unit meets 575 MHz, the closest the accumulator scheduler at +58.5 ps (see Units alone) | `make synth-unit` |
-| Whole block at full size, ASAP7 slow corner, 575 MHz, before placement, with port loads | 4,782,297 cells, 2,168,131 um2, worst setup slack +107.8 ps, no failing endpoint, 59 min to the netlist (commit 4dc4a5c) | `make synth` |
+| Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | every unit meets 575 MHz, the closest the egress scheduler at +52.1 ps (see Units alone) | `make synth-unit` |
+| Whole block at full size, ASAP7 slow corner, 575 MHz, before placement, with port loads | 4,933,131 cells, 2,190,763 um2, worst setup slack +15.4 ps, no failing endpoint, 75 min to the netlist (commit d978f0e) | `make synth` |
 | Units laid out alone at two ports, 64 slots and eight lanes | `bbk_timebase`, `bbk_reply_pool`, `bbk_acc_free`, `bbk_cvt_in_line` and `bbk_acc_done` pass with every net routed, no DRC violation and positive setup and hold slack at both corners; `bbk_job_table` fails hold repair in clock tree synthesis; the rest not run (see Known issues) | `make pnr-unit` |
 | Gate level, synthesized netlist of the layout config | Icarus from X: every control output known in the 400 cycles after reset, 4,070 checks; Verilator `fp32_single_port`: not built (see Known issues) | `make gate` |
 | One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis (measured on an earlier release) | the flow on `syn/lane_alu/config.mk`, which `make synth-lane-alu` runs |
 | Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error (measured on an earlier release) | `make model` |
 
-`make synth` at full size gives 4,782,297 cells, 2,168,131 um2 and a worst
-setup slack of +107.8 ps at 575 MHz on commit 4dc4a5c (see Synthesis).
+`make synth` at full size gives 4,933,131 cells, 2,190,763 um2 and a worst
+setup slack of +15.4 ps at 575 MHz on commit d978f0e (see Synthesis).
 
 `make pnr` has no layout of the whole block (see Known issues).
 `make pnr-unit` lays out one unit through route at the layout sizes and passes
@@ -743,13 +745,6 @@ cases below. Each item gives its best figure and reason.
   cycle holds it back, as it holds back a reply. While anything is parked on a
   port its idle bypass is off, so a result there takes the queued path. Found
   by reasoning, not tested.
-- `make synth` at full size has not been run to its end on the RTL with the
-  teardown rework. The block figures under Synthesis and Measured results are
-  of commit 4dc4a5c. A run on commit 8ee7282 reached the netlist (4,800,406
-  cells, 2,169,644 um2) and stopped before its timing step, and the later
-  fixes of the reply queue and the purge phase changed the scheduler again.
-  `make synth-unit UNIT=bbk_egress_sched` on the released RTL meets 575 MHz
-  (+85.8 ps, worst path from `enq_valid` to `purge_busy`).
 - A port held while one slot completes several rounds in quick succession,
   then released soon after the last of them is decided, sends an older round
   beside the newest one and counts one discard too few (`make
