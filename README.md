@@ -457,7 +457,7 @@ installs).
 | Latency, one FP32 job on one port | 49 cycles worst (target 64) | `make top-fp32_single_port` |
 | Latency, four results of four element types completing in one cycle on four ports | 55 cycles worst over 8 batches (target 64) | `make top-result_four_types` |
 | Re-read paths, queued results beside direct ones | `exact_saturation` 48 cycles worst, `sequence_wrap` 47, `inner_parent_lost` 50, each with no idle egress cycle while a frame waited (target 64) | `make top-exact_saturation`, `make top-sequence_wrap`, `make top-inner_parent_lost` |
-| Line and branch coverage, unit and top-level tests merged | 2,318 of 2,332 line points (99.4 %) and 1,347 of 1,358 branch points (99.2 %) of Verilator's coverage over the RTL of `rtl/bbk_sim.f` and `rtl/bbk_syn.f`, with no exclusion; the behavioural RAM model 7 of 7 lines and 4 of 4 branches, the macro wrapper 16 of 16 lines and 6 of 6 branches; all 141 cover points of the test plan hit | `make coverage` |
+| Line and branch coverage, unit and top-level tests merged | 2,371 of 2,385 line points (99.4 %) and 1,371 of 1,378 branch points (99.5 %) of Verilator's coverage over the RTL of `rtl/bbk_sim.f` and `rtl/bbk_syn.f`, with no exclusion; the behavioural RAM model 7 of 7 lines and 4 of 4 branches, the macro wrapper 16 of 16 lines and 6 of 6 branches; all 141 cover points of the test plan hit | `make coverage` |
 | Top-level tests on the synthesis file list, 5,369 RAM macros | the 12 tests of `dv/top/syn.list` pass, bit-exact with the model; together they write and read all 82 RAM instances of the block (69 mapped onto macros, 13 in flops), every macro row of the four accumulator banks included, counted for one run of the 12 by write and read counters added to copies of the macro models and of the flop form; build 3.1 min with four compile jobs and the shared compiler cache, 1.7 GB for its largest process and 1.9 GB in all, against 4.3 min and 1.5 GB for the largest process of the behavioural build | `make top-syn-build`, `make top-syn-<test>` |
 | Egress burst, four bursts of 12 or more rounds with partials, replays, resend-ups and NACKs on one port | 51 cycles worst, not counting other frames' beats (target 64), 0 idle cycles while a frame waited (target 0) | `make top-egress_burst` |
 | Egress unit burst, 24 one-beat results held on one port, then 24 NACKs one a cycle, with the tracker and accumulator answering at their shortest latency | 0 idle cycles between beats, 16 frames in flight at the peak, no cycle without an offer | `make unit-egress_burst` |
@@ -469,7 +469,7 @@ installs).
 | Teardown at a held port that receives a round in every cycle | 940 waiting results of the torn-down job: `TEARDOWN_DONE` 971 cycles after the command; about 940 parked records of another job on the port: 33 cycles (target 4,096 for both); `DISCARDS` exact, the other jobs bit-exact | `make top-teardown_busy_port`, `make top-teardown_busy_parked` |
 | TEARDOWN commands written back to back, each timed from its own command to the first `JOB_DOWN` read showing it clear (target 4,096) | ten idle jobs beside 1,012 parked records: worst 170 cycles; eight jobs that each have parked and waiting records: 317; the other 61 jobs of the table beside parked records: 1,040 (an upper bound, as `JOB_DOWN` is not read while the commands are written); 63 jobs with 5,292 waiting results on two held ports: 3,361; 62 jobs with 30 waiting replies: 2,065; six jobs over slots with three owners' frames: 170; `DISCARDS` exact | `make top-teardown_queue_parked`, `top-teardown_queue_owners`, `top-teardown_queue_table`, `top-teardown_many_jobs`, `top-teardown_many_replies`, `top-teardown_many_owners` |
 | Mutants | 38 deliberate one-line bugs, every row's test passing first on an unchanged copy: 34 killed, M006, M025 and M034 proved equivalent with eqy, M017 waived with its reason | `make mutants` |
-| Proofs, fourteen tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), the counter bank's bulk add within its wait bounds and with exact counts (unbounded, two tasks), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps), the queue's RAM form equal to its flop form at depths 1 to 5 and 8 (unbounded, six tasks); 1 s to 1,174 s a task at low priority beside the tests | `make formal` |
+| Proofs, fourteen tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), the counter bank's bulk add within its wait bounds and with exact counts (unbounded, two tasks), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps), the queue's RAM form equal to its flop form at depths 1 to 5 and 8 (unbounded, six tasks); 1 s to 935 s a task at low priority beside the tests | `make formal` |
 | Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | every unit meets 575 MHz, the closest the egress scheduler at +52.1 ps (see Units alone) | `make synth-unit` |
 | Whole block at full size, ASAP7 slow corner, 575 MHz, before placement, with port loads | 4,933,131 cells, 2,190,763 um2, worst setup slack +15.4 ps, no failing endpoint, 75 min to the netlist (commit d978f0e) | `make synth` |
 | Units laid out alone at two ports, 64 slots and eight lanes | `bbk_timebase`, `bbk_reply_pool`, `bbk_acc_free`, `bbk_cvt_in_line` and `bbk_acc_done` pass with every net routed, no DRC violation and positive setup and hold slack at both corners; `bbk_job_table` fails hold repair in clock tree synthesis; the rest not run (see Known issues) | `make pnr-unit` |
