@@ -741,16 +741,17 @@ module tb_egress_drr #(
     check(nojob_nacks == nojob, $sformatf("%s: %0d NACKs of no job sent, expected %0d", name, nojob_nacks, nojob));
   endtask
 
+  int purge_issued;  // cycle after the last purge_valid
+
   // Tears a job down and waits up to 4,096 cycles for its purge.
   task automatic purge_and_wait(input int job, input string what);
-    int start;
     job_down[job] <= 1'b1;
     purge_job <= JOB_W'(job);
     purge_valid <= 1'b1;
     @(posedge clk);
     purge_valid <= 1'b0;
-    start = cycle;
-    while (!purge_done && cycle - start < 4096) @(posedge clk);
+    purge_issued = cycle;
+    while (!purge_done && cycle - purge_issued < 4096) @(posedge clk);
     check(purge_done, what);
   endtask
 
@@ -2264,17 +2265,9 @@ module tb_egress_drr #(
   int random_move = 10;  // percent of rounds that move their slot to a random job
 
   task automatic random_purge(input int job);
-    int start;
-    job_down[job] <= 1'b1;
-    purge_job <= JOB_W'(job);
-    purge_valid <= 1'b1;
-    @(posedge clk);
-    purge_valid <= 1'b0;
-    start = cycle;
+    purge_and_wait(job, $sformatf("random purge of job %0d done", job));
     purge_log_job.push_back(job);
-    purge_log_start.push_back(start);
-    while (!purge_done && cycle - start < 4096) @(posedge clk);
-    check(purge_done, $sformatf("random purge of job %0d done", job));
+    purge_log_start.push_back(purge_issued);
     repeat ($urandom % 40) @(posedge clk);
     check(u_dut.g_port[PORT].u_sched.u_enq.parked_count_reg == $countones(u_dut.g_port[PORT].u_sched.u_enq.parked_reg) ||
           u_dut.g_port[PORT].u_sched.u_enq.purge_running,
