@@ -42,7 +42,7 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall +incdir+rtl rtl/lint.vlt
 SLANG_WAIVERS := $(shell sed -n 's|^// slang: *||p' rtl/lint.vlt)
 SLANG_LINT := $(SLANG) -q --std 1364-2005 -Wextra -Werror $(SLANG_WAIVERS) +incdir+rtl
 
-.PHONY: all ci lint test top-build top-syn-build top-small-build coverage elab mutants formal model synth synth-timing synth-unit synth-lane-alu pnr pnr-unit clean
+.PHONY: all ci lint test top-build top-syn-build top-small-build coverage elab mutants formal model synth synth-timing synth-unit synth-lane-alu pnr pnr-unit pnr-netlist pnr-split clean
 all: ci
 
 # CI
@@ -391,35 +391,78 @@ synth-lane-alu:
 	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/lane_alu/config.mk WORK_HOME=$(CURDIR)/build/lane_alu cts
 	@cat build/lane_alu/reports/asap7/bbk_lane_alu/base/synth_stat.txt
 
-# The whole block at the layout sizes. Both this and pnr-unit write the corner
-# report from the config's final report hook, and syn/pnr_report.py fails on an
-# unrouted net, a router DRC violation, negative setup or hold slack at either
-# corner, or a port without a minimum and a maximum delay of its own.
+# LAYOUT
+# The block is laid out unit by unit at the layout sizes of syn/pnr/config.mk.
+# The flow synthesizes the whole block at those sizes (pnr-netlist), and
+# syn/pnr/split.tcl cuts its netlist into one netlist a module, with every
+# instance of another module made ports. Each unit is then laid out from
+# syn/pnr/unit.mk and the block's SDC. make pnr runs every unit, at most
+# PNR_JOBS at a time within PNR_MEMORY_GB, and fails unless each has every
+# net routed, no router DRC violation, no negative setup or hold slack at
+# either corner, and a minimum and a maximum delay on every port
+# (syn/pnr_report.py).
 PNR_NICKNAME := $(shell sed -n 's/^export DESIGN_NICKNAME *= *//p' syn/pnr/config.mk)
+PNR_BLOCK_HOME = $(CURDIR)/build/pnr_block
+PNR_BLOCK_NETLIST = $(PNR_BLOCK_HOME)/results/asap7/$(PNR_NICKNAME)/base/1_2_yosys.v
+PNR_UNITS_DIR = $(CURDIR)/build/pnr/units
+PNR_JOBS ?= 4
+PNR_CORES ?= 2
+PNR_MEMORY_GB ?= 20
 
-pnr:
+pnr: pnr-split
+	@rm -f build/pnr/*.result
+	@$(PYTHON_SYS) syn/pnr/run_units.py $(PNR_UNITS_DIR) build/pnr $(PNR_JOBS) $(PNR_MEMORY_GB)
+	@units=$$(cat $(PNR_UNITS_DIR)/units.txt); failed=0; \
+	for unit in $$units; do \
+	  if [ -f build/pnr/$$unit.result ]; then cat build/pnr/$$unit.result; \
+	  else echo "$$unit: FAIL (no result)"; fi; \
+	  grep -qs "^$$unit: PASS" build/pnr/$$unit.result || failed=$$((failed + 1)); \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "pnr: FAILED, $$failed of $$(echo $$units | wc -w) units"; exit 1; fi; \
+	echo "pnr: all $$(echo $$units | wc -w) units passed"
+
+pnr-netlist:
 	@[ -f rtl/bbk_syn.f ] || { echo "pnr: FAILED, rtl/bbk_syn.f does not exist"; exit 1; }
-	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(CURDIR)/build/pnr
-	@$(PYTHON_SYS) syn/pnr_report.py $(CURDIR)/build/pnr $(PNR_NICKNAME) bbk_top
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(PNR_BLOCK_HOME) synth
 
-# One unit alone through the whole layout flow at the layout sizes, with the
-# block's SDC retargeted as for synth-unit, and the sign-off figures read back.
-PNR_UNIT_HOME = $(CURDIR)/build/pnr_$(UNIT)
+pnr-split: pnr-netlist
+	@if [ ! -f $(PNR_UNITS_DIR)/units.txt ] || [ $(PNR_BLOCK_NETLIST) -nt $(PNR_UNITS_DIR)/units.txt ]; then \
+	  libs=$$($(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(PNR_BLOCK_HOME) print-LIB_FILES | sed -n 's/^LIB_FILES: //p'); \
+	  [ -n "$$libs" ] || { echo "pnr: FAILED, the flow gave no Liberty files"; exit 1; }; \
+	  rm -rf $(PNR_UNITS_DIR); mkdir -p $(PNR_UNITS_DIR); \
+	  BBK_NETLIST=$(PNR_BLOCK_NETLIST) BBK_LIBS="$$libs" BBK_UNITS_DIR=$(PNR_UNITS_DIR) \
+	    $(YOSYS) -q -c syn/pnr/split.tcl > build/pnr/split.log 2>&1 \
+	    || { rm -f $(PNR_UNITS_DIR)/units.txt; tail -n 5 build/pnr/split.log; echo "pnr: FAILED, the split of the block netlist"; exit 1; }; \
+	fi
+	@echo "pnr: $$(wc -w < $(PNR_UNITS_DIR)/units.txt) units in $(PNR_UNITS_DIR)"
+
+pnr-run-%:
+	@begin=$$(date +%s); \
+	$(MAKE) --no-print-directory pnr-unit UNIT=$* NUM_CORES=$(PNR_CORES) > build/pnr/$*.log 2>&1 < /dev/null; status=$$?; \
+	minutes=$$(( ($$(date +%s) - begin + 59) / 60 )); \
+	figures=$$(sed -n 's/^$* //p' build/pnr/$*.log | paste -sd ';' - | sed 's/;/; /g'); \
+	if [ $$status -eq 0 ] && grep -q "^pnr: $* passed" build/pnr/$*.log; then result="PASS ($$minutes min; $$figures)"; \
+	else result="FAIL ($$minutes min, see build/pnr/$*.log$${figures:+; $$figures})"; fi; \
+	echo "$*: $$result" > build/pnr/$*.result; echo "$*: $$result"
+
+# One unit of the split netlist through the layout flow, with the block's SDC
+# retargeted to it, and the sign-off figures read back.
+PNR_UNIT_HOME = $(CURDIR)/build/pnr/$(UNIT)
 
 pnr-unit:
-	@[ -n "$(UNIT)" ] && echo rtl/bbk_syn.f | $(FLIST_FILES) | xargs grep -qs "^module $(UNIT) " \
-	  || { echo "pnr-unit: FAILED, UNIT must name a module of rtl/bbk_syn.f"; exit 1; }
+	@[ -n "$(UNIT)" ] && grep -qx "$(UNIT)" $(PNR_UNITS_DIR)/units.txt 2>/dev/null \
+	  || { echo "pnr-unit: FAILED, UNIT must name a unit of $(PNR_UNITS_DIR)/units.txt (make pnr-split)"; exit 1; }
 	@mkdir -p $(PNR_UNIT_HOME)
 	@sed 's/^current_design .*/current_design $(UNIT)/' syn/constraint.sdc > $(PNR_UNIT_HOME)/constraint.new
 	@cmp -s $(PNR_UNIT_HOME)/constraint.new $(PNR_UNIT_HOME)/constraint.sdc || mv $(PNR_UNIT_HOME)/constraint.new $(PNR_UNIT_HOME)/constraint.sdc
-	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/pnr/unit.mk WORK_HOME=$(PNR_UNIT_HOME) UNIT=$(UNIT)
+	BBK_UNITS_DIR=$(PNR_UNITS_DIR) $(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/pnr/unit.mk WORK_HOME=$(PNR_UNIT_HOME) UNIT=$(UNIT)
 	@$(PYTHON_SYS) syn/pnr_report.py $(PNR_UNIT_HOME) $(UNIT)
 
 # GATE LEVEL
-# The netlist of the layout build: the routed one once make pnr has finished,
-# otherwise the synthesized one of the same config. Its sizes come from that config.
-PNR_RESULTS = build/pnr/results/asap7/$(PNR_NICKNAME)/base
-GATE_NETLIST ?= $(firstword $(wildcard $(PNR_RESULTS)/6_final.v $(PNR_RESULTS)/1_2_yosys.v $(PNR_RESULTS)/1_synth.v))
+# The synthesized netlist of the whole block at the layout sizes, from
+# make pnr-netlist. Its sizes come from that config.
+PNR_RESULTS = build/pnr_block/results/asap7/$(PNR_NICKNAME)/base
+GATE_NETLIST ?= $(firstword $(wildcard $(PNR_RESULTS)/1_2_yosys.v $(PNR_RESULTS)/1_synth.v))
 GATE_SIZES = $(shell sed -n 's/^export VERILOG_TOP_PARAMS *= *//p' syn/pnr/config.mk | awk '{ for (i = 1; i < NF; i += 2) printf "%s=%s ", $$i, $$(i + 1) }')
 GATE_PORTS = $(patsubst PORTS=%,%,$(filter PORTS=%,$(GATE_SIZES)))
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v) $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
@@ -439,10 +482,9 @@ gate:
 	echo "gate: reset from X and top-level $(GATE_TEST) passed on $(GATE_NETLIST)"
 
 gate-netlist:
-	@[ -n "$(GATE_NETLIST)" ] || { echo "gate: FAILED, no netlist in $(PNR_RESULTS) (run make pnr, or the flow's synth step on syn/pnr/config.mk)"; exit 1; }
+	@[ -n "$(GATE_NETLIST)" ] || { echo "gate: FAILED, no netlist in $(PNR_RESULTS) (run make pnr-netlist)"; exit 1; }
 	@[ -n "$(GATE_PORTS)" ] || { echo "gate: FAILED, no PORTS in VERILOG_TOP_PARAMS of syn/pnr/config.mk"; exit 1; }
-	@case "$(GATE_NETLIST)" in *6_final.v) kind=routed;; *) kind=synthesized;; esac; \
-	echo "gate: $$kind netlist $(GATE_NETLIST) at $(GATE_SIZES)"
+	@echo "gate: synthesized netlist $(GATE_NETLIST) at $(GATE_SIZES)"
 	@mkdir -p build/gate
 	@printf '%s\n' $(GATE_CELLS) $(GATE_MACROS) $(abspath $(GATE_NETLIST)) > build/gate/netlist.new
 	@cmp -s build/gate/netlist.new build/gate/netlist.f || mv build/gate/netlist.new build/gate/netlist.f

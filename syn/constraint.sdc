@@ -51,4 +51,6 @@ set_load 4 [all_outputs]
 # The synchronous reset is one unbuffered net until placement repairs it, so it
 # is untimed through synthesis and floorplan. The flow's post-floorplan hook
 # removes this exception, and reset is timed like any data input from then on.
-set_false_path -from [get_ports rst]
+if { [llength [get_ports -quiet rst]] > 0 } {
+  set_false_path -from [get_ports rst]
+}
