@@ -395,9 +395,11 @@ synth-lane-alu:
 # The block is laid out unit by unit at the layout sizes of syn/pnr/config.mk.
 # The flow synthesizes the whole block at those sizes (pnr-netlist), and
 # syn/pnr/split.tcl cuts its netlist into one netlist a module, with every
-# instance of another module made ports. Each unit is then laid out from
+# instance of another module made ports, and syn/pnr/prune_ports.py drops the
+# ports that reach no cell of the unit. Each unit is then laid out from
 # syn/pnr/unit.mk and the block's SDC. make pnr runs every unit, at most
-# PNR_JOBS at a time within PNR_MEMORY_GB, and fails unless each has every
+# PNR_JOBS at a time within PNR_MEMORY_GB, largest first unless PNR_ORDER is
+# smallest, and fails unless each has every
 # net routed, no router DRC violation, no negative setup or hold slack at
 # either corner, and a minimum and a maximum delay on every port
 # (syn/pnr_report.py).
@@ -408,10 +410,11 @@ PNR_UNITS_DIR = $(CURDIR)/build/pnr/units
 PNR_JOBS ?= 4
 PNR_CORES ?= 2
 PNR_MEMORY_GB ?= 20
+PNR_ORDER ?= largest
 
 pnr: pnr-split
 	@rm -f build/pnr/*.result
-	@$(PYTHON_SYS) syn/pnr/run_units.py $(PNR_UNITS_DIR) build/pnr $(PNR_JOBS) $(PNR_MEMORY_GB)
+	@$(PYTHON_SYS) syn/pnr/run_units.py $(PNR_UNITS_DIR) build/pnr $(PNR_JOBS) $(PNR_MEMORY_GB) $(PNR_ORDER)
 	@units=$$(cat $(PNR_UNITS_DIR)/units.txt); failed=0; \
 	for unit in $$units; do \
 	  if [ -f build/pnr/$$unit.result ]; then cat build/pnr/$$unit.result; \
@@ -433,6 +436,10 @@ pnr-split: pnr-netlist
 	  BBK_NETLIST=$(PNR_BLOCK_NETLIST) BBK_LIBS="$$libs" BBK_UNITS_DIR=$(PNR_UNITS_DIR) \
 	    $(YOSYS) -q -c syn/pnr/split.tcl > build/pnr/split.log 2>&1 \
 	    || { rm -f $(PNR_UNITS_DIR)/units.txt; tail -n 5 build/pnr/split.log; echo "pnr: FAILED, the split of the block netlist"; exit 1; }; \
+	  for unit in $$(cat $(PNR_UNITS_DIR)/units.txt); do \
+	    $(PYTHON_SYS) syn/pnr/prune_ports.py $(PNR_UNITS_DIR)/$$unit.v >> build/pnr/split.log \
+	      || { rm -f $(PNR_UNITS_DIR)/units.txt; echo "pnr: FAILED, the port pruning of $$unit"; exit 1; }; \
+	  done; \
 	fi
 	@echo "pnr: $$(wc -w < $(PNR_UNITS_DIR)/units.txt) units in $(PNR_UNITS_DIR)"
 

@@ -14,8 +14,9 @@ def cells(path):
 
 
 def main():
-    if len(sys.argv) != 5:
-        sys.exit("usage: run_units.py UNITS_DIR OUT_DIR JOBS MEMORY_GB")
+    if len(sys.argv) not in (5, 6) or sys.argv[5:] not in ([], ["largest"], ["smallest"]):
+        sys.exit("usage: run_units.py UNITS_DIR OUT_DIR JOBS MEMORY_GB [largest|smallest]")
+    smallest = sys.argv[5:] == ["smallest"]
     units_dir, out, jobs, memory = sys.argv[1], sys.argv[2], int(sys.argv[3]), float(sys.argv[4])
     names = open(f"{units_dir}/units.txt").read().split()
     if not names:
@@ -23,11 +24,12 @@ def main():
 
     # MEMORY ESTIMATE
     # The detailed router sets the peak, about 0.2 GB a thousand cells with a
-    # floor of 2 GB. Units start largest first, while the estimates of the
-    # running units fit in the memory given.
+    # floor of 2 GB. Units start largest first, which ends the whole run
+    # soonest, or smallest first, which finishes the most units soonest, while
+    # the estimates of the running units fit in the memory given.
     size = {name: cells(f"{units_dir}/{name}.v") for name in names}
     need = {name: max(2.0, 0.2 * size[name] / 1000) for name in names}
-    waiting = sorted(names, key=lambda name: -size[name])
+    waiting = sorted(names, key=lambda name: size[name] if smallest else -size[name])
     running = {}
     while waiting or running:
         for name, (process, begin) in list(running.items()):

@@ -17,3 +17,9 @@ export SDC_FILE = $(WORK_HOME)/constraint.sdc
 # follows the unit's own tree once it is built (cts_latency.tcl).
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 1
 export PRE_CTS_TCL = $(BBK_ROOT)/syn/pnr/cts_latency.tcl
+
+# PORTS
+export PRE_FLOORPLAN_TCL = $(BBK_ROOT)/syn/pnr/die_size.tcl
+
+# MACROS
+export MACRO_PLACEMENT_TCL = $(BBK_ROOT)/syn/pnr/macro_rows.tcl

@@ -1,0 +1,117 @@
+#!/usr/bin/env python3
+import re
+import sys
+
+TOKEN = re.compile(r"\\\S+|[A-Za-z_][A-Za-z0-9_$]*|\d+'[bdh][0-9a-fA-FxXzZ]+|\[|\]|:|\{|\}|,|\(|\)|\.|;|=|\d+")
+DECLARATION = re.compile(r"^  (input|output|wire) (?:\[(\d+):(\d+)\] )?(\S+(?: )?);$")
+
+
+def main():
+    """Drops the ports of a unit netlist that reach no cell, in place."""
+    path = sys.argv[1]
+    lines = open(path).read().split("\n")
+
+    # WIRES
+    width, low, direction = {}, {}, {}
+    for line in lines:
+        match = DECLARATION.match(line)
+        if match:
+            name = match.group(4).strip()
+            high, bottom = match.group(2), match.group(3)
+            if high is not None:
+                width[name] = abs(int(high) - int(bottom)) + 1
+                low[name] = min(int(high), int(bottom))
+            else:
+                width.setdefault(name, 1)
+                low.setdefault(name, 0)
+            if match.group(1) != "wire":
+                direction[name] = match.group(1)
+
+    def bits(text):
+        """The bits of a signal expression, most significant first, constants as None."""
+        tokens = TOKEN.findall(text)
+        result, index = [], 0
+
+        def term():
+            nonlocal index
+            token = tokens[index]
+            if token == "{":
+                index += 1
+                inner = []
+                while tokens[index] != "}":
+                    if tokens[index] == ",":
+                        index += 1
+                        continue
+                    inner += term()
+                index += 1
+                return inner
+            if "'" in token:
+                index += 1
+                return [None] * int(token.split("'")[0])
+            name = token
+            index += 1
+            if index < len(tokens) and tokens[index] == "[":
+                first = int(tokens[index + 1])
+                if tokens[index + 2] == ":":
+                    second = int(tokens[index + 3])
+                    index += 5
+                else:
+                    second = first
+                    index += 3
+                step = -1 if first >= second else 1
+                return [(name, bit) for bit in range(first, second + step, step)]
+            return [(name, bit) for bit in range(low[name] + width[name] - 1, low[name] - 1, -1)]
+
+        while index < len(tokens):
+            result += term()
+        return result
+
+    # NETS
+    parent = {}
+
+    def find(bit):
+        while parent.get(bit, bit) != bit:
+            bit = parent[bit]
+        return bit
+
+    def join(first, second):
+        if first is not None and second is not None:
+            parent[find(first)] = find(second)
+
+    pins = []
+    statement = ""
+    for line in lines:
+        stripped = line.strip()
+        if stripped.startswith("assign "):
+            left, right = stripped[len("assign "):-1].split(" = ", 1)
+            for first, second in zip(bits(left), bits(right)):
+                join(first, second)
+        elif stripped.startswith(".") and "(" in stripped:
+            signal = stripped[stripped.index("(") + 1:stripped.rindex(")")]
+            if signal:
+                pins += [bit for bit in bits(signal) if bit is not None]
+    used = {find(bit) for bit in pins}
+
+    # PORTS
+    dropped = {name for name in direction
+               if name not in ("clk", "rst")
+               and not any(find((name, bit)) in used
+                           for bit in range(low[name], low[name] + width[name]))}
+    if not dropped:
+        return
+    output = []
+    for line in lines:
+        match = DECLARATION.match(line)
+        if match and match.group(4).strip() in dropped:
+            continue
+        header = re.match(r"^module (\S+)\((.*)\);$", line)
+        if header:
+            names = [name.strip() for name in header.group(2).split(",")]
+            line = f"module {header.group(1)}({', '.join(name for name in names if name not in dropped)});"
+        output.append(line)
+    open(path, "w").write("\n".join(output))
+    print(f"{path}: {len(dropped)} of {len(direction)} ports reach no cell and are dropped")
+
+
+if __name__ == "__main__":
+    main()
