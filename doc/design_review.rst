@@ -52,9 +52,11 @@ R10  Four single-member groups on four ports one cycle apart  high     Groups fo
 R11  Scrub writes lose the slot RAM's write port to admission high     Per-slot valid bits in flops, cleared for a  tracker unit test (clears in mid-
      under 64-element frames, so teardown never ends.                  range in a few cycles. Reset and release     traffic); control unit test (teardown
                                                                        clear bits and never sweep the RAM.          bound); top-level reconfig_live
-R12  The layout build at two ports and 64 slots keeps LANES = medium   LANES is a real parameter, and the layout    make pnr (synthesis at LANES 8 gives
-     64, far beyond what the flow routes here.                         build narrows it.                            1,115,113 cells; the floorplan did not
-                                                                                                                    finish), make pnr-unit
+R12  The layout build at two ports and 64 slots keeps LANES = medium   LANES is a real parameter. The layout        make pnr (every module of the block's
+     64, far beyond what the flow routes here.                         build narrows it and goes unit by unit,      netlist at two ports, 64 slots and
+                                                                       each module of the block's synthesized       eight lanes; the README gives the units
+                                                                       netlist laid out alone from one config       that pass)
+                                                                       and SDC.
 S1   After job A shrinks its range and job B takes the        high     The slot state holds the owner's job tag,    tracker unit test (late frame after a
      released slots, a late frame of A's old epoch matches             and every held-round and open-round match    quota change where another job owns the
      B's held round by epoch and sequence and is replayed B's          compares it, so the frame gets a NACK.       slot)

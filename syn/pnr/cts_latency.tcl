@@ -31,3 +31,14 @@ proc clock_tree_synthesis { args } {
   set_clock_latency -source $latency [get_clocks io_clock]
   puts [format "Port clock source latency %.1f ps, the mean of %d clock pins" $latency $count]
 }
+
+# HOLD REPAIR BUFFERS
+# In a RAM wrapper nearly every input drives a macro pin directly, and the
+# macros' 50 ps hold time needs a buffer or two on each of hundreds of inputs,
+# more than the default cap of a fifth of the unit's instances. The cap is
+# raised for the repair that follows the tree.
+rename repair_timing bbk_repair_timing
+
+proc repair_timing { args } {
+  bbk_repair_timing {*}$args -max_buffer_percent 100
+}

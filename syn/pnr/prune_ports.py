@@ -93,23 +93,39 @@ def main():
     used = {find(bit) for bit in pins}
 
     # PORTS
-    dropped = {name for name in direction
-               if name not in ("clk", "rst")
-               and not any(find((name, bit)) in used
-                           for bit in range(low[name], low[name] + width[name]))}
+    # A port is kept when one of its bits shares a net with a cell pin or with
+    # a bit of a kept port, so that a kept port never loses its driver.
+    nets = {name: {find((name, bit)) for bit in range(low[name], low[name] + width[name])}
+            for name in direction}
+    kept = {name for name in direction if name in ("clk", "rst") or nets[name] & used}
+    reached = set().union(*(nets[name] for name in kept)) if kept else set()
+    changed = True
+    while changed:
+        changed = False
+        for name in direction:
+            if name not in kept and nets[name] & reached:
+                kept.add(name)
+                reached |= nets[name]
+                changed = True
+    dropped = set(direction) - kept
     if not dropped:
         return
-    output = []
-    for line in lines:
-        match = DECLARATION.match(line)
-        if match and match.group(4).strip() in dropped:
-            continue
-        header = re.match(r"^module (\S+)\((.*)\);$", line)
-        if header:
-            names = [name.strip() for name in header.group(2).split(",")]
-            line = f"module {header.group(1)}({', '.join(name for name in names if name not in dropped)});"
-        output.append(line)
-    open(path, "w").write("\n".join(output))
+    text = "\n".join(line for line in lines
+                     if not (DECLARATION.match(line) and DECLARATION.match(line).group(4).strip() in dropped))
+    header = re.search(r"^module (\S+)\((.*?)\);$", text, re.M | re.S)
+    names = [name.strip() for name in header.group(2).split(",")]
+    text = (text[:header.start()] + f"module {header.group(1)}("
+            + ", ".join(name for name in names if name not in dropped) + ");" + text[header.end():])
+
+    # WIRES OF DROPPED PORTS
+    # A dropped port stays as a wire of its own width, so that the assigns
+    # that name it keep their meaning.
+    declarations = "".join(
+        f"  wire [{low[name] + width[name] - 1}:{low[name]}] {name} ;\n" if width[name] > 1 or low[name]
+        else f"  wire {name} ;\n" for name in sorted(dropped))
+    body = text.index("\n", text.index(");", header.start())) + 1
+    output = text[:body] + declarations + text[body:]
+    open(path, "w").write(output)
     print(f"{path}: {len(dropped)} of {len(direction)} ports reach no cell and are dropped")
 
 

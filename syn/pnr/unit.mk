@@ -22,4 +22,4 @@ export PRE_CTS_TCL = $(BBK_ROOT)/syn/pnr/cts_latency.tcl
 export PRE_FLOORPLAN_TCL = $(BBK_ROOT)/syn/pnr/die_size.tcl
 
 # MACROS
-export MACRO_PLACEMENT_TCL = $(BBK_ROOT)/syn/pnr/macro_rows.tcl
+export MACRO_PLACEMENT_TCL = $(BBK_ROOT)/syn/pnr/macro_grid.tcl
