@@ -233,21 +233,54 @@ other builds.
 The table holds 38 rows: 34 active rows expected to be killed, three proved
 equivalent by eqy (M006, M025 and M034) and one waived (M017).
 
-`make synth` synthesizes the full-size design for ASAP7, `make pnr` runs the
-layout flow on the whole block at two ports, 64 slots and eight lanes,
-`make pnr-unit UNIT=<module>` runs it on one unit at those sizes, and
-`make model` runs the protocol models. These are not part of `make ci`. Both
-layout targets take the final report hook of `syn/pnr/config.mk`, which writes
-the worst setup and hold slack at the slow and fast corners and the number of
-unrouted nets. `syn/pnr_report.py` then reads these with the router's DRC
-count and the final SDC, and fails the target on an unrouted net, a router DRC
-violation, negative setup or hold slack at either corner, or a port without
-both a minimum and a maximum delay of its own.
+`make synth` synthesizes the full-size design for ASAP7, `make pnr` lays the
+block out unit by unit at two ports, 64 slots and eight lanes, and `make model`
+runs the protocol models. These are not part of `make ci`.
 
-`make gate` runs the netlist of the layout build, the routed one once the flow
-of `make pnr` has written it, whether or not its checks passed, and otherwise
-the one that the flow's `synth` step writes for `syn/pnr/config.mk` under
-`build/pnr`, and prints which one it took.
+The whole block at the layout sizes has about 1.1 million cells and 617
+register-file macros, which the flow does not route on this machine, so
+`make pnr` lays it out one unit at a time from one config and one SDC:
+
+1. `make pnr-netlist` synthesizes the whole block at the sizes of
+   `syn/pnr/config.mk` with the flow, keeping every module of 1,000 cells or
+   more (about 86 modules). Smaller modules are flattened into their parents.
+2. `make pnr-split` cuts that netlist with `syn/pnr/split.tcl` into one
+   netlist a module. Every instance of another module is removed from its
+   parent and its pins become ports of the parent, so each cell and macro of
+   the block is in exactly one unit, with the parameters it has in the block.
+   `syn/pnr/prune_ports.py` then drops the ports that reach no cell of the
+   unit, which are wires from one cut instance to another.
+3. Each unit runs through the flow from `syn/pnr/unit.mk` and
+   `syn/constraint.sdc` with the unit as current design (`make pnr-unit
+   UNIT=<module>` runs one). `syn/pnr/run_units.py` runs them `PNR_JOBS` (4) at
+   a time within an estimate of `PNR_MEMORY_GB` (20), largest first, or
+   smallest first with `PNR_ORDER=smallest`. Each unit's log and result are in
+   `build/pnr`.
+
+Three floorplan and clock tree hooks of `syn/pnr/unit.mk` fit the flow to units
+cut this way:
+
+- A unit with more ports than its die edge holds (about eight a micron) gets a
+  larger core (`syn/pnr/die_size.tcl`).
+- The RAM macros, which are nearly all of a RAM wrapper unit and which the
+  hierarchical macro placer fails to tile, are spread on an even grid with their halos
+  clear and fixed (`syn/pnr/macro_grid.tcl`).
+- Once a unit's clock tree is built, the port clock takes the tree's mean
+  insertion delay, midway between the slow and fast corners, in place of the
+  SDC's fixed 106 ps estimate, because the registers on the other side of a
+  port hang on the same tree (`syn/pnr/cts_latency.tcl`). The fixed estimate
+  fitted only small units, and left every input of the job table about 420 ps
+  short of hold.
+
+After each unit, `syn/pnr_report.py` reads the final reports and fails the
+unit on an unrouted net, a router DRC violation, negative setup or hold slack
+at either corner, or a port without both a minimum and a maximum delay of its
+own. `make pnr` prints every unit's result and fails unless every unit passes.
+Nets between units are not laid out, since each unit's ports sit on its own
+edge, and the port delays of the SDC stand for them.
+
+`make gate` runs the synthesized netlist of the whole block at the layout
+sizes, which `make pnr-netlist` writes under `build/pnr_block`.
 Icarus starts the netlist with every flop and macro word at X, holds reset for
 eight cycles with the inputs idle, and fails if a ready, valid or interrupt
 output is unknown in any of the 400 cycles after reset. Verilator then runs the
@@ -472,7 +505,7 @@ installs).
 | Proofs, fourteen tasks three at a time | all pass: bank forwarding equals sequential read-modify-write (bounded, 30 steps), bank cover of every forwarding distance and a re-read through the bypass (24 steps), bank drain within 10 cycles (unbounded), job table commit atomicity (unbounded), the counter bank's bulk add within its wait bounds and with exact counts (unbounded, two tasks), tracker proofs of double counting, single completion, slot ownership, clears and overwrites (bounded, 14 steps), tracker covers (14 steps), the queue's RAM form equal to its flop form at depths 1 to 5 and 8 (unbounded, six tasks); 1 s to 935 s a task at low priority beside the tests | `make formal` |
 | Units and parts alone at full size, ASAP7 slow corner, 575 MHz, before placement, a designer's aid and not the block's figures | every unit meets 575 MHz, the closest the egress scheduler at +52.1 ps (see Units alone) | `make synth-unit` |
 | Whole block at full size, ASAP7 slow corner, 575 MHz, before placement, with port loads | 4,933,131 cells, 2,190,763 um2, worst setup slack +15.4 ps, no failing endpoint, 75 min to the netlist (commit d978f0e) | `make synth` |
-| Units laid out alone at two ports, 64 slots and eight lanes | `bbk_timebase`, `bbk_reply_pool`, `bbk_acc_free`, `bbk_cvt_in_line` and `bbk_acc_done` pass with every net routed, no DRC violation and positive setup and hold slack at both corners; `bbk_job_table` fails hold repair in clock tree synthesis; the rest not run (see Known issues) | `make pnr-unit` |
+| Block laid out unit by unit at two ports, 64 slots and eight lanes | 86 units; of the 49 run on an earlier form of the split (see Layout results), 32 pass with every net routed, no DRC violation and positive setup and hold slack at both corners, 11 fail and 6 were stopped; 37 not run | `make pnr` |
 | Gate level, synthesized netlist of the layout config | Icarus from X: every control output known in the 400 cycles after reset, 4,070 checks; Verilator `fp32_single_port`: not built (see Known issues) | `make gate` |
 | One lane ALU, ASAP7 slow corner, 575 MHz | 2,437 cells, +553 ps worst setup slack after clock tree synthesis (measured on an earlier release) | the flow on `syn/lane_alu/config.mk`, which `make synth-lane-alu` runs |
 | Protocol models | message model 100,105, 820,039 and 1,328,539 states in its three topologies, pipeline model 72,431 states, no error (measured on an earlier release) | `make model` |
@@ -480,42 +513,36 @@ installs).
 `make synth` at full size gives 4,933,131 cells, 2,190,763 um2 and a worst
 setup slack of +15.4 ps at 575 MHz on commit d978f0e (see Synthesis).
 
-`make pnr` has no layout of the whole block (see Known issues).
-`make pnr-unit` lays out one unit through route at the layout sizes and passes
-only with every net routed, no router DRC violation and positive setup and hold
-slack at both corners. These units pass:
+### Layout results
 
-| Unit | Cells | Area (um2) | Setup WC / BC | Hold WC / BC | Flow time | Peak memory |
-|---|---|---|---|---|---|---|
-| `bbk_timebase` | 309 | 47 | +1,069.0 / +1,199.9 ps | +97.5 / +15.8 ps | 5.3 min | 1.49 GB |
-| `bbk_reply_pool` | 1,596 | 249 | +510.0 / +1,034.5 ps | +6.7 / +28.2 ps | 8.5 min | 2.53 GB |
-| `bbk_acc_free` | 2,815 | 438 | +856.9 / +1,126.4 ps | +29.8 / +28.7 ps | 12.3 min | 3.28 GB |
-| `bbk_cvt_in_line` | 10,298 | 1,322 | +96.6 / +757.2 ps | +52.3 / +38.9 ps | 27.5 min | 5.45 GB |
-| `bbk_acc_done` | 33,471 | 4,236 | +102.5 / +761.7 ps | +48.6 / +43.1 ps | 106.1 min | 13.08 GB |
+`make pnr` has not been run to its end on the released flow. One run of the
+units, smallest first with two RAM-heavy and two large units beside them, was
+stopped after about two and a half hours. It ran on unit netlists from an
+earlier form of `syn/pnr/prune_ports.py`, which left 24 of the 86 unit
+netlists with undeclared ports and two with an undriven port
+(`bbk_ingress_parser`, `bbk_egress_buffer`), and before the RAM macros were
+placed on a grid. Its figures are therefore a guide only.
 
-`bbk_timebase` was laid out on this release's RTL. The next three units were
-laid out on the RTL before the ingress parser's long-frame and setting fixes,
-the re-read check turns and the one home of the RAM wrapper's flop limit. The
-first two are not in these units, and the last maps the same arrays. `bbk_acc_done` was laid out on the RTL before this
-release's scheduler rework and unit boundary registers, none of which is in it.
-Its run shared the machine with simulator builds, so its flow time is only a
-guide, and its detailed route peaked at 13.08 GB. One clock tree estimate
-serves both corners, so the hold margins at the ports are thin (+6.7 ps at the
-reply pool's inputs at the slow corner). The estimate is also too short for
-larger units. The tree of `bbk_acc_done` is about 245 to 275 ps deep, and clock
-tree synthesis added 3,152 hold buffers at its inputs (worst -138.2 ps before
-repair), most of which a block layout, whose inputs come from registers on the
-same tree, would not need.
-
-`make pnr-unit UNIT=bbk_job_table` with `CORE_UTILIZATION=30` and
-`PLACE_DENSITY=0.45` on the command line now passes detailed placement, and
-then stops in clock tree synthesis, where hold repair reaches its buffer limit
-with 6,265 endpoints failing (worst -587.4 ps, -395.5 ps after 8,015 buffers).
-The worst path runs from the input `egr_rd_job` through one buffer to a read
-address pin of the table's RAM macros, whose clock arrives about 774 ps after
-the clock pin through nine buffer levels, with one buffer driving four macro
-clock pins. A tree estimate for each unit, or a shallower macro clock tree,
-would be needed; neither was tried.
+- 32 units passed: `bbk_top`, both egress schedulers, the slot tracker's
+  parts (`bbk_slot_admit`, `bbk_slot_clear`, `bbk_slot_compare`,
+  `bbk_slot_decide`, `bbk_slot_flags`, `bbk_slot_out`, `bbk_slot_store`),
+  the lanes' parts (`bbk_fp32_add`, `bbk_lane_alu`, `bbk_cvt_in`,
+  `bbk_cvt_out`), `bbk_acc_fields`, `bbk_acc_free`, `bbk_acc_secded_fix`,
+  `bbk_csum_tree_1`, four counter banks and `bbk_csr_counters`,
+  `bbk_egress_reply_queue`, `bbk_reply_pool`, `bbk_reconfig_release`,
+  `bbk_result_header`, `bbk_result_lines`, three queues and two RAM wrappers.
+  The worst setup slack among them is +174.7 ps (`bbk_slot_decide`, slow
+  corner).
+- 10 RAM wrappers failed with their macros in packed rows: global route
+  congestion (4), a router path not found (3), a buffer that detailed
+  placement could not place, the hold repair's buffer cap (before it was
+  raised), and a grid that did not fit the core (before the die was sized for
+  it). A RAM wrapper alone on the grid (`bbk_ram_1r1w_10`) then failed in
+  detailed route.
+- `bbk_acc_tree_slice` failed with negative hold slack at the fast corner.
+- `bbk_acc_plan`, `bbk_egress_drr`, `bbk_accumulator`, `bbk_slot_tracker`,
+  `bbk_egress_offer_1` and `bbk_egress_offer_2` were stopped before the end.
+- The other 37 units were not run.
 
 `make gate` on the synthesized netlist of the layout config (1,115,113 cells)
 passes its Icarus run from X: every control output is known in each of the 400
@@ -591,27 +618,21 @@ is at least that (target 64).
 
 This is release 1.0. The block has every feature of the specification and no
 known data corruption or hang. It does not pass every sign-off check of the
-requirement. The layout of the whole block and the gate-level Verilator run
-are missed after two attempts each. The latency and idle-cycle targets are missed in the
+requirement. The layout (`make pnr`) and the gate-level Verilator run are missed. The latency and idle-cycle targets are missed in the
 cases below. Each item gives its best figure and reason.
 
-- `make pnr` has no layout of the whole block. At two ports, 64 slots and
-  eight lanes the flow's synthesis gives 1,115,113 cells and 287,317 um2
-  (measured before the ingress descriptor queues moved into RAM macros), and
-  its floorplan step ran for 57 minutes without reaching the floorplan, in the
-  second of two attempts. The block is laid out unit by unit instead
-  (`make pnr-unit`), from `syn/pnr/unit.mk` and the block's SDC, whose port
-  delays are taken from a virtual clock that carries an estimate of the clock
-  tree's insertion delay (106 ps). Five units pass (see Measured results), and
-  the job table fails hold repair in clock tree synthesis. At the layout sizes the slot
-  tracker (59,797 cells), the ingress port (about 82,500 with its queue in
-  flops), the pre-add tree (77,168), the group plan (54,088), each egress
-  scheduler (about 71,000, measured on the scheduler this release replaces), each result port (about 60,600), each egress
-  buffer (44,115) and the counter unit (75,432) are over 40,000 cells and
-  have not been laid out, because about 60,000 cells take 18 GB to route
-  here.
-- `make gate` runs the synthesized netlist of the layout config, because no
-  routed netlist exists. Icarus from X passes: every control output is known
+- `make pnr` fails. The block is laid out unit by unit (see Building and testing), and
+  the last run, stopped before its end and made on an earlier form of the
+  unit netlists, passed 32 of the 86 units (see Layout results). The RAM
+  wrappers, whose macros are nearly all of the unit, have not been laid out
+  cleanly: with packed rows they congest, and on the even grid the one tried
+  still failed in detailed route. `bbk_acc_tree_slice` misses hold at the fast
+  corner. The large units (`bbk_acc_plan` 54,037 cells, `bbk_egress_drr`
+  52,544, `bbk_job_table` 36,686, `bbk_reconfig` 30,531) have not finished a
+  layout. The whole block in one layout (about 1.1 million cells and 617
+  macros) is out of reach here, and its macro placement failed in the first
+  accumulator bank.
+- `make gate` runs the synthesized netlist of the layout config. Icarus from X passes: every control output is known
   in each of the 400 cycles after reset (4,070 checks, 11 minutes, 10.9 GB).
   The Verilator run of `fp32_single_port` on that netlist has not built in two
   attempts. A flat build stayed in Verilator at 8 GB until its one-hour limit,
