@@ -12,10 +12,7 @@ export SYNTH_NETLIST_FILES = $(BBK_UNITS_DIR)/$(UNIT).v
 export SDC_FILE = $(WORK_HOME)/constraint.sdc
 
 # CLOCK TREE
-# Each macro clock pin gets a buffer of its own, because a leaf buffer that
-# drives four of them is far slower than the register leaves. The port clock
-# follows the unit's own tree once it is built (cts_latency.tcl).
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 1
+# The port clock follows the unit's own tree once it is built.
 export PRE_CTS_TCL = $(BBK_ROOT)/syn/pnr/cts_latency.tcl
 
 # PORTS
