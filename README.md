@@ -270,7 +270,9 @@ cut this way:
   SDC's fixed 106 ps estimate, because the registers on the other side of a
   port hang on the same tree (`syn/pnr/cts_latency.tcl`). The fixed estimate
   fitted only small units, and left every input of the job table about 420 ps
-  short of hold.
+  short of hold. The hold repair that follows may add as many buffers as the
+  unit has instances, in place of the default fifth, because nearly every
+  input of a RAM wrapper drives a macro pin with a 50 ps hold time.
 
 After each unit, `syn/pnr_report.py` reads the final reports and fails the
 unit on an unrouted net, a router DRC violation, negative setup or hold slack
