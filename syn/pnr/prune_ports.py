@@ -79,7 +79,6 @@ def main():
             parent[find(first)] = find(second)
 
     pins = []
-    statement = ""
     for line in lines:
         stripped = line.strip()
         if stripped.startswith("assign "):
@@ -110,8 +109,9 @@ def main():
     dropped = set(direction) - kept
     if not dropped:
         return
-    text = "\n".join(line for line in lines
-                     if not (DECLARATION.match(line) and DECLARATION.match(line).group(4).strip() in dropped))
+    declared = (DECLARATION.match(line) for line in lines)
+    text = "\n".join(line for line, match in zip(lines, declared)
+                     if not (match and match.group(4).strip() in dropped))
     header = re.search(r"^module (\S+)\((.*?)\);$", text, re.M | re.S)
     names = [name.strip() for name in header.group(2).split(",")]
     text = (text[:header.start()] + f"module {header.group(1)}("
